@@ -1,0 +1,181 @@
+Unit interfaces
+===============
+
+The units below are connected only in ``brn_top``. Every unit has ``clk`` (its gated
+clock where it has one) and ``rst_n``. Widths use the names of the include file
+(``BRN_TAG_W`` is 34: bit 33 bank, bit 32 parity, bits 31:0 time). Streaming links have
+no ready and never stall; every other link is valid/ready and transfers when both are
+high. A fate is ``{parity, counter index}`` (``BRN_FATE_W`` = 7). A log entry is
+``{code[7:0], argument[23:0]}``.
+
+System bus
+----------
+
+``brn_sys`` drives these to every unit that needs them.
+
+.. table:: System bus
+
+   ==================== ===== =========================================================
+   Signal               Width Meaning
+   ==================== ===== =========================================================
+   local_tick           32    local tick counter
+   mission_time         64    mission time
+   second_tick          1     one-tick pulse on every second tick
+   cur_parity           1     parity of the period in force this tick
+   cur_bank             1     bank in force this tick
+   processing_en        1     high from the first activation on
+   boundary_pulse       1     high in the boundary tick (``cur_parity`` already new)
+   bank_usable          2     bank b holds a usable image (A or B, not bad)
+   chan_active          16    ``CHAN_EN & ~LATCHUP_MASK``
+   ==================== ===== =========================================================
+
+Configuration write bus
+-----------------------
+
+``brn_cfg`` drives ``cfg_wr_valid``, ``cfg_wr_bank``, ``cfg_wr_table`` (4),
+``cfg_wr_addr`` (13) and ``cfg_wr_data`` (32) to every table owner. The owner of the
+table raises ``cfg_wr_ready`` only for its own table ids; ``brn_top`` ORs the readies.
+Parameter tables use the word index as address. The network table uses
+``{row[7:0], word[4:0]}``, with words 0 to 17 of a row sent in order (words 0 to 15
+weights, 16 and 17 thresholds ``TH0 | TH1 << 16`` and ``TH2 | TH3 << 16``); the row is
+written to the network memory when word 17 is accepted.
+
+.. table:: Table owners
+
+   ================== ================================
+   Unit               Tables
+   ================== ================================
+   brn_ingress        INGRESS (0)
+   brn_shaper         SHAPER (1)
+   brn_coinc          WINDOW (2), RULE (3)
+   brn_feat           GAIN (4), THERMO (5)
+   brn_bnn            CLASSIFIER (6), NETWORK (8)
+   brn_tlm            PRESCALE (7)
+   ================== ================================
+
+Event links
+-----------
+
+.. table:: Event links
+
+   ================================ ====== ====================== ==========================================
+   Signal                           Width  From, to               Meaning
+   ================================ ====== ====================== ==========================================
+   smp_valid                        1      ingress to shaper      samples of this tick are valid
+   smp_slot                         2                             slot, channel of lane l is 4l + slot
+   smp_value                        60                            lane l in bits 15l+14:15l, signed ``v``
+   smp_trigger                      4                             lane l triggered on this sample
+   smp_tag                          34                            tag of this tick's samples
+   trig_valid                       4      ingress to coinc, hist channel trigger on lane l (same tick as smp)
+   trig_slot                        2
+   trig_tag                         34
+   pk_valid                         4      shaper to coinc        result on lane l
+   pk_channel                       16                            4 bits a lane
+   pk_tag                           136                           34 bits a lane, the trigger's tag
+   pk_height                        64                            16 bits a lane
+   pk_pileup, pk_settle             4, 4
+   m_evt_valid/ready/data           313    coinc to feat          event, below
+   m_fate_valid/ready/data          7      coinc to hist          fate (or NOCOINC, which is no fate)
+   created_valid, created_parity    1, 1   coinc to hist          a trigger was created (at most one a tick)
+   created_deadtime                 1                             that trigger is an overflow-tracker trigger with fate dead time
+   holds_parity                     2      coinc to hist          a slot or the tracker holds parity p
+   m_feat_valid/ready/data          270    feat to bnn            {raw[107:0], features[127:0], tag[33:0]}
+   m_fate_valid/ready/data          7      bnn to hist            fate
+   m_cls_valid/ready/data           184    bnn to tlm             {raw[107:0], runner-up score[17:0], winning score[17:0], class[4:0], ambiguous, tag[33:0]}
+   ================================ ====== ====================== ==========================================
+
+The event is packed as bits 33:0 tag, 49:34 hit mask, 55:50 pattern, 311:56 heights (channel c at
+``56 + 16c``), 312 pile-up (double hit) flag. Only events with the classify rule and no
+earlier fate leave the coincidence unit, so the flag is always 0 on the link and is kept
+for checking.
+
+Histogram and telemetry
+-----------------------
+
+.. table:: Histogram and telemetry links
+
+   ================================ ====== ======================================================
+   Signal                           Width  Meaning
+   ================================ ====== ======================================================
+   half_free                        2      hist to sys: half p is read out and cleared
+   half_closed_valid, _parity       1, 1   hist to sys and cfg: pulse when half p closes
+   classifier_paused                1      bnn to hist: close time-out does not count
+   m_half_valid/ready               1      hist to tlm: a closed half is ready; ready starts readout
+   m_half_parity                    1
+   m_half_flush                     1      the half was closed by the time-out
+   m_cnt_valid/ready/data/last      32     counters 0 to 63 in order, last on counter 63
+   m_cnt_invalid                    64     invalid map, valid with the last counter
+   hdr_parity                       1      tlm to sys: record to show
+   hdr_record                       224    sys to tlm, below
+   ================================ ====== ======================================================
+
+The period record ``hdr_record`` (224 bits) and ``hdr_chan_mask`` (16) describe the
+period of parity ``hdr_parity``. Lengths are valid once the period has ended.
+
+.. table:: Period record
+
+   ============ =========
+   Field        Bits
+   ============ =========
+   period_num   31:0
+   start_mtime  95:32
+   start_tick   127:96
+   length_sec   159:128
+   length_ticks 191:160
+   version      207:192
+   source       209:208
+   safe         210
+   mask_changed 211
+   reserved     223:212
+   ============ =========
+
+Configuration, banks and the classifier
+---------------------------------------
+
+.. table:: Configuration links
+
+   ================================== ====== ========================================================
+   Signal                             Width  Meaning
+   ================================== ====== ========================================================
+   init_done                          1      all ECC memories initialized (AND of the units' flags)
+   rec_wr_valid                       1      cfg to sys: write a bank record
+   rec_wr_bank                        1
+   rec_wr_source, _version            2, 16
+   rec_wr_intact, rec_wr_bad          1, 1
+   activate_valid                     1      cfg to sys: activate bank ``activate_bank`` now (forced boundary)
+   activate_bank, activate_safe       1, 1
+   activate_ready                     1      sys to cfg: the forced boundary has happened
+   swap_set_valid, swap_clear_valid   1, 1   cfg to sys: set or clear the pending swap to the shadow bank
+   reboot_req                         1      sys to cfg: REBOOT command or watchdog expiry (pulse)
+   cfg_busy                           1      cfg to sys: a flash sequence runs
+   boot_status                        10     cfg to sys: BOOT_STATUS bits 9:0
+   spi_div, flash_timeout             4, 16  sys to cfg: registers
+   reload_req_valid/ready             1      bnn to cfg: reload a network region
+   reload_req_bank, reload_req_region 1, 5
+   reload_done_valid, reload_done_ok  1, 1   cfg to bnn: the region was rewritten (ok) or the bank was marked bad
+   ================================== ====== ========================================================
+
+Latch-up supervisor
+-------------------
+
+``brn_sel`` gets ``sense_data``, ``sense_rail`` and ``sense_strobe`` from the ports, and
+from ``brn_sys`` the register values ``rail_en_req`` (4), ``chan_en_req`` (16),
+``rail_delta`` (48), ``rail_on_step`` (48), ``rail_chmask`` (64), ``chan_step`` (192),
+``rail_tol`` (12), ``rail_holdoff_ms`` (7), ``rail_settle`` (12), ``rail_mask_time`` (12),
+``rail_window`` (8), ``rail_base_shift`` (4), the commands ``cmd_clear_valid``,
+``cmd_notice_valid``, ``cmd_rail`` (2), ``cmd_value`` (12), and ``second_tick``. It drives
+``rail_en`` (4), ``chan_en`` (16, the port value, equal to ``chan_en_req``),
+``latchup_mask`` (16), ``rail_status`` (32, the RAIL_STATUS layout) and ``rail_dead_pulse``.
+
+Event log and activity
+----------------------
+
+Each unit that logs has ``m_log_valid``, ``m_log_ready`` and ``m_log_data`` (32). The
+telemetry unit takes ``BRN_NUM_LOG_SOURCES`` of them, in source order of the include
+file, with fixed priority to the lowest source. A unit that cannot hand over an entry
+keeps at most one waiting and counts the rest as dropped (``log_drop_pulse`` to sys).
+
+``brn_sys`` owns one clock gate for each of feat, bnn, hist, tlm and cfg (gate order
+of the include file). ``gate_request`` (5) from ``brn_top`` is each unit's ``busy`` ORed
+with every valid arriving at it; ``gclk`` (5) are the gated clocks. ``sram_select`` (3)
+are the network, queue and counter chip selects, counted in the activity registers.

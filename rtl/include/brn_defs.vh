@@ -1,0 +1,193 @@
+// ============================================================================
+// brn_defs.vh : shared widths, fields and codes of Beroun-BNN
+// ============================================================================
+`ifndef BRN_DEFS_VH
+`define BRN_DEFS_VH
+
+// ---- Clock and timebases ---------------------------------------------------
+`define BRN_TICKS_PER_SECOND     32'd64000000
+`define BRN_TICK_W               32
+`define BRN_MTIME_W              64
+`define BRN_PERIOD_NUM_W         32
+`define BRN_SECONDS_W            8
+
+// ---- Channels, streams and layers ------------------------------------------
+`define BRN_NUM_CHANNELS         16
+`define BRN_CHANNEL_W            4
+`define BRN_NUM_LANES            4
+`define BRN_LANE_W               2
+`define BRN_SAMPLE_W             14
+`define BRN_NUM_LAYERS           6
+`define BRN_LAYER_F1             3'd0
+`define BRN_LAYER_F2             3'd1
+`define BRN_LAYER_B1             3'd2
+`define BRN_LAYER_B2             3'd3
+`define BRN_LAYER_AC1            3'd4
+`define BRN_LAYER_AC2            3'd5
+`define BRN_NUM_RAILS            4
+`define BRN_RAIL_W               2
+`define BRN_SENSE_W              12
+
+// ---- Event tags -------------------------------------------------------------
+// A tag travels with every channel trigger and event: {bank, parity, time}.
+`define BRN_TAG_W                34
+`define BRN_TAG_TIME             31:0
+`define BRN_TAG_PARITY           32
+`define BRN_TAG_BANK             33
+
+// ---- Shaper results and event fields ----------------------------------------
+`define BRN_HEIGHT_W             16
+`define BRN_PATTERN_W            6
+`define BRN_EVENT_W              (`BRN_TAG_W + `BRN_NUM_CHANNELS + `BRN_PATTERN_W + `BRN_NUM_CHANNELS * `BRN_HEIGHT_W + 1)
+`define BRN_ENERGY_W             19
+`define BRN_LOG_W                9
+`define BRN_NUM_ENERGIES         6
+`define BRN_THERMO_LEVELS        19
+`define BRN_FEATURE_W            128
+`define BRN_RAW_W                (32 + `BRN_NUM_CHANNELS + `BRN_PATTERN_W + `BRN_NUM_ENERGIES * `BRN_LOG_W)
+`define BRN_FEAT_LINK_W          (`BRN_RAW_W + `BRN_FEATURE_W + `BRN_TAG_W)
+`define BRN_CLS_LINK_W           (`BRN_RAW_W + 2 * `BRN_SCORE_W + `BRN_CLASS_W + 1 + `BRN_TAG_W)
+`define BRN_PERIOD_RECORD_W      224
+`define BRN_GUARD_TICKS          32'd4112
+`define BRN_CLOSE_TIMEOUT        32'd1048576
+
+// ---- Rule table actions ------------------------------------------------------
+`define BRN_RULE_W               2
+`define BRN_RULE_NONE            2'd0
+`define BRN_RULE_CLASSIFY        2'd1
+`define BRN_RULE_VETO            2'd2
+
+// ---- Network ------------------------------------------------------------------
+`define BRN_NUM_CLASSES          32
+`define BRN_CLASS_W              5
+`define BRN_ROW_W                512
+`define BRN_ROW_BYTES            72
+`define BRN_NET_ROWS             136
+`define BRN_NET_ROW_ADDR_W       9
+`define BRN_L1_FIRST_ROW         8'd0
+`define BRN_L2_FIRST_ROW         8'd64
+`define BRN_L3_FIRST_ROW         8'd128
+`define BRN_THRESH_W             16
+`define BRN_SCORE_W              18
+
+// ---- Histogram counters of one half -------------------------------------------
+`define BRN_COUNTER_W            32
+`define BRN_COUNTER_IDX_W        6
+`define BRN_NUM_COUNTERS         64
+`define BRN_CNT_CLASS0           6'd0
+`define BRN_CNT_VETO             6'd32
+`define BRN_CNT_PILEUP           6'd33
+`define BRN_CNT_AMBIGUOUS        6'd34
+`define BRN_CNT_DEADTIME         6'd35
+`define BRN_CNT_RELOAD           6'd36
+`define BRN_CNT_TRIGGER          6'd37
+`define BRN_CNT_SINGLES0         6'd38
+`define BRN_CNT_NOCOINC          6'd54
+`define BRN_CNT_RAW_SENT         6'd55
+`define BRN_CNT_RAW_DROPPED      6'd56
+`define BRN_CNT_FLUSHED          6'd57
+
+// ---- Fate message: {parity, counter index} --------------------------------
+`define BRN_FATE_W               7
+
+// ---- Configuration write bus ------------------------------------------------
+`define BRN_CFG_TABLE_W          4
+`define BRN_CFG_ADDR_W           13
+`define BRN_CFG_DATA_W           32
+`define BRN_TABLE_INGRESS        4'd0
+`define BRN_TABLE_SHAPER         4'd1
+`define BRN_TABLE_WINDOW         4'd2
+`define BRN_TABLE_RULE           4'd3
+`define BRN_TABLE_GAIN           4'd4
+`define BRN_TABLE_THERMO         4'd5
+`define BRN_TABLE_CLASSIFIER     4'd6
+`define BRN_TABLE_PRESCALE       4'd7
+`define BRN_TABLE_NETWORK        4'd8
+
+// ---- Bank records -------------------------------------------------------------
+`define BRN_SOURCE_W             2
+`define BRN_SOURCE_NONE          2'd0
+`define BRN_SOURCE_A             2'd1
+`define BRN_SOURCE_B             2'd2
+`define BRN_SOURCE_SAFE          2'd3
+`define BRN_VERSION_W            16
+
+// ---- Configuration image ----------------------------------------------------
+`define BRN_IMAGE_MAGIC          32'h4E4E5242
+`define BRN_IMAGE_FORMAT         16'd1
+`define BRN_IMAGE_A_ADDR         24'h000000
+`define BRN_IMAGE_B_ADDR         24'h010000
+`define BRN_HEADER_BYTES         16
+`define BRN_PARAM_WORDS          160
+`define BRN_PARAM_BYTES          (4 * `BRN_PARAM_WORDS)
+`define BRN_NETWORK_BYTES        (`BRN_NET_ROWS * `BRN_ROW_BYTES)
+`define BRN_NUM_REGIONS          18
+`define BRN_REGION_ROWS          8
+`define BRN_REGION_TABLE_BYTES   (4 * `BRN_NUM_REGIONS)
+`define BRN_IMAGE_BYTES          (`BRN_HEADER_BYTES + `BRN_PARAM_BYTES + `BRN_NETWORK_BYTES + `BRN_REGION_TABLE_BYTES + 4)
+
+// ---- SPI flash commands -----------------------------------------------------
+`define BRN_SPI_READ             8'h03
+`define BRN_SPI_READ_STATUS      8'h05
+`define BRN_SPI_WRITE_ENABLE     8'h06
+`define BRN_SPI_PAGE_PROGRAM     8'h02
+`define BRN_SPI_SECTOR_ERASE     8'h20
+
+// ---- Event log -------------------------------------------------------------
+`define BRN_LOG_CODE_W           8
+`define BRN_LOG_ARG_W            24
+`define BRN_LOG_W_ENTRY          (`BRN_LOG_CODE_W + `BRN_LOG_ARG_W)
+`define BRN_NUM_LOG_SOURCES      6
+`define BRN_LOG_SRC_SYS          0
+`define BRN_LOG_SRC_CFG          1
+`define BRN_LOG_SRC_SEL          2
+`define BRN_LOG_SRC_HIST         3
+`define BRN_LOG_SRC_BNN          4
+`define BRN_LOG_SRC_SCRUB        5
+`define BRN_EV_PPS_JUMP          8'h01
+`define BRN_EV_TIME_LOADED       8'h02
+`define BRN_EV_WATCHDOG          8'h03
+`define BRN_EV_BOUNDARY_DEFER    8'h04
+`define BRN_EV_FSM_RECOVER       8'h05
+`define BRN_EV_BOOT_GOOD         8'h10
+`define BRN_EV_IMAGE_BAD         8'h11
+`define BRN_EV_SAFE_MODE         8'h12
+`define BRN_EV_FLASH_TIMEOUT     8'h13
+`define BRN_EV_ACTIVATE          8'h14
+`define BRN_EV_RAIL_TRIP         8'h20
+`define BRN_EV_RAIL_REPOWER      8'h21
+`define BRN_EV_RAIL_PERM_OFF     8'h22
+`define BRN_EV_RAIL_CLEARED      8'h23
+`define BRN_EV_ACQUIRE_FAIL      8'h24
+`define BRN_EV_COUNTER_UE        8'h30
+`define BRN_EV_CLOSE_FLUSH       8'h31
+`define BRN_EV_WEIGHT_UE         8'h40
+`define BRN_EV_TABLE_UE          8'h41
+`define BRN_EV_SCRUB_CE          8'h50
+`define BRN_EV_LOG_OVERFLOW      8'hFF
+
+// ---- Packets ------------------------------------------------------------------
+`define BRN_PKT_HIST             8'd1
+`define BRN_PKT_RAW              8'd2
+`define BRN_PKT_HOUSEKEEPING     8'd3
+`define BRN_PKT_LOG              8'd4
+`define BRN_PKT_FORMAT           8'd1
+`define BRN_HIST_PAYLOAD_WORDS   16'd74
+`define BRN_HIST_HEADER_WORDS    10
+
+// ---- Clock-gated units ----------------------------------------------------
+`define BRN_NUM_GATES            5
+`define BRN_GATE_FEAT            0
+`define BRN_GATE_BNN             1
+`define BRN_GATE_HIST            2
+`define BRN_GATE_TLM             3
+`define BRN_GATE_CFG             4
+`define BRN_NUM_SELECTS          3
+`define BRN_SELECT_NETWORK       0
+`define BRN_SELECT_QUEUE         1
+`define BRN_SELECT_COUNTERS      2
+
+// ---- SECDED codeword width for up to 247 data bits ------------------------------
+`define BRN_ECC_W(w) ((w) + 1 + (((w) <= 1) ? 2 : ((w) <= 4) ? 3 : ((w) <= 11) ? 4 : ((w) <= 26) ? 5 : ((w) <= 57) ? 6 : ((w) <= 120) ? 7 : 8))
+
+`endif
