@@ -1,0 +1,264 @@
+Shared primitives
+-----------------
+
+Every unit builds its memories, clock gates, synchronizers, CRCs and triplicated
+registers from one library of primitives. The library is plain Verilog-2005 with
+one clock (``clk``) and a synchronous active-low reset (``rst_n``). The RAM
+wrappers and the clock gate have two versions with the same module name and
+ports. The behavioral version is used in simulation, and the version under
+``rtl/lib/macro`` maps to IHP SG13G2 cells in synthesis.
+
+SECDED code
+~~~~~~~~~~~
+
+``brn_secded_enc`` and ``brn_secded_dec`` implement an extended Hamming code for
+any data width ``DATA_W``. The code has r check bits, the smallest r with
+2^r >= ``DATA_W`` + r + 1, and one overall parity bit. Both modules are purely
+combinational. The codeword widths used in the design are listed below.
+
+======== =========== ==========
+DATA_W   Check bits  CODE_W
+======== =========== ==========
+16       5           22
+32       6           39
+64       7           72
+128      8           137
+======== =========== ==========
+
+The codeword is laid out as follows.
+
+=============================== =============================================
+Bits                            Content
+=============================== =============================================
+``[DATA_W-1:0]``                data, unchanged
+``[DATA_W+r-1:DATA_W]``         Hamming check bits, check bit j at bit DATA_W+j
+``[CODE_W-1]``                  overall parity (XOR of all other bits)
+=============================== =============================================
+
+In Hamming numbering, check bit j sits at position 2^j and the data bits take
+the remaining positions 3, 5, 6, 7, 9 and so on in ascending order of data bit.
+Check bit j is the XOR of the data bits whose position has bit j set. The
+all-zero data word encodes to the all-zero codeword, which is the word every ECC
+memory is initialized to.
+
+The decoder forms the syndrome s from the check bits and the parity p over the
+whole codeword. Its outputs follow the table below.
+
+============================= ============= ================= =====================
+Condition                     ``corrected`` ``uncorrectable`` ``data``
+============================= ============= ================= =====================
+s = 0, p = 0                  0             0                 as stored
+p = 1, s from 0 to DATA_W+r   1             0                 single error repaired
+s != 0, p = 0                 0             1                 not valid
+p = 1, s past DATA_W+r        0             1                 not valid
+============================= ============= ================= =====================
+
+A single flipped bit, wherever it is in the codeword, is always corrected and
+every double error is flagged uncorrectable. Three or more errors can be
+miscorrected, as with any SECDED code.
+
+RAM wrappers
+~~~~~~~~~~~~
+
+``brn_ram_1p`` has one port and ``brn_ram_2p`` has a read-only port A and a
+read/write port B. Both read synchronously with a latency of one cycle. The read
+data appears in the cycle after the read and holds until the next read on that
+port, so writes and idle cycles leave it unchanged. The ports are listed below.
+
+==================== ==== ==================================================
+Port                 Dir  Description
+==================== ==== ==================================================
+``cs``               in   one-port select (``brn_ram_1p``)
+``we``               in   write when ``cs`` is asserted, else read
+``addr``             in   word address, ``ADDR_W`` bits
+``wdata``            in   write data, ``WIDTH`` bits
+``rdata``            out  read data, valid the cycle after ``cs && !we``
+``a_rd_en``          in   port A read (``brn_ram_2p``)
+``a_rd_addr``        in   port A address
+``a_rd_data``        out  port A data, valid the cycle after ``a_rd_en``
+``b_cs``, ``b_we``   in   port B select and write enable
+``b_addr``           in   port B address
+``b_wdata``          in   port B write data
+``b_rdata``          out  port B data, valid the cycle after ``b_cs && !b_we``
+==================== ==== ==================================================
+
+A read on port A and a write on port B to the same address in one cycle return
+the old word on port A (read-first). The behavioral memory array is named
+``mem`` so that testbenches can reach every word through public signal access.
+
+The synthesis version keeps arrays of at most 4,096 bits in flops. Larger arrays
+are tiled in width over the macros below. Unused data columns are written with
+zero and ignored on read, unused address bits are tied low, and the BIST pins
+are tied off.
+
+=================================== ============================================
+Geometry                            Implementation
+=================================== ============================================
+one port, up to 64 words            ``RM_IHPSG13_1P_64x64`` tiles
+one port, up to 256 words, <= 48 b  one ``RM_IHPSG13_1P_256x48``
+one port, up to 256 words, wider    ``RM_IHPSG13_1P_256x64`` tiles
+one port, up to 512 words           ``RM_IHPSG13_1P_512x64`` tiles
+one port, up to 1,024 / 2,048 words ``RM_IHPSG13_1P_1024x64`` / ``2048x64`` tiles
+two ports, 65 to 1,024 words        ``RM_IHPSG13_2P_<depth>x<8, 16 or 32>`` tiles
+any other geometry                  flops
+=================================== ============================================
+
+For example, the 512 x 640 network memory becomes ten 512x64 macros, and a
+128 x 39 or 256 x 39 memory becomes one 256x48 macro. Macro port A of a two-port
+macro only reads. The behavioral model and the kit's functional two-port model
+both read first on a same-address collision.
+
+ECC RAM wrappers
+~~~~~~~~~~~~~~~~
+
+``brn_ecc_ram_1p`` and ``brn_ecc_ram_2p`` put the SECDED code around a RAM
+wrapper and add zero initialization and a scrub port. The ports of the one-port
+wrapper are listed below.
+
+=========================== ==== =====================================================
+Port                        Dir  Description
+=========================== ==== =====================================================
+``init_done``               out  initialization complete, stays high until reset
+``s_req_valid``             in   functional request
+``s_req_ready``             out  equal to ``init_done``
+``s_req_we``                in   write (1) or read (0)
+``s_req_addr``              in   word address
+``s_req_wdata``             in   write data, ``DATA_W`` bits
+``rsp_valid``               out  read response, exactly two cycles after the read
+``rsp_data``                out  corrected read data
+``rsp_corrected``           out  a single error was corrected in this word
+``rsp_uncorrectable``       out  the word has an uncorrectable error
+``s_scrub_valid``           in   scrub read request
+``s_scrub_ready``           out  scrub read granted
+``s_scrub_addr``            in   word to scrub
+``scrub_rsp_valid``         out  scrub result, exactly two cycles after the grant
+``scrub_rsp_addr``          out  word the result belongs to
+``scrub_rsp_corrected``     out  single error found, write-back scheduled
+``scrub_rsp_uncorrectable`` out  uncorrectable error found, no write-back
+``scrub_waiting``           out  scrub access blocked by a functional request
+``cs_active``               out  RAM chip select, for activity counting
+=========================== ==== =====================================================
+
+The two-port wrapper has a read-only port A (``a_rd_en``, ``a_rd_addr``,
+``a_rsp_valid``, ``a_rsp_data``, ``a_rsp_corrected``, ``a_rsp_uncorrectable``)
+with the same two-cycle latency. Its port B carries the functional writes
+(``s_wr_valid``, ``s_wr_ready``, ``s_wr_addr``, ``s_wr_data``), the
+initialization, the scrub reads and the write-backs. It reports ``a_cs_active``
+and ``b_cs_active``. Port A has no ready signal. A port A read before
+``init_done`` is dropped and gets no response.
+
+**Initialization.** While ``rst_n`` is low the RAM is not selected and every
+ready output is low. From the first cycle after reset the wrapper writes the
+zero codeword to one word per cycle, from address 0 up to ``DEPTH``-1, and
+``init_done`` rises in cycle ``DEPTH`` after reset. A request presented during
+initialization waits and is accepted in the first cycle with ``init_done``.
+
+**Reads.** A functional read accepted in cycle t is presented to the RAM in
+cycle t. The raw codeword leaves the RAM in cycle t+1 and is registered, and the
+decoded result is valid in cycle t+2. Requests are accepted every cycle after
+initialization, so reads and writes run at full rate.
+
+============ ================================================================
+Cycle        Event
+============ ================================================================
+t            request accepted, RAM selected
+t+1          RAM output valid, registered at the end of the cycle
+t+2          ``rsp_valid`` (or ``scrub_rsp_valid``) with decoded data and flags
+t+3 or later scrub write-back, in the first cycle without a functional request
+============ ================================================================
+
+**Scrub.** Functional requests always win the port. ``s_scrub_ready`` is high
+only in a cycle without a functional request (``s_req_valid`` or
+``s_wr_valid`` low), after initialization, and while no earlier scrub read or
+its write-back is outstanding, so one scrub access is in flight at a time. Note
+that ``s_scrub_ready`` depends combinationally on the functional valid. A scrub
+read that finds a correctable error writes the corrected codeword back in the
+first cycle from t+3 on without a functional request. Uncorrectable words are
+reported and never written back.
+
+A functional write to the scrubbed address accepted after the scrub read
+(cycle t+1 or later) and before the write-back cancels the write-back, so the
+newer data is never overwritten. A write to any other address does not affect
+it. A functional read of the scrubbed word before the write-back returns the
+corrected data with ``rsp_corrected`` set.
+
+``scrub_waiting`` is high in a cycle where a functional request holds the port
+while either a write-back is pending or a scrub request could otherwise be
+granted. It is combinational from the functional valid, so an owner that yields
+a cycle must register it first. With ``SCRUB_EN`` = 0, ``s_scrub_ready``,
+``scrub_waiting`` and the scrub responses are held low.
+
+A reset in mid-operation drops every outstanding response and write-back and
+starts a new initialization pass.
+
+FIFO
+~~~~
+
+``brn_fifo`` is a first-word-fall-through FIFO of ``DEPTH`` words on flops.
+``m_valid`` is high whenever the FIFO holds a word and ``m_data`` is the oldest
+word. ``count`` is the number of stored words and must be ``COUNT_W`` bits wide
+enough to hold ``DEPTH``.
+
+``s_ready`` is a registered not-full flag. A full FIFO does not accept a word in
+the cycle it pops one, so ``s_ready`` never depends on ``m_ready``. A FIFO of two
+or more words sustains one transfer per cycle in and out, and a one-word FIFO
+moves one word every second cycle. ``s_ready`` is low while ``rst_n`` is low and
+in the first cycle after reset.
+
+Clock gate
+~~~~~~~~~~
+
+``brn_clock_gate`` gates ``clk`` with a latch that is transparent while
+``clk`` is low, so ``gclk`` = ``clk`` AND the latched (``enable`` OR
+``force_on``). Changes of the enables while ``clk`` is high take effect from the
+next rising edge. The synthesis version is the ``sg13g2_lgcp_1`` cell. It is the
+only latch in the design and the only black box in elaboration checks.
+
+Synchronizer
+~~~~~~~~~~~~
+
+``brn_sync`` is a chain of ``STAGES`` flops per bit of ``WIDTH``, reset to
+``RESET_VALUE``. A change of ``d`` appears on ``q`` ``STAGES`` cycles later.
+``RESET_VALUE`` is ``WIDTH`` bits wide and should be given as a sized constant.
+
+CRC-32
+~~~~~~
+
+``brn_crc32`` computes one combinational CRC-32 update of ``DATA_W`` bits (8 and
+32 are used) with the reflected polynomial 0xEDB88320 of zlib. Data bit 0 is
+shifted in first, so a 32-bit word carries the byte stream in little-endian
+order (``data[7:0]`` first). The caller keeps the CRC register, starts it at
+0xFFFFFFFF, and sends the inverted final value.
+
+TMR register
+~~~~~~~~~~~~
+
+``brn_tmr_reg`` holds three copies (``copy_a_reg``, ``copy_b_reg``,
+``copy_c_reg``) of a ``WIDTH``-bit register, reset to ``RESET_VALUE``. Every
+cycle each copy loads ``wdata`` when ``we`` is high and the bitwise majority of
+the three copies otherwise. ``q`` is the majority, so an upset in one copy never
+changes ``q`` and is repaired on the next clock edge. ``mismatch`` is high while
+any copy differs. The copies and the voter carry ``keep`` and ``dont_touch``
+attributes so that synthesis does not merge them.
+
+Checkers
+~~~~~~~~
+
+Bound checkers attach to every ``brn_fifo`` and ECC RAM instance. Each rule below
+is a concurrent assertion and is disabled while ``rst_n`` is low.
+
+=============== =================================================================
+Block           Rules
+=============== =================================================================
+``brn_fifo``    no push accepted when full, ``m_valid`` exactly when not empty,
+                count within ``DEPTH`` and following push and pop, output word
+                held until taken, a word pushed into an empty FIFO appears next
+                cycle, source word held with ``s_valid`` until taken
+ECC RAMs        no request, scrub or read accepted before ``init_done``,
+                ``init_done`` never falls, response exactly two cycles after each
+                read and never otherwise, scrub response with its address two
+                cycles after each grant, scrub only in a cycle without a
+                functional request, write-back only after a corrected scrub read
+                of that word, never after a functional write to it, never beside
+                a functional request, and always in the first free cycle
+=============== =================================================================

@@ -1,0 +1,446 @@
+// ============================================================================
+// tb_ecc_ram_1p.cpp : brn_ecc_ram_1p init, latency, scrub and upsets
+// ============================================================================
+
+#include <deque>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vbrn_ecc_ram_1p.h"
+#include "Vbrn_ecc_ram_1p___024root.h"
+#include "tb_lib_util.h"
+#include "verilated.h"
+
+#if !defined(TB_DATA_W) || !defined(TB_DEPTH) || !defined(TB_SCRUB_EN)
+#error "TB_DATA_W, TB_DEPTH and TB_SCRUB_EN must describe the build"
+#endif
+
+namespace {
+
+constexpr int kDataW = TB_DATA_W;
+constexpr int kDepth = TB_DEPTH;
+constexpr bool kScrub = TB_SCRUB_EN != 0;
+constexpr uint64_t kDataMask = kDataW >= 64 ? ~uint64_t{0} : (uint64_t{1} << kDataW) - 1;
+
+// Word contents are taken when the read is accepted
+struct Expected {
+  uint64_t due;
+  int addr;
+  uint64_t data;
+  std::size_t flipped;
+};
+
+struct Bench {
+  VerilatedContext context;
+  std::unique_ptr<Vbrn_ecc_ram_1p> top;
+  SecdedReference reference{kDataW};
+  std::mt19937_64 rng{0xecc1u + kDataW};
+
+  // Model: written data and the bits flipped since, per word
+  std::vector<uint64_t> data = std::vector<uint64_t>(kDepth, 0);
+  std::vector<Bits> damage = std::vector<Bits>(kDepth);
+  std::deque<Expected> reads;
+  std::deque<Expected> scrubs;
+  uint64_t now = 0;
+  std::string fault;
+
+  Bench(int argc, char** argv) {
+    setup_context(context, argc, argv);
+    top = std::make_unique<Vbrn_ecc_ram_1p>(&context);
+    top->clk = 0;
+    idle();
+    top->eval();
+  }
+
+  void idle() {
+    top->s_req_valid = 0;
+    top->s_req_we = 0;
+    top->s_scrub_valid = 0;
+  }
+
+  auto& word(int addr) { return top->rootp->brn_ecc_ram_1p__DOT__u_ram__DOT__mem[addr]; }
+
+  Bits stored(int addr) { return get_bits(word(addr), reference.code_w); }
+
+  Bits encoded(uint64_t value) {
+    Bits bits;
+    for (int index = 0; index < kDataW; ++index) bits[index] = (value >> index) & 1;
+    return reference.encode(bits);
+  }
+
+  void inject(int addr, int bit) {
+    Bits value = stored(addr);
+    value.flip(bit);
+    set_bits(word(addr), value, reference.code_w);
+    damage[addr].flip(bit);
+  }
+
+  void note(const std::string& text) {
+    if (fault.empty()) fault = text + " at cycle " + std::to_string(now);
+  }
+
+  // One clock: check outputs against the model, record what was accepted, clock
+  void cycle() {
+    top->eval();
+    if (!top->rsp_valid && !reads.empty() && reads.front().due == now) note("read response missing");
+    if (top->rsp_valid) {
+      if (reads.empty() || reads.front().due != now) {
+        note("unexpected read response");
+      } else {
+        const Expected expected = reads.front();
+        reads.pop_front();
+        const std::size_t flipped = expected.flipped;
+        if (flipped <= 1 && top->rsp_data != expected.data) note("read data wrong");
+        if (top->rsp_corrected != (flipped == 1)) note("rsp_corrected wrong");
+        if (top->rsp_uncorrectable != (flipped == 2)) note("rsp_uncorrectable wrong");
+      }
+    }
+    if (!top->scrub_rsp_valid && !scrubs.empty() && scrubs.front().due == now) note("scrub response missing");
+    if (top->scrub_rsp_valid) {
+      if (scrubs.empty() || scrubs.front().due != now) {
+        note("unexpected scrub response");
+      } else {
+        const Expected expected = scrubs.front();
+        scrubs.pop_front();
+        const std::size_t flipped = expected.flipped;
+        if (top->scrub_rsp_addr != expected.addr) note("scrub response address wrong");
+        if (top->scrub_rsp_corrected != (flipped == 1)) note("scrub_rsp_corrected wrong");
+        if (top->scrub_rsp_uncorrectable != (flipped == 2)) note("scrub_rsp_uncorrectable wrong");
+      }
+    }
+    if (top->s_req_valid && top->s_req_ready) {
+      if (top->s_req_we) {
+        data[top->s_req_addr] = top->s_req_wdata & kDataMask;
+        damage[top->s_req_addr].reset();
+      } else {
+        const int addr = top->s_req_addr;
+        reads.push_back({now + 2, addr, data[addr], damage[addr].count()});
+      }
+    }
+    if (top->s_scrub_valid && top->s_scrub_ready) {
+      const int addr = top->s_scrub_addr;
+      scrubs.push_back({now + 2, addr, data[addr], damage[addr].count()});
+    }
+    top->clk = 1;
+    top->eval();
+    top->clk = 0;
+    top->eval();
+    ++now;
+  }
+
+  void idle_cycles(int count) {
+    idle();
+    for (int index = 0; index < count; ++index) cycle();
+  }
+
+  void request(bool write, int addr, uint64_t value) {
+    top->s_req_valid = 1;
+    top->s_req_we = write;
+    top->s_req_addr = addr;
+    top->s_req_wdata = value;
+  }
+
+  // Reset and wait for init; returns cycles from reset release to init_done
+  int reset_and_init(bool request_during_init) {
+    top->rst_n = 0;
+    idle();
+    // Ports are closed from the first clock edge in reset on
+    for (int index = 0; index < 3; ++index) {
+      top->s_req_valid = 1;
+      top->s_scrub_valid = 1;
+      top->clk = 1;
+      top->eval();
+      top->clk = 0;
+      top->eval();
+      if (top->s_req_ready || top->s_scrub_ready || top->rsp_valid || top->scrub_rsp_valid)
+        note("port open in reset");
+    }
+    reads.clear();
+    scrubs.clear();
+    top->rst_n = 1;
+    int cycles = 0;
+    while (cycles < 4 * kDepth + 10) {
+      top->s_req_valid = request_during_init;
+      top->s_req_we = 1;
+      top->s_req_addr = 1;
+      top->s_req_wdata = 0x1234 & kDataMask;
+      top->s_scrub_valid = request_during_init && kScrub;
+      top->s_scrub_addr = 1;
+      top->eval();
+      if (top->init_done) break;
+      if (top->s_req_ready || top->s_scrub_ready) note("ready before init_done");
+      if (!top->cs_active) note("init pass skipped a cycle");
+      top->clk = 1;
+      top->eval();
+      top->clk = 0;
+      top->eval();
+      ++cycles;
+    }
+    idle();
+    top->eval();
+    for (int addr = 0; addr < kDepth; ++addr) {
+      data[addr] = 0;
+      damage[addr].reset();
+    }
+    return cycles;
+  }
+
+  void scramble() {
+    for (int addr = 0; addr < kDepth; ++addr) {
+      Bits value;
+      for (int index = 0; index < reference.code_w; ++index) value[index] = rng() & 1;
+      set_bits(word(addr), value, reference.code_w);
+    }
+  }
+
+  uint64_t random_data() { return rng() & kDataMask; }
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Bench bench(argc, argv);
+  TestReport report;
+  const std::string suffix = "_w" + std::to_string(kDataW) + "_d" + std::to_string(kDepth);
+  auto finish_case = [&](const std::string& name, std::string reason) {
+    if (reason.empty()) reason = bench.fault;
+    bench.fault.clear();
+    report.end(bench.context, name + suffix, reason);
+  };
+
+  // ---- Zero initialization -------------------------------------------------
+  report.begin(bench.context);
+  {
+    std::string reason;
+    bench.scramble();
+    const int cycles = bench.reset_and_init(true);
+    if (cycles != kDepth) reason = "init_done after " + std::to_string(cycles) + " cycles";
+    for (int addr = 0; addr < kDepth && reason.empty(); ++addr)
+      if (bench.stored(addr).any()) reason = "word " + std::to_string(addr) + " not zero after init";
+    for (int addr = 0; addr < kDepth; ++addr) {
+      bench.request(false, addr, 0);
+      bench.cycle();
+    }
+    bench.idle_cycles(3);
+    finish_case("ecc1p_zero_init_and_no_early_accept", reason);
+  }
+
+  // ---- Random traffic and latency ------------------------------------------
+  report.begin(bench.context);
+  {
+    std::string reason;
+    std::uniform_int_distribution<int> addr_pick(0, kDepth - 1);
+    for (int count = 0; count < 20000 && bench.fault.empty(); ++count) {
+      const int kind = bench.rng() % 4;
+      if (kind == 0) bench.idle();
+      else bench.request(kind == 1, addr_pick(bench.rng), bench.random_data());
+      bench.cycle();
+      if (kind != 0 && !bench.top->s_req_ready) reason = "request refused after init";
+    }
+    bench.idle_cycles(3);
+    finish_case("ecc1p_random_traffic_latency", reason);
+  }
+
+  // ---- Single upsets seen by functional reads ------------------------------
+  report.begin(bench.context);
+  {
+    std::string reason;
+    for (int bit = 0; bit < bench.reference.code_w && bench.fault.empty(); ++bit) {
+      const int addr = bit % kDepth;
+      bench.request(true, addr, bench.random_data());
+      bench.cycle();
+      bench.idle_cycles(1);
+      bench.inject(addr, bit);
+      bench.request(false, addr, 0);
+      bench.cycle();
+      bench.idle_cycles(3);
+      if (bench.stored(addr) == bench.encoded(bench.data[addr])) reason = "functional read repaired the word";
+    }
+    finish_case("ecc1p_read_corrects_every_bit", reason);
+  }
+
+  if (kScrub) {
+    auto scrub = [&](int addr) {
+      bench.idle();
+      bench.top->s_scrub_valid = 1;
+      bench.top->s_scrub_addr = addr;
+      bench.top->eval();
+      const bool granted = bench.top->s_scrub_ready;
+      bench.cycle();
+      bench.top->s_scrub_valid = 0;
+      return granted;
+    };
+
+    // ---- Scrub repairs a planted error -------------------------------------
+    report.begin(bench.context);
+    {
+      std::string reason;
+      for (int bit = 0; bit < bench.reference.code_w && reason.empty() && bench.fault.empty(); ++bit) {
+        const int addr = (bit * 7) % kDepth;
+        const uint64_t value = bench.random_data();
+        bench.request(true, addr, value);
+        bench.cycle();
+        bench.idle_cycles(1);
+        bench.inject(addr, bit);
+        if (!scrub(addr)) reason = "scrub not granted in a free cycle";
+        bench.idle_cycles(2);
+        // The scrub response has been checked; the model now expects the repair
+        bench.damage[addr].reset();
+        bench.idle_cycles(1);
+        if (reason.empty() && bench.stored(addr) != bench.encoded(value))
+          reason = "word not written back at bit " + std::to_string(bit);
+      }
+      finish_case("ecc1p_scrub_repairs_single_error", reason);
+    }
+
+    // ---- Write-back cancelled by a racing write ----------------------------
+    report.begin(bench.context);
+    {
+      std::string reason;
+      // Write lands 1, 2, 3 or 6 cycles after the scrub read; the later ones hold the port
+      const int delays[] = {1, 2, 3, 6};
+      for (int delay : delays) {
+        const int addr = 3 % kDepth;
+        const uint64_t old_value = bench.random_data();
+        const uint64_t new_value = bench.random_data();
+        bench.request(true, addr, old_value);
+        bench.cycle();
+        bench.idle_cycles(1);
+        bench.inject(addr, 5);
+        scrub(addr);
+        bool waiting_seen = false;
+        for (int gap = 1; gap < delay; ++gap) {
+          bench.request(false, (addr + 1) % kDepth, 0);
+          bench.top->eval();
+          if (gap >= 3 && bench.top->scrub_waiting) waiting_seen = true;
+          bench.cycle();
+        }
+        bench.request(true, addr, new_value);
+        bench.cycle();
+        bench.idle_cycles(6);
+        if (reason.empty() && bench.stored(addr) != bench.encoded(new_value))
+          reason = "stale write-back after a write " + std::to_string(delay) + " cycles on";
+        if (reason.empty() && delay == 6 && !waiting_seen) reason = "scrub_waiting low while write-back blocked";
+      }
+      finish_case("ecc1p_writeback_cancelled_by_same_address_write", reason);
+    }
+
+    // ---- Write-back kept beside a write elsewhere --------------------------
+    report.begin(bench.context);
+    {
+      std::string reason;
+      const int delays[] = {1, 2};
+      for (int delay : delays) {
+        const int addr = 4 % kDepth;
+        const int other = 5 % kDepth;
+        const uint64_t value = bench.random_data();
+        const uint64_t other_value = bench.random_data();
+        bench.request(true, addr, value);
+        bench.cycle();
+        bench.idle_cycles(1);
+        bench.inject(addr, 9 % bench.reference.code_w);
+        scrub(addr);
+        for (int gap = 1; gap < delay; ++gap) bench.idle_cycles(1);
+        bench.request(true, other, other_value);
+        bench.cycle();
+        bench.idle_cycles(1);
+        bench.damage[addr].reset();
+        bench.idle_cycles(4);
+        if (reason.empty() && bench.stored(addr) != bench.encoded(value)) reason = "write-back lost beside another write";
+        if (reason.empty() && bench.stored(other) != bench.encoded(other_value)) reason = "other word wrong";
+      }
+      finish_case("ecc1p_writeback_kept_beside_other_write", reason);
+    }
+
+    // ---- Uncorrectable word ------------------------------------------------
+    report.begin(bench.context);
+    {
+      std::string reason;
+      const int addr = 6 % kDepth;
+      bench.request(true, addr, bench.random_data());
+      bench.cycle();
+      bench.idle_cycles(1);
+      bench.inject(addr, 0);
+      bench.inject(addr, bench.reference.code_w - 2);
+      const Bits damaged = bench.stored(addr);
+      scrub(addr);
+      bench.idle_cycles(8);
+      if (bench.stored(addr) != damaged) reason = "uncorrectable word was written back";
+      bench.request(false, addr, 0);
+      bench.cycle();
+      bench.idle_cycles(3);
+      finish_case("ecc1p_uncorrectable_reported_not_written", reason);
+    }
+
+    // ---- Functional requests win the port ----------------------------------
+    report.begin(bench.context);
+    {
+      std::string reason;
+      bench.top->s_scrub_valid = 1;
+      bench.top->s_scrub_addr = 2;
+      for (int count = 0; count < 5; ++count) {
+        bench.request(false, count % kDepth, 0);
+        bench.top->s_scrub_valid = 1;
+        bench.top->eval();
+        if (bench.top->s_scrub_ready) reason = "scrub granted beside a request";
+        if (!bench.top->scrub_waiting) reason = "scrub_waiting low while blocked";
+        bench.cycle();
+      }
+      bench.top->s_req_valid = 0;
+      bench.top->eval();
+      if (reason.empty() && !bench.top->s_scrub_ready) reason = "scrub not granted in the free cycle";
+      if (reason.empty() && bench.top->scrub_waiting) reason = "scrub_waiting high in a free cycle";
+      bench.cycle();
+      bench.idle_cycles(4);
+      finish_case("ecc1p_functional_priority", reason);
+    }
+  } else {
+    // ---- Scrub port tied off -----------------------------------------------
+    report.begin(bench.context);
+    {
+      std::string reason;
+      for (int count = 0; count < 20 && reason.empty(); ++count) {
+        bench.idle();
+        bench.top->s_scrub_valid = 1;
+        bench.top->s_scrub_addr = count % kDepth;
+        bench.top->eval();
+        if (bench.top->s_scrub_ready || bench.top->scrub_waiting || bench.top->scrub_rsp_valid)
+          reason = "scrub port active with SCRUB_EN=0";
+        bench.cycle();
+      }
+      bench.idle_cycles(2);
+      finish_case("ecc1p_scrub_disabled", reason);
+    }
+  }
+
+  // ---- Reset in mid-traffic ------------------------------------------------
+  report.begin(bench.context);
+  {
+    std::string reason;
+    for (int count = 0; count < 200; ++count) {
+      bench.request(bench.rng() & 1, bench.rng() % kDepth, bench.random_data());
+      bench.top->s_scrub_valid = kScrub && (bench.rng() & 1);
+      bench.top->s_scrub_addr = bench.rng() % kDepth;
+      bench.cycle();
+    }
+    bench.inject(0, 1);
+    const int cycles = bench.reset_and_init(true);
+    if (cycles != kDepth) reason = "init after reset took " + std::to_string(cycles) + " cycles";
+    for (int addr = 0; addr < kDepth && reason.empty(); ++addr)
+      if (bench.stored(addr).any()) reason = "word " + std::to_string(addr) + " not zero after reset";
+    // Access in the first cycle with init_done
+    bench.request(true, 1, 0x77 & kDataMask);
+    bench.top->eval();
+    if (reason.empty() && !bench.top->s_req_ready) reason = "first request after init refused";
+    bench.cycle();
+    bench.request(false, 1, 0);
+    bench.cycle();
+    bench.idle_cycles(3);
+    finish_case("ecc1p_reset_mid_traffic", reason);
+  }
+
+  bench.top->final();
+  return report.finish();
+}

@@ -1,0 +1,375 @@
+// ============================================================================
+// tb_ecc_ram_2p.cpp : brn_ecc_ram_2p init, latency, scrub and upsets
+// ============================================================================
+
+#include <deque>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vbrn_ecc_ram_2p.h"
+#include "Vbrn_ecc_ram_2p___024root.h"
+#include "tb_lib_util.h"
+#include "verilated.h"
+
+#if !defined(TB_DATA_W) || !defined(TB_DEPTH)
+#error "TB_DATA_W and TB_DEPTH must describe the build"
+#endif
+
+namespace {
+
+constexpr int kDataW = TB_DATA_W;
+constexpr int kDepth = TB_DEPTH;
+constexpr uint64_t kDataMask = kDataW >= 64 ? ~uint64_t{0} : (uint64_t{1} << kDataW) - 1;
+
+// Word contents are taken when the read is accepted
+struct Expected {
+  uint64_t due;
+  int addr;
+  uint64_t data;
+  std::size_t flipped;
+};
+
+struct Bench {
+  VerilatedContext context;
+  std::unique_ptr<Vbrn_ecc_ram_2p> top;
+  SecdedReference reference{kDataW};
+  std::mt19937_64 rng{0xecc2u + kDataW};
+
+  std::vector<uint64_t> data = std::vector<uint64_t>(kDepth, 0);
+  std::vector<Bits> damage = std::vector<Bits>(kDepth);
+  std::deque<Expected> reads;
+  std::deque<Expected> scrubs;
+  uint64_t now = 0;
+  std::string fault;
+
+  Bench(int argc, char** argv) {
+    setup_context(context, argc, argv);
+    top = std::make_unique<Vbrn_ecc_ram_2p>(&context);
+    top->clk = 0;
+    idle();
+    top->eval();
+  }
+
+  void idle() {
+    top->a_rd_en = 0;
+    top->s_wr_valid = 0;
+    top->s_scrub_valid = 0;
+  }
+
+  auto& word(int addr) { return top->rootp->brn_ecc_ram_2p__DOT__u_ram__DOT__mem[addr]; }
+
+  Bits stored(int addr) { return get_bits(word(addr), reference.code_w); }
+
+  Bits encoded(uint64_t value) {
+    Bits bits;
+    for (int index = 0; index < kDataW; ++index) bits[index] = (value >> index) & 1;
+    return reference.encode(bits);
+  }
+
+  void inject(int addr, int bit) {
+    Bits value = stored(addr);
+    value.flip(bit);
+    set_bits(word(addr), value, reference.code_w);
+    damage[addr].flip(bit);
+  }
+
+  void note(const std::string& text) {
+    if (fault.empty()) fault = text + " at cycle " + std::to_string(now);
+  }
+
+  void check_response(std::deque<Expected>& queue, bool valid, const char* what) {
+    if (!valid && !queue.empty() && queue.front().due == now) note(std::string(what) + " response missing");
+    if (valid && (queue.empty() || queue.front().due != now)) note(std::string("unexpected ") + what + " response");
+  }
+
+  void clock() {
+    top->clk = 1;
+    top->eval();
+    top->clk = 0;
+    top->eval();
+  }
+
+  // One clock: check outputs against the model, record what was accepted, clock
+  void cycle() {
+    top->eval();
+    check_response(reads, top->a_rsp_valid, "read");
+    if (top->a_rsp_valid && !reads.empty() && reads.front().due == now) {
+      const Expected expected = reads.front();
+      reads.pop_front();
+      if (expected.flipped <= 1 && top->a_rsp_data != expected.data) note("read data wrong");
+      if (top->a_rsp_corrected != (expected.flipped == 1)) note("a_rsp_corrected wrong");
+      if (top->a_rsp_uncorrectable != (expected.flipped == 2)) note("a_rsp_uncorrectable wrong");
+    }
+    check_response(scrubs, top->scrub_rsp_valid, "scrub");
+    if (top->scrub_rsp_valid && !scrubs.empty() && scrubs.front().due == now) {
+      const Expected expected = scrubs.front();
+      scrubs.pop_front();
+      if (top->scrub_rsp_addr != expected.addr) note("scrub response address wrong");
+      if (top->scrub_rsp_corrected != (expected.flipped == 1)) note("scrub_rsp_corrected wrong");
+      if (top->scrub_rsp_uncorrectable != (expected.flipped == 2)) note("scrub_rsp_uncorrectable wrong");
+    }
+    // Port A reads see the word before a same-cycle write on port B
+    if (top->a_rd_en && top->init_done) {
+      const int addr = top->a_rd_addr;
+      reads.push_back({now + 2, addr, data[addr], damage[addr].count()});
+    }
+    if (top->s_scrub_valid && top->s_scrub_ready) {
+      const int addr = top->s_scrub_addr;
+      scrubs.push_back({now + 2, addr, data[addr], damage[addr].count()});
+    }
+    if (top->s_wr_valid && top->s_wr_ready) {
+      data[top->s_wr_addr] = top->s_wr_data & kDataMask;
+      damage[top->s_wr_addr].reset();
+    }
+    clock();
+    ++now;
+  }
+
+  void idle_cycles(int count) {
+    idle();
+    for (int index = 0; index < count; ++index) cycle();
+  }
+
+  void write(int addr, uint64_t value) {
+    top->s_wr_valid = 1;
+    top->s_wr_addr = addr;
+    top->s_wr_data = value;
+  }
+
+  void read(int addr) {
+    top->a_rd_en = 1;
+    top->a_rd_addr = addr;
+  }
+
+  bool scrub(int addr) {
+    idle();
+    top->s_scrub_valid = 1;
+    top->s_scrub_addr = addr;
+    top->eval();
+    const bool granted = top->s_scrub_ready;
+    cycle();
+    top->s_scrub_valid = 0;
+    return granted;
+  }
+
+  int reset_and_init() {
+    top->rst_n = 0;
+    for (int index = 0; index < 3; ++index) {
+      top->s_wr_valid = 1;
+      top->s_scrub_valid = 1;
+      top->a_rd_en = 1;
+      clock();
+      if (top->s_wr_ready || top->s_scrub_ready || top->a_rsp_valid || top->scrub_rsp_valid)
+        note("port open in reset");
+    }
+    reads.clear();
+    scrubs.clear();
+    top->rst_n = 1;
+    int cycles = 0;
+    while (cycles < 4 * kDepth + 10) {
+      top->s_wr_valid = 1;
+      top->s_wr_addr = 1;
+      top->s_wr_data = 0x1234 & kDataMask;
+      top->s_scrub_valid = 1;
+      top->s_scrub_addr = 1;
+      top->a_rd_en = 1;
+      top->a_rd_addr = 2;
+      top->eval();
+      if (top->init_done) break;
+      if (top->s_wr_ready || top->s_scrub_ready) note("ready before init_done");
+      if (top->a_cs_active) note("port A read before init_done");
+      if (!top->b_cs_active) note("init pass skipped a cycle");
+      clock();
+      if (top->a_rsp_valid) note("port A response before init_done");
+      ++cycles;
+    }
+    idle();
+    top->eval();
+    for (int addr = 0; addr < kDepth; ++addr) {
+      data[addr] = 0;
+      damage[addr].reset();
+    }
+    return cycles;
+  }
+
+  uint64_t random_data() { return rng() & kDataMask; }
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Bench bench(argc, argv);
+  TestReport report;
+  const std::string suffix = "_w" + std::to_string(kDataW) + "_d" + std::to_string(kDepth);
+  auto finish_case = [&](const std::string& name, std::string reason) {
+    if (reason.empty()) reason = bench.fault;
+    bench.fault.clear();
+    report.end(bench.context, name + suffix, reason);
+  };
+
+  // ---- Zero initialization -------------------------------------------------
+  report.begin(bench.context);
+  {
+    std::string reason;
+    for (int addr = 0; addr < kDepth; ++addr)
+      for (int bit = 0; bit < bench.reference.code_w; bit += 3) bench.inject(addr, bit);
+    const int cycles = bench.reset_and_init();
+    if (cycles != kDepth) reason = "init_done after " + std::to_string(cycles) + " cycles";
+    // Access in the first cycle with init_done, on both ports
+    bench.read(0);
+    bench.write(1, 0x55 & kDataMask);
+    bench.top->eval();
+    if (reason.empty() && !bench.top->s_wr_ready) reason = "first write after init refused";
+    bench.cycle();
+    bench.idle();
+    for (int addr = 0; addr < kDepth && reason.empty(); ++addr)
+      if (addr != 1 && bench.stored(addr).any()) reason = "word " + std::to_string(addr) + " not zero after init";
+    for (int addr = 0; addr < kDepth; ++addr) {
+      bench.read(addr);
+      bench.cycle();
+    }
+    bench.idle_cycles(3);
+    finish_case("ecc2p_zero_init_and_no_early_accept", reason);
+  }
+
+  // ---- Random traffic on both ports ----------------------------------------
+  report.begin(bench.context);
+  {
+    for (int count = 0; count < 20000 && bench.fault.empty(); ++count) {
+      bench.idle();
+      if (bench.rng() & 1) bench.read(bench.rng() % kDepth);
+      if (bench.rng() & 1) bench.write(bench.rng() % kDepth, bench.random_data());
+      bench.cycle();
+    }
+    bench.idle_cycles(3);
+    finish_case("ecc2p_random_traffic_latency", "");
+  }
+
+  // ---- Scrub repairs a planted error -------------------------------------
+  report.begin(bench.context);
+  {
+    std::string reason;
+    for (int bit = 0; bit < bench.reference.code_w && reason.empty() && bench.fault.empty(); ++bit) {
+      const int addr = (bit * 5) % kDepth;
+      const uint64_t value = bench.random_data();
+      bench.write(addr, value);
+      bench.cycle();
+      bench.idle_cycles(1);
+      bench.inject(addr, bit);
+      // Port A keeps reading the damaged word while the scrub runs
+      bench.read(addr);
+      bench.top->s_scrub_valid = 1;
+      bench.top->s_scrub_addr = addr;
+      bench.top->eval();
+      if (!bench.top->s_scrub_ready) reason = "scrub not granted beside a port A read";
+      bench.cycle();
+      bench.top->s_scrub_valid = 0;
+      bench.cycle();
+      bench.cycle();
+      bench.damage[addr].reset();
+      bench.idle_cycles(1);
+      if (reason.empty() && bench.stored(addr) != bench.encoded(value))
+        reason = "word not written back at bit " + std::to_string(bit);
+    }
+    bench.idle_cycles(3);
+    finish_case("ecc2p_scrub_repairs_single_error", reason);
+  }
+
+  // ---- Write-back cancelled by a racing write ------------------------------
+  report.begin(bench.context);
+  {
+    std::string reason;
+    const int delays[] = {1, 2, 3, 6};
+    for (int delay : delays) {
+      const int addr = 3;
+      const uint64_t new_value = bench.random_data();
+      bench.write(addr, bench.random_data());
+      bench.cycle();
+      bench.idle_cycles(1);
+      bench.inject(addr, 4);
+      bench.scrub(addr);
+      bool waiting_seen = false;
+      for (int gap = 1; gap < delay; ++gap) {
+        bench.write((addr + 1) % kDepth, bench.random_data());
+        bench.top->eval();
+        if (gap >= 3 && bench.top->scrub_waiting) waiting_seen = true;
+        bench.cycle();
+      }
+      bench.write(addr, new_value);
+      bench.cycle();
+      bench.idle_cycles(6);
+      if (reason.empty() && bench.stored(addr) != bench.encoded(new_value))
+        reason = "stale write-back after a write " + std::to_string(delay) + " cycles on";
+      if (reason.empty() && delay == 6 && !waiting_seen) reason = "scrub_waiting low while write-back blocked";
+    }
+    finish_case("ecc2p_writeback_cancelled_by_same_address_write", reason);
+  }
+
+  // ---- Write-back kept beside a write elsewhere ----------------------------
+  report.begin(bench.context);
+  {
+    std::string reason;
+    const int addr = 4;
+    const int other = 5;
+    const uint64_t value = bench.random_data();
+    const uint64_t other_value = bench.random_data();
+    bench.write(addr, value);
+    bench.cycle();
+    bench.idle_cycles(1);
+    bench.inject(addr, 7);
+    bench.scrub(addr);
+    bench.write(other, other_value);
+    bench.cycle();
+    bench.idle_cycles(1);
+    bench.damage[addr].reset();
+    bench.idle_cycles(4);
+    if (bench.stored(addr) != bench.encoded(value)) reason = "write-back lost beside another write";
+    else if (bench.stored(other) != bench.encoded(other_value)) reason = "other word wrong";
+    finish_case("ecc2p_writeback_kept_beside_other_write", reason);
+  }
+
+  // ---- Uncorrectable word ------------------------------------------------
+  report.begin(bench.context);
+  {
+    std::string reason;
+    const int addr = 6;
+    bench.write(addr, bench.random_data());
+    bench.cycle();
+    bench.idle_cycles(1);
+    bench.inject(addr, 1);
+    bench.inject(addr, bench.reference.code_w - 1);
+    const Bits damaged = bench.stored(addr);
+    bench.scrub(addr);
+    bench.idle_cycles(8);
+    if (bench.stored(addr) != damaged) reason = "uncorrectable word was written back";
+    bench.read(addr);
+    bench.cycle();
+    bench.idle_cycles(3);
+    finish_case("ecc2p_uncorrectable_reported_not_written", reason);
+  }
+
+  // ---- Reset in mid-traffic ------------------------------------------------
+  report.begin(bench.context);
+  {
+    std::string reason;
+    for (int count = 0; count < 200; ++count) {
+      bench.idle();
+      if (bench.rng() & 1) bench.read(bench.rng() % kDepth);
+      if (bench.rng() & 1) bench.write(bench.rng() % kDepth, bench.random_data());
+      bench.top->s_scrub_valid = bench.rng() & 1;
+      bench.top->s_scrub_addr = bench.rng() % kDepth;
+      bench.cycle();
+    }
+    const int cycles = bench.reset_and_init();
+    if (cycles != kDepth) reason = "init after reset took " + std::to_string(cycles) + " cycles";
+    for (int addr = 0; addr < kDepth && reason.empty(); ++addr)
+      if (bench.stored(addr).any()) reason = "word " + std::to_string(addr) + " not zero after reset";
+    bench.idle_cycles(3);
+    finish_case("ecc2p_reset_mid_traffic", reason);
+  }
+
+  bench.top->final();
+  return report.finish();
+}

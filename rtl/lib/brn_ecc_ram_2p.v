@@ -1,0 +1,256 @@
+// ============================================================================
+// brn_ecc_ram_2p.v : two-port SECDED RAM with zero init and scrub
+// ============================================================================
+
+module brn_ecc_ram_2p #(
+    parameter DATA_W   = 32,
+    parameter DEPTH    = 16,
+    parameter ADDR_W   = 4,
+    parameter SCRUB_EN = 1
+) (
+    input  wire              clk,
+    input  wire              rst_n,
+    output wire              init_done,
+    input  wire              a_rd_en,
+    input  wire [ADDR_W-1:0] a_rd_addr,
+    output wire              a_rsp_valid,
+    output wire [DATA_W-1:0] a_rsp_data,
+    output wire              a_rsp_corrected,
+    output wire              a_rsp_uncorrectable,
+    input  wire              s_wr_valid,
+    output wire              s_wr_ready,
+    input  wire [ADDR_W-1:0] s_wr_addr,
+    input  wire [DATA_W-1:0] s_wr_data,
+    input  wire              s_scrub_valid,
+    output wire              s_scrub_ready,
+    input  wire [ADDR_W-1:0] s_scrub_addr,
+    output wire              scrub_rsp_valid,
+    output wire [ADDR_W-1:0] scrub_rsp_addr,
+    output wire              scrub_rsp_corrected,
+    output wire              scrub_rsp_uncorrectable,
+    output wire              scrub_waiting,
+    output wire              a_cs_active,
+    output wire              b_cs_active
+);
+
+  function integer check_bits;
+    input integer width;
+    integer bits;
+    begin
+      bits = 1;
+      while ((1 << bits) < width + bits + 1) bits = bits + 1;
+      check_bits = bits;
+    end
+  endfunction
+
+  localparam CODE_W = DATA_W + check_bits(DATA_W) + 1;
+  localparam integer LAST_INDEX = DEPTH - 1;
+  localparam [ADDR_W-1:0] LAST_ADDR = LAST_INDEX[ADDR_W-1:0];
+  localparam SCRUB_ON = (SCRUB_EN != 0);
+
+  // ---- Zero initialization -------------------------------------------------
+
+  reg  [ADDR_W-1:0] init_addr_reg;
+  reg  [ADDR_W-1:0] init_addr_next;
+  reg               init_done_reg;
+  reg               init_done_next;
+
+  // Gated with rst_n so the RAM stays deselected while reset is held
+  wire              init_write = rst_n && !init_done_reg;
+
+  always @* begin
+    init_addr_next = init_addr_reg;
+    init_done_next = init_done_reg;
+    if (init_write) begin
+      init_addr_next = init_addr_reg + 1'b1;
+      if (init_addr_reg == LAST_ADDR) init_done_next = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      init_addr_reg <= {ADDR_W{1'b0}};
+      init_done_reg <= 1'b0;
+    end else begin
+      init_addr_reg <= init_addr_next;
+      init_done_reg <= init_done_next;
+    end
+  end
+
+  assign init_done = init_done_reg;
+
+  // ---- Port B arbitration --------------------------------------------------
+
+  reg               scrub_stage1_reg;
+  reg               scrub_stage2_reg;
+  reg               writeback_pending_reg;
+  reg               writeback_pending_next;
+  reg  [ADDR_W-1:0] scrub_addr_reg;
+  reg               scrub_cancel_reg;
+  reg               scrub_cancel_next;
+
+  wire              scrub_idle = !scrub_stage1_reg && !scrub_stage2_reg && !writeback_pending_reg;
+
+  assign s_wr_ready = init_done_reg;
+
+  wire wr_fire = s_wr_valid && s_wr_ready;
+
+  // One scrub access in flight at a time, and only in a cycle without a write
+  assign s_scrub_ready = SCRUB_ON && init_done_reg && !s_wr_valid && scrub_idle;
+
+  wire scrub_fire = s_scrub_valid && s_scrub_ready;
+  wire writeback_fire = writeback_pending_reg && !s_wr_valid;
+  wire scrub_hit = wr_fire && (s_wr_addr == scrub_addr_reg);
+
+  assign scrub_waiting = SCRUB_ON && init_done_reg && s_wr_valid &&
+      (writeback_pending_reg || (s_scrub_valid && !scrub_stage1_reg && !scrub_stage2_reg));
+
+  // ---- RAM access ----------------------------------------------------------
+
+  reg  [ADDR_W-1:0] b_addr;
+  reg  [DATA_W-1:0] write_data;
+  reg  [DATA_W-1:0] writeback_data_reg;
+  wire [CODE_W-1:0] write_code;
+  wire [CODE_W-1:0] a_read_code;
+  wire [CODE_W-1:0] b_read_code;
+
+  // Reads before init_done are dropped and get no response
+  wire              a_read = a_rd_en && init_done_reg;
+  wire              b_cs = init_write || wr_fire || scrub_fire || writeback_fire;
+  wire              b_we = init_write || wr_fire || writeback_fire;
+
+  always @* begin
+    if (init_write) b_addr = init_addr_reg;
+    else if (wr_fire) b_addr = s_wr_addr;
+    else if (scrub_fire) b_addr = s_scrub_addr;
+    else b_addr = scrub_addr_reg;
+  end
+
+  always @* begin
+    if (init_write) write_data = {DATA_W{1'b0}};
+    else if (wr_fire) write_data = s_wr_data;
+    else write_data = writeback_data_reg;
+  end
+
+  brn_secded_enc #(
+      .DATA_W(DATA_W)
+  ) u_encoder (
+      .data(write_data),
+      .code(write_code)
+  );
+
+  brn_ram_2p #(
+      .WIDTH (CODE_W),
+      .DEPTH (DEPTH),
+      .ADDR_W(ADDR_W)
+  ) u_ram (
+      .clk      (clk),
+      .a_rd_en  (a_read),
+      .a_rd_addr(a_rd_addr),
+      .a_rd_data(a_read_code),
+      .b_cs     (b_cs),
+      .b_we     (b_we),
+      .b_addr   (b_addr),
+      .b_wdata  (write_code),
+      .b_rdata  (b_read_code)
+  );
+
+  assign a_cs_active = a_read;
+  assign b_cs_active = b_cs;
+
+  // ---- Read pipelines ------------------------------------------------------
+
+  reg               a_stage1_reg;
+  reg               a_stage2_reg;
+  reg  [CODE_W-1:0] a_code_reg;
+  reg  [CODE_W-1:0] b_code_reg;
+  wire [DATA_W-1:0] b_decoded_data;
+  wire              b_decoded_corrected;
+  wire              b_decoded_uncorrectable;
+  wire              a_decoded_corrected;
+  wire              a_decoded_uncorrectable;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      a_stage1_reg     <= 1'b0;
+      a_stage2_reg     <= 1'b0;
+      scrub_stage1_reg <= 1'b0;
+      scrub_stage2_reg <= 1'b0;
+    end else begin
+      a_stage1_reg     <= a_read;
+      a_stage2_reg     <= a_stage1_reg;
+      scrub_stage1_reg <= scrub_fire;
+      scrub_stage2_reg <= scrub_stage1_reg;
+    end
+  end
+
+  // Macro outputs are registered before the decoders, for the access time
+  always @(posedge clk) begin
+    if (a_stage1_reg) a_code_reg <= a_read_code;
+  end
+
+  always @(posedge clk) begin
+    if (scrub_stage1_reg) b_code_reg <= b_read_code;
+  end
+
+  brn_secded_dec #(
+      .DATA_W(DATA_W)
+  ) u_a_decoder (
+      .code         (a_code_reg),
+      .data         (a_rsp_data),
+      .corrected    (a_decoded_corrected),
+      .uncorrectable(a_decoded_uncorrectable)
+  );
+
+  brn_secded_dec #(
+      .DATA_W(DATA_W)
+  ) u_b_decoder (
+      .code         (b_code_reg),
+      .data         (b_decoded_data),
+      .corrected    (b_decoded_corrected),
+      .uncorrectable(b_decoded_uncorrectable)
+  );
+
+  assign a_rsp_valid         = a_stage2_reg;
+  assign a_rsp_corrected     = a_stage2_reg && a_decoded_corrected;
+  assign a_rsp_uncorrectable = a_stage2_reg && a_decoded_uncorrectable;
+
+  // ---- Scrub write-back ----------------------------------------------------
+
+  // A functional write to the scrubbed word after its read makes the write-back stale
+  always @* begin
+    scrub_cancel_next      = scrub_cancel_reg;
+    writeback_pending_next = writeback_pending_reg;
+
+    if (scrub_fire) scrub_cancel_next = 1'b0;
+    else if ((scrub_stage1_reg || scrub_stage2_reg) && scrub_hit) scrub_cancel_next = 1'b1;
+
+    if (scrub_stage2_reg)
+      writeback_pending_next = b_decoded_corrected && !scrub_cancel_reg && !scrub_hit;
+    else if (writeback_fire || scrub_hit) writeback_pending_next = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      scrub_cancel_reg      <= 1'b0;
+      writeback_pending_reg <= 1'b0;
+    end else begin
+      scrub_cancel_reg      <= scrub_cancel_next;
+      writeback_pending_reg <= writeback_pending_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (scrub_fire) scrub_addr_reg <= s_scrub_addr;
+  end
+
+  always @(posedge clk) begin
+    if (scrub_stage2_reg) writeback_data_reg <= b_decoded_data;
+  end
+
+  assign scrub_rsp_valid         = scrub_stage2_reg;
+  assign scrub_rsp_addr          = scrub_addr_reg;
+  assign scrub_rsp_corrected     = scrub_stage2_reg && b_decoded_corrected;
+  assign scrub_rsp_uncorrectable = scrub_stage2_reg && b_decoded_uncorrectable;
+
+endmodule

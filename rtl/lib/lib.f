@@ -1,0 +1,14 @@
+// ============================================================================
+// lib.f : shared primitive library, simulation models
+// ============================================================================
+rtl/lib/brn_secded_enc.v
+rtl/lib/brn_secded_dec.v
+rtl/lib/brn_ram_1p.v
+rtl/lib/brn_ram_2p.v
+rtl/lib/brn_ecc_ram_1p.v
+rtl/lib/brn_ecc_ram_2p.v
+rtl/lib/brn_fifo.v
+rtl/lib/brn_clock_gate.v
+rtl/lib/brn_sync.v
+rtl/lib/brn_crc32.v
+rtl/lib/brn_tmr_reg.v

@@ -1,0 +1,16 @@
+// ============================================================================
+// lib_syn.f : shared primitive library, synthesis versions
+// ============================================================================
+rtl/lib/brn_secded_enc.v
+rtl/lib/brn_secded_dec.v
+rtl/lib/macro/brn_ram_1p_tile.v
+rtl/lib/macro/brn_ram_2p_tile.v
+rtl/lib/macro/brn_ram_1p.v
+rtl/lib/macro/brn_ram_2p.v
+rtl/lib/brn_ecc_ram_1p.v
+rtl/lib/brn_ecc_ram_2p.v
+rtl/lib/brn_fifo.v
+rtl/lib/macro/brn_clock_gate.v
+rtl/lib/brn_sync.v
+rtl/lib/brn_crc32.v
+rtl/lib/brn_tmr_reg.v
