@@ -1,0 +1,223 @@
+Histogram details
+-----------------
+
+``brn_hist`` keeps both halves of the counters in one SECDED-protected one-port memory
+of 128 words of 32 data bits (39-bit codewords), addressed ``{half, counter}``. Every
+access to it, whether a fate, a pending count, a scrub or a readout, is one
+read-modify-write through a single pipeline, so no access can overwrite another. The
+unit is built from ``brn_hist_pending`` (pending counts), ``brn_hist_close`` (half
+ownership, close rule, readout sequencing), ``brn_hist_pipe`` (the pipeline, the memory
+and the readout buffer) and the top module with the fate inputs, the port arbiter and
+the log entry. A value "in tick n" is the value seen between the clock edge that starts
+tick n and the edge that ends it.
+
+Ports
+~~~~~
+
+The ports below are those of ``brn_hist``. Ports that the unit interfaces do not list
+are marked as added. The fate links of the coincidence and classifier units arrive on
+ports of their own.
+
+.. table:: brn_hist ports
+
+   ================================= === ========= =========================================================
+   Port                              Dir Width     Function
+   ================================= === ========= =========================================================
+   clk, rst_n                        in  1, 1      gated clock, synchronous reset
+   init_done                         out 1         counter memory initialized
+   busy                              out 1         the unit holds work (gate request)
+   boundary_pulse, cur_parity        in  1, 1      system bus
+   trig_valid, trig_slot, trig_tag   in  4, 2, 34  channel triggers, counted as singles
+   created_valid, created_parity     in  1, 1      a trigger was created
+   created_deadtime                  in  1         that trigger has the fate dead time
+   holds_parity                      in  2         a slot or the tracker holds parity p
+   s_coinc_fate_valid, _ready, _data --  1, 1, 7   fate or NOCOINC from ``brn_coinc`` (``m_fate_*`` there)
+   s_bnn_fate_valid, _ready, _data   --  1, 1, 7   fate from ``brn_bnn`` (``m_fate_*`` there)
+   classifier_paused                 in  1         stops the close time-out
+   half_free                         out 2         half p is read out and cleared
+   half_closed_valid, _parity        out 1, 1      pulse when half p closes
+   m_half_valid, _ready              --  1, 1      a closed half is offered; ready starts the readout
+   m_half_parity, m_half_flush       out 1, 1      its parity, closed by the time-out
+   m_cnt_valid, _ready, _data        --  1, 1, 32  counters 0 to 63 in order
+   m_cnt_last, m_cnt_invalid         out 1, 64     last on counter 63, invalid map
+   s_scrub_valid, _ready, _addr      --  1, 1, 7   scrub request, ``{half, counter}`` (added)
+   scrub_rsp_valid, _addr            out 1, 7      scrub result of the request two ticks before (added)
+   scrub_rsp_corrected               out 1         the scrubbed word had a corrected error (added)
+   scrub_rsp_uncorrectable           out 1         the scrubbed word was uncorrectable (added)
+   m_log_valid, _ready, _data        --  1, 1, 32  event-log entries of this unit
+   log_drop_pulse                    out 1         an entry of this unit was dropped (added)
+   sram_select                       out 1         counter memory chip select
+   ================================= === ========= =========================================================
+
+The scrub port has the timing of the scrub port of the ECC RAM wrappers: a request is
+taken in a tick with ``s_scrub_valid`` and ``s_scrub_ready`` high, and its result comes
+exactly two ticks later. It is tied off (``s_scrub_valid`` low) until the scrub unit
+exists.
+
+Read-modify-write pipeline
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An access is issued in tick I: the memory read is started and the access enters the
+pipeline. Its memory word is decoded and the new value is computed in tick I + 2, and
+the new value is written in tick I + 3. The memory has one port, so a read is issued
+only in a tick without a write. The stages are given below.
+
+.. table:: Pipeline stages
+
+   ===== ======= ===============================================================================
+   Tick  Stage   Work
+   ===== ======= ===============================================================================
+   I     issue   arbitration, memory read started
+   I + 1 read    memory output registered in the wrapper
+   I + 2 compute SECDED decode, forwarding, new value (old + amount, or 0 for a readout)
+   I + 3 write   new value written; a fate is counted as retired in this tick
+   ===== ======= ===============================================================================
+
+Accesses issued in I - 1 and I - 2 write their words in I + 2 and I + 1, after the read
+of tick I. The compute stage therefore takes the old value from the access issued in
+I - 1 when that access has the same address, else from the access issued in I - 2 when
+that one has, else from the memory. No access can be issued in I - 3, because its
+write would take the port in tick I. Back-to-back increments of one word are thereby
+exact.
+
+Access kinds
+~~~~~~~~~~~~
+
+The table below lists what each access adds and what it reports.
+
+.. table:: Access kinds
+
+   ============== ===================== ========== ====================================================
+   Access         Counter               Amount     Also
+   ============== ===================== ========== ====================================================
+   fate           the fate's counter    1          retired count of its parity, except for NOCOINC
+   pending count  SINGLES, TRIGGER,     the count  retired count of its parity, for DEADTIME only
+                  DEADTIME
+   flush          RELOAD, then FLUSHED  flushed    --
+   scrub          any word              0          scrub result
+   readout        counter k of the half --         old value to ``m_cnt``, word written as 0
+   ============== ===================== ========== ====================================================
+
+An uncorrectable word (not forwarded) restarts its counter from the access: an
+increment writes its amount, a scrub writes 0, a readout sends 0 and writes 0. The
+counter's bit is set in the invalid map of its half and ``COUNTER_UE`` is logged with
+``{half, counter}``. A half's invalid map is cleared in the boundary tick that starts a
+period in that half. A corrected word is written back corrected by the same access.
+
+Port budget
+~~~~~~~~~~~
+
+Every access holds the port for two ticks, so the pipeline sustains one access every
+two ticks (32 million a second). Up to three reads can be issued on consecutive ticks,
+after which their writes hold the port for up to three ticks, so a waiting requester
+gets the port within four ticks. The flush of a timed-out half goes first. The other
+five requesters (readout, pending counts, coincidence fates, classifier fates, scrub)
+take turns in round-robin order, so each waits at most five grants, that is at most
+22 ticks including a flush.
+
+A fate is held in one register per link. ``s_*_fate_ready`` is low while that register
+is full, so each link takes at most one fate every two ticks.
+
+Pending counts
+~~~~~~~~~~~~~~
+
+Singles, created triggers and overflow-tracker dead time are not presented as accesses
+but added to 36 pending counts of 10 bits: for each parity, one per channel, one for
+TRIGGER and one for DEADTIME. Up to four singles, one trigger and one dead time are
+added in a tick. A round-robin pick among the non-zero counts offers one count to the
+arbiter; when it is granted the whole count goes into one access and the count restarts
+from the arrivals of that tick, so nothing is lost or moved between halves. A count is
+picked within 36 pending grants, at most 792 ticks, and gains at most one a tick, so it
+stays below 1,023. The checker asserts that no count wraps.
+
+Halves
+~~~~~~
+
+A half is active from the boundary tick that starts its period (``cur_parity`` becomes
+p) until the boundary tick that ends it. In that boundary tick its closing starts: the
+guard runs until the tick 4,112 ticks after the boundary tick, tb + 4,112, and the half
+may close in that tick at the earliest. A half counts (accepts counts of its parity)
+while it is active and while its guard or close wait runs. Counts of a parity whose half
+does not count are dropped; the checker asserts that this happens only for a half last
+closed by the time-out.
+
+Half p closes in a tick of the close wait in which all of the following hold:
+
+* ``holds_parity[p]`` is low;
+* no trigger, created trigger, fate or NOCOINC message of parity p is presented on an
+  input or waits in a fate register (a NOCOINC message is no trigger, so it is covered
+  only by this rule and by ``holds_parity``);
+* no pending count of parity p is non-zero;
+* the triggers created with parity p equal the fates of parity p retired.
+
+The created and retired counts are free-running 32-bit counts per parity, compared for
+equality. ``half_closed_valid`` and ``m_half_valid`` rise in the tick after the close,
+so at tb + 4,113 at the earliest. The coincidence unit must keep ``holds_parity[p]`` high
+until every NOCOINC message of parity p has been presented on its fate link.
+
+``half_free[p]`` is high when the memory is initialized, p is not the half in force and
+p is not being closed or read out. It is low in the boundary tick that starts a period
+in p, so it is low in every tick in which p is the current parity.
+
+Close time-out
+~~~~~~~~~~~~~~
+
+The close wait counts the ticks in which ``classifier_paused`` is low. When that count
+reaches 2^20 without a close, the time-out is taken: from that tick on the half counts
+nothing, the unit waits until no pending count of p is non-zero and no fate of p is in
+the pipeline, and then takes the flush count, created minus retired (0 if retired is
+the larger, which only an upset can cause). RELOAD and FLUSHED are each incremented by
+the flush count, ``CLOSE_FLUSH`` is logged with the half and the flush count (saturated
+to 16 bits), the retired count of p is set to the created count, and the half is
+offered with ``m_half_flush`` high. ``half_closed_valid`` follows the time-out by 4 ticks
+when nothing of p is pending.
+
+Readout
+~~~~~~~
+
+The readout starts in the tick after the ``m_half`` handshake. Counters 0 to 63 of the
+half are issued as read-and-clear accesses in order, each as soon as the arbiter grants
+it and the 4-entry readout buffer has a free entry for it (buffer entries plus readouts
+in flight below 4). A value leaves the memory only when it has a buffer entry, so no
+counter is lost however long ``m_cnt_ready`` stays low. ``m_cnt_valid`` is first high in
+the fourth tick after the handshake at the earliest, and counters follow at up to one
+every two ticks. ``m_cnt_invalid`` holds the invalid map of the half, with bit k as
+found by the read of counter k, while the last counter is offered. The half is free
+(``half_free``) in the tick after the write of the clear of counter 63, which may come
+before the last counters have been taken from the buffer.
+
+Event log
+~~~~~~~~~
+
+The entries of the unit are listed below, all with log source number 3.
+
+.. table:: Event-log entries of brn_hist
+
+   ================= ================================ ===========================================
+   Code              Argument                         When
+   ================= ================================ ===========================================
+   ``COUNTER_UE``    ``[6]`` half, ``[5:0]`` counter  an access read an uncorrectable word
+   ``CLOSE_FLUSH``   ``[23:8]`` flushed, ``[0]`` half the close time-out is taken
+   ``FSM_RECOVER``   3 (the unit's log source number) the close sequencer held an illegal state
+   ================= ================================ ===========================================
+
+One entry waits for ``m_log_ready``. An entry that finds it taken, or that loses to an
+entry of the same tick (order ``FSM_RECOVER``, ``CLOSE_FLUSH``, ``COUNTER_UE``), is
+dropped, and ``log_drop_pulse`` is high in the next tick. Several entries dropped in
+one tick give one pulse.
+
+Clock request and upsets
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``busy`` is high during memory initialization, while any access is in the pipeline, a
+pending count is non-zero, a fate register is full, a half is closing, offered or read
+out, a counter waits in the readout buffer, or a log entry or drop pulse is held. The
+gate request of the unit must also include ``boundary_pulse``, ``trig_valid``,
+``created_valid``, both fate valids and ``s_scrub_valid``; ``holds_parity`` and
+``classifier_paused`` are read only while the unit is busy.
+
+The close sequencer recovers from an illegal state to idle in the next tick and logs
+``FSM_RECOVER``; a half that was being closed is then lost. The created and retired
+counts are plain registers: an upset in one of them delays the close of its half until
+the time-out, which the packet reports with its flush flag, and the flush sets the two
+counts equal again.

@@ -1,0 +1,945 @@
+// ============================================================================
+// tb_hist.cpp : histogram unit testbench with a counting model
+// ============================================================================
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <exception>
+#include <memory>
+#include <vector>
+
+#include "Vbrn_hist.h"
+#include "Vbrn_hist___024root.h"
+#include "test_runner.h"
+
+namespace {
+
+// ---- Counter map and timing of the specification ------------------------------
+
+constexpr int kCounters = 64;
+constexpr int kClass0 = 0;
+constexpr int kVeto = 32;
+constexpr int kPileup = 33;
+constexpr int kAmbiguous = 34;
+constexpr int kDeadtime = 35;
+constexpr int kReload = 36;
+constexpr int kTrigger = 37;
+constexpr int kSingles0 = 38;
+constexpr int kNocoinc = 54;
+constexpr int kFlushed = 57;
+constexpr uint64_t kGuardTicks = 4112;
+constexpr uint64_t kCloseTimeout = 1u << 20;
+constexpr uint32_t kLogCounterUe = 0x30;
+constexpr uint32_t kLogCloseFlush = 0x31;
+constexpr uint32_t kLogFsmRecover = 0x05;
+constexpr uint32_t kHistUnitCode = 3;
+
+using Counts = std::array<uint32_t, kCounters>;
+
+// ---- Stimulus settings ----------------------------------------------------------
+
+struct Knobs {
+  double event_rate = 0.05;      // events opened per tick
+  double nocoinc_share = 0.2;    // closed events with rule 0
+  double deadtime_share = 0.1;   // created triggers from the overflow tracker
+  double coinc_fate_share = 0.2; // created triggers whose fate coinc decides
+  int window_max = 200;          // event window in ticks
+  int bnn_delay_max = 400;       // classification delay
+  double single_rate = 0.1;      // per lane and tick
+  double scrub_rate = 0.0;       // scrub requests per tick
+  double half_ready_rate = 0.2;
+  double cnt_ready_rate = 0.7;
+  double log_ready_rate = 0.5;
+  double fate_valid_rate = 0.8;  // chance a waiting message is presented
+  double paused_rate = 0.0;      // chance classifier_paused toggles in a tick
+  uint64_t period_len = 9000;
+  int single_fate = -1;          // every fate to this counter when >= 0
+  bool gated = true;
+};
+
+struct Message {
+  int parity;
+  int index;
+};
+
+struct Event {
+  uint64_t visible_tick;
+  uint64_t close_tick;
+  int parity;
+  int period;
+};
+
+struct Creation {
+  int parity;
+  int period;
+};
+
+struct BnnJob {
+  uint64_t due;
+  Message message;
+};
+
+struct Period {
+  int parity = 0;
+  Counts expect{};
+  uint64_t invalid = 0;
+  bool flush = false;
+  bool has_counts = false;
+};
+
+struct Packet {
+  int parity = 0;
+  bool flush = false;
+  std::vector<uint32_t> counters;
+  uint64_t invalid = 0;
+};
+
+// ---- Message link with valid held until ready -----------------------------------
+
+struct Link {
+  std::deque<Message> queue;
+  bool presented = false;
+
+  void drive(double rate) {
+    if (!presented && !queue.empty()) presented = (brn::rng()() % 1000) < rate * 1000;
+  }
+  uint8_t data() const { return static_cast<uint8_t>(queue.front().parity << 6 | queue.front().index); }
+};
+
+// ---- Environment ------------------------------------------------------------------
+
+class Env {
+ public:
+  std::shared_ptr<VerilatedContext> context;
+  std::unique_ptr<Vbrn_hist> dut;
+  Vbrn_hist___024root* root;
+  Knobs knobs;
+
+  uint64_t now = 0;
+  uint64_t edges = 0;
+  bool in_reset = false;
+  bool stimulus = false;
+  bool boundaries = true;
+  bool periodic = true;
+
+  // System timing
+  int cur_parity = 1;
+  int cur_period = -1;
+  uint64_t last_boundary = 0;
+  bool boundary_due = false;
+  std::vector<Period> periods;
+  std::vector<uint64_t> boundary_ticks;
+  std::array<int, 64> parity_ring{};
+  std::array<int, 64> period_ring{};
+
+  // Upstream state
+  std::vector<Event> events;
+  std::deque<Creation> creations;
+  std::vector<BnnJob> bnn_jobs;
+  Link coinc;
+  Link bnn;
+  bool scrub_valid = false;
+  uint8_t scrub_addr = 0;
+  bool paused = false;
+  int withheld = 0;  // fates kept back to force a close time-out
+
+  // Readout side
+  std::vector<Packet> packets;
+  bool in_packet = false;
+  Packet current;
+  std::vector<uint32_t> logs;
+  std::vector<std::pair<int, uint64_t>> closes;
+  uint64_t log_drops = 0;
+  uint64_t scrub_responses = 0;
+  uint64_t scrub_errors = 0;
+
+  // Pipeline observation
+  uint64_t forward_write = 0;
+  uint64_t forward_written = 0;
+  uint64_t back_to_back_same = 0;
+  bool last_issue = false;
+  int last_issue_addr = -1;
+
+  Env() : context(brn::make_context()), dut(std::make_unique<Vbrn_hist>(context.get())) {
+    root = dut->rootp;
+    dut->clk = 0;
+    dut->rst_n = 0;
+    clear_inputs();
+    dut->eval();
+  }
+
+  ~Env() { dut->final(); }
+
+  void clear_inputs() {
+    dut->boundary_pulse = 0;
+    dut->cur_parity = cur_parity;
+    dut->trig_valid = 0;
+    dut->trig_slot = 0;
+    dut->trig_tag = 0;
+    dut->created_valid = 0;
+    dut->created_parity = 0;
+    dut->created_deadtime = 0;
+    dut->holds_parity = 0;
+    dut->s_coinc_fate_valid = 0;
+    dut->s_coinc_fate_data = 0;
+    dut->s_bnn_fate_valid = 0;
+    dut->s_bnn_fate_data = 0;
+    dut->classifier_paused = 0;
+    dut->m_half_ready = 0;
+    dut->m_cnt_ready = 0;
+    dut->m_log_ready = 0;
+    dut->s_scrub_valid = 0;
+    dut->s_scrub_addr = 0;
+  }
+
+  bool chance(double rate) { return rate > 0 && (brn::rng()() % 1000000) < rate * 1000000; }
+  int below(int limit) { return limit <= 1 ? 0 : static_cast<int>(brn::rng()() % limit); }
+
+  // ---- Reset ------------------------------------------------------------------
+
+  // The whole upstream restarts with the unit: queued work is lost with it.
+  void reset(int ticks) {
+    in_reset = true;
+    dut->rst_n = 0;
+    cur_parity = 1;
+    cur_period = -1;
+    boundary_due = false;
+    boundary_decided = false;
+    events.clear();
+    creations.clear();
+    bnn_jobs.clear();
+    coinc = Link();
+    bnn = Link();
+    scrub_valid = false;
+    in_packet = false;
+    current = Packet();
+    periods.clear();
+    packets.clear();
+    closes.clear();
+    boundary_ticks.clear();
+    withheld = 0;
+    parity_ring.fill(1);
+    period_ring.fill(-1);
+    for (int index = 0; index < ticks; ++index) {
+      step();
+      CHECK_EQ(int{dut->s_coinc_fate_ready}, 0);
+      CHECK_EQ(int{dut->s_bnn_fate_ready}, 0);
+      CHECK_EQ(int{dut->m_half_valid}, 0);
+      CHECK_EQ(int{dut->m_cnt_valid}, 0);
+      CHECK_EQ(int{dut->m_log_valid}, 0);
+      CHECK_EQ(int{dut->half_free}, 0);
+      CHECK_EQ(int{dut->s_scrub_ready}, 0);
+    }
+    dut->rst_n = 1;
+    in_reset = false;
+  }
+
+  void wait_init() {
+    brn::Watchdog watchdog(2000);
+    while (!dut->init_done) {
+      step();
+      watchdog.tick();
+    }
+  }
+
+  // ---- Stimulus ---------------------------------------------------------------
+
+  int stamp_parity(int age) const { return parity_ring[(now - age) % 64]; }
+  int stamp_period(int age) const { return period_ring[(now - age) % 64]; }
+
+  void count(int period, int index, uint32_t amount = 1) {
+    REQUIRE(period >= 0 && period < static_cast<int>(periods.size()));
+    periods[period].expect[index] += amount;
+    periods[period].has_counts = true;
+  }
+
+  int pick_fate_bnn() {
+    if (knobs.single_fate >= 0) return knobs.single_fate;
+    int roll = below(100);
+    if (roll < 6) return kAmbiguous;
+    if (roll < 10) return kReload;
+    if (roll < 13) return kDeadtime;
+    return kClass0 + below(32);
+  }
+
+  int pick_fate_coinc() {
+    if (knobs.single_fate >= 0) return knobs.single_fate;
+    static const int fates[] = {kVeto, kPileup, kReload, kDeadtime};
+    return fates[below(4)];
+  }
+
+  // The system unit decides a boundary in tick d on half_free of that tick
+  // and raises boundary_pulse, with the new parity, in tick d + 1.
+  bool boundary_decided = false;
+
+  void decide_boundary() {
+    bool deferred = periodic && cur_period >= 0 && now - last_boundary >= knobs.period_len;
+    boundary_decided = boundaries && (boundary_due || deferred) && !dut->boundary_pulse &&
+                       dut->init_done && (dut->half_free >> (1 - cur_parity) & 1);
+  }
+
+  void drive_system() {
+    dut->boundary_pulse = 0;
+    if (boundary_decided) {
+      boundary_decided = false;
+      cur_parity ^= 1;
+      ++cur_period;
+      Period period;
+      period.parity = cur_parity;
+      periods.push_back(period);
+      boundary_ticks.push_back(now);
+      last_boundary = now;
+      boundary_due = false;
+      dut->boundary_pulse = 1;
+    }
+    dut->cur_parity = cur_parity;
+    parity_ring[now % 64] = cur_parity;
+    period_ring[now % 64] = cur_period;
+  }
+
+  void drive_ingress() {
+    dut->trig_valid = 0;
+    dut->trig_slot = now % 4;
+    const int age = 2;
+    dut->trig_tag = uint64_t(stamp_parity(age) & 1) << 32 | ((now - age) & 0xFFFFFFFFu);
+    if (!stimulus || stamp_period(age) < 0) return;
+    uint8_t lanes = 0;
+    for (int lane = 0; lane < 4; ++lane) {
+      if (chance(knobs.single_rate)) {
+        lanes |= 1 << lane;
+        count(stamp_period(age), kSingles0 + 4 * lane + static_cast<int>(now % 4));
+      }
+    }
+    dut->trig_valid = lanes;
+  }
+
+  void drive_coinc() {
+    // New events, stamped up to 20 ticks ago; a slot shows in holds_parity
+    // only from the tick after, so the guard time covers the gap.
+    const int age = 1 + below(20);
+    if (stimulus && stamp_period(age) >= 0 && chance(knobs.event_rate)) {
+      Event event;
+      event.visible_tick = now + 1;
+      event.close_tick = now + 1 + below(knobs.window_max) + 1;
+      event.parity = stamp_parity(age);
+      event.period = stamp_period(age);
+      events.push_back(event);
+    }
+
+    for (std::size_t index = 0; index < events.size();) {
+      if (events[index].close_tick <= now) {
+        if (chance(knobs.nocoinc_share)) {
+          coinc.queue.push_back({events[index].parity, kNocoinc});
+          count(events[index].period, kNocoinc);
+        } else {
+          creations.push_back({events[index].parity, events[index].period});
+        }
+        events[index] = events.back();
+        events.pop_back();
+      } else {
+        ++index;
+      }
+    }
+
+    // One created trigger a tick
+    dut->created_valid = 0;
+    dut->created_deadtime = 0;
+    if (!creations.empty()) {
+      Creation creation = creations.front();
+      creations.pop_front();
+      dut->created_valid = 1;
+      dut->created_parity = creation.parity;
+      count(creation.period, kTrigger);
+      if (knobs.single_fate < 0 ? chance(knobs.deadtime_share) : chance(0.3)) {
+        dut->created_deadtime = 1;
+        count(creation.period, kDeadtime);
+      } else if (chance(knobs.coinc_fate_share)) {
+        int fate = pick_fate_coinc();
+        coinc.queue.push_back({creation.parity, fate});
+        count(creation.period, fate);
+      } else {
+        int fate = pick_fate_bnn();
+        if (withheld > 0) {
+          // Kept back: the close time-out will count it as reload pause
+          --withheld;
+          count(creation.period, kReload);
+          count(creation.period, kFlushed);
+          periods[creation.period].flush = true;
+          late_fates.push_back({creation.parity, fate});
+        } else {
+          bnn_jobs.push_back({now + 1 + below(knobs.bnn_delay_max), {creation.parity, fate}});
+          count(creation.period, fate);
+        }
+      }
+    }
+
+    // Holds: open slots, and messages not yet on the link
+    uint8_t holds = 0;
+    for (const Event& event : events)
+      if (event.visible_tick <= now) holds |= 1 << event.parity;
+    for (const Creation& creation : creations) holds |= 1 << creation.parity;
+    for (std::size_t index = coinc.presented ? 1 : 0; index < coinc.queue.size(); ++index)
+      holds |= 1 << coinc.queue[index].parity;
+    dut->holds_parity = holds;
+
+    coinc.drive(knobs.fate_valid_rate);
+    dut->s_coinc_fate_valid = coinc.presented;
+    dut->s_coinc_fate_data = coinc.presented ? coinc.data() : 0;
+  }
+
+  std::vector<Message> late_fates;
+
+  void drive_bnn() {
+    for (std::size_t index = 0; index < bnn_jobs.size();) {
+      if (bnn_jobs[index].due <= now) {
+        bnn.queue.push_back(bnn_jobs[index].message);
+        bnn_jobs[index] = bnn_jobs.back();
+        bnn_jobs.pop_back();
+      } else {
+        ++index;
+      }
+    }
+    bnn.drive(knobs.fate_valid_rate);
+    dut->s_bnn_fate_valid = bnn.presented;
+    dut->s_bnn_fate_data = bnn.presented ? bnn.data() : 0;
+    if (chance(knobs.paused_rate)) paused = !paused;
+    dut->classifier_paused = paused;
+  }
+
+  void drive_scrub() {
+    if (!scrub_valid && chance(knobs.scrub_rate)) {
+      scrub_valid = true;
+      scrub_addr = static_cast<uint8_t>(below(128));
+    }
+    dut->s_scrub_valid = scrub_valid;
+    dut->s_scrub_addr = scrub_addr;
+  }
+
+  void drive_readout() {
+    dut->m_half_ready = chance(knobs.half_ready_rate);
+    dut->m_cnt_ready = chance(knobs.cnt_ready_rate);
+    dut->m_log_ready = chance(knobs.log_ready_rate);
+  }
+
+  // ---- One tick -----------------------------------------------------------------
+
+  void step() {
+    if (in_reset) {
+      clear_inputs();
+      dut->cur_parity = 1;
+      parity_ring[now % 64] = 1;
+      period_ring[now % 64] = -1;
+    } else {
+      drive_system();
+      drive_ingress();
+      drive_coinc();
+      drive_bnn();
+      drive_scrub();
+      drive_readout();
+    }
+    dut->eval();
+    if (!in_reset) decide_boundary();
+
+    // The clock gate of the top level: busy, or any valid arriving at the unit
+    bool request = dut->busy || dut->trig_valid || dut->created_valid || dut->s_coinc_fate_valid ||
+                   dut->s_bnn_fate_valid || dut->boundary_pulse || dut->s_scrub_valid;
+    bool edge = in_reset || !knobs.gated || request;
+
+    bool coinc_taken = dut->s_coinc_fate_valid && dut->s_coinc_fate_ready;
+    bool bnn_taken = dut->s_bnn_fate_valid && dut->s_bnn_fate_ready;
+    bool half_taken = dut->m_half_valid && dut->m_half_ready;
+    bool cnt_taken = dut->m_cnt_valid && dut->m_cnt_ready;
+    bool log_taken = dut->m_log_valid && dut->m_log_ready;
+    bool scrub_taken = dut->s_scrub_valid && dut->s_scrub_ready;
+    if (!edge && (coinc_taken || bnn_taken || half_taken || cnt_taken || log_taken || scrub_taken))
+      FAIL_CHECK("handshake at tick " << now << " with the clock gated off");
+
+    if (edge && !in_reset) observe(coinc_taken, bnn_taken, half_taken, cnt_taken, log_taken, scrub_taken);
+
+    if (edge) {
+      dut->clk = 1;
+      dut->eval();
+      ++edges;
+    }
+    dut->clk = 0;
+    dut->eval();
+    // Reported with the tick, then cleared so later ticks are checked again
+    if (context->gotError()) {
+      context->gotError(false);
+      FAIL_CHECK("assertion failed at tick " << now);
+    }
+    ++now;
+  }
+
+  void observe(bool coinc_taken, bool bnn_taken, bool half_taken, bool cnt_taken, bool log_taken,
+               bool scrub_taken) {
+    if (coinc_taken) {
+      coinc.queue.pop_front();
+      coinc.presented = false;
+    }
+    if (bnn_taken) {
+      bnn.queue.pop_front();
+      bnn.presented = false;
+    }
+    if (scrub_taken) scrub_valid = false;
+    if (dut->scrub_rsp_valid) {
+      ++scrub_responses;
+      if (dut->scrub_rsp_corrected || dut->scrub_rsp_uncorrectable) ++scrub_errors;
+    }
+    if (dut->half_closed_valid) closes.push_back({dut->half_closed_parity, now});
+    if (dut->log_drop_pulse) ++log_drops;
+
+    if (half_taken) {
+      if (in_packet) FAIL_CHECK("second half offered during a readout at tick " << now);
+      in_packet = true;
+      current = Packet();
+      current.parity = dut->m_half_parity;
+      current.flush = dut->m_half_flush;
+    }
+    if (cnt_taken) {
+      if (!in_packet) FAIL_CHECK("counter streamed outside a readout at tick " << now);
+      current.counters.push_back(dut->m_cnt_data);
+      if (dut->m_cnt_last) {
+        current.invalid = dut->m_cnt_invalid;
+        packets.push_back(current);
+        in_packet = false;
+      }
+    }
+    if (log_taken) logs.push_back(dut->m_log_data);
+
+    // Issue stage and forwarding, read through public access
+    const bool issue = root->brn_hist__DOT__u_pipe__DOT__r1_valid_reg;
+    const int addr = root->brn_hist__DOT__u_pipe__DOT__r1_addr_reg;
+    if (issue && last_issue && addr == last_issue_addr) ++back_to_back_same;
+    last_issue = issue;
+    last_issue_addr = issue ? addr : -1;
+    if (root->brn_hist__DOT__u_pipe__DOT__r2_valid_reg) {
+      if (root->brn_hist__DOT__u_pipe__DOT__r2_from_write_reg) ++forward_write;
+      else if (root->brn_hist__DOT__u_pipe__DOT__r2_from_written_reg) ++forward_written;
+    }
+  }
+
+  void run(uint64_t ticks) {
+    for (uint64_t index = 0; index < ticks; ++index) step();
+  }
+
+  // ---- Drain and compare -----------------------------------------------------------
+
+  bool upstream_idle() const {
+    return events.empty() && creations.empty() && bnn_jobs.empty() && coinc.queue.empty() &&
+           bnn.queue.empty();
+  }
+
+  void dump_state() {
+    std::printf("  tick %llu period %d packets %zu events %zu creations %zu bnn_jobs %zu coinc %zu bnn %zu "
+                "state %d busy %d half_free %d holds %d pending %d\n",
+                (unsigned long long)now, cur_period, packets.size(), events.size(), creations.size(),
+                bnn_jobs.size(), coinc.queue.size(), bnn.queue.size(),
+                int{root->brn_hist__DOT__u_close__DOT__state_reg}, int{dut->busy}, int{dut->half_free},
+                int{dut->holds_parity}, int{root->brn_hist__DOT__pending_parity});
+  }
+
+  // Stops new work, lets every period with counts close and be read out.
+  void drain(uint64_t budget = 400000) {
+    stimulus = false;
+    struct Dump {
+      Env* env;
+      ~Dump() { if (std::uncaught_exceptions()) env->dump_state(); }
+    } dump{this};
+    // Only the last boundary below, so the wait cannot chase new empty periods
+    periodic = false;
+    brn::Watchdog watchdog(budget);
+    while (!upstream_idle()) {
+      step();
+      watchdog.tick();
+    }
+    if (cur_period >= 0 && periods[cur_period].has_counts) {
+      int target = cur_period + 1;
+      boundary_due = true;
+      while (cur_period < target) {
+        step();
+        watchdog.tick();
+      }
+    }
+    while (static_cast<int>(packets.size()) < cur_period) {
+      step();
+      watchdog.tick();
+    }
+    while (dut->busy) {
+      step();
+      watchdog.tick();
+    }
+  }
+
+  // Packet k is period k: parity, flush flag, every counter, invalid map and conservation.
+  void compare_packets(int first = 0) {
+    CHECK_EQ(static_cast<int>(packets.size()), cur_period);
+    CHECK_EQ(static_cast<int>(closes.size()), cur_period);
+    for (int index = first; index < static_cast<int>(packets.size()) && index < cur_period; ++index) {
+      const Packet& packet = packets[index];
+      const Period& period = periods[index];
+      CHECK_EQ(packet.parity, period.parity);
+      CHECK_EQ(packet.flush, period.flush);
+      CHECK_EQ(packet.invalid, period.invalid);
+      CHECK_EQ(closes[index].first, period.parity);
+      REQUIRE(packet.counters.size() == kCounters);
+      for (int counter = 0; counter < kCounters; ++counter) {
+        if (packet.counters[counter] != period.expect[counter]) {
+          FAIL_CHECK("period " << index << " counter " << counter << ": got " << packet.counters[counter]
+                               << ", expected " << period.expect[counter]);
+        }
+      }
+      if (period.invalid == 0) {
+        uint64_t fates = 0;
+        for (int counter = 0; counter <= kReload; ++counter) fates += packet.counters[counter];
+        CHECK_EQ(fates, uint64_t{packet.counters[kTrigger]});
+      }
+    }
+  }
+
+  uint64_t& memory_word(int addr) {
+    return root->brn_hist__DOT__u_pipe__DOT__u_counters__DOT__u_ram__DOT__mem[addr];
+  }
+};
+
+void start_periods(Env& env) {
+  env.reset(4);
+  env.wait_init();
+  env.boundary_due = true;
+  brn::Watchdog watchdog(100);
+  while (env.cur_period < 0) {
+    env.step();
+    watchdog.tick();
+  }
+  env.stimulus = true;
+}
+
+}  // namespace
+
+// ---- Tests ------------------------------------------------------------------------
+
+// Every fate, dead-time count and scrub hits one word, so reads meet writes in flight.
+TEST_CASE(forwarding_same_word) {
+  Env env;
+  env.knobs.single_fate = kDeadtime;
+  env.knobs.event_rate = 0.6;
+  env.knobs.window_max = 8;
+  env.knobs.bnn_delay_max = 3;
+  env.knobs.nocoinc_share = 0.0;
+  env.knobs.coinc_fate_share = 0.5;
+  env.knobs.fate_valid_rate = 1.0;
+  env.knobs.single_rate = 0.0;
+  env.knobs.period_len = 6000;
+  start_periods(env);
+  for (int index = 0; index < 8000; ++index) {
+    if (!env.scrub_valid && index % 3 == 0) {
+      env.scrub_valid = true;
+      env.scrub_addr = static_cast<uint8_t>(env.cur_parity << 6 | kDeadtime);
+    }
+    env.step();
+  }
+
+  // Bursts on an idle port: a NOCOINC message and a scrub of its word issue
+  // on consecutive ticks.
+  env.knobs.event_rate = 0.0;
+  for (int round = 0; round < 200; ++round) {
+    brn::Watchdog watchdog(5000);
+    while (!env.upstream_idle() || env.scrub_valid || env.root->brn_hist__DOT__u_pipe__DOT__r1_valid_reg ||
+           env.root->brn_hist__DOT__u_pipe__DOT__r2_valid_reg || env.root->brn_hist__DOT__u_pipe__DOT__w_valid_reg) {
+      env.step();
+      watchdog.tick();
+    }
+    env.coinc.queue.push_back({env.cur_parity, kNocoinc});
+    env.count(env.cur_period, kNocoinc);
+    env.scrub_valid = true;
+    env.scrub_addr = static_cast<uint8_t>(env.cur_parity << 6 | kNocoinc);
+    env.run(2);
+  }
+  env.drain();
+  env.compare_packets();
+  CHECK_GT(env.forward_write, 100u);
+  CHECK_GT(env.forward_written, 100u);
+  CHECK_GT(env.back_to_back_same, 100u);
+  CHECK_GT(env.scrub_responses, 100u);
+  CHECK_EQ(env.scrub_errors, 0u);
+  CHECK_EQ(env.logs.size(), 0u);
+}
+
+// Singles on every lane each tick and a trigger most ticks, across many boundaries.
+TEST_CASE(boundary_full_rate) {
+  Env env;
+  env.knobs.single_rate = 1.0;
+  env.knobs.event_rate = 0.35;
+  env.knobs.window_max = 400;
+  env.knobs.bnn_delay_max = 3000;
+  env.knobs.fate_valid_rate = 1.0;
+  env.knobs.period_len = 6000;
+  env.knobs.half_ready_rate = 1.0;
+  env.knobs.cnt_ready_rate = 1.0;
+  start_periods(env);
+  env.run(60000);
+  env.drain();
+  CHECK_GE(env.cur_period, 8);
+  env.compare_packets();
+  CHECK_EQ(env.logs.size(), 0u);
+}
+
+// Events stamped just before a boundary that reach a slot only later, up to the
+// last tick of the guard time, still count in the half they were stamped for.
+TEST_CASE(guard_late_event) {
+  Env env;
+  env.knobs.event_rate = 0.0;
+  env.knobs.single_rate = 0.0;
+  env.knobs.nocoinc_share = 0.0;
+  env.knobs.deadtime_share = 0.0;
+  env.knobs.coinc_fate_share = 0.0;
+  env.knobs.bnn_delay_max = 50;
+  env.knobs.period_len = 1u << 30;
+  env.knobs.half_ready_rate = 1.0;
+  start_periods(env);
+  env.run(300);
+  const uint64_t delays[] = {1, 17, 900, kGuardTicks - 1};
+  for (uint64_t delay : delays) {
+    env.boundary_due = true;
+    const int period = env.cur_period;
+    while (env.cur_period == period) env.step();
+    const uint64_t boundary = env.boundary_ticks.back();
+    Event event;
+    event.visible_tick = boundary + delay;
+    event.close_tick = event.visible_tick + 5;
+    event.parity = env.periods[period].parity;
+    event.period = period;
+    env.events.push_back(event);
+    brn::Watchdog watchdog(20000);
+    while (static_cast<int>(env.packets.size()) <= period) {
+      env.step();
+      watchdog.tick();
+    }
+    CHECK_EQ(env.packets[period].counters[kTrigger], 1u);
+    // With nothing left to wait for, the close is taken in the first tick after the guard
+    if (delay == 1) CHECK_EQ(env.closes.back().second, boundary + kGuardTicks + 1);
+    CHECK_GE(env.closes.back().second, boundary + kGuardTicks + 1);
+  }
+  env.drain();
+  env.compare_packets();
+}
+
+// Scrubs of both halves, the one being read out included, while increments flow.
+TEST_CASE(readout_scrub_race) {
+  Env env;
+  env.knobs.single_rate = 0.5;
+  env.knobs.event_rate = 0.2;
+  env.knobs.scrub_rate = 0.3;
+  env.knobs.period_len = 5000;
+  env.knobs.cnt_ready_rate = 0.3;
+  env.knobs.half_ready_rate = 1.0;
+  start_periods(env);
+  uint64_t readout_ticks = 0;
+  for (int index = 0; index < 50000; ++index) {
+    // Aim half of the scrubs at the half being read out
+    if (!env.scrub_valid && env.root->brn_hist__DOT__u_close__DOT__state_reg == 6 && index % 2 == 0) {
+      env.scrub_valid = true;
+      env.scrub_addr = static_cast<uint8_t>((1 - env.cur_parity) << 6 | env.below(64));
+    }
+    if (env.root->brn_hist__DOT__u_close__DOT__state_reg == 6) ++readout_ticks;
+    env.step();
+  }
+  env.drain();
+  CHECK_GE(env.cur_period, 8);
+  CHECK_GT(readout_ticks, 500u);
+  CHECK_GT(env.scrub_responses, 5000u);
+  CHECK_EQ(env.scrub_errors, 0u);
+  env.compare_packets();
+  CHECK_EQ(env.logs.size(), 0u);
+}
+
+// Double-bit upsets in counter words: the counter restarts, is marked invalid and logged.
+TEST_CASE(uncorrectable_counter) {
+  Env env;
+  env.knobs.single_rate = 0.2;
+  env.knobs.event_rate = 0.1;
+  env.knobs.period_len = 20000;
+  start_periods(env);
+  env.run(3000);
+
+  // Quiet the upstream so no access to the planted words is in flight
+  env.stimulus = false;
+  brn::Watchdog watchdog(20000);
+  while (!env.upstream_idle() || env.dut->busy) {
+    env.step();
+    watchdog.tick();
+  }
+  const int half = env.cur_parity;
+  const int period = env.cur_period;
+  const int incremented = kSingles0 + 5;  // accessed again by singles
+  const int read_only = kPileup;          // found by the readout
+  const int scrubbed = kVeto;             // found by a scrub
+  const int corrected = kSingles0 + 9;    // one bit only
+  REQUIRE(env.periods[period].expect[incremented] > 0);
+  env.memory_word(half << 6 | incremented) ^= (1ull << 3) | (1ull << 17);
+  env.memory_word(half << 6 | read_only) ^= (1ull << 0) | (1ull << 38);
+  env.memory_word(half << 6 | scrubbed) ^= (1ull << 31) | (1ull << 32);
+  env.memory_word(half << 6 | corrected) ^= (1ull << 12);
+  Period& expect = env.periods[period];
+  expect.expect[incremented] = 0;
+  expect.expect[read_only] = 0;
+  expect.expect[scrubbed] = 0;
+  expect.invalid = (1ull << incremented) | (1ull << read_only) | (1ull << scrubbed);
+
+  // A scrub finds one word, then traffic resumes without touching the pile-up counter
+  env.scrub_valid = true;
+  env.scrub_addr = static_cast<uint8_t>(half << 6 | scrubbed);
+  env.knobs.single_fate = kAmbiguous;
+  env.knobs.deadtime_share = 0.0;
+  env.stimulus = true;
+  env.run(3000);
+  env.drain();
+  env.compare_packets();
+
+  std::vector<uint32_t> expected_logs = {kLogCounterUe << 24 | uint32_t(half << 6 | scrubbed),
+                                         kLogCounterUe << 24 | uint32_t(half << 6 | incremented),
+                                         kLogCounterUe << 24 | uint32_t(half << 6 | read_only)};
+  CHECK_EQ(env.logs.size(), expected_logs.size());
+  for (std::size_t index = 0; index < env.logs.size() && index < expected_logs.size(); ++index)
+    CHECK_EQ(env.logs[index], expected_logs[index]);
+  CHECK_GE(env.scrub_errors, 1u);
+}
+
+// One fate never arrives: the half closes by time-out, counting only unpaused ticks.
+TEST_CASE(close_timeout_flush) {
+  Env env;
+  env.knobs.event_rate = 0.02;
+  env.knobs.nocoinc_share = 0.0;
+  env.knobs.deadtime_share = 0.0;
+  env.knobs.coinc_fate_share = 0.0;
+  env.knobs.period_len = 10000;
+  env.knobs.half_ready_rate = 1.0;
+  start_periods(env);
+  env.run(2000);
+  env.withheld = 1;
+  brn::Watchdog wait_withheld(20000);
+  while (env.withheld > 0) {
+    env.step();
+    wait_withheld.tick();
+  }
+  const int flushed_period = env.cur_period;
+  const int flushed_half = env.cur_parity;
+  env.boundary_due = true;
+  while (env.cur_period == flushed_period) env.step();
+  const uint64_t boundary = env.boundary_ticks.back();
+  env.stimulus = false;
+
+  // Pause the classifier for a stretch inside the wait; those ticks do not count
+  const uint64_t paused_from = boundary + kGuardTicks + 1000;
+  const uint64_t paused_ticks = 30000;
+  const uint64_t earliest = boundary + kGuardTicks + kCloseTimeout + paused_ticks;
+  env.boundaries = false;
+  brn::Watchdog watchdog(kCloseTimeout + 200000);
+  while (env.closes.empty() || env.closes.back().first != flushed_half ||
+         env.closes.size() < static_cast<std::size_t>(flushed_period + 1)) {
+    env.paused = env.now >= paused_from && env.now < paused_from + paused_ticks;
+    env.knobs.paused_rate = 0.0;
+    env.step();
+    watchdog.tick();
+  }
+  env.paused = false;
+  const uint64_t closed_at = env.closes.back().second;
+  CHECK_GE(closed_at, earliest);
+  CHECK_LE(closed_at, earliest + 16);
+
+  // The kept-back fate arrives after the close and is dropped
+  for (const Message& message : env.late_fates) env.bnn.queue.push_back(message);
+  env.boundaries = true;
+  env.stimulus = true;
+  env.run(12000);
+  env.drain(2000000);
+  env.compare_packets();
+  CHECK_EQ(env.packets[flushed_period].counters[kFlushed], 1u);
+  bool flush_logged = false;
+  for (uint32_t entry : env.logs) {
+    if (entry == (kLogCloseFlush << 24 | 1u << 8 | uint32_t(flushed_half))) flush_logged = true;
+    else FAIL_CHECK("unexpected log entry 0x" << std::hex << entry);
+  }
+  CHECK(flush_logged);
+}
+
+// Random traffic with random readiness on every output the unit drives.
+TEST_CASE(random_backpressure) {
+  Env env;
+  env.knobs.single_rate = 0.3;
+  env.knobs.event_rate = 0.15;
+  env.knobs.scrub_rate = 0.05;
+  env.knobs.half_ready_rate = 0.02;
+  env.knobs.cnt_ready_rate = 0.1;
+  env.knobs.log_ready_rate = 0.1;
+  env.knobs.fate_valid_rate = 0.3;
+  env.knobs.paused_rate = 0.01;
+  env.knobs.period_len = 4500;
+  env.knobs.bnn_delay_max = 5000;
+  start_periods(env);
+  env.run(80000);
+  env.drain(1000000);
+  CHECK_GE(env.cur_period, 8);
+  env.compare_packets();
+  CHECK_EQ(env.logs.size(), 0u);
+}
+
+// Reset in the middle of a readout and in mid-traffic, then normal operation again.
+TEST_CASE(reset_mid_traffic) {
+  Env env;
+  env.knobs.single_rate = 0.4;
+  env.knobs.event_rate = 0.2;
+  env.knobs.scrub_rate = 0.05;
+  env.knobs.period_len = 5000;
+  env.knobs.cnt_ready_rate = 0.2;
+  start_periods(env);
+  brn::Watchdog watchdog(100000);
+  while (env.root->brn_hist__DOT__u_close__DOT__state_reg != 6) {
+    env.step();
+    watchdog.tick();
+  }
+  env.run(40);
+  env.reset(3);
+
+  // A scrub in the first tick after reset waits for the memory initialization
+  env.scrub_valid = true;
+  env.scrub_addr = 0x11;
+  env.step();
+  CHECK_EQ(int{env.dut->s_scrub_ready}, 0);
+  env.wait_init();
+  env.boundary_due = true;
+  while (env.cur_period < 0) env.step();
+  env.stimulus = true;
+  env.run(17000);
+  env.reset(5);
+  env.wait_init();
+  env.boundary_due = true;
+  while (env.cur_period < 0) env.step();
+  env.stimulus = true;
+  env.run(20000);
+  env.drain();
+  CHECK_GE(env.cur_period, 3);
+  env.compare_packets();
+  CHECK_GE(env.scrub_responses, 1u);
+  CHECK_EQ(env.logs.size(), 0u);
+}
+
+// An illegal close-sequencer state recovers to idle and is logged.
+TEST_CASE(fsm_recover) {
+  Env env;
+  env.knobs.period_len = 6000;
+  start_periods(env);
+  env.run(1000);
+  REQUIRE(env.root->brn_hist__DOT__u_close__DOT__state_reg == 0);
+  env.root->brn_hist__DOT__u_close__DOT__state_reg = 0xB;
+  env.step();
+  CHECK_EQ(int{env.root->brn_hist__DOT__u_close__DOT__state_reg}, 0);
+  env.run(12000);
+  env.drain();
+  env.compare_packets();
+  REQUIRE(env.logs.size() == 1u);
+  CHECK_EQ(env.logs[0], kLogFsmRecover << 24 | kHistUnitCode);
+}
+
+int main(int argc, char** argv) { return brn::run(argc, argv); }

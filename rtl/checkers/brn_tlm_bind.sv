@@ -1,0 +1,32 @@
+// ============================================================================
+// brn_tlm_bind.sv : binds the telemetry checker
+// ============================================================================
+
+bind brn_tlm brn_tlm_checker #(
+    .SOURCES($bits(s_log_valid))
+) u_tlm_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .init_done    (init_done),
+    .busy         (busy),
+    .m_axis_tvalid(m_axis_tvalid),
+    .m_axis_tready(m_axis_tready),
+    .m_axis_tdata (m_axis_tdata),
+    .m_axis_tlast (m_axis_tlast),
+    .s_half_valid (s_half_valid),
+    .s_half_ready (s_half_ready),
+    .s_cnt_valid  (s_cnt_valid),
+    .s_cnt_ready  (s_cnt_ready),
+    .s_cnt_last   (s_cnt_last),
+    .s_cls_ready  (s_cls_ready),
+    .s_log_valid  (s_log_valid),
+    .s_log_ready  (s_log_ready),
+    .hist_sent    (hist_sent),
+    .cfg_wr_valid (cfg_wr_valid),
+    .cfg_wr_ready (cfg_wr_ready),
+    .cfg_wr_table (cfg_wr_table),
+    .state        (state_reg),
+    .index        (index_reg),
+    .recover      (recover),
+    .own_pending  (u_log.own_pending_reg)
+);

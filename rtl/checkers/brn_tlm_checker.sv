@@ -1,0 +1,145 @@
+// ============================================================================
+// brn_tlm_checker.sv : packet framing, stream and log intake assertions
+// ============================================================================
+
+module brn_tlm_checker #(
+    parameter int SOURCES = 6
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               init_done,
+    input logic               busy,
+    input logic               m_axis_tvalid,
+    input logic               m_axis_tready,
+    input logic [       31:0] m_axis_tdata,
+    input logic               m_axis_tlast,
+    input logic               s_half_valid,
+    input logic               s_half_ready,
+    input logic               s_cnt_valid,
+    input logic               s_cnt_ready,
+    input logic               s_cnt_last,
+    input logic               s_cls_ready,
+    input logic [SOURCES-1:0] s_log_valid,
+    input logic [SOURCES-1:0] s_log_ready,
+    input logic               hist_sent,
+    input logic               cfg_wr_valid,
+    input logic               cfg_wr_ready,
+    input logic [        3:0] cfg_wr_table,
+    input logic [        2:0] state,
+    input logic [        6:0] index,
+    input logic               recover,
+    input logic               own_pending
+);
+
+  localparam logic [2:0] ST_IDLE = 3'd0;
+  localparam logic [2:0] ST_COUNTERS = 3'd3;
+
+  // ---- Stream --------------------------------------------------------------
+
+  stream_held_until_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(
+      m_axis_tdata
+  ) && $stable(
+      m_axis_tlast
+  ))
+  else $error("brn_tlm: stream word dropped or changed while stalled");
+
+  stream_idle_after_reset :
+  assert property (@(posedge clk) !rst_n |=> !m_axis_tvalid && !m_axis_tlast)
+  else $error("brn_tlm: stream valid in the tick after a reset tick");
+
+  last_only_with_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tlast |-> m_axis_tvalid)
+  else $error("brn_tlm: tlast without tvalid");
+
+  // Every packet is 4 + N + 1 words, N from word 0
+  logic [15:0] word_count;
+  logic [15:0] payload_words;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      word_count    <= '0;
+      payload_words <= '0;
+    end else if (m_axis_tvalid && m_axis_tready) begin
+      word_count <= m_axis_tlast ? 16'd0 : word_count + 16'd1;
+      if (word_count == 16'd0) payload_words <= m_axis_tdata[15:0];
+    end
+  end
+
+  packet_length_matches_header :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && word_count != 16'd0 |-> m_axis_tlast == (word_count == payload_words + 16'd4))
+  else $error("brn_tlm: tlast not on word 4 + N");
+
+  packet_format_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && word_count == 16'd0 |->
+      m_axis_tdata[23:16] == 8'd1 && (m_axis_tdata[31:24] == 8'd1 || m_axis_tdata[31:24] == 8'd4) &&
+      !m_axis_tlast)
+  else $error("brn_tlm: bad packet type or format in word 0");
+
+  hist_sent_after_last :
+  assert property (@(posedge clk) disable iff (!rst_n) hist_sent |-> $past(
+      m_axis_tvalid && m_axis_tready && m_axis_tlast
+  ))
+  else $error("brn_tlm: hist_sent without a packet end");
+
+  // ---- Inputs ----------------------------------------------------------------
+
+  no_transfer_before_init :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !init_done |-> !s_half_ready && !s_cls_ready && !cfg_wr_ready && !m_axis_tvalid)
+  else $error("brn_tlm: transfer before initialization");
+
+  half_held_until_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_half_valid && !s_half_ready |=> s_half_valid)
+  else $error("brn_tlm: offered half withdrawn");
+
+  counter_last_on_word_63 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_cnt_valid && s_cnt_ready && state == ST_COUNTERS |-> s_cnt_last == (index == 7'd63))
+  else $error("brn_tlm: counter stream out of step with the packet");
+
+  stray_counters_only_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_cnt_valid && s_cnt_ready |-> state == ST_COUNTERS || state == ST_IDLE)
+  else $error("brn_tlm: counter taken outside the counter words");
+
+  cfg_ready_only_for_prescale :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cfg_wr_ready |-> cfg_wr_valid && cfg_wr_table == 4'd7)
+  else $error("brn_tlm: configuration write taken for another table");
+
+  // ---- Log intake ------------------------------------------------------------
+
+  log_one_source_a_tick :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      s_log_ready
+  ) && (s_log_ready & ~s_log_valid) == '0)
+  else $error("brn_tlm: log ready to several sources or to an idle one");
+
+  generate
+    for (genvar source = 1; source < SOURCES; source++) begin : g_priority
+      log_lowest_source_first :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          s_log_ready[source] |-> s_log_valid[source-1:0] == '0)
+      else $error("brn_tlm: log source %0d taken before a lower one", source);
+    end
+  endgenerate
+
+  // ---- Clock request and recovery ------------------------------------------------
+
+  busy_while_sending :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid || state != ST_IDLE |-> busy)
+  else $error("brn_tlm: busy low while a packet is held");
+
+  illegal_state_recovers :
+  assert property (@(posedge clk) disable iff (!rst_n) recover |=> state == ST_IDLE && own_pending)
+  else $error("brn_tlm: illegal state not recovered and logged");
+
+  cover_stalled_stream :
+  cover property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && !m_axis_tready);
+
+endmodule

@@ -1,0 +1,406 @@
+// ============================================================================
+// brn_hist.v : ping-pong fate and rate counters in ECC SRAM
+// ============================================================================
+
+`include "brn_defs.vh"
+
+module brn_hist (
+    input  wire                         clk,
+    input  wire                         rst_n,
+    output wire                         init_done,
+    output wire                         busy,
+    input  wire                         boundary_pulse,
+    input  wire                         cur_parity,
+    input  wire [   `BRN_NUM_LANES-1:0] trig_valid,
+    input  wire [      `BRN_LANE_W-1:0] trig_slot,
+    input  wire [       `BRN_TAG_W-1:0] trig_tag,
+    input  wire                         created_valid,
+    input  wire                         created_parity,
+    input  wire                         created_deadtime,
+    input  wire [                  1:0] holds_parity,
+    input  wire                         s_coinc_fate_valid,
+    output wire                         s_coinc_fate_ready,
+    input  wire [      `BRN_FATE_W-1:0] s_coinc_fate_data,
+    input  wire                         s_bnn_fate_valid,
+    output wire                         s_bnn_fate_ready,
+    input  wire [      `BRN_FATE_W-1:0] s_bnn_fate_data,
+    input  wire                         classifier_paused,
+    output wire [                  1:0] half_free,
+    output wire                         half_closed_valid,
+    output wire                         half_closed_parity,
+    output wire                         m_half_valid,
+    input  wire                         m_half_ready,
+    output wire                         m_half_parity,
+    output wire                         m_half_flush,
+    output wire                         m_cnt_valid,
+    input  wire                         m_cnt_ready,
+    output wire [   `BRN_COUNTER_W-1:0] m_cnt_data,
+    output wire                         m_cnt_last,
+    output wire [`BRN_NUM_COUNTERS-1:0] m_cnt_invalid,
+    input  wire                         s_scrub_valid,
+    output wire                         s_scrub_ready,
+    input  wire [                  6:0] s_scrub_addr,
+    output wire                         scrub_rsp_valid,
+    output wire [                  6:0] scrub_rsp_addr,
+    output wire                         scrub_rsp_corrected,
+    output wire                         scrub_rsp_uncorrectable,
+    output wire                         m_log_valid,
+    input  wire                         m_log_ready,
+    output wire [ `BRN_LOG_W_ENTRY-1:0] m_log_data,
+    output wire                         log_drop_pulse,
+    output wire                         sram_select
+);
+
+  localparam PENDING_W = 10;
+  localparam CNT_W = `BRN_COUNTER_W;
+  localparam [`BRN_LOG_ARG_W-1:0] UNIT_CODE = `BRN_LOG_SRC_HIST;
+  localparam [`BRN_COUNTER_IDX_W-1:0] NOCOINC = `BRN_CNT_NOCOINC;
+
+  // ---- Requesters ------------------------------------------------------------
+
+  localparam REQUESTERS = 5;
+  localparam [2:0] REQ_READOUT = 3'd0;
+  localparam [2:0] REQ_PENDING = 3'd1;
+  localparam [2:0] REQ_COINC = 3'd2;
+  localparam [2:0] REQ_BNN = 3'd3;
+  localparam [2:0] REQ_SCRUB = 3'd4;
+
+  wire [            1:0] accepting;
+  wire                   issue_ok;
+  wire                   readout_credit;
+  wire                   pipe_init_done;
+
+  // ---- Fate inputs -----------------------------------------------------------
+
+  reg                    coinc_hold_valid_reg;
+  reg  [`BRN_FATE_W-1:0] coinc_hold_reg;
+  reg                    bnn_hold_valid_reg;
+  reg  [`BRN_FATE_W-1:0] bnn_hold_reg;
+
+  wire                   coinc_parity = coinc_hold_reg[`BRN_FATE_W-1];
+  wire                   bnn_parity = bnn_hold_reg[`BRN_FATE_W-1];
+
+  // A fate for a half that no longer counts is dropped without an access
+  wire                   coinc_live = coinc_hold_valid_reg && accepting[coinc_parity];
+  wire                   bnn_live = bnn_hold_valid_reg && accepting[bnn_parity];
+  wire                   coinc_drop = coinc_hold_valid_reg && !accepting[coinc_parity];
+  wire                   bnn_drop = bnn_hold_valid_reg && !accepting[bnn_parity];
+
+  assign s_coinc_fate_ready = pipe_init_done && !coinc_hold_valid_reg;
+  assign s_bnn_fate_ready   = pipe_init_done && !bnn_hold_valid_reg;
+
+  // ---- Pending counts --------------------------------------------------------
+
+  wire trig_parity = trig_tag[`BRN_TAG_PARITY];
+  // Singles count by parity only; bank and time of the tag are not needed
+  wire unused_tag_bits = ^{trig_tag[`BRN_TAG_BANK], trig_tag[`BRN_TAG_TIME]};
+  wire pick_valid;
+  wire pick_parity;
+  wire [`BRN_COUNTER_IDX_W-1:0] pick_counter;
+  wire [PENDING_W-1:0] pick_amount;
+  wire pick_fate;
+  wire [1:0] pending_parity;
+  reg [REQUESTERS-1:0] grant;
+
+  brn_hist_pending #(
+      .PENDING_W(PENDING_W)
+  ) u_pending (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .trig_valid      (trig_valid),
+      .trig_slot       (trig_slot),
+      .trig_parity     (trig_parity),
+      .trig_accept     (accepting[trig_parity]),
+      .created_valid   (created_valid),
+      .created_parity  (created_parity),
+      .created_deadtime(created_deadtime),
+      .created_accept  (accepting[created_parity]),
+      .take            (grant[REQ_PENDING]),
+      .pick_valid      (pick_valid),
+      .pick_parity     (pick_parity),
+      .pick_counter    (pick_counter),
+      .pick_amount     (pick_amount),
+      .pick_fate       (pick_fate),
+      .pending_parity  (pending_parity)
+  );
+
+  // ---- Close and readout -----------------------------------------------------
+
+  wire [               1:0] arrive_parity;
+  wire [               1:0] inflight_fate;
+  wire                      retire_valid;
+  wire                      retire_parity;
+  wire [         CNT_W-1:0] retire_amount;
+  wire                      clear_last_retired;
+  wire                      readout_req;
+  wire [               6:0] readout_addr;
+  wire                      flush_req;
+  wire [               6:0] flush_addr;
+  wire [         CNT_W-1:0] flush_amount;
+  reg                       flush_grant;
+  wire                      readout_start;
+  wire                      map_clear_valid;
+  wire                      map_clear_parity;
+  wire                      log_flush_valid;
+  wire [`BRN_LOG_ARG_W-1:0] log_flush_arg;
+  wire                      log_recover;
+  wire                      close_busy;
+
+  genvar parity;
+  generate
+    for (parity = 0; parity < 2; parity = parity + 1) begin : g_arrive
+      assign arrive_parity[parity] = ((|trig_valid) && (trig_parity == parity)) ||
+          (created_valid && (created_parity == parity)) ||
+          (s_coinc_fate_valid && (s_coinc_fate_data[`BRN_FATE_W-1] == parity)) ||
+          (s_bnn_fate_valid && (s_bnn_fate_data[`BRN_FATE_W-1] == parity)) ||
+          (coinc_hold_valid_reg && (coinc_parity == parity)) ||
+          (bnn_hold_valid_reg && (bnn_parity == parity));
+    end
+  endgenerate
+
+  brn_hist_close u_close (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .init_done         (pipe_init_done),
+      .boundary_pulse    (boundary_pulse),
+      .cur_parity        (cur_parity),
+      .holds_parity      (holds_parity),
+      .classifier_paused (classifier_paused),
+      .arrive_parity     (arrive_parity),
+      .pending_parity    (pending_parity),
+      .inflight_fate     (inflight_fate),
+      .created_valid     (created_valid),
+      .created_parity    (created_parity),
+      .retire_valid      (retire_valid),
+      .retire_parity     (retire_parity),
+      .retire_amount     (retire_amount),
+      .clear_last_retired(clear_last_retired),
+      .accepting         (accepting),
+      .half_free         (half_free),
+      .half_closed_valid (half_closed_valid),
+      .half_closed_parity(half_closed_parity),
+      .m_half_valid      (m_half_valid),
+      .m_half_ready      (m_half_ready),
+      .m_half_parity     (m_half_parity),
+      .m_half_flush      (m_half_flush),
+      .readout_req       (readout_req),
+      .readout_addr      (readout_addr),
+      .readout_grant     (grant[REQ_READOUT]),
+      .flush_req         (flush_req),
+      .flush_addr        (flush_addr),
+      .flush_amount      (flush_amount),
+      .flush_grant       (flush_grant),
+      .readout_start     (readout_start),
+      .map_clear_valid   (map_clear_valid),
+      .map_clear_parity  (map_clear_parity),
+      .log_flush_valid   (log_flush_valid),
+      .log_flush_arg     (log_flush_arg),
+      .log_recover       (log_recover),
+      .busy              (close_busy)
+  );
+
+  // ---- Port arbiter ----------------------------------------------------------
+
+  // The flush of a timed-out half goes first. The other requesters take turns,
+  // so none waits for more than four other grants.
+  reg     [REQUESTERS-1:0] request;
+  reg     [           2:0] last_grant_reg;
+  reg     [           2:0] last_grant_next;
+  reg                      found;
+  integer                  candidate;
+
+  always @* begin
+    request              = {REQUESTERS{1'b0}};
+    request[REQ_READOUT] = readout_req && readout_credit;
+    request[REQ_PENDING] = pick_valid;
+    request[REQ_COINC]   = coinc_live;
+    request[REQ_BNN]     = bnn_live;
+    request[REQ_SCRUB]   = s_scrub_valid;
+  end
+
+  always @* begin
+    grant           = {REQUESTERS{1'b0}};
+    flush_grant     = 1'b0;
+    last_grant_next = last_grant_reg;
+    found           = 1'b0;
+    if (issue_ok) begin
+      if (flush_req) begin
+        flush_grant = 1'b1;
+      end else begin
+        // First requester above the last grant, else the first one at all
+        for (candidate = 0; candidate < REQUESTERS; candidate = candidate + 1) begin
+          if (!found && request[candidate] && (candidate > last_grant_reg)) begin
+            found            = 1'b1;
+            grant[candidate] = 1'b1;
+            last_grant_next  = candidate[2:0];
+          end
+        end
+        for (candidate = 0; candidate < REQUESTERS; candidate = candidate + 1) begin
+          if (!found && request[candidate]) begin
+            found            = 1'b1;
+            grant[candidate] = 1'b1;
+            last_grant_next  = candidate[2:0];
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) last_grant_reg <= REQ_SCRUB;
+    else last_grant_reg <= last_grant_next;
+  end
+
+  assign s_scrub_ready = grant[REQ_SCRUB];
+
+  // ---- Access selection ------------------------------------------------------
+
+  reg             issue_valid;
+  reg [      6:0] issue_addr;
+  reg [CNT_W-1:0] issue_amount;
+  reg             issue_clear;
+  reg             issue_fate;
+  reg             issue_scrub;
+
+  always @* begin
+    issue_valid  = flush_grant || (|grant);
+    issue_addr   = flush_addr;
+    issue_amount = flush_amount;
+    issue_clear  = 1'b0;
+    issue_fate   = 1'b0;
+    issue_scrub  = 1'b0;
+    if (grant[REQ_READOUT]) begin
+      issue_addr   = readout_addr;
+      issue_amount = {CNT_W{1'b0}};
+      issue_clear  = 1'b1;
+    end else if (grant[REQ_PENDING]) begin
+      issue_addr   = {pick_parity, pick_counter};
+      issue_amount = {{(CNT_W - PENDING_W) {1'b0}}, pick_amount};
+      issue_fate   = pick_fate;
+    end else if (grant[REQ_COINC]) begin
+      issue_addr   = coinc_hold_reg;
+      issue_amount = {{(CNT_W - 1) {1'b0}}, 1'b1};
+      issue_fate   = (coinc_hold_reg[`BRN_COUNTER_IDX_W-1:0] != NOCOINC);
+    end else if (grant[REQ_BNN]) begin
+      issue_addr   = bnn_hold_reg;
+      issue_amount = {{(CNT_W - 1) {1'b0}}, 1'b1};
+      issue_fate   = (bnn_hold_reg[`BRN_COUNTER_IDX_W-1:0] != NOCOINC);
+    end else if (grant[REQ_SCRUB]) begin
+      issue_addr   = s_scrub_addr;
+      issue_amount = {CNT_W{1'b0}};
+      issue_scrub  = 1'b1;
+    end
+  end
+
+  // ---- Fate hold registers ---------------------------------------------------
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      coinc_hold_valid_reg <= 1'b0;
+      bnn_hold_valid_reg   <= 1'b0;
+    end else begin
+      if (s_coinc_fate_valid && s_coinc_fate_ready) coinc_hold_valid_reg <= 1'b1;
+      else if (grant[REQ_COINC] || coinc_drop) coinc_hold_valid_reg <= 1'b0;
+
+      if (s_bnn_fate_valid && s_bnn_fate_ready) bnn_hold_valid_reg <= 1'b1;
+      else if (grant[REQ_BNN] || bnn_drop) bnn_hold_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_coinc_fate_valid && s_coinc_fate_ready) coinc_hold_reg <= s_coinc_fate_data;
+    if (s_bnn_fate_valid && s_bnn_fate_ready) bnn_hold_reg <= s_bnn_fate_data;
+  end
+
+  // ---- Read-modify-write pipeline ----------------------------------------------
+
+  wire       ue_valid;
+  wire [6:0] ue_addr;
+  wire       pipe_busy;
+
+  brn_hist_pipe u_pipe (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .init_done              (pipe_init_done),
+      .issue_ok               (issue_ok),
+      .readout_credit         (readout_credit),
+      .issue_valid            (issue_valid),
+      .issue_addr             (issue_addr),
+      .issue_amount           (issue_amount),
+      .issue_clear            (issue_clear),
+      .issue_fate             (issue_fate),
+      .issue_scrub            (issue_scrub),
+      .inflight_fate          (inflight_fate),
+      .retire_valid           (retire_valid),
+      .retire_parity          (retire_parity),
+      .retire_amount          (retire_amount),
+      .clear_last_retired     (clear_last_retired),
+      .ue_valid               (ue_valid),
+      .ue_addr                (ue_addr),
+      .scrub_rsp_valid        (scrub_rsp_valid),
+      .scrub_rsp_addr         (scrub_rsp_addr),
+      .scrub_rsp_corrected    (scrub_rsp_corrected),
+      .scrub_rsp_uncorrectable(scrub_rsp_uncorrectable),
+      .map_clear_valid        (map_clear_valid),
+      .map_clear_parity       (map_clear_parity),
+      .readout_start          (readout_start),
+      .m_cnt_valid            (m_cnt_valid),
+      .m_cnt_ready            (m_cnt_ready),
+      .m_cnt_data             (m_cnt_data),
+      .m_cnt_last             (m_cnt_last),
+      .m_cnt_invalid          (m_cnt_invalid),
+      .sram_select            (sram_select),
+      .busy                   (pipe_busy)
+  );
+
+  assign init_done = pipe_init_done;
+
+  // ---- Event log -------------------------------------------------------------
+
+  // One entry waits for the telemetry unit. Entries that find it taken, or
+  // that lose to another entry of the same tick, are dropped and reported.
+  reg log_valid_reg;
+  reg [`BRN_LOG_W_ENTRY-1:0] log_data_reg;
+  reg log_drop_reg;
+  reg log_load;
+  reg [`BRN_LOG_W_ENTRY-1:0] log_entry;
+  reg log_lost;
+
+  wire log_room = !log_valid_reg || m_log_ready;
+  wire [1:0] log_extra = {1'b0, log_recover} + {1'b0, log_flush_valid} + {1'b0, ue_valid};
+
+  always @* begin
+    log_entry = {`BRN_EV_COUNTER_UE, 17'd0, ue_addr};
+    if (log_recover) log_entry = {`BRN_EV_FSM_RECOVER, UNIT_CODE};
+    else if (log_flush_valid) log_entry = {`BRN_EV_CLOSE_FLUSH, log_flush_arg};
+
+    log_load = (log_extra != 2'd0) && log_room;
+    log_lost = log_room ? (log_extra > 2'd1) : (log_extra != 2'd0);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      log_valid_reg <= 1'b0;
+      log_drop_reg  <= 1'b0;
+    end else begin
+      if (log_load) log_valid_reg <= 1'b1;
+      else if (m_log_ready) log_valid_reg <= 1'b0;
+      log_drop_reg <= log_lost;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (log_load) log_data_reg <= log_entry;
+  end
+
+  assign m_log_valid = log_valid_reg;
+  assign m_log_data = log_data_reg;
+  assign log_drop_pulse = log_drop_reg;
+
+  // ---- Clock request ---------------------------------------------------------
+
+  assign busy = !pipe_init_done || pipe_busy || close_busy || pick_valid ||
+      (|pending_parity) || coinc_hold_valid_reg || bnn_hold_valid_reg || log_valid_reg ||
+      log_drop_reg;
+
+endmodule

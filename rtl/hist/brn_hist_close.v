@@ -1,0 +1,304 @@
+// ============================================================================
+// brn_hist_close.v : half ownership, close rule and readout sequencing
+// ============================================================================
+
+`include "brn_defs.vh"
+
+module brn_hist_close (
+    input  wire                      clk,
+    input  wire                      rst_n,
+    input  wire                      init_done,
+    input  wire                      boundary_pulse,
+    input  wire                      cur_parity,
+    input  wire [               1:0] holds_parity,
+    input  wire                      classifier_paused,
+    input  wire [               1:0] arrive_parity,
+    input  wire [               1:0] pending_parity,
+    input  wire [               1:0] inflight_fate,
+    input  wire                      created_valid,
+    input  wire                      created_parity,
+    input  wire                      retire_valid,
+    input  wire                      retire_parity,
+    input  wire [`BRN_COUNTER_W-1:0] retire_amount,
+    input  wire                      clear_last_retired,
+    output wire [               1:0] accepting,
+    output wire [               1:0] half_free,
+    output wire                      half_closed_valid,
+    output wire                      half_closed_parity,
+    output wire                      m_half_valid,
+    input  wire                      m_half_ready,
+    output wire                      m_half_parity,
+    output wire                      m_half_flush,
+    output wire                      readout_req,
+    output wire [               6:0] readout_addr,
+    input  wire                      readout_grant,
+    output wire                      flush_req,
+    output wire [               6:0] flush_addr,
+    output wire [`BRN_COUNTER_W-1:0] flush_amount,
+    input  wire                      flush_grant,
+    output wire                      readout_start,
+    output wire                      map_clear_valid,
+    output wire                      map_clear_parity,
+    output wire                      log_flush_valid,
+    output wire [`BRN_LOG_ARG_W-1:0] log_flush_arg,
+    output wire                      log_recover,
+    output wire                      busy
+);
+
+  localparam CNT_W = `BRN_COUNTER_W;
+  localparam IDX_W = `BRN_COUNTER_IDX_W;
+  localparam TIMER_W = 21;
+  localparam integer GUARD_TICKS = `BRN_GUARD_TICKS;
+  localparam integer GUARD_LAST_TICK = GUARD_TICKS - 1;
+  localparam integer CLOSE_TIMEOUT = `BRN_CLOSE_TIMEOUT;
+  localparam [TIMER_W-1:0] GUARD_LAST = GUARD_LAST_TICK[TIMER_W-1:0];
+  localparam [TIMER_W-1:0] TIMEOUT = CLOSE_TIMEOUT[TIMER_W-1:0];
+  localparam integer LAST_COUNTER_INDEX = `BRN_NUM_COUNTERS - 1;
+  localparam [IDX_W-1:0] LAST_COUNTER = LAST_COUNTER_INDEX[IDX_W-1:0];
+  localparam [15:0] FLUSH_ARG_MAX = 16'hFFFF;
+
+  // ---- States ----------------------------------------------------------------
+
+  localparam STATE_W = 4;
+  localparam [STATE_W-1:0] ST_IDLE = 4'd0;
+  localparam [STATE_W-1:0] ST_GUARD = 4'd1;
+  localparam [STATE_W-1:0] ST_WAIT = 4'd2;
+  localparam [STATE_W-1:0] ST_DRAIN = 4'd3;
+  localparam [STATE_W-1:0] ST_FLUSH = 4'd4;
+  localparam [STATE_W-1:0] ST_OFFER = 4'd5;
+  localparam [STATE_W-1:0] ST_READOUT = 4'd6;
+  localparam [STATE_W-1:0] ST_CLEAR = 4'd7;
+
+  reg [STATE_W-1:0] state_reg;
+  reg [STATE_W-1:0] state_next;
+  reg close_parity_reg;
+  reg close_parity_next;
+  reg [TIMER_W-1:0] timer_reg;
+  reg [TIMER_W-1:0] timer_next;
+  reg flush_flag_reg;
+  reg flush_flag_next;
+  reg flush_step_reg;
+  reg flush_step_next;
+  reg [CNT_W-1:0] flush_amount_reg;
+  reg [CNT_W-1:0] flush_amount_next;
+  reg [IDX_W-1:0] readout_index_reg;
+  reg [IDX_W-1:0] readout_index_next;
+  reg closed_pulse_reg;
+  reg closed_pulse_next;
+
+  reg active_valid_reg;
+  reg active_parity_reg;
+
+  // ---- Half ownership --------------------------------------------------------
+
+  wire left_parity = !cur_parity;
+  wire start_close = boundary_pulse && active_valid_reg && (active_parity_reg == left_parity);
+  wire closing_open = (state_reg == ST_GUARD) || (state_reg == ST_WAIT);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      active_valid_reg  <= 1'b0;
+      active_parity_reg <= 1'b0;
+    end else if (boundary_pulse) begin
+      active_valid_reg  <= 1'b1;
+      active_parity_reg <= cur_parity;
+    end
+  end
+
+  genvar parity;
+  generate
+    for (parity = 0; parity < 2; parity = parity + 1) begin : g_half
+      assign accepting[parity] = (active_valid_reg && (active_parity_reg == parity)) ||
+          (boundary_pulse && (cur_parity == parity)) ||
+          (closing_open && (close_parity_reg == parity));
+      // The half a boundary starts is taken from its boundary tick on
+      assign half_free[parity] = init_done &&
+          !(active_valid_reg && (active_parity_reg == parity)) &&
+          !(boundary_pulse && (cur_parity == parity)) &&
+          !((state_reg != ST_IDLE) && (close_parity_reg == parity));
+    end
+  endgenerate
+
+  assign map_clear_valid  = boundary_pulse;
+  assign map_clear_parity = cur_parity;
+
+  // ---- Created and retired triggers ------------------------------------------
+
+  reg [CNT_W-1:0] created_reg[0:1];
+  reg [CNT_W-1:0] retired_reg[0:1];
+
+  wire [CNT_W-1:0] open_count = created_reg[close_parity_reg] - retired_reg[close_parity_reg];
+  wire             flush_take = (state_reg == ST_DRAIN) && !pending_parity[close_parity_reg] &&
+      !inflight_fate[close_parity_reg];
+
+  generate
+    for (parity = 0; parity < 2; parity = parity + 1) begin : g_count
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          created_reg[parity] <= {CNT_W{1'b0}};
+        end else if (created_valid && (created_parity == parity) && accepting[parity]) begin
+          created_reg[parity] <= created_reg[parity] + 1'b1;
+        end
+      end
+
+      // The flushed triggers count as retired, so both counts agree again
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          retired_reg[parity] <= {CNT_W{1'b0}};
+        end else if (flush_take && (close_parity_reg == parity)) begin
+          retired_reg[parity] <= created_reg[parity];
+        end else if (retire_valid && (retire_parity == parity)) begin
+          retired_reg[parity] <= retired_reg[parity] + retire_amount;
+        end
+      end
+    end
+  endgenerate
+
+  // ---- Close rule ------------------------------------------------------------
+
+  wire close_ready = !holds_parity[close_parity_reg] && !arrive_parity[close_parity_reg] &&
+      !pending_parity[close_parity_reg] && (open_count == {CNT_W{1'b0}});
+
+  // More fates than triggers can only follow an upset; nothing is added then
+  wire [CNT_W-1:0] flush_count = open_count[CNT_W-1] ? {CNT_W{1'b0}} : open_count;
+
+  // ---- Sequencer -------------------------------------------------------------
+
+  reg state_illegal;
+
+  always @* begin
+    state_next         = state_reg;
+    close_parity_next  = close_parity_reg;
+    timer_next         = timer_reg;
+    flush_flag_next    = flush_flag_reg;
+    flush_step_next    = flush_step_reg;
+    flush_amount_next  = flush_amount_reg;
+    readout_index_next = readout_index_reg;
+    closed_pulse_next  = 1'b0;
+    state_illegal      = 1'b0;
+
+    case (state_reg)
+      ST_IDLE: begin
+        if (start_close) begin
+          state_next        = ST_GUARD;
+          close_parity_next = left_parity;
+          timer_next        = {{(TIMER_W - 1) {1'b0}}, 1'b1};
+          flush_flag_next   = 1'b0;
+        end
+      end
+
+      ST_GUARD: begin
+        if (timer_reg == GUARD_LAST) begin
+          state_next = ST_WAIT;
+          timer_next = {TIMER_W{1'b0}};
+        end else begin
+          timer_next = timer_reg + 1'b1;
+        end
+      end
+
+      ST_WAIT: begin
+        if (close_ready) begin
+          state_next        = ST_OFFER;
+          closed_pulse_next = 1'b1;
+        end else if (timer_reg == TIMEOUT) begin
+          state_next      = ST_DRAIN;
+          flush_flag_next = 1'b1;
+        end else if (!classifier_paused) begin
+          timer_next = timer_reg + 1'b1;
+        end
+      end
+
+      ST_DRAIN: begin
+        if (flush_take) begin
+          state_next        = ST_FLUSH;
+          flush_amount_next = flush_count;
+          flush_step_next   = 1'b0;
+        end
+      end
+
+      ST_FLUSH: begin
+        if (flush_grant) begin
+          flush_step_next = 1'b1;
+          if (flush_step_reg) begin
+            state_next        = ST_OFFER;
+            closed_pulse_next = 1'b1;
+          end
+        end
+      end
+
+      ST_OFFER: begin
+        if (m_half_ready) begin
+          state_next         = ST_READOUT;
+          readout_index_next = {IDX_W{1'b0}};
+        end
+      end
+
+      ST_READOUT: begin
+        if (readout_grant) begin
+          readout_index_next = readout_index_reg + 1'b1;
+          if (readout_index_reg == LAST_COUNTER) state_next = ST_CLEAR;
+        end
+      end
+
+      ST_CLEAR: begin
+        if (clear_last_retired) state_next = ST_IDLE;
+      end
+
+      default: begin
+        state_next    = ST_IDLE;
+        state_illegal = 1'b1;
+      end
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg         <= ST_IDLE;
+      close_parity_reg  <= 1'b0;
+      timer_reg         <= {TIMER_W{1'b0}};
+      flush_flag_reg    <= 1'b0;
+      flush_step_reg    <= 1'b0;
+      readout_index_reg <= {IDX_W{1'b0}};
+      closed_pulse_reg  <= 1'b0;
+    end else begin
+      state_reg         <= state_next;
+      close_parity_reg  <= close_parity_next;
+      timer_reg         <= timer_next;
+      flush_flag_reg    <= flush_flag_next;
+      flush_step_reg    <= flush_step_next;
+      readout_index_reg <= readout_index_next;
+      closed_pulse_reg  <= closed_pulse_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    flush_amount_reg <= flush_amount_next;
+  end
+
+  // ---- Outputs ---------------------------------------------------------------
+
+  assign half_closed_valid = closed_pulse_reg;
+  assign half_closed_parity = close_parity_reg;
+
+  assign m_half_valid = (state_reg == ST_OFFER);
+  assign m_half_parity = close_parity_reg;
+  assign m_half_flush = flush_flag_reg;
+  assign readout_start = (state_reg == ST_OFFER) && m_half_ready;
+
+  assign readout_req = (state_reg == ST_READOUT);
+  assign readout_addr = {close_parity_reg, readout_index_reg};
+
+  assign flush_req = (state_reg == ST_FLUSH);
+  assign flush_addr = {close_parity_reg, flush_step_reg ? `BRN_CNT_FLUSHED : `BRN_CNT_RELOAD};
+  assign flush_amount = flush_amount_reg;
+
+  wire [15:0] flush_logged = (flush_count[CNT_W-1:16] != {(CNT_W - 16) {1'b0}}) ?
+      FLUSH_ARG_MAX : flush_count[15:0];
+
+  assign log_flush_valid = flush_take;
+  assign log_flush_arg   = {flush_logged, 7'd0, close_parity_reg};
+  assign log_recover     = state_illegal;
+
+  assign busy            = (state_reg != ST_IDLE);
+
+endmodule

@@ -1,0 +1,296 @@
+// ============================================================================
+// brn_hist_pipe.v : counter read-modify-write pipeline with forwarding
+// ============================================================================
+
+`include "brn_defs.vh"
+
+module brn_hist_pipe (
+    input  wire                         clk,
+    input  wire                         rst_n,
+    output wire                         init_done,
+    output wire                         issue_ok,
+    output wire                         readout_credit,
+    input  wire                         issue_valid,
+    input  wire [                  6:0] issue_addr,
+    input  wire [   `BRN_COUNTER_W-1:0] issue_amount,
+    input  wire                         issue_clear,
+    input  wire                         issue_fate,
+    input  wire                         issue_scrub,
+    output wire [                  1:0] inflight_fate,
+    output wire                         retire_valid,
+    output wire                         retire_parity,
+    output wire [   `BRN_COUNTER_W-1:0] retire_amount,
+    output wire                         clear_last_retired,
+    output wire                         ue_valid,
+    output wire [                  6:0] ue_addr,
+    output wire                         scrub_rsp_valid,
+    output wire [                  6:0] scrub_rsp_addr,
+    output wire                         scrub_rsp_corrected,
+    output wire                         scrub_rsp_uncorrectable,
+    input  wire                         map_clear_valid,
+    input  wire                         map_clear_parity,
+    input  wire                         readout_start,
+    output wire                         m_cnt_valid,
+    input  wire                         m_cnt_ready,
+    output wire [   `BRN_COUNTER_W-1:0] m_cnt_data,
+    output wire                         m_cnt_last,
+    output wire [`BRN_NUM_COUNTERS-1:0] m_cnt_invalid,
+    output wire                         sram_select,
+    output wire                         busy
+);
+
+  localparam ADDR_W = 7;
+  localparam DEPTH = 2 * `BRN_NUM_COUNTERS;
+  localparam CNT_W = `BRN_COUNTER_W;
+  localparam OUT_DEPTH = 4;
+  localparam OUT_COUNT_W = 3;
+  localparam [OUT_COUNT_W-1:0] OUT_DEPTH_COUNT = OUT_DEPTH;
+  localparam integer LAST_COUNTER_INDEX = `BRN_NUM_COUNTERS - 1;
+  localparam [`BRN_COUNTER_IDX_W-1:0] LAST_COUNTER = LAST_COUNTER_INDEX[`BRN_COUNTER_IDX_W-1:0];
+
+  // ---- Stage registers -------------------------------------------------------
+
+  reg               r1_valid_reg;
+  reg  [ADDR_W-1:0] r1_addr_reg;
+  reg  [ CNT_W-1:0] r1_amount_reg;
+  reg               r1_clear_reg;
+  reg               r1_fate_reg;
+  reg               r1_scrub_reg;
+
+  reg               r2_valid_reg;
+  reg  [ADDR_W-1:0] r2_addr_reg;
+  reg  [ CNT_W-1:0] r2_amount_reg;
+  reg               r2_clear_reg;
+  reg               r2_fate_reg;
+  reg               r2_scrub_reg;
+  reg               r2_from_write_reg;
+  reg               r2_from_written_reg;
+
+  reg               w_valid_reg;
+  reg  [ADDR_W-1:0] w_addr_reg;
+  reg  [ CNT_W-1:0] w_data_reg;
+  reg  [ CNT_W-1:0] w_amount_reg;
+  reg               w_clear_reg;
+  reg               w_fate_reg;
+
+  reg  [ CNT_W-1:0] written_data_reg;
+
+  // ---- Counter memory --------------------------------------------------------
+
+  // The port writes in the tick an access leaves the compute stage, so a read
+  // can only be issued in a tick with no write.
+  wire              ram_ready;
+  // The response tick is known from the stage registers, the checker compares
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire              rsp_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ CNT_W-1:0] rsp_data;
+  wire              rsp_corrected;
+  wire              rsp_uncorrectable;
+
+  assign issue_ok = ram_ready && !w_valid_reg;
+
+  wire              issue_fire = issue_valid && issue_ok;
+
+  // Scrub port of the wrapper stays unused: counter words are scrubbed as an
+  // add of zero through this pipeline.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire              wrapper_scrub_ready;
+  wire              wrapper_scrub_rsp_valid;
+  wire [ADDR_W-1:0] wrapper_scrub_rsp_addr;
+  wire              wrapper_scrub_rsp_corrected;
+  wire              wrapper_scrub_rsp_uncorrectable;
+  wire              wrapper_scrub_waiting;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  brn_ecc_ram_1p #(
+      .DATA_W  (CNT_W),
+      .DEPTH   (DEPTH),
+      .ADDR_W  (ADDR_W),
+      .SCRUB_EN(0)
+  ) u_counters (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .init_done              (init_done),
+      .s_req_valid            (w_valid_reg || issue_fire),
+      .s_req_ready            (ram_ready),
+      .s_req_we               (w_valid_reg),
+      .s_req_addr             (w_valid_reg ? w_addr_reg : issue_addr),
+      .s_req_wdata            (w_data_reg),
+      .rsp_valid              (rsp_valid),
+      .rsp_data               (rsp_data),
+      .rsp_corrected          (rsp_corrected),
+      .rsp_uncorrectable      (rsp_uncorrectable),
+      .s_scrub_valid          (1'b0),
+      .s_scrub_ready          (wrapper_scrub_ready),
+      .s_scrub_addr           ({ADDR_W{1'b0}}),
+      .scrub_rsp_valid        (wrapper_scrub_rsp_valid),
+      .scrub_rsp_addr         (wrapper_scrub_rsp_addr),
+      .scrub_rsp_corrected    (wrapper_scrub_rsp_corrected),
+      .scrub_rsp_uncorrectable(wrapper_scrub_rsp_uncorrectable),
+      .scrub_waiting          (wrapper_scrub_waiting),
+      .cs_active              (sram_select)
+  );
+
+  // ---- Read stage ------------------------------------------------------------
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      r1_valid_reg <= 1'b0;
+      r2_valid_reg <= 1'b0;
+      w_valid_reg  <= 1'b0;
+    end else begin
+      r1_valid_reg <= issue_fire;
+      r2_valid_reg <= r1_valid_reg;
+      w_valid_reg  <= r2_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue_fire) begin
+      r1_addr_reg   <= issue_addr;
+      r1_amount_reg <= issue_amount;
+      r1_clear_reg  <= issue_clear;
+      r1_fate_reg   <= issue_fate;
+      r1_scrub_reg  <= issue_scrub;
+    end
+  end
+
+  // Forwarding is decided a tick early from registers. The access now in the
+  // compute stage is written next tick, the one in the write stage now is
+  // written this tick; both are newer than the memory word being read.
+  always @(posedge clk) begin
+    if (r1_valid_reg) begin
+      r2_addr_reg         <= r1_addr_reg;
+      r2_amount_reg       <= r1_amount_reg;
+      r2_clear_reg        <= r1_clear_reg;
+      r2_fate_reg         <= r1_fate_reg;
+      r2_scrub_reg        <= r1_scrub_reg;
+      r2_from_write_reg   <= r2_valid_reg && (r2_addr_reg == r1_addr_reg);
+      r2_from_written_reg <= w_valid_reg && (w_addr_reg == r1_addr_reg);
+    end
+  end
+
+  // ---- Compute stage ---------------------------------------------------------
+
+  wire forwarded = r2_from_write_reg || r2_from_written_reg;
+  wire word_lost = !forwarded && rsp_uncorrectable;
+  wire [CNT_W-1:0] old_value = r2_from_write_reg ? w_data_reg :
+                               r2_from_written_reg ? written_data_reg : rsp_data;
+
+  // An uncorrectable word restarts from the increment
+  wire [CNT_W-1:0] base_value = word_lost ? {CNT_W{1'b0}} : old_value;
+  wire [CNT_W-1:0] new_value = r2_clear_reg ? {CNT_W{1'b0}} : base_value + r2_amount_reg;
+
+  always @(posedge clk) begin
+    if (r2_valid_reg) begin
+      w_addr_reg   <= r2_addr_reg;
+      w_data_reg   <= new_value;
+      w_amount_reg <= r2_amount_reg;
+      w_clear_reg  <= r2_clear_reg;
+      w_fate_reg   <= r2_fate_reg;
+    end
+  end
+
+  // ---- Write stage -----------------------------------------------------------
+
+  always @(posedge clk) begin
+    if (w_valid_reg) written_data_reg <= w_data_reg;
+  end
+
+  assign retire_valid = w_valid_reg && w_fate_reg;
+  assign retire_parity = w_addr_reg[ADDR_W-1];
+  assign retire_amount = w_amount_reg;
+  assign clear_last_retired = w_valid_reg && w_clear_reg &&
+      (w_addr_reg[`BRN_COUNTER_IDX_W-1:0] == LAST_COUNTER);
+
+  assign inflight_fate[0]   = (r1_valid_reg && r1_fate_reg && !r1_addr_reg[ADDR_W-1]) ||
+      (r2_valid_reg && r2_fate_reg && !r2_addr_reg[ADDR_W-1]) ||
+      (w_valid_reg && w_fate_reg && !w_addr_reg[ADDR_W-1]);
+  assign inflight_fate[1]   = (r1_valid_reg && r1_fate_reg && r1_addr_reg[ADDR_W-1]) ||
+      (r2_valid_reg && r2_fate_reg && r2_addr_reg[ADDR_W-1]) ||
+      (w_valid_reg && w_fate_reg && w_addr_reg[ADDR_W-1]);
+
+  // ---- Error reports ---------------------------------------------------------
+
+  assign ue_valid = r2_valid_reg && word_lost;
+  assign ue_addr = r2_addr_reg;
+
+  assign scrub_rsp_valid = r2_valid_reg && r2_scrub_reg;
+  assign scrub_rsp_addr = r2_addr_reg;
+  assign scrub_rsp_corrected = r2_valid_reg && r2_scrub_reg && rsp_corrected;
+  assign scrub_rsp_uncorrectable = r2_valid_reg && r2_scrub_reg && rsp_uncorrectable;
+
+  // ---- Invalid-counter maps --------------------------------------------------
+
+  // A half's map is cleared when the half starts a period. The readout copies
+  // each counter's bit into the report as the counter is read.
+  reg  [             DEPTH-1:0] invalid_map_reg;
+  reg  [             DEPTH-1:0] invalid_map_next;
+  reg  [ `BRN_NUM_COUNTERS-1:0] report_reg;
+  reg  [ `BRN_NUM_COUNTERS-1:0] report_next;
+
+  wire [`BRN_COUNTER_IDX_W-1:0] r2_counter = r2_addr_reg[`BRN_COUNTER_IDX_W-1:0];
+  wire                          r2_invalid = word_lost || invalid_map_reg[r2_addr_reg];
+
+  always @* begin
+    invalid_map_next = invalid_map_reg;
+    if (map_clear_valid) begin
+      if (map_clear_parity) invalid_map_next[DEPTH-1:`BRN_NUM_COUNTERS] = {`BRN_NUM_COUNTERS{1'b0}};
+      else invalid_map_next[`BRN_NUM_COUNTERS-1:0] = {`BRN_NUM_COUNTERS{1'b0}};
+    end
+    if (ue_valid) invalid_map_next[r2_addr_reg] = 1'b1;
+  end
+
+  always @* begin
+    report_next = report_reg;
+    if (readout_start) report_next = {`BRN_NUM_COUNTERS{1'b0}};
+    else if (r2_valid_reg && r2_clear_reg) report_next[r2_counter] = r2_invalid;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      invalid_map_reg <= {DEPTH{1'b0}};
+      report_reg      <= {`BRN_NUM_COUNTERS{1'b0}};
+    end else begin
+      invalid_map_reg <= invalid_map_next;
+      report_reg      <= report_next;
+    end
+  end
+
+  // ---- Readout buffer --------------------------------------------------------
+
+  // Readouts are issued only against free buffer entries, so a cleared value
+  // always has a place to wait for the telemetry unit.
+  wire [OUT_COUNT_W-1:0] out_count;
+  // A free entry is guaranteed by the readout credit, the checker asserts it
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire out_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [OUT_COUNT_W-1:0] in_flight = {2'b00, r1_valid_reg && r1_clear_reg} +
+      {2'b00, r2_valid_reg && r2_clear_reg};
+  wire [OUT_COUNT_W-1:0] out_reserved = out_count + in_flight;
+
+  assign readout_credit = (out_reserved < OUT_DEPTH_COUNT);
+
+  brn_fifo #(
+      .WIDTH  (CNT_W + 1),
+      .DEPTH  (OUT_DEPTH),
+      .COUNT_W(OUT_COUNT_W)
+  ) u_readout_buffer (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(r2_valid_reg && r2_clear_reg),
+      .s_ready(out_push_ready),
+      .s_data ({r2_counter == LAST_COUNTER, base_value}),
+      .m_valid(m_cnt_valid),
+      .m_ready(m_cnt_ready),
+      .m_data ({m_cnt_last, m_cnt_data}),
+      .count  (out_count)
+  );
+
+  assign m_cnt_invalid = report_reg;
+
+  assign busy = r1_valid_reg || r2_valid_reg || w_valid_reg || m_cnt_valid;
+
+endmodule

@@ -1,0 +1,3 @@
+rtl/tlm/brn_tlm_log.v
+rtl/tlm/brn_tlm_prescale.v
+rtl/tlm/brn_tlm.v
