@@ -1,0 +1,193 @@
+# ============================================================================
+# Makefile : lint, tests, elaboration and synthesis of Beroun-BNN
+# ============================================================================
+
+SHELL         := bash
+.SHELLFLAGS   := -euo pipefail -c
+.DEFAULT_GOAL := all
+.DELETE_ON_ERROR:
+MAKEFLAGS     += --no-builtin-rules
+
+# ---- Locations --------------------------------------------------------------
+
+# RTL_ROOT may point to a copy of rtl/ (mutant runs), so every RTL path is built from it.
+BUILD    ?= build
+RTL_ROOT ?= rtl
+VENV     ?= build/venv
+PYTHON   := $(VENV)/bin/python
+
+UNITS      := ingress shaper coinc feat bnn hist tlm cfg scrub sel sys
+UNIT_LISTS := $(wildcard $(foreach unit,$(UNITS),$(RTL_ROOT)/$(unit)/$(unit).f))
+LINT_UNITS := $(basename $(notdir $(UNIT_LISTS)))
+
+TOP_LIST      := $(RTL_ROOT)/brn_top.f
+TOP_SYN_LIST  := $(RTL_ROOT)/brn_top_syn.f
+CHECKER_LIST  := $(RTL_ROOT)/brn_checkers.f
+LIB_LIST      := $(RTL_ROOT)/lib/lib.f
+LINT_WAIVERS  := $(RTL_ROOT)/lint_waivers.vlt
+KNOWN_FAILS   := dv/known_failures.txt
+
+# One module per file, so the library modules are the file names of lib.f.
+LIB_MODULES := $(basename $(notdir $(filter %.v,$(shell sed 's@//.*@@' $(LIB_LIST) 2>/dev/null))))
+
+# ---- Python packages --------------------------------------------------------
+
+PY_PACKAGES := numpy==2.4.6 onnx==1.24.0 onnxruntime==1.32.0
+
+.PHONY: all venv
+all: lint test elab
+
+venv: $(VENV)/.installed
+
+$(VENV)/.installed:
+	python3 -m venv $(VENV)
+	$(VENV)/bin/pip install --no-input --disable-pip-version-check --no-cache-dir $(PY_PACKAGES)
+	$(PYTHON) -c 'import numpy, onnx, onnxruntime'
+	touch $@
+
+# ---- Lint -------------------------------------------------------------------
+
+# RTL files (.v) are read as Verilog-2005 and checkers (.sv) as SystemVerilog.
+VERILATOR_LINT := verilator --lint-only --quiet -Wall +1364-2005ext+v $(LINT_WAIVERS)
+SLANG_LINT     := slang --quiet -Werror --map-keyword-version '1364-2005+.../*.v'
+
+# The synthesis build also reads the PDK models of the SRAM macros and cells.
+PDK_MODELS   := $(PDK_ROOT)/ihp-sg13g2/libs.ref
+SRAM_DIR     := $(PDK_MODELS)/sg13g2_sram/verilog
+SRAM_CORES   := $(wildcard $(SRAM_DIR)/RM_IHPSG13_*behavioral*.v)
+CELL_MODELS  := $(addprefix $(PDK_MODELS)/sg13g2_stdcell/verilog/,sg13g2_udp.v sg13g2_stdcell.v)
+SRAM_MODELS  := --timescale 1ns/1ps +define+FUNCTIONAL -y $(SRAM_DIR) +libext+.v \
+                $(addprefix -v ,$(SRAM_CORES))
+
+LINT_TARGETS := lint-top lint-syn lint-lib $(addprefix lint-,$(LINT_UNITS))
+
+.PHONY: $(LINT_TARGETS)
+
+lint-top:
+	$(VERILATOR_LINT) --top-module brn_top -f $(TOP_LIST) -f $(CHECKER_LIST)
+	$(SLANG_LINT) --top brn_top -f $(TOP_LIST) -f $(CHECKER_LIST)
+
+# slang refuses the specify blocks of the cell models, so it leaves the cells
+# unknown and Verilator alone checks their pins.
+lint-syn:
+	@test -n "$(SRAM_CORES)" || { echo "error: no SRAM models in $(SRAM_DIR)"; exit 1; }
+	$(VERILATOR_LINT) --top-module brn_top $(SRAM_MODELS) $(addprefix -v ,$(CELL_MODELS)) -f $(TOP_SYN_LIST)
+	$(SLANG_LINT) --top brn_top --suppress-warnings '$(PDK_MODELS)/*' --ignore-unknown-modules \
+	  $(SRAM_MODELS) -f $(TOP_SYN_LIST)
+
+lint-lib:
+	@test -n "$(LIB_MODULES)" || { echo "error: no modules found in $(LIB_LIST)"; exit 1; }
+	@for module in $(LIB_MODULES); do \
+	  echo "$(VERILATOR_LINT) --top-module $$module +incdir+$(RTL_ROOT)/include -f $(LIB_LIST)"; \
+	  $(VERILATOR_LINT) --top-module $$module +incdir+$(RTL_ROOT)/include -f $(LIB_LIST); \
+	done
+	$(SLANG_LINT) +incdir+$(RTL_ROOT)/include -f $(LIB_LIST)
+
+$(addprefix lint-,$(LINT_UNITS)): lint-%:
+	$(VERILATOR_LINT) --top-module brn_$* +incdir+$(RTL_ROOT)/include -f $(LIB_LIST) -f $(RTL_ROOT)/$*/$*.f
+	$(SLANG_LINT) --top brn_$* +incdir+$(RTL_ROOT)/include -f $(LIB_LIST) -f $(RTL_ROOT)/$*/$*.f
+
+# ---- Tests ------------------------------------------------------------------
+
+# Every test binary is verilated from the C++ harness and the file lists given,
+# with assertions on and a random start state.
+VERILATOR_TEST_FLAGS := --cc --exe --quiet --assert --x-assign unique --x-initial unique \
+                        -CFLAGS -I$(CURDIR)/dv/common -CFLAGS -I$(CURDIR)/dv/model \
+                        -CFLAGS -fmacro-prefix-map=$(CURDIR)/= -LDFLAGS -lz
+TEST_PLUSARGS        := +verilator+rand+reset+2 +verilator+seed+1
+TEST_TIMEOUT         ?= 1200
+TEST_ARGS            ?=
+VERILATOR            ?= verilator
+VERILATE_BUILD       ?=
+
+# The many test and mutant builds compile the same runtime files, so they share
+# a compiler cache where ccache is installed.
+export OBJCACHE   ?= $(if $(shell command -v ccache),ccache)
+export CCACHE_DIR ?= $(CURDIR)/build/ccache
+
+# $(call verilated_test,TARGET,TOP,FILE_LISTS,CPP_SOURCES,EXTRA)
+# defines build-TARGET, which verilates and compiles the binary, and TARGET, which
+# runs it. EXTRA takes further options and Verilog files (harness, checkers).
+define verilated_test
+.PHONY: build-$(1) $(1)
+build-$(1):
+	@mkdir -p $(BUILD)/test/$(1)
+	$$(VERILATOR) $$(VERILATE_BUILD) $(VERILATOR_TEST_FLAGS) $(5) --top-module $(2) \
+	  --Mdir $(BUILD)/test/$(1) -o $(1) +incdir+$(RTL_ROOT)/include $(addprefix -f ,$(3)) $(abspath $(4))
+	+$$(MAKE) -s --no-print-directory -C $(BUILD)/test/$(1) -f V$(2).mk
+
+$(1): build-$(1)
+	timeout $(TEST_TIMEOUT) $(BUILD)/test/$(1)/$(1) $(TEST_PLUSARGS) $(TEST_ARGS)
+endef
+
+# Each test.mk adds its targets to UNIT_TESTS or TOP_TESTS. A target prints the
+# PASS and FAIL lines of its binaries and fails if one failed. It reads the RTL
+# from $(RTL_ROOT), verilates with $(VERILATOR) and writes only below $(BUILD), so
+# mutant and simulator runs can redirect all three.
+UNIT_TESTS :=
+TOP_TESTS  :=
+LINT_EXTRA :=
+-include $(sort $(wildcard dv/unit/*/test.mk))
+-include dv/top/test.mk
+ALL_TESTS := $(UNIT_TESTS) $(TOP_TESTS)
+RESULTS   := $(BUILD)/results
+
+# A test.mk may add lint runs of its own, such as other parameter sets, to LINT_EXTRA.
+.PHONY: lint
+lint: $(LINT_TARGETS) $(LINT_EXTRA)
+	@echo "lint passed: $(LINT_TARGETS:lint-%=%) $(LINT_EXTRA)"
+
+# record-test-TARGET and record-sim-TARGET keep the output, exit status and
+# seconds of a run.
+define record_run
+record-$(1)-%:
+	@mkdir -p $(RESULTS)/$(1)
+	@status=0; start=$$$$(date +%s); \
+	$$(MAKE) --no-print-directory $(2)$$* > $(RESULTS)/$(1)/$$*.log 2>&1 || status=$$$$?; \
+	echo $$$$status $$$$(( $$$$(date +%s) - start )) > $(RESULTS)/$(1)/$$*.rc; \
+	cat $(RESULTS)/$(1)/$$*.log
+endef
+
+$(eval $(call record_run,test,))
+$(eval $(call record_run,sim,sim-))
+
+.PHONY: test
+test: | $(VENV)/.installed
+	@test -n "$(strip $(ALL_TESTS))" || { echo "error: no test is registered"; exit 1; }
+	@rm -rf $(RESULTS)/test
+	+@$(MAKE) --no-print-directory --output-sync=target $(addprefix record-test-,$(ALL_TESTS))
+	@python3 scripts/test_summary.py --dir $(RESULTS)/test --known $(KNOWN_FAILS) $(ALL_TESTS)
+
+# ---- Tool steps -------------------------------------------------------------
+
+# The commands of elaboration, synthesis and simulator runs are kept in tools/.
+include tools/tools.mk
+
+.PHONY: elab synth sim
+elab: tool-elab
+
+synth: tool-synth
+
+sim:
+	@test -n "$(strip $(ALL_TESTS))" || { echo "error: no test is registered"; exit 1; }
+	@rm -rf $(RESULTS)/sim
+	+@$(MAKE) --no-print-directory --output-sync=target $(addprefix record-sim-,$(ALL_TESTS))
+	@python3 scripts/test_summary.py --dir $(RESULTS)/sim --known $(KNOWN_FAILS) $(ALL_TESTS)
+
+# ---- Mutants ----------------------------------------------------------------
+
+.PHONY: mutants
+mutants:
+	python3 dv/mutants/run.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants
+
+# ---- Formatting -------------------------------------------------------------
+
+.PHONY: format-check
+format-check:
+	@files=$$(find $(RTL_ROOT) -name '*.v' -o -name '*.sv' -o -name '*.vh'); \
+	test -n "$$files" || { echo "error: no RTL files under $(RTL_ROOT)"; exit 1; }; \
+	verible-verilog-format --verify $$files
+
+.PHONY: clean
+clean:
+	rm -rf $(BUILD)

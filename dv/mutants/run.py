@@ -1,0 +1,262 @@
+#!/usr/bin/env python3
+# ============================================================================
+# run.py : apply each mutant to a copy of rtl/ and run its test
+# ============================================================================
+
+import argparse
+import os
+import re
+import shutil
+import signal
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "waiver"]
+MAX_WAIVERS = 2
+
+
+# ---- Table ------------------------------------------------------------------
+
+
+def read_table(path):
+    rows = []
+    problems = []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        fields = line.split("\t")
+        if fields == COLUMNS:
+            continue
+        if len(fields) not in (len(COLUMNS) - 1, len(COLUMNS)):
+            problems.append(f"{path}:{number}: {len(fields)} columns")
+            continue
+        row = dict(zip(COLUMNS, fields + [""]))
+        if row["kind"] not in ("control", "data") or not row["line"].isdigit():
+            problems.append(f"{path}:{number}: bad kind or line")
+        if not row["test"].startswith("test-"):
+            problems.append(f"{path}:{number}: test must be a make target test-*")
+        rows.append(row)
+    ids = [row["id"] for row in rows]
+    problems += [f"{path}: id {name} used twice" for name in sorted({i for i in ids if ids.count(i) > 1})]
+    waived = [row["id"] for row in rows if row["waiver"].strip()]
+    if len(waived) > MAX_WAIVERS:
+        problems.append(f"{path}: {len(waived)} waivers, at most {MAX_WAIVERS}: {' '.join(waived)}")
+    return rows, problems
+
+
+# ---- Copies -----------------------------------------------------------------
+
+
+def copy_rtl(source, work):
+    """Copy rtl/ to WORK/rtl and point its file lists at the copy."""
+    if work.exists():
+        shutil.rmtree(work)
+    target = work / "rtl"
+    shutil.copytree(source, target)
+    for file_list in target.rglob("*.f"):
+        text = file_list.read_text()
+        file_list.write_text(re.sub(r"(?<![\w/.])rtl/", f"{target.as_posix()}/", text))
+    return target
+
+
+def apply_mutant(row, copy_root):
+    relative = Path(row["file"])
+    if relative.parts[0] != "rtl":
+        return None, "file outside rtl/"
+    path = copy_root.joinpath(*relative.parts[1:])
+    if not path.exists():
+        return None, "file is gone"
+    lines = path.read_text().splitlines(keepends=True)
+    number = int(row["line"])
+    if number > len(lines) or row["old"] not in lines[number - 1]:
+        moved = [str(index + 1) for index, line in enumerate(lines) if row["old"] in line]
+        where = f" (text now on line {', '.join(moved)})" if moved else ""
+        return None, f"old text not on line {number}{where}"
+    lines[number - 1] = lines[number - 1].replace(row["old"], row["new"], 1)
+    path.write_text("".join(lines))
+    return path, None
+
+
+# ---- Make -------------------------------------------------------------------
+
+
+def make_env():
+    env = dict(os.environ)
+    for name in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES"):
+        env.pop(name, None)
+    return env
+
+
+def run_make(words, log, timeout):
+    """Exit status of make, or None on a time-out."""
+    with log.open("a") as output:
+        output.write(f"$ make {' '.join(words)}\n")
+        output.flush()
+        process = subprocess.Popen(
+            ["make", "--no-print-directory"] + words,
+            stdout=output,
+            stderr=subprocess.STDOUT,
+            env=make_env(),
+            start_new_session=True,
+        )
+        try:
+            return process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return None
+
+
+RESULT = re.compile(r"^(PASS|FAIL) (\S+?)(?::.*)?$")
+STARTED = re.compile(r"^RUN  (\S+)")
+
+
+def run_test(test, rtl_root, build, log, timeout):
+    """Runs one test target on RTL_ROOT and judges it from its output."""
+    target, _, case = test.partition("/")
+    words = [f"RTL_ROOT={rtl_root.as_posix()}", f"BUILD={build.as_posix()}", target, f"TEST_ARGS={case}"]
+    start = time.monotonic()
+    status = run_make(words, log, timeout)
+    seconds = time.monotonic() - start
+    if status is None:
+        return "timeout", seconds
+
+    results = {}
+    running = None
+    for line in log.read_text(errors="replace").splitlines():
+        started = STARTED.match(line)
+        match = RESULT.match(line)
+        if started:
+            running = started.group(1)
+        elif match:
+            results[match.group(2)] = match.group(1) == "PASS"
+            running = None
+
+    if case:
+        if results.get(case) is False or running == case:
+            return "failed", seconds
+        if results.get(case) is True:
+            return "passed", seconds
+        return ("build-error" if not results and running is None else "no-result"), seconds
+    if not results and running is None:
+        return ("build-error" if status != 0 else "no-result"), seconds
+    return ("passed" if status == 0 else "failed"), seconds
+
+
+def read_mutant_file(build, mutated):
+    """True if a verilated model under BUILD read the mutated file."""
+    wanted = mutated.resolve()
+    for depend in build.rglob("*__ver.d"):
+        for word in depend.read_text().split():
+            if word.endswith(mutated.name) and Path(word).resolve() == wanted:
+                return True
+    return False
+
+
+# ---- Runs -------------------------------------------------------------------
+
+
+def baseline(test, args):
+    work = args.build / "baseline" / test.replace("/", "_")
+    copy = copy_rtl(args.rtl, work)
+    log = work / "make.log"
+    state, seconds = run_test(test, copy, work / "build", log, args.build_timeout + args.timeout)
+    if state == "passed" and not args.keep:
+        shutil.rmtree(work / "build", ignore_errors=True)
+    return test, state, seconds, log
+
+
+def mutant(row, args, limits):
+    work = args.build / row["id"]
+    copy = copy_rtl(args.rtl, work)
+    log = work / "make.log"
+    mutated, problem = apply_mutant(row, copy)
+    if problem:
+        return row, "stale", problem
+    limit = limits[row["test"]]
+    state, _ = run_test(row["test"], copy, work / "build", log, limit)
+    if state == "timeout":
+        return row, state, f"no result within {limit:.0f} s, see {log}"
+    if state in ("build-error", "no-result"):
+        return row, state, f"see {log}"
+    if not read_mutant_file(work / "build", mutated):
+        return row, "not-built", f"no model under {work / 'build'} read {mutated}"
+    if state == "failed":
+        result = ("killed", "")
+    else:
+        result = ("waived", row["waiver"]) if row["waiver"].strip() else ("survived", "")
+    if not args.keep:
+        shutil.rmtree(work / "build", ignore_errors=True)
+    return (row,) + result
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", type=Path, default=Path("dv/mutants/mutants.tsv"))
+    parser.add_argument("--rtl", type=Path, default=Path("rtl"))
+    parser.add_argument("--build", type=Path, default=Path("build/mutants"))
+    parser.add_argument("--unit", action="append", help="only rows of this unit")
+    parser.add_argument("--id", action="append", help="only this row")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=float, default=900, help="seconds for a test run")
+    parser.add_argument("--build-timeout", type=float, default=1200, help="seconds added for the build")
+    parser.add_argument("--keep", action="store_true", help="keep the build folders")
+    args = parser.parse_args()
+    os.chdir(Path(__file__).resolve().parents[2])
+
+    rows, problems = read_table(args.table)
+    for problem in problems:
+        print(f"error: {problem}")
+    if problems:
+        return 1
+    if args.unit:
+        rows = [row for row in rows if row["unit"] in args.unit]
+    if args.id:
+        rows = [row for row in rows if row["id"] in args.id]
+    if not rows:
+        print(f"mutants: the table {args.table} holds no row to run")
+        return 0 if not (args.unit or args.id) else 1
+
+    args.build.mkdir(parents=True, exist_ok=True)
+    tests = sorted({row["test"] for row in rows})
+
+    # Each test must pass on an unchanged copy before its mutants mean anything.
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        baselines = list(pool.map(lambda test: baseline(test, args), tests))
+    limits = {}
+    failed_baselines = []
+    for test, state, seconds, log in baselines:
+        print(f"baseline {test}: {state} in {seconds:.1f} s")
+        if state != "passed":
+            failed_baselines.append(test)
+            print(f"  see {log}")
+        limits[test] = args.build_timeout + min(args.timeout, max(60.0, 10 * seconds))
+
+    runnable = [row for row in rows if row["test"] not in failed_baselines]
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(lambda row: mutant(row, args, limits), runnable))
+    results += [(row, "baseline-failed", "") for row in rows if row["test"] in failed_baselines]
+    results.sort(key=lambda result: result[0]["id"])
+
+    print()
+    print(f"{'id':<6} {'unit':<8} {'kind':<8} {'result':<15} {'test':<32} note")
+    for row, state, note in results:
+        print(f"{row['id']:<6} {row['unit']:<8} {row['kind']:<8} {state:<15} {row['test']:<32} {note}")
+
+    counts = {}
+    for _, state, _ in results:
+        counts[state] = counts.get(state, 0) + 1
+    print()
+    print("mutants: " + ", ".join(f"{count} {state}" for state, count in sorted(counts.items())))
+    bad = [row["id"] for row, state, _ in results if state not in ("killed", "waived")]
+    if bad:
+        print(f"error: not killed: {' '.join(bad)}")
+        return 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
