@@ -1,0 +1,614 @@
+// ============================================================================
+// tb_cfg.cpp : configuration engine unit tests
+// ============================================================================
+
+#include <cstdio>
+#include <string>
+#include <vector>
+
+#include "cfg_bench.h"
+
+using namespace cfgtb;
+
+namespace {
+
+// ---- Helpers ----------------------------------------------------------------------
+
+constexpr uint64_t kTicksPerMs = 64000;
+
+uint32_t boot_status(int result_a, int result_b, bool safe) {
+  return uint32_t(result_a) | uint32_t(result_b) << 4 | uint32_t(safe) << 8 | 1u << 9;
+}
+
+uint32_t good_arg(int source, int version) { return uint32_t(version) << 8 | uint32_t(source); }
+uint32_t bad_arg(int source, int result) { return uint32_t(result) << 2 | uint32_t(source); }
+
+void load_flash(Bench& bench, const std::vector<uint8_t>& image_a, const std::vector<uint8_t>& image_b) {
+  bench.flash().load(brn::kImageAAddress, image_a);
+  bench.flash().load(brn::kImageBAddress, image_b);
+}
+
+// Every command keeps SCLK at the divider's half period, and chip select
+// is high for four SCLK periods before it. Pauses only lengthen a half period.
+void check_spi_timing(const Bench& bench, int div, bool pauses_allowed, std::size_t first = 0) {
+  const auto& commands = bench.flash().commands();
+  const uint64_t half  = uint64_t(div) + 1;
+  for (std::size_t index = first; index < commands.size(); ++index) {
+    const auto& command = commands[index];
+    if (command.end_tick == 0) continue;
+    CHECK_EQ(command.min_half, half);
+    if (!pauses_allowed) CHECK_EQ(command.max_half, half);
+    if (index > first) CHECK_GE(command.cs_high_before, 8 * half);
+  }
+  CHECK(bench.flash().errors().empty());
+  for (const auto& error : bench.flash().errors()) FAIL_CHECK("flash: " << error);
+  CHECK(bench.pin_errors.empty());
+}
+
+void check_writes(const std::vector<TableWrite>& got, std::size_t first, const std::vector<TableWrite>& want,
+                  const char* what) {
+  const std::size_t available = got.size() >= first ? got.size() - first : 0;
+  if (available != want.size()) FAIL_CHECK(what << ": " << available << " writes, expected " << want.size());
+  std::size_t mismatches = 0;
+  for (std::size_t index = 0; index < want.size() && index < available; ++index) {
+    const TableWrite& w = got[first + index];
+    if (!(w == want[index])) {
+      if (mismatches++ < 4) {
+        FAIL_CHECK(what << ": write " << index << " is bank " << w.bank << " table " << w.table << " addr "
+                        << w.addr << " data 0x" << std::hex << w.data << ", expected bank " << std::dec
+                        << want[index].bank << " table " << want[index].table << " addr " << want[index].addr
+                        << " data 0x" << std::hex << want[index].data);
+      }
+    }
+  }
+  CHECK_EQ(mismatches, std::size_t{0});
+}
+
+// Writes of a failed load form a prefix of the image's writes.
+std::size_t check_prefix(const std::vector<TableWrite>& got, const std::vector<TableWrite>& want) {
+  std::size_t count = 0;
+  while (count < got.size() && count < want.size() && got[count] == want[count]) ++count;
+  return count;
+}
+
+void check_log(const std::vector<LogEntry>& logs, const std::vector<std::pair<int, uint32_t>>& want) {
+  CHECK_EQ(logs.size(), want.size());
+  for (std::size_t index = 0; index < logs.size() && index < want.size(); ++index) {
+    CHECK_EQ(logs[index].code, want[index].first);
+    CHECK_EQ(logs[index].arg, want[index].second);
+  }
+}
+
+void check_last_record(const Bench& bench, int bank, int source, int version, bool intact, bool bad) {
+  REQUIRE(!bench.records.empty());
+  const RecordWrite& record = bench.records.back();
+  CHECK_EQ(record.bank, bank);
+  CHECK_EQ(record.source, source);
+  CHECK_EQ(record.version, version);
+  CHECK_EQ(record.intact, intact);
+  CHECK_EQ(record.bad, bad);
+}
+
+// Boots good images A (version 0x0101) and B (0x0202) into bank 0.
+void boot_good(Bench& bench, const std::vector<uint8_t>& image_a, const std::vector<uint8_t>& image_b) {
+  load_flash(bench, image_a, image_b);
+  bench.reset();
+  REQUIRE(bench.wait_boot());
+  CHECK_EQ(bench.dut().boot_status, boot_status(1, 0, false));
+  check_writes(bench.writes, 0, image_writes(image_a, 0), "boot A");
+}
+
+// ---- Boot ---------------------------------------------------------------------------
+
+TEST_CASE(boot_good_a) {
+  Bench bench;
+  const auto image_a = make_image(0x1234, 11);
+  const auto image_b = make_image(0x5678, 12);
+  load_flash(bench, image_a, image_b);
+  bench.reset();
+  REQUIRE(bench.wait_boot());
+
+  check_writes(bench.writes, 0, image_writes(image_a, 0), "image A");
+  CHECK_EQ(bench.dut().boot_status, boot_status(1, 0, false));
+  check_last_record(bench, 0, brn::kSourceA, 0x1234, true, false);
+  REQUIRE(bench.activations.size() == 1);
+  CHECK_EQ(bench.activations[0].bank, 0);
+  CHECK_EQ(bench.activations[0].safe, false);
+  check_log(bench.logs, {{kLogBootGood, good_arg(brn::kSourceA, 0x1234)}});
+  CHECK_EQ(bench.boot_done_pulses.size(), std::size_t{1});
+  CHECK(bench.swap_sets.empty());
+
+  // One status poll, then one read of the whole image from slot A
+  const auto& commands = bench.flash().commands();
+  REQUIRE(commands.size() == 2);
+  CHECK_EQ(commands[0].opcode, 0x05);
+  CHECK_EQ(commands[1].opcode, 0x03);
+  CHECK_EQ(commands[1].address, brn::kImageAAddress);
+  CHECK_EQ(commands[1].bytes_out, uint64_t(brn::kImageBytes));
+  CHECK_GE(commands[0].start_tick, bench.init_done_tick);
+  check_spi_timing(bench, 1, false);
+}
+
+struct BadCase {
+  brn::Corruption kind;
+  int             region;
+  int             result;
+};
+
+void run_bad_a(const BadCase& bad) {
+  Bench bench;
+  const auto image_a = make_image(0x0A0A, 21, {bad.kind, bad.region});
+  const auto image_b = make_image(0x0B0B, 22);
+  load_flash(bench, image_a, image_b);
+  bench.reset();
+  REQUIRE(bench.wait_boot());
+
+  CHECK_EQ(bench.dut().boot_status, boot_status(bad.result, 1, false));
+  check_last_record(bench, 0, brn::kSourceB, 0x0B0B, true, false);
+  REQUIRE(bench.activations.size() == 1);
+  CHECK_EQ(bench.activations[0].bank, 0);
+  check_log(bench.logs, {{kLogImageBad, bad_arg(brn::kSourceA, bad.result)},
+                         {kLogBootGood, good_arg(brn::kSourceB, 0x0B0B)}});
+
+  // A's writes stop where its fault shows, then B is written in full.
+  const auto want_b = image_writes(image_b, 0);
+  REQUIRE(bench.writes.size() >= want_b.size());
+  const std::size_t a_count = bench.writes.size() - want_b.size();
+  const std::vector<TableWrite> a_part(bench.writes.begin(), bench.writes.begin() + a_count);
+  CHECK_EQ(check_prefix(a_part, image_writes(image_a, 0)), a_count);
+  check_writes(bench.writes, a_count, want_b, "image B");
+
+  const auto& commands = bench.flash().commands();
+  REQUIRE(commands.size() == 4);
+  CHECK_EQ(commands[3].address, brn::kImageBAddress);
+  if (bad.result == 2 || bad.result == 3) {
+    // A header fault stops the read at once, with at most two bytes in flight.
+    CHECK_EQ(a_count, std::size_t{0});
+    CHECK_LE(commands[1].bytes_out, uint64_t(12 + 2));
+  }
+  check_spi_timing(bench, 1, false);
+}
+
+TEST_CASE(bad_magic_falls_back_to_b) { run_bad_a({brn::Corruption::kMagic, 0, 2}); }
+TEST_CASE(bad_format_falls_back_to_b) { run_bad_a({brn::Corruption::kFormat, 0, 2}); }
+TEST_CASE(bad_length_falls_back_to_b) { run_bad_a({brn::Corruption::kLength, 0, 3}); }
+TEST_CASE(bad_image_crc_falls_back_to_b) { run_bad_a({brn::Corruption::kImageCrc, 0, 4}); }
+TEST_CASE(bad_region_crc_falls_back_to_b) { run_bad_a({brn::Corruption::kRegionCrc, 7, 4}); }
+TEST_CASE(bad_region_data_falls_back_to_b) { run_bad_a({brn::Corruption::kRegionData, 0, 4}); }
+TEST_CASE(bad_last_region_falls_back_to_b) { run_bad_a({brn::Corruption::kRegionData, 17, 4}); }
+
+TEST_CASE(both_bad_writes_safe_set) {
+  Bench bench;
+  const auto image_a = make_image(0x0A0A, 31, {brn::Corruption::kRegionData, 3});
+  const auto image_b = make_image(0x0B0B, 32, {brn::Corruption::kMagic, 0});
+  load_flash(bench, image_a, image_b);
+  bench.reset();
+  REQUIRE(bench.wait_boot());
+
+  CHECK_EQ(bench.dut().boot_status, boot_status(4, 2, true));
+  check_last_record(bench, 0, brn::kSourceSafe, 0, false, false);
+  REQUIRE(bench.activations.size() == 1);
+  CHECK_EQ(bench.activations[0].bank, 0);
+  CHECK_EQ(bench.activations[0].safe, true);
+  check_log(bench.logs, {{kLogImageBad, bad_arg(brn::kSourceA, 4)},
+                         {kLogImageBad, bad_arg(brn::kSourceB, 2)},
+                         {kLogSafeMode, 0}});
+  const auto want = safe_writes();
+  REQUIRE(bench.writes.size() >= want.size());
+  check_writes(bench.writes, bench.writes.size() - want.size(), want, "safe set");
+  check_spi_timing(bench, 1, false);
+}
+
+// ---- Flash busy at boot ---------------------------------------------------------------
+
+TEST_CASE(flash_busy_longer_than_timeout) {
+  Bench bench;
+  const auto image_a = make_image(0x0A0A, 41);
+  const auto image_b = make_image(0x0B0B, 42);
+  load_flash(bench, image_a, image_b);
+  bench.dut().flash_timeout = 1;
+  bench.flash().set_busy_until(400000);
+  bench.reset();
+  REQUIRE(bench.wait_boot());
+
+  CHECK_EQ(bench.dut().boot_status, boot_status(5, 5, true));
+  check_log(bench.logs, {{kLogTimeout, 0},
+                         {kLogImageBad, bad_arg(brn::kSourceA, 5)},
+                         {kLogTimeout, 0},
+                         {kLogImageBad, bad_arg(brn::kSourceB, 5)},
+                         {kLogSafeMode, 0}});
+  check_writes(bench.writes, 0, safe_writes(), "safe set");
+
+  // Every command was a status poll, and each sequence gave up after 65,536 ticks.
+  const auto timeouts = bench.logs_with(kLogTimeout);
+  REQUIRE(timeouts.size() == 2);
+  for (const auto& command : bench.flash().commands()) CHECK_EQ(command.opcode, 0x05);
+  const uint64_t first_poll = bench.flash().commands().front().start_tick;
+  CHECK_GE(timeouts[0].tick - first_poll, uint64_t{65536});
+  CHECK_LE(timeouts[0].tick - first_poll, uint64_t{65536 + 400});
+  CHECK_GE(timeouts[1].tick - timeouts[0].tick, uint64_t{65536});
+  CHECK_LE(timeouts[1].tick - timeouts[0].tick, uint64_t{65536 + 400});
+  check_spi_timing(bench, 1, false);
+}
+
+TEST_CASE(flash_busy_shorter_than_timeout) {
+  Bench bench;
+  const auto image_a = make_image(0x0A0A, 43);
+  const auto image_b = make_image(0x0B0B, 44);
+  load_flash(bench, image_a, image_b);
+  bench.dut().flash_timeout = 1;
+  bench.flash().set_busy_until(40000);
+  bench.reset();
+  REQUIRE(bench.wait_boot());
+
+  CHECK_EQ(bench.dut().boot_status, boot_status(1, 0, false));
+  check_writes(bench.writes, 0, image_writes(image_a, 0), "image A");
+  const auto& commands = bench.flash().commands();
+  REQUIRE(commands.size() >= 3);
+  CHECK(commands.front().busy_seen);
+  CHECK_EQ(commands.back().opcode, 0x03);
+  CHECK_GE(commands.back().start_tick, uint64_t{40000});
+  CHECK(bench.logs_with(kLogTimeout).empty());
+  check_spi_timing(bench, 1, false);
+}
+
+// ---- Reset, divider, back-pressure and boot time -------------------------------------------
+
+TEST_CASE(reset_during_boot_restarts) {
+  Bench bench;
+  const auto image_a = make_image(0x0A0A, 51);
+  const auto image_b = make_image(0x0B0B, 52);
+  load_flash(bench, image_a, image_b);
+  bench.reset();
+  REQUIRE(bench.run_until([&] { return bench.writes.size() > 700; }, 2000000));
+
+  // Reset in the middle of the network section, then boot again from the start.
+  bench.reset(7);
+  const std::size_t writes_before = bench.writes.size();
+  const std::size_t errors_before = bench.flash().errors().size();
+  const std::size_t commands_before = bench.flash().commands().size();
+  bench.records.clear();
+  bench.logs.clear();
+  REQUIRE(bench.wait_boot());
+
+  check_writes(bench.writes, writes_before, image_writes(image_a, 0), "image A after reset");
+  CHECK_EQ(bench.dut().boot_status, boot_status(1, 0, false));
+  check_last_record(bench, 0, brn::kSourceA, 0x0A0A, true, false);
+  check_log(bench.logs, {{kLogBootGood, good_arg(brn::kSourceA, 0x0A0A)}});
+  CHECK_EQ(bench.flash().errors().size(), errors_before);
+  CHECK(bench.pin_errors.empty());
+  const auto& commands = bench.flash().commands();
+  REQUIRE(commands.size() == commands_before + 2);
+  CHECK_EQ(commands[commands_before].opcode, 0x05);
+  CHECK_GE(commands[commands_before].start_tick, bench.init_done_tick);
+  CHECK_EQ(commands[commands_before + 1].bytes_out, uint64_t(brn::kImageBytes));
+}
+
+TEST_CASE(request_in_first_cycle_after_reset) {
+  Bench bench;
+  const auto image_a = make_image(0x0A0A, 55);
+  const auto image_b = make_image(0x0B0B, 56);
+  load_flash(bench, image_a, image_b);
+
+  // A reload request waits from reset on; it is taken only once the boot is done.
+  bench.request_reload(0, 3);
+  bench.reset();
+  CHECK(!bench.dut().reload_req_ready);
+  REQUIRE(bench.run_until([&] { return !bench.reload_waiting(); }, 2000000));
+  CHECK_EQ(bench.dut().boot_status, boot_status(1, 0, false));
+  CHECK_EQ(bench.activations.size(), std::size_t{1});
+  REQUIRE(bench.wait_idle());
+  const auto boot = image_writes(image_a, 0);
+  check_writes(bench.writes, boot.size(), region_writes(image_a, 0, 3), "region 3");
+  CHECK(bench.reload_results == std::vector<bool>({true}));
+  CHECK(bench.pin_errors.empty());
+}
+
+void run_divider(int div) {
+  Bench bench(60000000);
+  const auto image_a = make_image(0x0A0A, 60 + div);
+  const auto image_b = make_image(0x0B0B, 70 + div);
+  load_flash(bench, image_a, image_b);
+  bench.dut().spi_div = div;
+  bench.reset();
+  REQUIRE(bench.wait_boot(30000000));
+  check_writes(bench.writes, 0, image_writes(image_a, 0), "image A");
+  check_spi_timing(bench, div, false);
+  const auto& read = bench.flash().commands().back();
+  const double ticks_per_byte = double(read.end_tick - read.start_tick) / double(read.bytes_out + 4);
+  std::printf("  SPI_DIV %d: half period %llu ticks, %.2f ticks per byte\n", div,
+              static_cast<unsigned long long>(read.min_half), ticks_per_byte);
+  CHECK_LE(ticks_per_byte, 16.0 * (div + 1) + 0.5);
+}
+
+TEST_CASE(spi_div_0) { run_divider(0); }
+TEST_CASE(spi_div_15) { run_divider(15); }
+
+TEST_CASE(write_backpressure) {
+  Bench bench;
+  const auto image_a = make_image(0x0A0A, 81);
+  const auto image_b = make_image(0x0B0B, 82);
+  load_flash(bench, image_a, image_b);
+  bench.write_ready_chance = 0.03;
+  bench.log_ready_chance   = 0.2;
+  bench.reset();
+  REQUIRE(bench.wait_boot(30000000));
+  check_writes(bench.writes, 0, image_writes(image_a, 0), "image A");
+  CHECK_EQ(bench.dut().boot_status, boot_status(1, 0, false));
+  check_spi_timing(bench, 1, true);
+  // The slow sink must have stopped SCLK between bytes.
+  CHECK_GT(bench.flash().commands().back().max_half, uint64_t{2});
+}
+
+TEST_CASE(boot_time_div1) {
+  Bench bench;
+  const auto image_a = make_image(0x0A0A, 91);
+  const auto image_b = make_image(0x0B0B, 92);
+  load_flash(bench, image_a, image_b);
+  bench.reset();
+  REQUIRE(bench.wait_boot());
+  REQUIRE(bench.activations.size() == 1);
+  const uint64_t ticks = bench.activations[0].tick - bench.init_done_tick;
+  std::printf("  boot time at SPI_DIV 1: %llu ticks, %.3f ms for %d bytes\n", static_cast<unsigned long long>(ticks),
+              double(ticks) / double(kTicksPerMs), brn::kImageBytes);
+  CHECK_LE(ticks, 6 * kTicksPerMs);
+}
+
+// ---- Reboot into the shadow bank -------------------------------------------------------
+
+void run_reboot_stages(bool gated) {
+  Bench bench;
+  const auto image_a = make_image(0x0101, 101);
+  const auto image_b = make_image(0x0202, 102);
+  boot_good(bench, image_a, image_b);
+  REQUIRE(bench.sys_active && bench.sys_bank == 0 && bench.sys_parity == 0);
+  bench.gate_clock = gated;
+
+  // First reboot: bank 1 is not used by any open period.
+  const auto image_a2 = make_image(0x0111, 103);
+  bench.flash().load(brn::kImageAAddress, image_a2);
+  std::size_t writes_before = bench.writes.size();
+  bench.logs.clear();
+  bench.run(100);
+  const uint64_t request_tick = bench.now();
+  bench.request_reboot();
+  bench.step();
+  CHECK(bench.dut().cfg_busy);
+  REQUIRE(bench.wait_idle());
+  REQUIRE(bench.swap_clears.size() == 1);
+  REQUIRE(bench.swap_sets.size() == 1);
+  CHECK_GE(bench.swap_clears[0], request_tick);
+  CHECK_LT(bench.swap_clears[0], bench.swap_sets[0]);
+  check_writes(bench.writes, writes_before, image_writes(image_a2, 1), "image A2 into bank 1");
+  check_last_record(bench, 1, brn::kSourceA, 0x0111, true, false);
+  check_log(bench.logs, {{kLogBootGood, good_arg(brn::kSourceA, 0x0111)}});
+  CHECK_EQ(bench.boot_done_pulses.size(), std::size_t{2});
+  CHECK_EQ(bench.dut().boot_status, boot_status(1, 0, false));
+  CHECK(bench.sys_pending);
+
+  // The scheduled boundary takes the swap. Period 0 on bank 0 stays open.
+  bench.schedule_boundary();
+  bench.run(3);
+  REQUIRE(bench.sys_bank == 1 && bench.sys_parity == 1);
+
+  // Second reboot: bank 0 is still used by half 0, so loading waits for its close.
+  const auto image_a3 = make_image(0x0121, 104);
+  bench.flash().load(brn::kImageAAddress, image_a3);
+  writes_before = bench.writes.size();
+  const std::size_t commands_before = bench.flash().commands().size();
+  bench.request_reboot();
+  bench.run(20000);
+  CHECK_EQ(bench.writes.size(), writes_before);
+  CHECK_EQ(bench.flash().commands().size(), commands_before);
+  CHECK(bench.dut().cfg_busy);
+  CHECK_EQ(bench.swap_clears.size(), std::size_t{2});
+  bench.close_half(0);
+  REQUIRE(bench.wait_idle());
+  check_writes(bench.writes, writes_before, image_writes(image_a3, 0), "image A3 into bank 0");
+  check_last_record(bench, 0, brn::kSourceA, 0x0121, true, false);
+  CHECK_EQ(bench.swap_sets.size(), std::size_t{2});
+  CHECK(bench.sys_pending);
+  check_spi_timing(bench, 1, false);
+  if (gated) CHECK_GT(bench.gated_ticks, uint64_t{15000});
+}
+
+TEST_CASE(reboot_stages_shadow_bank) { run_reboot_stages(false); }
+
+// With the clock gated while idle, boundaries and closes still reach the release tracking.
+TEST_CASE(reboot_stages_shadow_bank_gated) { run_reboot_stages(true); }
+
+TEST_CASE(reboot_bad_images_leave_active) {
+  Bench bench;
+  const auto image_a = make_image(0x0101, 111);
+  const auto image_b = make_image(0x0202, 112);
+  boot_good(bench, image_a, image_b);
+
+  // A bad, B good: B is staged.
+  bench.flash().load(brn::kImageAAddress, make_image(0x0111, 113, {brn::Corruption::kImageCrc, 0}));
+  bench.logs.clear();
+  bench.request_reboot();
+  bench.step();
+  REQUIRE(bench.wait_idle());
+  check_last_record(bench, 1, brn::kSourceB, 0x0202, true, false);
+  CHECK_EQ(bench.swap_sets.size(), std::size_t{1});
+  CHECK_EQ(bench.dut().boot_status, boot_status(4, 1, false));
+  check_log(bench.logs, {{kLogImageBad, bad_arg(brn::kSourceA, 4)}, {kLogBootGood, good_arg(brn::kSourceB, 0x0202)}});
+
+  // Both bad: the pending swap is cleared and nothing is staged.
+  bench.flash().load(brn::kImageBAddress, make_image(0x0222, 114, {brn::Corruption::kLength, 0}));
+  bench.logs.clear();
+  bench.request_reboot();
+  bench.step();
+  REQUIRE(bench.wait_idle());
+  CHECK_EQ(bench.swap_clears.size(), std::size_t{2});
+  CHECK_EQ(bench.swap_sets.size(), std::size_t{1});
+  CHECK(!bench.sys_pending);
+  CHECK_EQ(bench.sys_bank, 0);
+  check_last_record(bench, 1, brn::kSourceNone, 0, false, false);
+  CHECK_EQ(bench.dut().boot_status, boot_status(4, 3, false));
+  check_log(bench.logs, {{kLogImageBad, bad_arg(brn::kSourceA, 4)}, {kLogImageBad, bad_arg(brn::kSourceB, 3)}});
+  CHECK_EQ(bench.activations.size(), std::size_t{1});
+  // No write ever reached the bank in force.
+  for (std::size_t index = image_writes(image_a, 0).size(); index < bench.writes.size(); ++index) {
+    CHECK_EQ(bench.writes[index].bank, 1);
+  }
+}
+
+// ---- Region reload ---------------------------------------------------------------------------
+
+void check_reload_commands(const Bench& bench, std::size_t first, uint32_t slot, int region, int attempts) {
+  const auto& commands = bench.flash().commands();
+  REQUIRE(commands.size() == first + 4 * std::size_t(attempts));
+  for (int attempt = 0; attempt < attempts; ++attempt) {
+    const auto* command = &commands[first + 4 * attempt];
+    CHECK_EQ(command[0].opcode, 0x05);
+    CHECK_EQ(command[1].opcode, 0x03);
+    CHECK_EQ(command[1].address, slot + kRegionTable + 4 * region);
+    CHECK_EQ(command[1].bytes_out, uint64_t{4});
+    CHECK_EQ(command[2].opcode, 0x05);
+    CHECK_EQ(command[3].opcode, 0x03);
+    CHECK_EQ(command[3].address, slot + region_offset(region));
+    CHECK_EQ(command[3].bytes_out, uint64_t(region_length(region)));
+  }
+}
+
+TEST_CASE(region_reload_good) {
+  Bench bench;
+  const auto image_a = make_image(0x0101, 121);
+  const auto image_b = make_image(0x0202, 122);
+  boot_good(bench, image_a, image_b);
+
+  for (int region : {5, 0, 17}) {
+    const std::size_t writes_before   = bench.writes.size();
+    const std::size_t commands_before = bench.flash().commands().size();
+    bench.request_reload(0, region);
+    bench.step();
+    REQUIRE(bench.wait_idle());
+    check_writes(bench.writes, writes_before, region_writes(image_a, 0, region), "region");
+    check_reload_commands(bench, commands_before, brn::kImageAAddress, region, 1);
+  }
+  CHECK(bench.reload_results == std::vector<bool>({true, true, true}));
+  CHECK(bench.swap_clears.empty());
+  check_last_record(bench, 0, brn::kSourceA, 0x0101, true, false);
+  check_spi_timing(bench, 1, false);
+}
+
+TEST_CASE(region_reload_retry) {
+  Bench bench;
+  const auto image_a = make_image(0x0101, 131);
+  const auto image_b = make_image(0x0202, 132);
+  boot_good(bench, image_a, image_b);
+
+  // One byte of region 9 reads wrong until the first region read has ended.
+  const uint32_t address = brn::kImageAAddress + region_offset(9) + 100;
+  bench.flash().memory()[address] ^= 0x04;
+  const std::size_t writes_before   = bench.writes.size();
+  const std::size_t commands_before = bench.flash().commands().size();
+  bench.request_reload(0, 9);
+  bench.step();
+  REQUIRE(bench.run_until([&] { return bench.flash().commands().size() >= commands_before + 4 &&
+                                       bench.flash().commands().back().end_tick != 0; }, 200000));
+  bench.flash().memory()[address] ^= 0x04;
+  REQUIRE(bench.wait_idle());
+
+  check_reload_commands(bench, commands_before, brn::kImageAAddress, 9, 2);
+  const auto want = region_writes(image_a, 0, 9);
+  REQUIRE(bench.writes.size() == writes_before + 2 * want.size());
+  check_writes(bench.writes, writes_before + want.size(), want, "region 9 retry");
+  CHECK(bench.reload_results == std::vector<bool>({true}));
+  check_last_record(bench, 0, brn::kSourceA, 0x0101, true, false);
+  CHECK(bench.swap_clears.empty());
+}
+
+TEST_CASE(region_reload_bad_stages_b) {
+  Bench bench;
+  const auto image_a = make_image(0x0101, 141);
+  const auto image_b = make_image(0x0202, 142);
+  boot_good(bench, image_a, image_b);
+
+  bench.flash().memory()[brn::kImageAAddress + region_offset(2) + 7] ^= 0x20;
+  const std::size_t commands_before = bench.flash().commands().size();
+  bench.logs.clear();
+  bench.request_reload(0, 2);
+  bench.step();
+  REQUIRE(bench.run_until([&] { return !bench.reload_results.empty(); }, 400000));
+  CHECK(bench.reload_results == std::vector<bool>({false}));
+  check_last_record(bench, 0, brn::kSourceA, 0x0101, true, true);
+  check_reload_commands(bench, commands_before, brn::kImageAAddress, 2, 2);
+
+  // B is staged into the shadow bank.
+  const std::size_t writes_before = bench.writes.size();
+  REQUIRE(bench.wait_idle());
+  CHECK_EQ(bench.swap_clears.size(), std::size_t{1});
+  CHECK_EQ(bench.swap_sets.size(), std::size_t{1});
+  check_writes(bench.writes, writes_before, image_writes(image_b, 1), "image B into bank 1");
+  check_last_record(bench, 1, brn::kSourceB, 0x0202, true, false);
+  CHECK_EQ(bench.flash().commands()[commands_before + 9].address, brn::kImageBAddress);
+  check_log(bench.logs, {{kLogImageBad, bad_arg(brn::kSourceA, 4)}, {kLogBootGood, good_arg(brn::kSourceB, 0x0202)}});
+  CHECK(bench.sys_pending);
+
+  // A second failure while that staged image waits stages nothing more.
+  bench.flash().memory()[brn::kImageAAddress + region_offset(4) + 3] ^= 0x01;
+  bench.request_reload(0, 4);
+  bench.step();
+  REQUIRE(bench.wait_idle());
+  CHECK(bench.reload_results == std::vector<bool>({false, false}));
+  CHECK_EQ(bench.swap_clears.size(), std::size_t{1});
+  CHECK(bench.sys_pending);
+}
+
+TEST_CASE(region_reload_safe_bank_fails) {
+  Bench bench;
+  load_flash(bench, make_image(1, 151, {brn::Corruption::kMagic, 0}), make_image(2, 152, {brn::Corruption::kMagic, 0}));
+  bench.reset();
+  REQUIRE(bench.wait_boot());
+  const std::size_t commands_before = bench.flash().commands().size();
+  bench.request_reload(0, 1);
+  bench.step();
+  REQUIRE(bench.run_until([&] { return !bench.reload_results.empty(); }, 1000));
+  CHECK(bench.reload_results == std::vector<bool>({false}));
+  check_last_record(bench, 0, brn::kSourceSafe, 0, false, true);
+  // The stage of B then fails as well and nothing is swapped.
+  REQUIRE(bench.wait_idle());
+  CHECK_EQ(bench.flash().commands()[commands_before].opcode, 0x05);
+  CHECK(bench.swap_sets.empty());
+}
+
+// ---- Illegal state ---------------------------------------------------------------------------
+
+TEST_CASE(illegal_state_recovers) {
+  Bench bench;
+  const auto image_a = make_image(0x0101, 161);
+  const auto image_b = make_image(0x0202, 162);
+  load_flash(bench, image_a, image_b);
+  bench.reset();
+  REQUIRE(bench.run_until([&] { return bench.writes.size() > 300; }, 2000000));
+
+  // An upset in the engine state during boot restarts the boot.
+  bench.dut().rootp->brn_cfg__DOT__state_reg = 0x1F;
+  const std::size_t writes_before = bench.writes.size();
+  bench.step();
+  REQUIRE(bench.wait_boot());
+  const auto recovers = bench.logs_with(kLogFsmRecover);
+  REQUIRE(recovers.size() == 1);
+  CHECK_EQ(recovers[0].arg, uint32_t(kLogUnitCfg));
+  std::size_t start = writes_before;
+  while (start < bench.writes.size() && !(bench.writes[start] == image_writes(image_a, 0)[0])) ++start;
+  check_writes(bench.writes, start, image_writes(image_a, 0), "image A after recovery");
+  CHECK_EQ(bench.dut().boot_status, boot_status(1, 0, false));
+  CHECK(bench.flash().errors().size() <= 1);  // chip select may rise inside a byte
+
+  // An upset in the byte engine and in the parser while idle.
+  bench.dut().rootp->brn_cfg__DOT__u_spi__DOT__state_reg = 7;
+  bench.run(10);
+  bench.dut().rootp->brn_cfg__DOT__u_parse__DOT__state_reg = 6;
+  bench.step();
+  REQUIRE(bench.wait_idle());
+  CHECK_EQ(bench.logs_with(kLogFsmRecover).size(), std::size_t{3});
+  CHECK(bench.dut().spi_cs_n);
+  CHECK(!bench.dut().cfg_busy);
+}
+
+}  // namespace
+
+int main(int argc, char** argv) { return brn::run(argc, argv); }

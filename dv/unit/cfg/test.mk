@@ -1,0 +1,38 @@
+# ============================================================================
+# test.mk : build and run the configuration engine testbench
+# ============================================================================
+
+BUILD        ?= build
+RTL_ROOT     ?= rtl
+VERILATOR    ?= verilator
+TEST_TIMEOUT ?= 1200
+
+CFG_BUILD    := $(BUILD)/cfg
+CFG_TB       := dv/unit/cfg
+CFG_LISTS    := $(RTL_ROOT)/lib/lib.f $(RTL_ROOT)/cfg/cfg.f
+CFG_CHECKERS := $(RTL_ROOT)/checkers/brn_fifo_checker.sv $(RTL_ROOT)/checkers/brn_ecc_ram_checker.sv \
+                $(RTL_ROOT)/checkers/brn_lib_bind.sv $(RTL_ROOT)/checkers/brn_cfg_checker.sv \
+                $(RTL_ROOT)/checkers/brn_cfg_bind.sv
+
+# Public access is needed to plant illegal states.
+CFG_VFLAGS   := --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique \
+                --public-flat-rw --top-module brn_cfg --Mdir $(CFG_BUILD)/obj -o tb_cfg \
+                -CFLAGS "-O2 -std=c++17 -I$(abspath dv/common)" -LDFLAGS -lz
+CFG_RUNFLAGS := +verilator+rand+reset+2 +verilator+seed+1
+
+.PHONY: build-test-cfg test-cfg
+build-test-cfg:
+	@mkdir -p $(CFG_BUILD)
+	$(VERILATOR) $(CFG_VFLAGS) +incdir+$(RTL_ROOT)/include $(addprefix -f ,$(CFG_LISTS)) \
+	  $(CFG_CHECKERS) $(abspath $(CFG_TB)/tb_cfg.cpp) $(abspath dv/common/brn_image.cpp)
+
+test-cfg: build-test-cfg
+	@mkdir -p $(BUILD)/test
+	@status=0; \
+	timeout $(TEST_TIMEOUT) $(CFG_BUILD)/obj/tb_cfg $(CFG_RUNFLAGS) > $(CFG_BUILD)/test.log 2>&1 || status=$$?; \
+	cp $(CFG_BUILD)/test.log $(BUILD)/test/test-cfg.log; \
+	echo $$status > $(BUILD)/test/test-cfg.rc; \
+	cat $(CFG_BUILD)/test.log; \
+	exit $$status
+
+UNIT_TESTS += test-cfg

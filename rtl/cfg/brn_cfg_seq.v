@@ -1,0 +1,318 @@
+// ============================================================================
+// brn_cfg_seq.v : flash command sequencer with status polling
+// ============================================================================
+
+`include "brn_defs.vh"
+
+module brn_cfg_seq (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire [15:0] flash_timeout,
+    // Read request
+    input  wire        s_req_valid,
+    output wire        s_req_ready,
+    input  wire [23:0] s_req_addr,
+    input  wire [13:0] s_req_count,
+    input  wire        abort,
+    // Read data
+    output wire        m_data_valid,
+    input  wire        m_data_ready,
+    output wire [ 7:0] m_data,
+    // Completion
+    output wire        done_valid,
+    output wire        done_timeout,
+    output wire        idle,
+    output wire        recover,
+    // Byte engine
+    output reg         m_byte_valid,
+    input  wire        m_byte_ready,
+    output reg  [ 7:0] m_byte_data,
+    output reg         m_byte_capture,
+    output reg         m_release_valid,
+    input  wire        m_release_ready,
+    input  wire        rx_valid,
+    input  wire [ 7:0] rx_data,
+    input  wire        engine_selected,
+    input  wire        engine_paused
+);
+
+  // ---- States -----------------------------------------------------------------
+
+  // Write enable, page program and sector erase reuse the command and address
+  // states; page program adds a send phase beside ST_DATA.
+  localparam STATE_W = 4;
+  localparam [STATE_W-1:0] ST_IDLE = 4'd0;
+  localparam [STATE_W-1:0] ST_POLL_CMD = 4'd1;
+  localparam [STATE_W-1:0] ST_POLL_BYTE = 4'd2;
+  localparam [STATE_W-1:0] ST_POLL_WAIT = 4'd3;
+  localparam [STATE_W-1:0] ST_POLL_END = 4'd4;
+  localparam [STATE_W-1:0] ST_CMD = 4'd5;
+  localparam [STATE_W-1:0] ST_ADDR = 4'd6;
+  localparam [STATE_W-1:0] ST_DATA = 4'd7;
+  localparam [STATE_W-1:0] ST_END = 4'd8;
+  localparam [STATE_W-1:0] ST_FLUSH = 4'd9;
+  localparam [STATE_W-1:0] ST_DONE = 4'd10;
+
+  localparam [7:0] DUMMY = 8'h00;
+
+  // ---- Status poll time-out ---------------------------------------------------
+
+  reg  [       15:0] prescale_reg;
+  reg  [       15:0] units_reg;
+  reg  [       15:0] limit_reg;
+  wire               expired = (units_reg >= limit_reg);
+
+  // ---- Sequencer state --------------------------------------------------------
+
+  reg  [STATE_W-1:0] state_reg;
+  reg  [STATE_W-1:0] state_next;
+  reg  [       23:0] addr_reg;
+  reg  [       23:0] addr_next;
+  reg  [       13:0] remain_reg;
+  reg  [       13:0] remain_next;
+  reg  [        1:0] addr_byte_reg;
+  reg  [        1:0] addr_byte_next;
+  reg  [        1:0] pending_reg;
+  reg  [        1:0] pending_next;
+  reg                wip_reg;
+  reg                wip_next;
+  reg                abort_reg;
+  reg                abort_next;
+  reg                timeout_reg;
+  reg                timeout_next;
+  reg                done_reg;
+  reg                done_next;
+  reg                recover_reg;
+  reg                recover_next;
+
+  wire               fifo_in_ready;
+  wire               fifo_out_valid;
+  wire [        1:0] fifo_count;
+  wire               flushing = (state_reg == ST_FLUSH);
+  wire               req_fire = s_req_valid && (state_reg == ST_IDLE);
+  wire               byte_fire = m_byte_valid && m_byte_ready;
+  wire               data_rx = rx_valid && (state_reg != ST_POLL_WAIT);
+
+  // Bytes held or on the way never exceed the two FIFO words.
+  wire [        2:0] credit_used = {1'b0, fifo_count} + {1'b0, pending_reg};
+  wire               credit = (credit_used < 3'd2) && fifo_in_ready;
+
+  // ---- Engine requests --------------------------------------------------------
+
+  always @* begin
+    m_byte_valid    = 1'b0;
+    m_byte_data     = DUMMY;
+    m_byte_capture  = 1'b0;
+    m_release_valid = 1'b0;
+
+    case (state_reg)
+      ST_POLL_CMD: begin
+        m_byte_valid = !abort_reg;
+        m_byte_data  = `BRN_SPI_READ_STATUS;
+      end
+
+      ST_POLL_BYTE: begin
+        m_byte_valid   = 1'b1;
+        m_byte_capture = 1'b1;
+      end
+
+      ST_POLL_END: m_release_valid = 1'b1;
+
+      ST_CMD: begin
+        m_byte_valid = !abort_reg;
+        m_byte_data  = `BRN_SPI_READ;
+      end
+
+      ST_ADDR: begin
+        m_byte_valid = 1'b1;
+        case (addr_byte_reg)
+          2'd0:    m_byte_data = addr_reg[23:16];
+          2'd1:    m_byte_data = addr_reg[15:8];
+          default: m_byte_data = addr_reg[7:0];
+        endcase
+      end
+
+      ST_DATA: begin
+        m_byte_valid   = !abort_reg && remain_reg != 14'd0 && credit;
+        m_byte_capture = 1'b1;
+      end
+
+      ST_END: m_release_valid = engine_paused;
+
+      default: begin
+        m_byte_valid = 1'b0;
+      end
+    endcase
+  end
+
+  // ---- Next state -------------------------------------------------------------
+
+  always @* begin
+    state_next     = state_reg;
+    addr_next      = addr_reg;
+    remain_next    = remain_reg;
+    addr_byte_next = addr_byte_reg;
+    pending_next   = pending_reg;
+    wip_next       = wip_reg;
+    abort_next     = abort_reg || abort;
+    timeout_next   = timeout_reg;
+    done_next      = 1'b0;
+    recover_next   = 1'b0;
+
+    case (state_reg)
+      ST_IDLE: begin
+        abort_next   = 1'b0;
+        pending_next = 2'd0;
+        if (s_req_valid) begin
+          addr_next    = s_req_addr;
+          remain_next  = s_req_count;
+          timeout_next = 1'b0;
+          state_next   = ST_POLL_CMD;
+        end
+      end
+
+      ST_POLL_CMD: begin
+        if (abort_reg) state_next = ST_FLUSH;
+        else if (byte_fire) state_next = ST_POLL_BYTE;
+      end
+
+      ST_POLL_BYTE: begin
+        if (byte_fire) state_next = ST_POLL_WAIT;
+      end
+
+      ST_POLL_WAIT: begin
+        if (rx_valid) begin
+          wip_next   = rx_data[0];
+          state_next = ST_POLL_END;
+        end
+      end
+
+      ST_POLL_END: begin
+        if (m_release_ready) begin
+          if (abort_reg) begin
+            state_next = ST_FLUSH;
+          end else if (!wip_reg) begin
+            addr_byte_next = 2'd0;
+            state_next     = ST_CMD;
+          end else if (expired) begin
+            timeout_next = 1'b1;
+            state_next   = ST_FLUSH;
+          end else begin
+            state_next = ST_POLL_CMD;
+          end
+        end
+      end
+
+      ST_CMD: begin
+        if (abort_reg) state_next = ST_FLUSH;
+        else if (byte_fire) state_next = ST_ADDR;
+      end
+
+      ST_ADDR: begin
+        if (byte_fire) begin
+          addr_byte_next = addr_byte_reg + 1'b1;
+          if (addr_byte_reg == 2'd2) state_next = ST_DATA;
+        end
+      end
+
+      ST_DATA: begin
+        if (byte_fire) remain_next = remain_reg - 1'b1;
+        if (abort_reg || (remain_reg == 14'd0 && pending_reg == 2'd0)) state_next = ST_END;
+      end
+
+      ST_END: begin
+        if (!engine_selected || (m_release_valid && m_release_ready)) state_next = ST_FLUSH;
+      end
+
+      ST_FLUSH: begin
+        if (!engine_selected && pending_reg == 2'd0 && !fifo_out_valid) state_next = ST_DONE;
+      end
+
+      ST_DONE: begin
+        done_next  = 1'b1;
+        state_next = ST_IDLE;
+      end
+
+      default: begin
+        recover_next = 1'b1;
+        state_next   = ST_IDLE;
+      end
+    endcase
+
+    if (byte_fire && state_reg == ST_DATA) pending_next = pending_next + 1'b1;
+    if (data_rx && pending_reg != 2'd0) pending_next = pending_next - 1'b1;
+  end
+
+  // ---- Registers --------------------------------------------------------------
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg     <= ST_IDLE;
+      addr_byte_reg <= 2'd0;
+      remain_reg    <= 14'd0;
+      pending_reg   <= 2'd0;
+      wip_reg       <= 1'b0;
+      abort_reg     <= 1'b0;
+      timeout_reg   <= 1'b0;
+      done_reg      <= 1'b0;
+      recover_reg   <= 1'b0;
+      prescale_reg  <= 16'd0;
+      units_reg     <= 16'd0;
+      limit_reg     <= 16'd0;
+    end else begin
+      state_reg     <= state_next;
+      addr_byte_reg <= addr_byte_next;
+      remain_reg    <= remain_next;
+      pending_reg   <= pending_next;
+      wip_reg       <= wip_next;
+      abort_reg     <= abort_next;
+      timeout_reg   <= timeout_next;
+      done_reg      <= done_next;
+      recover_reg   <= recover_next;
+
+      // The time-out runs from the request, FLASH_TIMEOUT units of 65,536 ticks.
+      if (req_fire) begin
+        prescale_reg <= 16'd0;
+        units_reg    <= 16'd0;
+        limit_reg    <= flash_timeout;
+      end else begin
+        prescale_reg <= prescale_reg + 1'b1;
+        if (prescale_reg == 16'hFFFF && !expired) units_reg <= units_reg + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    addr_reg <= addr_next;
+  end
+
+  // ---- Read data FIFO ---------------------------------------------------------
+
+  wire fifo_in_valid = data_rx && !flushing && !abort_reg;
+
+  brn_fifo #(
+      .WIDTH  (8),
+      .DEPTH  (2),
+      .COUNT_W(2)
+  ) u_data_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(fifo_in_valid),
+      .s_ready(fifo_in_ready),
+      .s_data (rx_data),
+      .m_valid(fifo_out_valid),
+      .m_ready(m_data_ready || flushing || abort_reg),
+      .m_data (m_data),
+      .count  (fifo_count)
+  );
+
+  // ---- Outputs ----------------------------------------------------------------
+
+  assign s_req_ready  = (state_reg == ST_IDLE);
+  assign m_data_valid = fifo_out_valid && !flushing && !abort_reg;
+  assign done_valid   = done_reg;
+  assign done_timeout = timeout_reg;
+  assign idle         = (state_reg == ST_IDLE);
+  assign recover      = recover_reg;
+
+endmodule

@@ -1,0 +1,9 @@
+// ============================================================================
+// cfg.f : configuration engine sources
+// ============================================================================
+rtl/cfg/brn_cfg_spi.v
+rtl/cfg/brn_cfg_seq.v
+rtl/cfg/brn_cfg_safe.v
+rtl/cfg/brn_cfg_parse.v
+rtl/cfg/brn_cfg_banks.v
+rtl/cfg/brn_cfg.v
