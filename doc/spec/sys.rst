@@ -1,0 +1,279 @@
+System unit details
+-------------------
+
+``brn_sys`` holds the register file, the AXI4-Lite slave, the timebases, the period
+scheduler with the bank switch, the watchdog, the interrupt logic, the unit clock gates
+and the activity counters. It is built from six modules: ``brn_sys_axil`` (bus
+channels), ``brn_sys_regs`` (register file, commands, interrupts), ``brn_sys_time``
+(local tick, mission time, PPS, flywheel, watchdog), ``brn_sys_period`` (periods, bank
+records, period records), ``brn_sys_log`` (event-log entries) and ``brn_sys_power``
+(clock gates, activity counters). Timing below is given in ticks relative to named
+ticks. A value "in tick n" is the value seen between the clock edge that starts tick n
+and the edge that ends it.
+
+Ports
+~~~~~
+
+The ports below are those of ``brn_sys``. Ports that the unit interfaces do not list
+are marked as added.
+
+.. table:: brn_sys ports
+
+   ============================== === ======== ==========================================================
+   Port                           Dir Width    Function
+   ============================== === ======== ==========================================================
+   clk, rst_n                     in  1, 1     clock, synchronous reset
+   pps                            in  1        spacecraft PPS, asynchronous
+   init_done                      in  1        AND of the units' memory initialization flags
+   irq                            out 1        interrupt
+   s_axil_*                       --  --       AXI4-Lite slave as listed for ``brn_top``
+   local_tick                     out 32       local tick counter
+   mission_time                   out 64       mission time
+   second_tick                    out 1        one-tick pulse on every second tick
+   cur_parity, cur_bank           out 1, 1     parity and bank in force this tick
+   processing_en                  out 1        high from the first activation on
+   boundary_pulse                 out 1        high in the boundary tick
+   bank_usable                    out 2        bank b holds image A or B and is not marked bad
+   chan_active                    out 16       ``CHAN_EN & ~latchup_mask``
+   log_en                         out 1        ``CTRL.LOG_EN`` for the telemetry unit (added)
+   rec_wr_*                       in  --       bank record write, one-tick pulse, always taken
+   activate_valid                 in  1        activation request
+   activate_ready                 out 1        high in the boundary tick of the activation
+   activate_bank, _safe           in  1, 1     activation payload, held with ``activate_valid``
+   swap_set_valid, _clear_valid   in  1, 1     one-tick pulses, always taken
+   reboot_req                     out 1        one-tick pulse
+   cfg_busy                       in  1        a flash sequence runs
+   boot_status                    in  10       ``BOOT_STATUS`` bits 9:0
+   boot_done_pulse                in  1        a boot or stage ended, good or bad (added)
+   spi_div, flash_timeout         out 4, 16    register values
+   half_free                      in  2        half p is read out and cleared
+   classifier_paused              in  1        ``STATUS.PAUSED``
+   weight_ue_pulse                in  1        an uncorrectable network or table word was read (added)
+   hist_sent_pulse                in  1        a histogram packet was sent (added)
+   hdr_parity                     in  1        parity of the record to show
+   hdr_record, hdr_chan_mask      out 224, 16  record of the period of parity ``hdr_parity``
+   scrub_status                   in  32       ``SCRUB_STATUS``, tied to 0 until scrubbing exists (added)
+   rail_en_req, chan_en_req       out 4, 16    ``RAIL_EN`` and ``CHAN_EN``
+   rail_delta, rail_on_step       out 48, 48   rail r in bits 12r+11:12r
+   rail_chmask                    out 64       rail r in bits 16r+15:16r
+   chan_step                      out 192      channel c in bits 12c+11:12c
+   rail_tol to rail_base_shift    out --       register values, widths as in the unit interfaces
+   cmd_clear_valid, _notice_valid out 1, 1     one-tick command pulses
+   cmd_rail, cmd_value            out 2, 12    argument and value of the last command
+   latchup_mask, rail_status      in  16, 32   from the latch-up supervisor
+   rail_dead_pulse                in  1        a rail was turned off for good
+   m_log_valid, _ready, _data     --  1, 1, 32 event-log entries of this unit
+   log_drop_pulse                 in  6        one bit per entry dropped elsewhere (added)
+   gate_request                   in  5        gate enables in gate order
+   gclk                           out 5        gated clocks in gate order
+   sram_select                    in  3        network, queue and counter chip selects
+   ============================== === ======== ==========================================================
+
+Bit s of ``log_drop_pulse`` (s = 1 to 5) is the drop pulse of log source s. Bit 0, the
+position of this unit, carries the drop pulse of the telemetry log FIFO, because this
+unit counts its own drops internally. Any number of bits may be high in one tick, and
+each counts one entry.
+
+Bus slave
+~~~~~~~~~
+
+The write channel accepts an address and data in either order or together. The
+request executes in the tick after the later of the two handshakes, and the response
+is offered from the tick after execution until ``bready``. No new address or data is
+accepted until that response has been taken, so exactly one write is outstanding. The
+read channel works the same way with one read outstanding. Ready signals depend only
+on the slave state, never combinationally on a valid.
+
+.. table:: Bus timing, with h the tick of the last address or data handshake
+
+   ========================================= ============
+   Event                                     Tick
+   ========================================= ============
+   request executes (checks, register write) h + 1
+   register reads the new value              h + 2
+   ``bvalid`` or ``rvalid`` first high       h + 2
+   next address accepted                     tick after the response handshake
+   ========================================= ============
+
+A read returns the register value in its execution tick, so a read and a write that
+execute in the same tick return the value before the write. The ready signals are low
+in reset and rise in the tick after ``init_done`` is first seen high, after which
+``init_done`` is not looked at again.
+
+A write is refused with SLVERR, and changes nothing, when the strobe is not ``4'hF``,
+the address is above 0x104 (the upload page buffer included), the register is
+read-only, or the value is out of range or a refused command. A register with a range
+is checked on the whole 32-bit word, so a value with any bit set outside the field is
+out of range. On a register without a range, bits outside the fields are ignored and
+read as 0. A read above 0x104 returns SLVERR with data 0. Write-only registers read as
+0 with OKAY.
+
+Both channel state machines are triplicated. An illegal encoding returns the channel
+to idle in the next tick and writes ``FSM_RECOVER`` with argument bits 7:0 the unit
+code 0 and bit 8 (write channel) or bit 9 (read channel) set.
+
+Register effects
+~~~~~~~~~~~~~~~~
+
+With W the execution tick of an accepted write, the effects are as follows.
+
+.. table:: Tick of each register effect
+
+   ======================================== ===================================================
+   Write                                    Effect
+   ======================================== ===================================================
+   any read-write register                  reads the new value and drives the unit ports from W + 1
+   COMMAND                                  ``reboot_req``, ``cmd_clear_valid`` or ``cmd_notice_valid`` high in W + 1 only
+   WDOG_KICK                                the watchdog count is 0 in W + 1
+   ACT_CLEAR                                every activity counter is 0 in W + 1 and tick W is not counted
+   LOG_DROPPED                              reads the drops of tick W in W + 1
+   IRQ_STATUS                               bits written 1 are clear in W + 1 unless set again in tick W
+   MTIME_LO read                            latches mission time bits 63:32 of the execution tick
+   ======================================== ===================================================
+
+COMMAND checks ``cfg_busy`` and ``rail_status`` in tick W. REBOOT ignores its argument
+and value. RAIL_NOTICE passes value bits 11:0 as ``cmd_value`` and ignores bits 15:12.
+``cmd_rail`` and ``cmd_value`` keep their values after the pulse.
+
+Time
+~~~~
+
+``LOCAL_TICK``, mission time and the flywheel count are 0 in the first tick after
+reset. The PPS input goes through three two-stage synchronizers whose outputs are
+voted, so that one upset stage cannot fake an edge. With s the first tick whose clock
+edge samples ``pps`` high, the voted level is high in s + 2 and the edge is recognized
+in tick s + 3, the edge tick. A ``pps`` that is high when reset ends gives an edge three
+ticks after reset. The second-tick rules are applied in every tick with the flywheel
+count ``F`` and ``PPS_TOL`` of that tick, and ``second_tick`` is high in the tick of the
+rule.
+
+The mission time load is taken at an edge in tick te when ``TIME_CTRL.ARM`` reads 1 in
+te. Mission time then equals the value that ``TIME_LOAD_HI`` and ``TIME_LOAD_LO`` hold
+in te, ARM reads 0 from te + 1, and ``TIME_LOADED`` is logged. The edge is seen one
+tick early at the synchronizer output for this purpose. An ARM write executed in te
+therefore does not load at that edge, while one executed in te - 1 does, and a load
+value written in te - 1 is the one taken. An ARM write in te wins over the clear.
+
+``PPS_JUMP`` carries ``F`` bits 23:0 of the edge tick. The jump count saturates at
+65,535.
+
+Periods
+~~~~~~~
+
+Every boundary is decided in a decision tick d and takes effect in the boundary tick
+tb = d + 1, in which ``boundary_pulse`` is high and the period number, parity, bank and
+pending swap already hold their new values. A boundary is decided in d when a request
+is present and the half of the new period is free in d, that is ``half_free[p]`` with
+p the new parity (parity 0 for the first activation).
+
+.. table:: Boundary requests in the decision tick
+
+   =================== ================================================================
+   Request             Condition in tick d
+   =================== ================================================================
+   forced              ``activate_valid`` high and ``activate_ready`` low
+   scheduled           ``second_tick`` high, processing enabled, and the second ticks of
+                       the period including this one reach ``PERIOD_LEN``
+   =================== ================================================================
+
+The second tick that triggers a scheduled boundary belongs to the ending period, so
+a period of N seconds with a steady PPS spans exactly N x 64,000,000 ticks from one
+boundary tick to the next. A second tick in a boundary tick belongs to the new period.
+``PERIOD_LEN`` is compared with ``>=``, so lowering it ends a longer period at its next
+second tick.
+
+When a scheduled request finds the half not free, the boundary is deferred:
+``STATUS.DEFERRED`` reads 1 from d + 1 and ``BOUNDARY_DEFER`` is logged with the current
+period number. The request is taken again at every later second tick. The deferral
+ends at the first of them at which the half is free, or at a forced boundary. If
+``PERIOD_LEN`` is raised above the elapsed seconds meanwhile, the next second tick
+ends the deferral without a boundary.
+
+A forced boundary sets the bank to ``activate_bank`` and clears any pending swap, so an
+activation supersedes a staged image. ``activate_ready`` is high in tb, where the
+handshake completes, and ``ACTIVATE`` is logged with the bank and its source as they
+read in tb. A forced activation of the safe set (``activate_safe``) sets
+``IRQ_STATUS.SAFE_MODE``. A scheduled boundary toggles the bank when a swap is pending.
+The pending flag of decision tick d includes a ``swap_set_valid`` pulse of tick d, and a
+``swap_clear_valid`` pulse of tick d cancels the swap, because it means that the shadow
+bank is being rewritten. A clear wins over a set in the same tick.
+
+The period record of the new parity is written in tb with the period number, mission
+time, local tick, the source and version of the bank in force in tb, the safe flag
+(source is the safe set) and ``chan_active`` of tb, and with both lengths and the
+mask-changed flag 0. In every later tick of the period the mask-changed flag is set
+when ``chan_active`` differs from the recorded mask. In the last tick of the period
+(the next decision tick) the count of its second ticks is written, saturating at
+2^32 - 1. In the next boundary tick the length in ticks is written as that boundary
+tick minus the start tick, modulo 2^32. Each field is readable from the tick after
+its write. ``STATUS.SOURCE`` and ``STATUS.SAFE_MODE`` follow the record of the bank in
+force and read 0 before the first activation.
+
+The system unit assumes that ``half_free[p]`` is low in every tick in which p is the
+current parity, and that the configuration engine holds ``activate_valid`` and its
+payload until ``activate_ready``.
+
+Watchdog
+~~~~~~~~
+
+The watchdog count is held at 0 while ``CTRL.WDOG_EN`` is 0. Otherwise each second
+tick adds one, and the second tick at which the count reaches ``WDOG_LIMIT`` is the
+expiry tick e. In e, ``IRQ_STATUS.WATCHDOG`` is set (reads 1 from e + 1), ``WATCHDOG``
+is logged and the count restarts at 0. ``reboot_req`` is high in e + 1 when
+``cfg_busy`` is low in e. A REBOOT command accepted in the same tick gives one pulse.
+Because the pulse follows the check by one tick, the configuration engine must keep a
+request that arrives in the tick it starts another sequence.
+
+Interrupts
+~~~~~~~~~~
+
+Each ``IRQ_STATUS`` bit is set by the source below and reads 1 from the tick after.
+
+.. table:: Interrupt sources
+
+   ===== ============ =====================================================
+   Bit   Name         Source
+   ===== ============ =====================================================
+   0     WATCHDOG     watchdog expiry tick
+   1     BOOT_DONE    ``boot_done_pulse``
+   2     SAFE_MODE    boundary tick of a forced activation with ``activate_safe``
+   3     RAIL_OFF     ``rail_dead_pulse``
+   4     LOG_DROP     any entry counted in ``LOG_DROPPED``
+   5     PPS_JUMP     PPS edge tick of a jump
+   6     WEIGHT_UE    ``weight_ue_pulse``
+   7     HIST_READY   ``hist_sent_pulse``
+   ===== ============ =====================================================
+
+Event log
+~~~~~~~~~
+
+Each of the six codes of this unit has one slot. An entry waits in its slot until
+the output register is free, which takes the lowest code first. An entry reaches
+``m_log_valid`` two ticks after its event at the earliest. An event whose slot is still
+occupied in its tick is dropped, so entries of different codes never displace each
+other. Such a drop is counted in ``LOG_DROPPED`` and ``IRQ_STATUS.LOG_DROP`` one tick
+after the event, while ``log_drop_pulse`` bits count in their own tick.
+
+Activity counters
+~~~~~~~~~~~~~~~~~
+
+``ACT_TICKS`` counts every tick from the tick after reset or after the ``ACT_CLEAR``
+tick. The gate counters count the ticks in which ``gate_request[i]`` is high, and the
+select counters the ticks in which ``sram_select[i]`` is high. All nine stop when
+``ACT_TICKS`` reaches 0xFFFFFFFF (after 67.1 s), so every ratio stays exact over the
+window. Each clock gate has ``force_on`` tied to ``!rst_n``, so ``gclk`` follows ``clk``
+in reset, and a request raised in a tick passes the clock edge that ends that tick.
+
+Upset protection
+~~~~~~~~~~~~~~~~
+
+Every read-write register and every long-lived control state of the unit is a
+self-correcting triplicated register: the bus channel states, the command pulses, the
+local tick, mission time with its low-word carry, the PPS edge detector, the flywheel
+with the registered second tick, the PPS jump limit ``E - T``, ``PPS_STATUS``, the
+watchdog count, the period state word (number, bank, pending swap, flags), the period
+second count, both bank records, both period records, ``IRQ_STATUS`` and
+``LOG_DROPPED``. One upset in one copy is voted out in the same tick and corrected at
+the next clock edge. The bus holding registers, the log slots, the ``MTIME_HI`` latch
+and the activity counters are not triplicated, because an upset there can change at
+most one transfer, one log entry or one housekeeping count, never a histogram count.

@@ -1,0 +1,10 @@
+// ============================================================================
+// sys.f : file list of the system unit
+// ============================================================================
+rtl/sys/brn_sys_axil.v
+rtl/sys/brn_sys_regs.v
+rtl/sys/brn_sys_time.v
+rtl/sys/brn_sys_period.v
+rtl/sys/brn_sys_log.v
+rtl/sys/brn_sys_power.v
+rtl/sys/brn_sys.v
