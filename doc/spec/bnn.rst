@@ -1,0 +1,283 @@
+Classifier details
+------------------
+
+``brn_bnn`` takes feature records from the feature unit into a 16-event queue,
+runs each event through the three network layers one network row a tick, picks
+the winning class and sends the fate to the histogram unit and the class record to
+the telemetry unit. It owns the network memory and the CLASSIFIER table, requests
+region reloads after uncorrectable weight words, and pauses the banks being
+reloaded. The unit runs on the classifier clock gate and is built from seven
+modules, listed below.
+
+.. table:: Classifier modules
+
+   ==================== ================================================================
+   Module               Function
+   ==================== ================================================================
+   ``brn_bnn``          arrivals, fates, class records, reloads, bank state, event log
+   ``brn_bnn_queue``    16-event input queue on two ECC flop arrays
+   ``brn_bnn_seq``      staging of the next event, row sequencer, event completion
+   ``brn_bnn_netmem``   network memory with row SECDED, initialization, port sharing, scrub
+   ``brn_bnn_datapath`` XNOR and popcount lanes, hidden layers, class scores
+   ``brn_bnn_argmax``   streaming winner and runner-up
+   ``brn_bnn_tables``   CLASSIFIER table and network row assembly from the write bus
+   ==================== ================================================================
+
+Ports
+~~~~~
+
+The ports of ``brn_bnn`` are listed below. Ports that the unit interfaces do not
+list are marked as added.
+
+.. table:: brn_bnn ports
+
+   ========================= === ====== ===============================================================
+   Port                      Dir Width  Function
+   ========================= === ====== ===============================================================
+   clk, rst_n                in  1, 1   gated classifier clock, synchronous reset
+   init_done                 out 1      network memory, queue and CLASSIFIER table initialized
+   busy                      out 1      the unit holds work (gate request)
+   s_feat_valid, _ready      --  1, 1   feature records from ``brn_feat``
+   s_feat_data               in  270    {raw[107:0], features[127:0], tag[33:0]}
+   s_feat_table_ue           in  2      with ``s_feat_data``: GAIN (bit 0) or THERMO (bit 1) word failed (added)
+   m_fate_valid, _ready      --  1, 1   fates to ``brn_hist``
+   m_fate_data               out 7      {parity, counter index}
+   m_cls_valid, _ready       --  1, 1   class records to ``brn_tlm``
+   m_cls_data                out 184    {raw, runner-up score, winning score, class, ambiguous, tag}
+   cfg_wr_*                  --  --     configuration write bus, tables 6 and 8
+   bank_usable               in  2      bank b holds a usable image
+   reload_req_valid, _ready  --  1, 1   region reload request to ``brn_cfg``
+   reload_req_bank, _region  out 1, 5   bank and region (row / 8 + 1)
+   reload_done_valid, _ok    in  1, 1   reload finished, good or bank marked bad
+   classifier_paused         out 1      a bank waits for a reload
+   m_log_valid, _ready       --  1, 1   event-log entries
+   m_log_data                out 32     {code, argument}
+   log_drop_pulse            out 1      an entry was dropped (added)
+   weight_ue_pulse           out 1      an uncorrectable network or table word was read (added)
+   network_select            out 1      network memory chip select (``sram_select`` bit 0)
+   queue_select              out 1      queue memory chip select (``sram_select`` bit 1)
+   ========================= === ====== ===============================================================
+
+Event flow
+~~~~~~~~~~
+
+An arriving record is written into the queue in the tick of its transfer. The
+queue holds 16 events, and three more can be in the unit beyond it: one staged,
+one in its pass and one finishing its argmax. The head of the queue is read into
+the staging registers as soon as they are free. Once the queue word has arrived
+the CLASSIFIER word of the event's bank is read, so MARGIN and ENABLE travel with
+the staged event. CLASSIFIER words are therefore taken when the event leaves the
+queue. Writes go only to a bank that is not in use, so the value cannot change
+before the pass.
+
+The staged event is then handled by the first matching rule below.
+
+.. table:: Start of an event
+
+   ======================================== ================================================
+   Condition                                Action
+   ======================================== ================================================
+   bank not usable or marked bad            end as RELOAD without a pass
+   ENABLE = 0                               end as RELOAD without a pass
+   CLASSIFIER word uncorrectable            end as RELOAD without a pass, ``TABLE_UE`` 6
+   GAIN or THERMO flag of the record set    end as RELOAD without a pass, ``TABLE_UE`` 4 or 5
+   queue feature word uncorrectable         end as RELOAD without a pass, ``TABLE_UE`` 16
+   bank paused for a reload                 wait in the staging registers
+   otherwise                                start the pass when no other pass is reading
+   ======================================== ================================================
+
+Events leave the staging registers in queue order. An event of a paused bank
+therefore also holds the events behind it, whatever their bank, until its bank is
+resumed or marked bad.
+
+``s_feat_ready`` is low only while reset or initialization runs and while the fate
+FIFO (four entries) is full. A full FIFO means the histogram unit has not taken a
+fate for at least four transfers, so the link is held only as long as the
+histogram unit holds the fates. An arrival that finds the queue full is accepted
+and ends at once. Its fate is RELOAD when the classifier is paused or the event's
+bank is not usable or marked bad, and DEADTIME otherwise.
+
+Pass
+~~~~
+
+A pass reads rows 0 to 135 of the event's bank in order, one row a tick. The
+first row of layer 2 (row 64) and of layer 3 (row 128) waits until the last row
+of the layer before it has been decoded, which leaves two idle ticks at each
+layer boundary. Row 128 also waits until the previous event has handed its
+result on, so the argmax never holds two events. The next event starts in the
+tick in which the last row of the current one is decoded without error, and its
+row 0 is read in the tick after. A pass thus occupies 136 read ticks, 4 bubble
+ticks and 3 ticks between events.
+
+.. table:: Pass timing in steady state
+
+   =================================== ============================
+   Item                                Value
+   =================================== ============================
+   ticks from row 0 to row 0           143
+   events per second at 64 MHz         447,552
+   lone event, transfer to ``m_cls``   156 ticks
+   =================================== ============================
+
+The fate enters the fate FIFO in the tick the class record is first offered,
+unless an arrival fate takes the FIFO in that tick, and appears on ``m_fate`` one
+tick later when the FIFO was empty.
+
+The row pipeline is listed below, with t the tick of the row read. The memory
+output is registered before the decoders, and the decoded row is registered
+before the XNOR stage.
+
+.. table:: Row pipeline
+
+   ====== ==================================================================================
+   Tick   Work
+   ====== ==================================================================================
+   t      address and chip select to the 640-bit memory
+   t+1    macro output registered
+   t+2    five SECDED decoders, decoded row and error flag registered
+   t+3    XNOR with the layer input, 32 counts of 16 bits registered
+   t+4    four group counts of 128 bits registered
+   t+5    layer 1: four neurons, layer 2: two neurons (sum of two groups), layer 3: four
+          scores, written into the hidden registers or the score register
+   t+6    score pairs compared (layer 3)
+   t+7    winner and runner-up of the row
+   t+8    merged into the running winner and runner-up, final after row 135
+   ====== ==================================================================================
+
+The layer input is the feature vector for rows 0 to 63, the 256 layer-1 outputs
+(twice) for rows 64 to 127, and the 128 layer-2 outputs for rows 128 to 135.
+A hidden neuron gives ``(pc >= TH[14:0]) XOR TH[15]``, and a class score is
+``pc + TH`` with ``TH`` sign-extended to 18 bits. Scores lie between -32,768 and
+32,895.
+
+The argmax takes the four scores of each class row. Within a row and against the
+running result, the lower class wins on equal scores, which gives the lowest class
+among equal maxima. The runner-up is the largest score of the other classes, so
+it equals the winning score when two classes tie. The event is ambiguous when the
+winning score minus the runner-up is below MARGIN. The class record carries both
+scores as 18-bit two's complement numbers.
+
+Network memory
+~~~~~~~~~~~~~~
+
+The network memory is one 640-bit one-port RAM of 512 words, which synthesis
+builds from ten 512x64 macros. Word ``256 b + r`` holds row ``r`` of bank ``b``.
+Each word holds five SECDED codewords as listed below, and the decoders correct
+each codeword on its own. A row is uncorrectable when any of its five codewords
+is.
+
+.. table:: Network memory word
+
+   ============= =======================================================
+   Bits          Content
+   ============= =======================================================
+   136:0         weights 0 to 127, (137,128) codeword
+   273:137       weights 128 to 255
+   410:274       weights 256 to 383
+   547:411       weights 384 to 511
+   619:548       ``TH3 TH2 TH1 TH0`` (TH0 in the low bits), (72,64) codeword
+   639:620       zero, never read
+   ============= =======================================================
+
+After reset every word is written with zeros, one a tick from the second tick
+after reset, so the network memory sets its part of ``init_done`` 513 ticks after
+reset ends. The zero word is a valid codeword in every field. The write pass
+starts from a register rather than from ``rst_n``, so the reset input never
+reaches the macro address and data pins.
+
+Rows arrive on the write bus as 18 words at address ``{row, word}``. Words 0 to
+15 carry weights 32w to 32w + 31, and words 16 and 17 carry ``TH0 | TH1 << 16``
+and ``TH2 | TH3 << 16``. The words collect in a row buffer, and word 17 starts the
+write of row ``{cfg_wr_bank, row}``. Until that write has its port tick,
+``cfg_wr_ready`` stays low for table 8. Words 18 to 31 of a row are accepted and
+dropped. Rows 136 to 255 can be written and are never read by a pass.
+
+Reads of the pass own the memory port. A row write, a scrub read or a scrub
+write-back takes the first tick without a read. When it has waited 15 ticks
+behind reads, the next tick is given to it and the pass stalls for one tick, so a
+write or scrub access waits at most 16 ticks. The scrub port follows the scrub
+rules of the shared ECC wrappers: one access in flight, response two ticks after
+the read with the row's corrected and uncorrectable flags, write-back of a
+corrected row only when no codeword of the row is uncorrectable and no write to
+that row came after the read. The unit ties the scrub port off until the scrub
+unit is connected.
+
+Queue and tables
+~~~~~~~~~~~~~~~~
+
+The queue is split into two ECC flop arrays of 16 words, so that each stays below
+4,096 bits. The feature word has 128 data bits (137-bit codeword, 2,192 bits in
+all). The meta word holds the raw record, the tag and the two table flags of the
+feature unit, 144 data bits (153-bit codeword, 2,448 bits). The queue is not
+scrubbed because every word lives only a few microseconds. An uncorrectable
+feature word ends its event as RELOAD. An uncorrectable meta word leaves no
+trustworthy tag, so the event is dropped without a fate and the close time-out of
+the histogram unit accounts for it. Both are logged as ``TABLE_UE`` with the
+argument 16.
+
+The CLASSIFIER table is a two-word ECC flop array (17 data bits). Word 0 of a
+bank is stored, and words 1 to 3 are accepted and dropped.
+
+Uncorrectable words and reloads
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When a row of the current event decodes as uncorrectable, the rows read after it
+are dropped, no further row of the event is read, and the event ends as RELOAD
+without a class record. ``WEIGHT_UE`` is logged with the 9-bit memory row
+``{bank, row}``, and the bank is paused. A reload request for region
+``row / 8 + 1`` of that bank is raised when no other request is waiting or
+outstanding. Requests of both banks are served one after the other, bank 0 first.
+
+.. table:: Reload outcome
+
+   ========================= ========================================================================
+   ``reload_done``           Result
+   ========================= ========================================================================
+   ``ok`` = 1                the bank is resumed and its waiting events run
+   ``ok`` = 0                the bank is marked bad and resumed: its staged, queued and arriving events end as RELOAD without a pass, and the events of the other bank run
+   ========================= ========================================================================
+
+The local bad mark of a bank clears while ``bank_usable`` of that bank is low.
+The system record then carries the state, and a later usable image brings the
+bank back. ``classifier_paused`` is high while a reload of either bank is needed,
+requested or outstanding. ``reload_done`` without an outstanding request is
+ignored.
+
+Uncorrectable CLASSIFIER words, and records flagged by the feature unit, end as
+RELOAD without a pass. They are logged as ``TABLE_UE`` with the table id (6, or 4
+for GAIN and 5 for THERMO, GAIN first when both are set). The event's bank is then
+paused with a reload request for region 0, the parameter section, unless the bank
+is not usable or already waits for a reload. Further flagged events of a waiting
+bank end as RELOAD without a new request, and an event after the reload that still
+finds a failed word asks again. ``weight_ue_pulse`` is high for one tick, one tick after an
+uncorrectable network, CLASSIFIER, GAIN or THERMO word ends an event, whether or
+not its log entry is kept. Queue words raise no pulse.
+
+Event log
+~~~~~~~~~
+
+The unit keeps one entry waiting for the telemetry unit. Of several entries
+raised in one tick the first in the order ``WEIGHT_UE``, ``TABLE_UE``,
+``FSM_RECOVER`` is kept. An entry that finds the register full, or loses in that
+order, is dropped, and ``log_drop_pulse`` is high one tick later (one pulse a tick
+at most).
+
+Sequencer recovery
+~~~~~~~~~~~~~~~~~~
+
+The row sequencer has three states (idle, reading, draining). Its fourth encoding
+returns it to idle and logs ``FSM_RECOVER`` with the argument 4 (the log source
+number of the unit). The event in its pass is lost without a fate, and its rows
+still in flight carry the old event number, so they can reach no later event.
+The histogram close time-out accounts for the lost fate. The staging and finish
+registers are not affected.
+
+Activity
+~~~~~~~~
+
+``busy`` is high during initialization and whenever the unit holds an event, a
+fate, a class record, a log entry, a pending pulse, a row write or a reload that
+is needed or outstanding. ``network_select`` is high in every tick with a network
+memory access (initialization, row read, row write, scrub read, write-back).
+``queue_select`` is high in every tick with a queue access, including its
+initialization.

@@ -1,0 +1,110 @@
+Feature extraction details
+--------------------------
+
+``brn_feat`` turns one classified event at a time into the 128-bit feature vector
+and the 108-bit raw record of the Feature extraction section. It runs on the
+feature clock gate. The work is split in two stages that overlap, so one event
+gains its channels while the event before it is compared with the thermometer
+levels. ``brn_feat`` holds the channel loop, the GAIN table and the multiplier.
+``brn_feat_thermo`` holds the energy sums, the log codes, the THERMO table, the
+compares and the output register, and ``brn_feat_thermo_lane`` is one lane of the
+THERMO table.
+
+Ports
+~~~~~
+
+The ports of ``brn_feat`` are listed below. Ports that the unit interfaces do not
+list are marked as added.
+
+.. table:: brn_feat ports
+
+   ========================= === ====== ==============================================================
+   Port                      Dir Width  Function
+   ========================= === ====== ==============================================================
+   clk, rst_n                in  1, 1   gated feature clock, synchronous reset
+   init_done                 out 1      GAIN and THERMO tables initialized
+   busy                      out 1      the unit holds work (gate request)
+   s_evt_valid, _ready       --  1, 1   events from ``brn_coinc``
+   s_evt_data                in  313    event, layout of the unit interfaces
+   m_feat_valid, _ready      --  1, 1   feature records to ``brn_bnn``
+   m_feat_data               out 270    {raw[107:0], features[127:0], tag[33:0]}
+   m_feat_table_ue           out 2      with ``m_feat_data``: a GAIN (bit 0) or THERMO (bit 1) word read for the event failed (added)
+   chan_active               in  16     enabled channels
+   cfg_wr_*                  --  --     configuration write bus, tables 4 and 5
+   ========================= === ====== ==============================================================
+
+Processing
+~~~~~~~~~~
+
+An event is taken when the channel loop is idle. The hit mask is the member mask
+ANDed with ``chan_active`` of the transfer tick, and only that masked mask is used
+afterwards (sums, vector bits 114 to 127, raw record).
+
+The channel loop visits the masked channels 0 to 13 in ascending order, one a
+tick, and skips the others, whose ``e_c`` is 0. Each visit reads the GAIN word of
+the channel in the event's bank. The one 16x16 multiplier is pipelined as
+register in, multiply, register out. GAIN is taken as unsigned Q4.12.
+
+.. table:: Channel pipeline
+
+   ====== ===============================================================
+   Tick   Work
+   ====== ===============================================================
+   t      GAIN read of channel c
+   t+2    decoded GAIN and OFFSET and the height of c registered
+   t+3    product ``h_c GAIN_c`` registered
+   t+4    ``e_c`` = product >> 12 plus OFFSET, clamped to 0 to 65535
+   t+5    ``e_c`` added into E0 (channels 0 to 5) or E1 (6 to 11), or stored as E2 or E3
+   ====== ===============================================================
+
+When the last sum is in, the event moves to the second stage, which forms
+``E4 = min(E0 + E1, 2^19 - 1)`` and ``E5 = min(E0 + E1 + E2 + E3, 2^19 - 1)``, the
+same value as saturating E4 first, and then the six log codes. The log code uses
+the leading one of the 19-bit energy and the four bits below it, zero-filled, so
+it lies between 0 and 304. A level of 305 or more never sets its bit, and a level
+of 0 always does.
+
+The THERMO table is read in eight lanes at once. Table word ``w`` (levels ``2w``
+and ``2w + 1``) sits in lane ``w mod 8`` at address ``{bank, w / 8}``. Eight reads
+cover the 57 words, and every returned word is compared with the log code of the
+energy its two levels belong to. Lanes 1 to 7 have no word at address 7, and
+their results there are ignored.
+
+.. table:: Feature unit timing
+
+   ========================================================== ==============================
+   Item                                                       Value
+   ========================================================== ==============================
+   transfer to ``m_feat_valid``, N gained channels (N >= 1)   N + 20 ticks
+   transfer to ``m_feat_valid``, no gained channel            15 ticks
+   events back to back, N >= 7                                one every N + 7 ticks
+   events back to back, N < 7                                 one every 14 ticks
+   ========================================================== ==============================
+
+The worst case is therefore one event every 21 ticks, far inside the 146 ticks of
+the classifier. The output register holds its record while ``m_feat_ready`` is
+low, and the unit then fills both stages and stops taking events.
+
+Tables
+~~~~~~
+
+The GAIN table is a 32-word ECC flop array, word ``{bank, c}`` with GAIN in bits
+15:0 and OFFSET in bits 31:16. The THERMO table is eight 16-word ECC flop arrays
+of 18 data bits, each word holding bits 8:0 and 24:16 of the written word. Table
+addresses on the write bus are word indices within the table, 0 to 15 for GAIN
+and 0 to 56 for THERMO. Writes to higher addresses are accepted and dropped.
+``cfg_wr_ready`` is high for tables 4 and 5 once the tables are initialized, so
+each write takes one tick.
+
+An uncorrectable GAIN or THERMO word read for an event sets the matching bit of
+``m_feat_table_ue`` with that event's record. The unit has no event log, so the
+classifier ends the event as RELOAD and logs ``TABLE_UE``. The vector and the log
+codes of such an event are not defined.
+
+Recovery and activity
+~~~~~~~~~~~~~~~~~~~~~
+
+The channel loop (idle, reading, draining) and the second stage (six steps) return
+to idle from an illegal encoding. The event they hold is lost without a record.
+``busy`` is high during initialization and while either stage or the output
+register holds an event, or a GAIN read is in flight.

@@ -1,0 +1,1125 @@
+// ============================================================================
+// tb_bnn.cpp : classifier unit testbench against the reference model
+// ============================================================================
+
+#include <algorithm>
+#include <bitset>
+#include <cstdint>
+#include <cstdio>
+#include <deque>
+#include <map>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "Vbrn_bnn.h"
+#include "Vbrn_bnn___024root.h"
+#include "bnn_model.h"
+#include "test_runner.h"
+#include "verilated.h"
+
+using bnn_model::Network;
+using bnn_model::Result;
+using bnn_model::Row;
+
+namespace {
+
+// ---- Constants ----------------------------------------------------------------
+
+constexpr int kTagW = 34;
+constexpr int kRawW = 108;
+constexpr int kTableClassifier = 6;
+constexpr int kTableNetwork = 8;
+constexpr int kLogWeightUe = 0x40;
+constexpr int kLogTableUe = 0x41;
+constexpr int kLogFsmRecover = 0x05;
+constexpr int kUnitCode = 4;
+constexpr int kQueueMemoryId = 16;
+constexpr uint64_t kInitBudget = 520;
+constexpr double kTickNs = 15.625;
+
+// ---- Wide signal access ---------------------------------------------------------
+
+template <std::size_t N>
+void put_bits(VlWide<N>& signal, int lsb, uint64_t value, int width) {
+  for (int i = 0; i < width; ++i) {
+    const int bit = lsb + i;
+    const uint32_t mask = 1u << (bit % 32);
+    if ((value >> i) & 1) {
+      signal[bit / 32] |= mask;
+    } else {
+      signal[bit / 32] &= ~mask;
+    }
+  }
+}
+
+template <std::size_t N>
+uint64_t get_bits(const VlWide<N>& signal, int lsb, int width) {
+  uint64_t value = 0;
+  for (int i = 0; i < width; ++i) {
+    const int bit = lsb + i;
+    value |= static_cast<uint64_t>((signal[bit / 32] >> (bit % 32)) & 1) << i;
+  }
+  return value;
+}
+
+int sign_extend(uint64_t value, int width) {
+  const int64_t shifted = static_cast<int64_t>(value << (64 - width));
+  return static_cast<int>(shifted >> (64 - width));
+}
+
+// ---- Events ----------------------------------------------------------------------
+
+enum class Expect { kClassify, kReload, kClassifyOrDeadtime, kClassifyOrReload, kLost, kAny };
+
+struct Event {
+  uint32_t id = 0;
+  int bank = 0;
+  int parity = 0;
+  std::bitset<128> features;
+  uint64_t raw_high[2] = {0, 0};  // raw bits 107:32, low 32 bits carry the id
+  int table_ue = 0;
+  Expect expect = Expect::kClassify;
+  Result model;
+  uint16_t margin = 0;
+  int network = -1;
+  bool classified = false;
+  uint64_t accept_cycle = 0;
+};
+
+struct Fate {
+  int parity;
+  int index;
+};
+
+struct ReloadRequest {
+  int bank;
+  int region;
+};
+
+// ---- Bench ------------------------------------------------------------------------
+
+class Bench {
+ public:
+  Bench() : context_(brn::make_context()), top_(new Vbrn_bnn(context_.get())) {
+    context_->fatalOnError(false);
+    root_ = top_->rootp;
+    top_->clk = 0;
+    top_->rst_n = 0;
+    top_->bank_usable = 3;
+    top_->eval();
+  }
+
+  ~Bench() { top_->final(); }
+
+  Vbrn_bnn* top() { return top_.get(); }
+  Vbrn_bnn___024root* root() { return root_; }
+
+  // ---- Channel settings --------------------------------------------------------
+  double fate_ready_rate = 1.0;
+  double cls_ready_rate = 1.0;
+  double log_ready_rate = 1.0;
+  double reload_ready_rate = 1.0;
+  int send_gap_max = 0;
+  uint64_t budget = 2000000;
+  int auto_reload_delay = -1;  // answer every reload request as good after this many ticks
+
+  // ---- Observations -------------------------------------------------------------
+  std::vector<Fate> fates;
+  std::vector<uint32_t> logs;
+  std::vector<ReloadRequest> reloads;
+  std::map<uint32_t, Event> events;
+  std::vector<uint64_t> class_cycles;
+  uint64_t network_select_cycles = 0;
+  uint64_t feat_stall_run = 0;
+  uint64_t feat_stall_max = 0;
+  int log_drops = 0;
+  int ue_pulses = 0;
+
+  void reset(int cycles = 4) {
+    top_->rst_n = 0;
+    for (int i = 0; i < cycles; ++i) {
+      cycle();
+      check_reset_outputs();
+    }
+    top_->rst_n = 1;
+  }
+
+  void check_reset_outputs() {
+    top_->eval();
+    CHECK_EQ(static_cast<int>(top_->s_feat_ready), 0);
+    CHECK_EQ(static_cast<int>(top_->m_fate_valid), 0);
+    CHECK_EQ(static_cast<int>(top_->m_cls_valid), 0);
+    CHECK_EQ(static_cast<int>(top_->m_log_valid), 0);
+    CHECK_EQ(static_cast<int>(top_->reload_req_valid), 0);
+    CHECK_EQ(static_cast<int>(top_->cfg_wr_ready), 0);
+    CHECK_EQ(static_cast<int>(top_->init_done), 0);
+  }
+
+  void wait_init() {
+    uint64_t waited = 0;
+    while (!top_->init_done) {
+      cycle();
+      ++waited;
+      REQUIRE(waited <= kInitBudget);
+    }
+  }
+
+  // ---- Configuration writes ----------------------------------------------------
+  struct CfgWrite {
+    int bank;
+    int table;
+    int addr;
+    uint32_t data;
+  };
+  std::deque<CfgWrite> cfg_queue;
+
+  void write_row(int bank, int row, const Row& content) {
+    for (int word = 0; word < 18; ++word) {
+      uint32_t data = 0;
+      if (word < 16) {
+        for (int i = 0; i < 32; ++i)
+          if (content.weights[32 * word + i]) data |= 1u << i;
+      } else {
+        const int pair = word - 16;
+        data = content.thresholds[2 * pair] | (static_cast<uint32_t>(content.thresholds[2 * pair + 1]) << 16);
+      }
+      cfg_queue.push_back({bank, kTableNetwork, (row << 5) | word, data});
+    }
+  }
+
+  void write_classifier(int bank, uint16_t margin, bool enable) {
+    cfg_queue.push_back({bank, kTableClassifier, 0, margin | (enable ? 0x10000u : 0u)});
+    for (int word = 1; word < 4; ++word)
+      cfg_queue.push_back({bank, kTableClassifier, word, 0xdeadbeef});
+  }
+
+  void load_network(int bank, const Network& net) {
+    for (int r = 0; r < bnn_model::kRows; ++r) write_row(bank, r, net.rows[r]);
+    write_classifier(bank, net.margin, net.enable);
+    networks_[bank] = net;
+  }
+
+  void finish_cfg() {
+    uint64_t guard = 0;
+    while (!cfg_queue.empty()) {
+      cycle();
+      REQUIRE(++guard < 200000);
+    }
+    // The last row still needs its port cycle
+    for (int i = 0; i < 40; ++i) cycle();
+  }
+
+  Network& network(int bank) { return networks_[bank]; }
+
+  // ---- Event traffic -----------------------------------------------------------
+  std::deque<uint32_t> send_queue;
+
+  Event make_event(int bank, std::mt19937_64& rng, Expect expect = Expect::kClassify) {
+    Event ev;
+    ev.id = next_id_++;
+    ev.bank = bank;
+    ev.parity = static_cast<int>(rng() & 1);
+    for (int i = 0; i < 128; ++i) ev.features[i] = (rng() >> 7) & 1;
+    ev.raw_high[0] = rng();
+    ev.raw_high[1] = rng() & ((uint64_t{1} << (kRawW - 32 - 64)) - 1);
+    ev.expect = expect;
+    return ev;
+  }
+
+  // The model result is taken with the network of the bank at send time
+  void send(Event ev) {
+    ev.model = bnn_model::classify(networks_[ev.bank], ev.features);
+    ev.margin = networks_[ev.bank].margin;
+    ev.network = network_serial_[ev.bank];
+    events[ev.id] = ev;
+    send_queue.push_back(ev.id);
+  }
+
+  void bump_network_serial(int bank, int serial) { network_serial_[bank] = serial; }
+
+  // ---- Reload answers ------------------------------------------------------------
+  void reload_done(bool ok) {
+    done_pending_ = true;
+    done_ok_ = ok;
+  }
+
+  // ---- One clock ------------------------------------------------------------------
+  void cycle() {
+    std::uniform_real_distribution<double> unit(0.0, 1.0);
+    auto& rng = brn::rng();
+
+    top_->m_fate_ready = unit(rng) < fate_ready_rate;
+    top_->m_cls_ready = unit(rng) < cls_ready_rate;
+    top_->m_log_ready = unit(rng) < log_ready_rate;
+    top_->reload_req_ready = unit(rng) < reload_ready_rate;
+
+    if (!presenting_ && !send_queue.empty()) {
+      if (gap_left_ > 0) {
+        --gap_left_;
+      } else {
+        presenting_ = true;
+        drive_event(events[send_queue.front()]);
+      }
+    }
+    top_->s_feat_valid = presenting_;
+
+    if (!cfg_queue.empty()) {
+      const CfgWrite& write = cfg_queue.front();
+      top_->cfg_wr_valid = 1;
+      top_->cfg_wr_bank = write.bank;
+      top_->cfg_wr_table = write.table;
+      top_->cfg_wr_addr = write.addr;
+      top_->cfg_wr_data = write.data;
+    } else {
+      top_->cfg_wr_valid = 0;
+    }
+
+    if (!auto_done_.empty() && auto_done_.front() <= cycle_) {
+      auto_done_.pop_front();
+      done_pending_ = true;
+      done_ok_ = true;
+    }
+    top_->reload_done_valid = done_pending_;
+    top_->reload_done_ok = done_ok_;
+    done_pending_ = false;
+
+    top_->eval();
+    observe();
+
+    top_->clk = 1;
+    top_->eval();
+    top_->clk = 0;
+    top_->eval();
+    ++cycle_;
+
+    if (context_->gotError()) {
+      FAIL_CHECK("assertion failed near cycle " << cycle_);
+      context_->gotError(false);
+    }
+    if (cycle_ - start_cycle_ > budget) {
+      throw brn::WatchdogExpired("watchdog: test exceeded its cycle budget");
+    }
+  }
+
+  void run(uint64_t count) {
+    for (uint64_t i = 0; i < count; ++i) cycle();
+  }
+
+  // Runs until every sent event has ended and the unit is idle
+  void drain(uint64_t limit = 400000) {
+    uint64_t guard = 0;
+    int idle = 0;
+    while (idle < 8) {
+      cycle();
+      const bool quiet = send_queue.empty() && !presenting_ && !top_->busy && cfg_queue.empty();
+      idle = quiet ? idle + 1 : 0;
+      REQUIRE(++guard < limit);
+    }
+  }
+
+  void restart_budget() { start_cycle_ = cycle_; }
+
+  // Drops the event on the link and the ones waiting, as a reset does
+  void abort_traffic() {
+    send_queue.clear();
+    presenting_ = false;
+    gap_left_ = 0;
+  }
+
+  // ---- End-of-test checks --------------------------------------------------------
+  void check_outcomes() {
+    std::map<std::pair<int, int>, int> expected;
+    int accepted = 0;
+    for (auto& item : events) {
+      Event& ev = item.second;
+      if (ev.accept_cycle == 0) continue;
+      ++accepted;
+      int index = -1;
+      switch (ev.expect) {
+        case Expect::kClassify:
+          if (!ev.classified) FAIL_CHECK("event " << ev.id << " was not classified");
+          index = bnn_model::fate_index(ev.model);
+          break;
+        case Expect::kReload:
+          if (ev.classified) FAIL_CHECK("event " << ev.id << " was classified, expected reload");
+          index = bnn_model::kCounterReload;
+          break;
+        case Expect::kClassifyOrDeadtime:
+          index = ev.classified ? bnn_model::fate_index(ev.model) : bnn_model::kCounterDeadtime;
+          break;
+        case Expect::kClassifyOrReload:
+          index = ev.classified ? bnn_model::fate_index(ev.model) : bnn_model::kCounterReload;
+          break;
+        case Expect::kLost:
+        case Expect::kAny:
+          break;
+      }
+      if (index >= 0) ++expected[{ev.parity, index}];
+    }
+    std::map<std::pair<int, int>, int> observed;
+    for (const Fate& fate : fates) ++observed[{fate.parity, fate.index}];
+    CHECK_GT(accepted, 0);
+    for (const auto& item : expected) {
+      const int seen = observed.count(item.first) ? observed[item.first] : 0;
+      if (seen != item.second)
+        FAIL_CHECK("fate parity " << item.first.first << " counter " << item.first.second
+                                  << ": expected " << item.second << ", seen " << seen);
+    }
+    for (const auto& item : observed) {
+      if (!expected.count(item.first))
+        FAIL_CHECK("unexpected fate parity " << item.first.first << " counter "
+                                             << item.first.second << " seen " << item.second);
+    }
+  }
+
+  int count_logs(int code, int arg = -1) const {
+    int count = 0;
+    for (uint32_t entry : logs) {
+      if (static_cast<int>(entry >> 24) == code && (arg < 0 || static_cast<int>(entry & 0xffffff) == arg))
+        ++count;
+    }
+    return count;
+  }
+
+  int count_fates(int index) const {
+    int count = 0;
+    for (const Fate& fate : fates) count += (fate.index == index);
+    return count;
+  }
+
+  // ---- Upsets -----------------------------------------------------------------------
+  void flip_network_bit(int bank, int row, int bit) {
+    auto& word = root_->brn_bnn__DOT__u_netmem__DOT__u_ram__DOT__mem[bank * 256 + row];
+    word[bit / 32] ^= 1u << (bit % 32);
+  }
+
+  void flip_classifier_bit(int bank, int bit) {
+    root_->brn_bnn__DOT__u_tables__DOT__u_classifier__DOT__u_ram__DOT__mem[bank] ^= 1u << bit;
+  }
+
+  void flip_queue_feature_bit(int slot, int bit) {
+    auto& word = root_->brn_bnn__DOT__u_queue__DOT__u_features__DOT__u_ram__DOT__mem[slot];
+    word[bit / 32] ^= 1u << (bit % 32);
+  }
+
+ private:
+  void drive_event(const Event& ev) {
+    for (int word = 0; word < 9; ++word) top_->s_feat_data[word] = 0;
+    const uint64_t time = ev.id;
+    put_bits(top_->s_feat_data, 0, time, 32);
+    put_bits(top_->s_feat_data, 32, static_cast<uint64_t>(ev.parity), 1);
+    put_bits(top_->s_feat_data, 33, static_cast<uint64_t>(ev.bank), 1);
+    for (int i = 0; i < 128; ++i) put_bits(top_->s_feat_data, kTagW + i, ev.features[i], 1);
+    const int raw_lsb = kTagW + 128;
+    put_bits(top_->s_feat_data, raw_lsb, ev.id, 32);
+    put_bits(top_->s_feat_data, raw_lsb + 32, ev.raw_high[0], 64);
+    put_bits(top_->s_feat_data, raw_lsb + 96, ev.raw_high[1], kRawW - 96);
+    top_->s_feat_table_ue = ev.table_ue;
+  }
+
+  void observe() {
+    // Outputs are defined from the first clock edge in reset on
+    if (!top_->rst_n) return;
+    if (top_->network_select) ++network_select_cycles;
+    if (top_->log_drop_pulse) ++log_drops;
+    if (top_->weight_ue_pulse) ++ue_pulses;
+
+    if (presenting_ && !top_->s_feat_ready && top_->init_done) {
+      ++feat_stall_run;
+      feat_stall_max = std::max(feat_stall_max, feat_stall_run);
+    } else {
+      feat_stall_run = 0;
+    }
+
+    if (presenting_ && top_->s_feat_ready) {
+      events[send_queue.front()].accept_cycle = cycle_ + 1;
+      send_queue.pop_front();
+      presenting_ = false;
+      gap_left_ = send_gap_max > 0
+                      ? std::uniform_int_distribution<int>(0, send_gap_max)(brn::rng())
+                      : 0;
+    }
+
+    if (top_->m_fate_valid && top_->m_fate_ready) {
+      const int data = top_->m_fate_data;
+      fates.push_back({(data >> 6) & 1, data & 0x3f});
+    }
+
+    if (top_->m_cls_valid && top_->m_cls_ready) check_class_output();
+
+    if (top_->m_log_valid && top_->m_log_ready) logs.push_back(top_->m_log_data);
+
+    if (top_->reload_req_valid && top_->reload_req_ready) {
+      reloads.push_back({top_->reload_req_bank, top_->reload_req_region});
+      if (auto_reload_delay >= 0) auto_done_.push_back(cycle_ + 1 + auto_reload_delay);
+    }
+
+    if (!cfg_queue.empty() && top_->cfg_wr_ready) cfg_queue.pop_front();
+  }
+
+  void check_class_output() {
+    const auto& data = top_->m_cls_data;
+    const uint32_t id = static_cast<uint32_t>(get_bits(data, 76, 32));
+    class_cycles.push_back(cycle_);
+    auto found = events.find(id);
+    if (found == events.end()) {
+      FAIL_CHECK("class output for unknown event " << id);
+      return;
+    }
+    Event& ev = found->second;
+    if (ev.classified) FAIL_CHECK("event " << id << " classified twice");
+    if (ev.expect == Expect::kReload || ev.expect == Expect::kLost)
+      FAIL_CHECK("event " << id << " classified, expected no class");
+    ev.classified = true;
+
+    const uint64_t tag_time = get_bits(data, 0, 32);
+    const int tag_parity = static_cast<int>(get_bits(data, 32, 1));
+    const int tag_bank = static_cast<int>(get_bits(data, 33, 1));
+    const bool ambiguous = get_bits(data, 34, 1) != 0;
+    const int winner = static_cast<int>(get_bits(data, 35, 5));
+    const int best = sign_extend(get_bits(data, 40, 18), 18);
+    const int runner_up = sign_extend(get_bits(data, 58, 18), 18);
+    const uint64_t raw_mid = get_bits(data, 76 + 32, 64);
+    const uint64_t raw_top = get_bits(data, 76 + 96, kRawW - 96);
+
+    CHECK_EQ(tag_time, static_cast<uint64_t>(ev.id));
+    CHECK_EQ(tag_parity, ev.parity);
+    CHECK_EQ(tag_bank, ev.bank);
+    CHECK_EQ(raw_mid, ev.raw_high[0]);
+    CHECK_EQ(raw_top, ev.raw_high[1]);
+    if (winner != ev.model.winner || best != ev.model.best || runner_up != ev.model.runner_up ||
+        ambiguous != ev.model.ambiguous) {
+      FAIL_CHECK("event " << id << ": class " << winner << " best " << best << " runner-up "
+                          << runner_up << " ambiguous " << ambiguous << ", model " << ev.model.winner
+                          << " " << ev.model.best << " " << ev.model.runner_up << " "
+                          << ev.model.ambiguous);
+    } else {
+      brn::note_check();
+    }
+    rtl_results[id] = {winner, best, runner_up, ambiguous};
+  }
+
+ public:
+  struct RtlResult {
+    int winner;
+    int best;
+    int runner_up;
+    bool ambiguous;
+  };
+  std::map<uint32_t, RtlResult> rtl_results;
+
+ private:
+  std::shared_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vbrn_bnn> top_;
+  Vbrn_bnn___024root* root_ = nullptr;
+  uint64_t cycle_ = 0;
+  uint64_t start_cycle_ = 0;
+  bool presenting_ = false;
+  int gap_left_ = 0;
+  bool done_pending_ = false;
+  bool done_ok_ = false;
+  std::deque<uint64_t> auto_done_;
+  uint32_t next_id_ = 1;
+  Network networks_[2];
+  int network_serial_[2] = {-1, -1};
+};
+
+// Brings a bench out of reset with both banks loaded
+void bring_up(Bench& bench, std::mt19937_64& rng, int serial0 = 0, int serial1 = 1) {
+  bench.reset();
+  bench.wait_init();
+  bench.load_network(0, bnn_model::random_network(rng));
+  bench.bump_network_serial(0, serial0);
+  bench.load_network(1, bnn_model::random_network(rng));
+  bench.bump_network_serial(1, serial1);
+  bench.finish_cfg();
+}
+
+// ---- ONNX cross-check dump ---------------------------------------------------------
+
+std::string hex_bits(const std::bitset<512>& bits, int width) {
+  std::string text;
+  for (int nibble = width / 4 - 1; nibble >= 0; --nibble) {
+    int value = 0;
+    for (int b = 3; b >= 0; --b) value = (value << 1) | (bits[4 * nibble + b] ? 1 : 0);
+    text += "0123456789abcdef"[value];
+  }
+  return text;
+}
+
+void dump_cases(const std::string& path, const std::vector<Network>& nets, const Bench& bench) {
+  FILE* file = std::fopen(path.c_str(), "w");
+  if (!file) {
+    FAIL_CHECK("cannot write " << path);
+    return;
+  }
+  for (size_t n = 0; n < nets.size(); ++n) {
+    std::fprintf(file, "network %zu %u\n", n, nets[n].margin);
+    for (int r = 0; r < bnn_model::kRows; ++r) {
+      const Row& row = nets[n].rows[r];
+      std::fprintf(file, "row %d %s %04x %04x %04x %04x\n", r, hex_bits(row.weights, 512).c_str(),
+                   row.thresholds[0], row.thresholds[1], row.thresholds[2], row.thresholds[3]);
+    }
+  }
+  int written = 0;
+  for (const auto& item : bench.events) {
+    const Event& ev = item.second;
+    auto found = bench.rtl_results.find(ev.id);
+    if (found == bench.rtl_results.end() || ev.network < 0) continue;
+    std::bitset<512> features;
+    for (int i = 0; i < 128; ++i) features[i] = ev.features[i];
+    std::fprintf(file, "event %d %s %d %d %d %d\n", ev.network, hex_bits(features, 128).c_str(),
+                 found->second.winner, found->second.best, found->second.runner_up,
+                 found->second.ambiguous ? 1 : 0);
+    ++written;
+  }
+  std::fclose(file);
+  CHECK_GT(written, 0);
+  std::printf("  dumped %d events of %zu networks to %s\n", written, nets.size(), path.c_str());
+}
+
+// ---- Tests ------------------------------------------------------------------------------
+
+// Init timing, an arrival held from the first tick after reset, and a zero network
+TEST_CASE(init_and_first_tick) {
+  Bench bench;
+  auto& rng = brn::rng();
+  bench.reset();
+
+  // Zero-initialized tables have ENABLE = 0, so the first event ends as reload pause
+  Event ev = bench.make_event(0, rng, Expect::kReload);
+  bench.send(ev);
+  uint64_t init_cycles = 0;
+  while (!bench.top()->init_done) {
+    bench.cycle();
+    CHECK(!bench.top()->s_feat_ready || bench.top()->init_done);
+    REQUIRE(++init_cycles <= kInitBudget);
+  }
+  std::printf("  initialization took %llu ticks\n", static_cast<unsigned long long>(init_cycles));
+  CHECK_LE(init_cycles, kInitBudget);
+  bench.drain();
+  CHECK_GE(bench.events[ev.id].accept_cycle, init_cycles);
+  CHECK_EQ(bench.network_select_cycles, 512u);
+  bench.check_outcomes();
+}
+
+// Random networks in both banks against the model, with dumps for the ONNX check
+TEST_CASE(random_networks) {
+  Bench bench;
+  auto& rng = brn::rng();
+  bench.budget = 6000000;
+  bench.fate_ready_rate = 0.7;
+  bench.cls_ready_rate = 0.7;
+  bench.send_gap_max = 400;
+  bench.reset();
+  bench.wait_init();
+
+  std::vector<Network> nets;
+  for (int round = 0; round < 6; ++round) {
+    const int bank = round & 1;
+    Network net = bnn_model::random_network(rng);
+    if (round == 2) net.margin = 0;
+    if (round == 3) net.margin = 40;
+    nets.push_back(net);
+    bench.drain();
+    bench.load_network(bank, net);
+    bench.bump_network_serial(bank, round);
+    bench.finish_cfg();
+    for (int i = 0; i < 120; ++i) {
+      const int event_bank = (i % 5 == 4 && round > 0) ? !bank : bank;
+      bench.send(bench.make_event(event_bank, rng));
+    }
+  }
+  bench.drain();
+  bench.check_outcomes();
+
+  int ambiguous = 0;
+  for (const auto& item : bench.events) ambiguous += item.second.model.ambiguous;
+  std::printf("  %zu events, %d ambiguous by the model\n", bench.events.size(), ambiguous);
+  CHECK_GT(ambiguous, 0);
+  CHECK_LT(ambiguous, static_cast<int>(bench.events.size()));
+
+  std::string path;
+  if (brn::plusarg_value("dump", path)) {
+    dump_cases(path, nets, bench);
+  } else {
+    FAIL_CHECK("no +dump=FILE given for the ONNX cross-check");
+  }
+}
+
+// Equal scores and margins at the edge
+TEST_CASE(ties_and_margins) {
+  Bench bench;
+  auto& rng = brn::rng();
+  bench.reset();
+  bench.wait_init();
+
+  // Class weights alike, so every class has the same count and the offsets decide
+  Network net = bnn_model::random_network(rng);
+  for (int r = 128; r < 136; ++r) {
+    for (int i = 0; i < 512; ++i) net.rows[r].weights[i] = net.rows[128].weights[i % 128];
+  }
+  struct Case {
+    std::vector<std::pair<int, int>> offsets;  // class, offset; others get -50
+    uint16_t margin;
+  };
+  const std::vector<Case> cases = {
+      {{{5, 10}, {9, 10}}, 0},            // tie, margin 0: class 5, not ambiguous
+      {{{5, 10}, {9, 10}}, 1},            // tie, margin 1: ambiguous
+      {{{7, 13}, {2, 10}}, 3},            // gap equal to the margin: not ambiguous
+      {{{7, 13}, {2, 10}}, 4},            // gap one below the margin: ambiguous
+      {{{31, 20}, {0, 20}, {16, 20}}, 0}, // three-way tie: lowest class
+      {{{0, -32768}, {1, -32768}}, 0},    // all low except the defaults
+      {{{12, 32767}, {30, 32767}}, 65535},
+      {{{3, -5}}, 2},
+  };
+  int serial = 100;
+  for (const Case& item : cases) {
+    for (int c = 0; c < 32; ++c) net.rows[128 + c / 4].thresholds[c % 4] = static_cast<uint16_t>(-50);
+    for (const auto& offset : item.offsets)
+      net.rows[128 + offset.first / 4].thresholds[offset.first % 4] = static_cast<uint16_t>(offset.second);
+    net.margin = item.margin;
+    bench.drain();
+    bench.load_network(0, net);
+    bench.bump_network_serial(0, serial++);
+    bench.finish_cfg();
+    for (int i = 0; i < 6; ++i) bench.send(bench.make_event(0, rng));
+  }
+  bench.drain();
+  bench.check_outcomes();
+  int ties = 0;
+  for (const auto& item : bench.events) ties += (item.second.model.best == item.second.model.runner_up);
+  CHECK_GE(ties, 12);
+}
+
+// Steady-state ticks per event with the queue never empty
+TEST_CASE(throughput) {
+  Bench bench;
+  auto& rng = brn::rng();
+  bring_up(bench, rng);
+  bench.restart_budget();
+
+  // Latency of a lone event from its transfer to its class output
+  Event lone = bench.make_event(0, rng);
+  bench.send(lone);
+  bench.drain();
+  REQUIRE(bench.class_cycles.size() == 1u);
+  const uint64_t latency = bench.class_cycles[0] - (bench.events[lone.id].accept_cycle - 1);
+  std::printf("  lone event: class output %llu ticks after the transfer\n",
+              static_cast<unsigned long long>(latency));
+  CHECK_EQ(latency, 156u);
+  bench.class_cycles.clear();
+
+  const int total = 160;
+  int sent = 0;
+  for (; sent < 16; ++sent) bench.send(bench.make_event(0, rng));
+  size_t seen = 0;
+  uint64_t guard = 0;
+  while (bench.class_cycles.size() < static_cast<size_t>(total)) {
+    bench.cycle();
+    while (seen < bench.class_cycles.size()) {
+      ++seen;
+      if (sent < total) {
+        bench.send(bench.make_event(0, rng));
+        ++sent;
+      }
+    }
+    REQUIRE(++guard < 200000);
+  }
+  bench.drain();
+  bench.check_outcomes();
+
+  const auto& stamps = bench.class_cycles;
+  const double span = static_cast<double>(stamps[total - 1] - stamps[20]);
+  const double ticks = span / static_cast<double>(total - 21);
+  const double rate = 1e9 / (ticks * kTickNs);
+  std::printf("  classifier: %.2f ticks per event, %.0f events per second\n", ticks, rate);
+  CHECK_LE(ticks, 146.0);
+  CHECK_GE(rate, 438000.0);
+  CHECK_EQ(bench.count_fates(bnn_model::kCounterDeadtime), 0);
+}
+
+// Two flipped bits in a weight row read by a running event
+TEST_CASE(weight_ue_mid_event) {
+  Bench bench;
+  auto& rng = brn::rng();
+  bring_up(bench, rng);
+  bench.restart_budget();
+  bench.drain();
+
+  Event first = bench.make_event(0, rng, Expect::kReload);
+  bench.send(first);
+  while (bench.events[first.id].accept_cycle == 0) bench.cycle();
+  bench.run(25);
+
+  // Row 70 is read well after the event started; bits in two different groups of one codeword
+  bench.flip_network_bit(0, 70, 137 + 5);
+  bench.flip_network_bit(0, 70, 137 + 90);
+
+  Event other_bank = bench.make_event(1, rng);
+  Event waiting = bench.make_event(0, rng);
+  Event behind = bench.make_event(1, rng);
+  bench.send(other_bank);
+  bench.send(waiting);
+  bench.send(behind);
+  bench.run(1500);
+
+  CHECK(bench.top()->classifier_paused);
+  CHECK_EQ(bench.reloads.size(), 1u);
+  if (!bench.reloads.empty()) {
+    CHECK_EQ(bench.reloads[0].bank, 0);
+    CHECK_EQ(bench.reloads[0].region, 70 / 8 + 1);
+  }
+  CHECK_EQ(bench.count_logs(kLogWeightUe, 70), 1);
+  CHECK_EQ(bench.ue_pulses, 1);
+  CHECK(!bench.events[first.id].classified);
+  CHECK(bench.events[other_bank.id].classified);
+  CHECK(!bench.events[waiting.id].classified);
+  CHECK(!bench.events[behind.id].classified);
+  CHECK_EQ(bench.count_fates(bnn_model::kCounterReload), 1);
+
+  // The region is rewritten and the reload reported good
+  bench.write_row(0, 70, bench.network(0).rows[70]);
+  bench.finish_cfg();
+  bench.reload_done(true);
+  bench.drain();
+  CHECK(!bench.top()->classifier_paused);
+  CHECK(bench.events[waiting.id].classified);
+  CHECK(bench.events[behind.id].classified);
+  bench.check_outcomes();
+}
+
+// A bank marked bad ends its events without a pass and frees the other bank
+TEST_CASE(bank_marked_bad) {
+  Bench bench;
+  auto& rng = brn::rng();
+  bring_up(bench, rng);
+  bench.restart_budget();
+  bench.drain();
+
+  bench.flip_network_bit(0, 3, 600);
+  bench.flip_network_bit(0, 3, 610);
+
+  std::vector<uint32_t> bank0_ids;
+  std::vector<uint32_t> bank1_ids;
+  Event first = bench.make_event(0, rng, Expect::kReload);
+  bench.send(first);
+  for (int i = 0; i < 8; ++i) {
+    Event ev = bench.make_event(i & 1, rng, (i & 1) ? Expect::kClassify : Expect::kReload);
+    (i & 1 ? bank1_ids : bank0_ids).push_back(ev.id);
+    bench.send(ev);
+  }
+  bench.run(800);
+  CHECK(bench.top()->classifier_paused);
+  CHECK_EQ(bench.reloads.size(), 1u);
+  if (!bench.reloads.empty()) CHECK_EQ(bench.reloads[0].region, 1);
+
+  // Reload fails: the bank is bad from now on
+  bench.reload_done(false);
+  bench.drain();
+  CHECK(!bench.top()->classifier_paused);
+  for (uint32_t id : bank0_ids) CHECK(!bench.events[id].classified);
+  for (uint32_t id : bank1_ids) CHECK(bench.events[id].classified);
+
+  // Arrivals of the bad bank end at once without reading the network memory
+  const uint64_t select_before = bench.network_select_cycles;
+  for (int i = 0; i < 4; ++i) bench.send(bench.make_event(0, rng, Expect::kReload));
+  bench.drain();
+  CHECK_EQ(bench.network_select_cycles, select_before);
+  bench.send(bench.make_event(1, rng));
+  bench.drain();
+
+  // The system record shows the bank unusable, then a new image makes it usable again
+  bench.top()->bank_usable = 2;
+  bench.run(4);
+  for (int i = 0; i < 3; ++i) bench.send(bench.make_event(0, rng, Expect::kReload));
+  bench.drain();
+  bench.load_network(0, bnn_model::random_network(rng));
+  bench.bump_network_serial(0, 10);
+  bench.finish_cfg();
+  bench.top()->bank_usable = 3;
+  for (int i = 0; i < 3; ++i) bench.send(bench.make_event(0, rng));
+  bench.drain();
+  bench.check_outcomes();
+  CHECK_EQ(bench.count_logs(kLogWeightUe, 3), 1);
+}
+
+// Queue full: dead time while running, reload pause while paused
+TEST_CASE(queue_full) {
+  Bench bench;
+  auto& rng = brn::rng();
+  bring_up(bench, rng);
+  bench.restart_budget();
+  bench.drain();
+
+  for (int i = 0; i < 40; ++i) bench.send(bench.make_event(0, rng, Expect::kClassifyOrDeadtime));
+  bench.drain();
+  bench.check_outcomes();
+  const int deadtime = bench.count_fates(bnn_model::kCounterDeadtime);
+  std::printf("  burst of 40: %d dead time, stall run %llu\n", deadtime,
+              static_cast<unsigned long long>(bench.feat_stall_max));
+  CHECK_GE(deadtime, 40 - 19);
+  CHECK_LE(deadtime, 40 - 16);
+  CHECK_EQ(bench.feat_stall_max, 0u);
+
+  // Pause bank 1 and fill the queue behind it
+  bench.flip_network_bit(1, 130, 10);
+  bench.flip_network_bit(1, 130, 20);
+  bench.send(bench.make_event(1, rng, Expect::kReload));
+  bench.run(400);
+  CHECK(bench.top()->classifier_paused);
+  for (int i = 0; i < 30; ++i) bench.send(bench.make_event(1, rng, Expect::kClassifyOrReload));
+  bench.run(200);
+  const int reload_paused = bench.count_fates(bnn_model::kCounterReload);
+  std::printf("  burst of 30 while paused: %d reload pause\n", reload_paused);
+  CHECK_GE(reload_paused, 1 + 30 - 17);
+  CHECK_LE(reload_paused, 1 + 30 - 16);
+
+  bench.write_row(1, 130, bench.network(1).rows[130]);
+  bench.finish_cfg();
+  bench.reload_done(true);
+  bench.drain();
+  bench.check_outcomes();
+  CHECK_EQ(bench.feat_stall_max, 0u);
+}
+
+// Heavy backpressure on fates, classes and the log
+TEST_CASE(backpressure) {
+  Bench bench;
+  auto& rng = brn::rng();
+  bring_up(bench, rng);
+  bench.restart_budget();
+  bench.budget = 4000000;
+  bench.fate_ready_rate = 0.02;
+  bench.cls_ready_rate = 0.02;
+  bench.log_ready_rate = 0.1;
+  bench.send_gap_max = 120;
+  for (int i = 0; i < 150; ++i)
+    bench.send(bench.make_event(i % 3 == 0, rng, Expect::kClassifyOrDeadtime));
+  bench.drain();
+  bench.check_outcomes();
+  std::printf("  longest s_feat_ready stall %llu ticks\n",
+              static_cast<unsigned long long>(bench.feat_stall_max));
+
+  // Once the consumers keep up, the queue absorbs a burst without any loss
+  bench.fate_ready_rate = 1.0;
+  bench.cls_ready_rate = 1.0;
+  bench.send_gap_max = 200;
+  const int deadtime_before = bench.count_fates(bnn_model::kCounterDeadtime);
+  for (int i = 0; i < 30; ++i) bench.send(bench.make_event(i & 1, rng));
+  bench.drain();
+  bench.check_outcomes();
+  CHECK_EQ(bench.count_fates(bnn_model::kCounterDeadtime), deadtime_before);
+}
+
+// ENABLE = 0, an uncorrectable CLASSIFIER word and feature table errors
+TEST_CASE(disabled_and_table_errors) {
+  Bench bench;
+  auto& rng = brn::rng();
+  bring_up(bench, rng);
+  bench.restart_budget();
+  bench.auto_reload_delay = 60;
+
+  bench.write_classifier(1, 3, false);
+  bench.finish_cfg();
+  const uint64_t select_before = bench.network_select_cycles;
+  for (int i = 0; i < 3; ++i) bench.send(bench.make_event(1, rng, Expect::kReload));
+  bench.drain();
+  CHECK_EQ(bench.network_select_cycles, select_before);
+  CHECK_EQ(bench.reloads.size(), 0u);
+
+  // The second event finds its bank paused by the first and asks for no reload
+  bench.flip_classifier_bit(0, 2);
+  bench.flip_classifier_bit(0, 9);
+  for (int i = 0; i < 2; ++i) bench.send(bench.make_event(0, rng, Expect::kReload));
+  bench.drain();
+  CHECK_EQ(bench.count_logs(kLogTableUe, kTableClassifier), 2);
+  REQUIRE(bench.reloads.size() == 1u);
+  CHECK_EQ(bench.reloads[0].bank, 0);
+  CHECK_EQ(bench.reloads[0].region, 0);
+
+  // Records flagged by the feature unit; the good event of bank 0 waits for the reload
+  bench.write_classifier(0, bench.network(0).margin, true);
+  bench.write_classifier(1, bench.network(1).margin, true);
+  bench.finish_cfg();
+  Event gain = bench.make_event(0, rng, Expect::kReload);
+  gain.table_ue = 1;
+  Event thermo = bench.make_event(1, rng, Expect::kReload);
+  thermo.table_ue = 2;
+  bench.send(gain);
+  bench.send(thermo);
+  bench.send(bench.make_event(0, rng));
+  bench.drain();
+  CHECK_EQ(bench.count_logs(kLogTableUe, 4), 1);
+  CHECK_EQ(bench.count_logs(kLogTableUe, 5), 1);
+  REQUIRE(bench.reloads.size() == 3u);
+  CHECK_EQ(bench.reloads[1].bank, 0);
+  CHECK_EQ(bench.reloads[2].bank, 1);
+  CHECK_EQ(bench.reloads[1].region + bench.reloads[2].region, 0);
+  CHECK_EQ(bench.log_drops, 0);
+
+  // With the log held, one entry waits and the others are counted as dropped
+  bench.log_ready_rate = 0.0;
+  for (int i = 0; i < 3; ++i) {
+    Event ev = bench.make_event(0, rng, Expect::kReload);
+    ev.table_ue = 1;
+    bench.send(ev);
+  }
+  bench.run(300);
+  CHECK(bench.top()->m_log_valid);
+  bench.log_ready_rate = 1.0;
+  bench.drain();
+  CHECK_EQ(bench.count_logs(kLogTableUe, 4), 2);
+  CHECK_EQ(bench.log_drops, 2);
+  CHECK_EQ(bench.ue_pulses, 7);
+  CHECK_EQ(bench.reloads.size(), 4u);
+  CHECK(!bench.top()->classifier_paused);
+  bench.check_outcomes();
+}
+
+// Queue words that fail ECC end their events as reload pause
+TEST_CASE(queue_word_ue) {
+  Bench bench;
+  auto& rng = brn::rng();
+  bring_up(bench, rng);
+  bench.restart_budget();
+  bench.drain();
+
+  bench.flip_network_bit(1, 0, 1);
+  bench.flip_network_bit(1, 0, 2);
+  bench.send(bench.make_event(1, rng, Expect::kReload));
+  bench.run(300);
+  REQUIRE(bench.top()->classifier_paused);
+
+  // The paused bank holds its events in the queue; the staged one was read already
+  std::vector<uint32_t> queued;
+  for (int i = 0; i < 4; ++i) {
+    Event ev = bench.make_event(1, rng, Expect::kReload);
+    if (i == 0) ev.expect = Expect::kClassify;
+    queued.push_back(ev.id);
+    bench.send(ev);
+  }
+  bench.run(100);
+  for (int slot = 0; slot < 16; ++slot) {
+    bench.flip_queue_feature_bit(slot, 3);
+    bench.flip_queue_feature_bit(slot, 77);
+  }
+  bench.write_row(1, 0, bench.network(1).rows[0]);
+  bench.finish_cfg();
+  bench.reload_done(true);
+  bench.drain();
+  CHECK_EQ(bench.count_logs(kLogTableUe, kQueueMemoryId), 3);
+  CHECK_EQ(bench.ue_pulses, 1);
+  bench.check_outcomes();
+}
+
+// Network writes into the other bank while events run
+TEST_CASE(cfg_write_during_pass) {
+  Bench bench;
+  auto& rng = brn::rng();
+  bring_up(bench, rng);
+  bench.restart_budget();
+  bench.send_gap_max = 300;
+
+  for (int i = 0; i < 60; ++i) bench.send(bench.make_event(0, rng, Expect::kClassifyOrDeadtime));
+  const Network next = bnn_model::random_network(rng);
+  bench.load_network(1, next);
+  bench.bump_network_serial(1, 20);
+  uint64_t guard = 0;
+  int forced = 0;
+  while (!bench.cfg_queue.empty() || !bench.send_queue.empty()) {
+    bench.cycle();
+    forced += bench.root()->brn_bnn__DOT__u_netmem__DOT__side_wait_reg == 15;
+    REQUIRE(++guard < 400000);
+  }
+  // Some rows must have waited out a stream of reads and taken a forced cycle
+  std::printf("  %d row writes took a forced port cycle\n", forced);
+  CHECK_GT(forced, 0);
+  bench.drain();
+  CHECK_LE(bench.count_fates(bnn_model::kCounterDeadtime), 6);
+  for (int i = 0; i < 20; ++i) bench.send(bench.make_event(1, rng));
+  bench.drain();
+  bench.check_outcomes();
+}
+
+// A single flipped bit per codeword is corrected and changes nothing
+TEST_CASE(correctable_upsets) {
+  Bench bench;
+  auto& rng = brn::rng();
+  bring_up(bench, rng);
+  bench.restart_budget();
+  for (int row = 0; row < 136; row += 9) {
+    for (int code = 0; code < 5; ++code) bench.flip_network_bit(0, row, 137 * code + (row % 60));
+  }
+  for (int i = 0; i < 10; ++i) bench.send(bench.make_event(0, rng));
+  bench.drain();
+  bench.check_outcomes();
+  CHECK_EQ(bench.logs.size(), 0u);
+  CHECK_EQ(bench.reloads.size(), 0u);
+}
+
+// An illegal sequencer state recovers to idle and loses the running event
+TEST_CASE(fsm_recover) {
+  Bench bench;
+  auto& rng = brn::rng();
+  bring_up(bench, rng);
+  bench.restart_budget();
+  bench.drain();
+
+  Event lost = bench.make_event(0, rng, Expect::kLost);
+  bench.send(lost);
+  while (bench.events[lost.id].accept_cycle == 0) bench.cycle();
+  bench.run(40);
+  bench.root()->brn_bnn__DOT__u_seq__DOT__seq_state_reg = 3;
+  bench.run(400);
+  CHECK_EQ(bench.count_logs(kLogFsmRecover, kUnitCode), 1);
+  CHECK(!bench.events[lost.id].classified);
+  CHECK_EQ(bench.fates.size(), 0u);
+
+  for (int i = 0; i < 5; ++i) bench.send(bench.make_event(i & 1, rng));
+  bench.drain();
+  bench.check_outcomes();
+}
+
+// Reset in mid-traffic: outputs idle in reset, memories zero afterwards
+TEST_CASE(reset_mid_traffic) {
+  Bench bench;
+  auto& rng = brn::rng();
+  bring_up(bench, rng);
+  bench.restart_budget();
+  bench.fate_ready_rate = 0.5;
+  for (int i = 0; i < 30; ++i) bench.send(bench.make_event(i & 1, rng, Expect::kAny));
+  bench.run(900);
+  CHECK_GT(bench.fates.size(), 0u);
+
+  bench.abort_traffic();
+  bench.fates.clear();
+  bench.top()->rst_n = 0;
+  for (int i = 0; i < 5; ++i) {
+    bench.cycle();
+    bench.check_reset_outputs();
+  }
+  bench.top()->rst_n = 1;
+  for (auto& item : bench.events) item.second.accept_cycle = 0;
+
+  // An arrival from the first tick after reset; the zeroed tables disable the classifier
+  Event first = bench.make_event(1, rng, Expect::kReload);
+  bench.send(first);
+  bench.wait_init();
+  bench.drain();
+  CHECK_EQ(bench.fates.size(), 1u);
+
+  bench.load_network(0, bnn_model::random_network(rng));
+  bench.bump_network_serial(0, 30);
+  bench.load_network(1, bnn_model::random_network(rng));
+  bench.bump_network_serial(1, 31);
+  bench.finish_cfg();
+  for (int i = 0; i < 12; ++i) bench.send(bench.make_event(i & 1, rng));
+  bench.drain();
+  bench.check_outcomes();
+}
+
+}  // namespace
+
+int main(int argc, char** argv) { return brn::run(argc, argv); }

@@ -1,0 +1,512 @@
+// ============================================================================
+// brn_bnn.v : binarized network classifier with input queue and fates
+// ============================================================================
+
+`include "brn_defs.vh"
+
+module brn_bnn (
+    input  wire                        clk,
+    input  wire                        rst_n,
+    output wire                        init_done,
+    output wire                        busy,
+    input  wire                        s_feat_valid,
+    output wire                        s_feat_ready,
+    input  wire [`BRN_FEAT_LINK_W-1:0] s_feat_data,
+    input  wire [               2-1:0] s_feat_table_ue,
+    output wire                        m_fate_valid,
+    input  wire                        m_fate_ready,
+    output wire [     `BRN_FATE_W-1:0] m_fate_data,
+    output wire                        m_cls_valid,
+    input  wire                        m_cls_ready,
+    output wire [ `BRN_CLS_LINK_W-1:0] m_cls_data,
+    input  wire                        cfg_wr_valid,
+    output wire                        cfg_wr_ready,
+    input  wire                        cfg_wr_bank,
+    input  wire [`BRN_CFG_TABLE_W-1:0] cfg_wr_table,
+    input  wire [ `BRN_CFG_ADDR_W-1:0] cfg_wr_addr,
+    input  wire [ `BRN_CFG_DATA_W-1:0] cfg_wr_data,
+    input  wire [               2-1:0] bank_usable,
+    output wire                        reload_req_valid,
+    input  wire                        reload_req_ready,
+    output wire                        reload_req_bank,
+    output wire [               5-1:0] reload_req_region,
+    input  wire                        reload_done_valid,
+    input  wire                        reload_done_ok,
+    output wire                        classifier_paused,
+    output wire                        m_log_valid,
+    input  wire                        m_log_ready,
+    output wire [`BRN_LOG_W_ENTRY-1:0] m_log_data,
+    output wire                        log_drop_pulse,
+    output wire                        weight_ue_pulse,
+    output wire                        network_select,
+    output wire                        queue_select
+);
+
+  // ---- Fields ----------------------------------------------------------------
+
+  localparam TAG_W = `BRN_TAG_W;
+  localparam RAW_W = `BRN_RAW_W;
+  localparam FEATURE_W = `BRN_FEATURE_W;
+  localparam META_W = RAW_W + TAG_W + 2;
+  localparam FATE_W = `BRN_FATE_W;
+  localparam CLS_W = `BRN_CLS_LINK_W;
+  localparam ADDR_W = `BRN_NET_ROW_ADDR_W;
+  localparam [5:0] CNT_DEADTIME = `BRN_CNT_DEADTIME;
+  localparam [5:0] CNT_RELOAD = `BRN_CNT_RELOAD;
+  localparam [`BRN_LOG_ARG_W-1:0] UNIT_CODE = `BRN_LOG_SRC_BNN;
+
+  wire [TAG_W-1:0] feat_tag = s_feat_data[TAG_W-1:0];
+  wire [FEATURE_W-1:0] feat_features = s_feat_data[TAG_W+:FEATURE_W];
+  wire [RAW_W-1:0] feat_raw = s_feat_data[TAG_W+FEATURE_W+:RAW_W];
+  wire feat_bank = feat_tag[`BRN_TAG_BANK];
+
+  // ---- Bank state ----------------------------------------------------------------
+
+  reg [1:0] bank_bad_reg;
+  reg [1:0] reload_need_reg;
+  reg [4:0] need_region0_reg;
+  reg [4:0] need_region1_reg;
+  reg request_valid_reg;
+  reg request_bank_reg;
+  reg [4:0] request_region_reg;
+  reg outstanding_reg;
+  wire [1:0] bank_ok = bank_usable & ~bank_bad_reg;
+  wire [1:0] bank_paused;
+
+  wire weight_ue_valid;
+  wire [ADDR_W-1:0] weight_ue_addr;
+  wire ue_bank = weight_ue_addr[ADDR_W-1];
+  wire [4:0] ue_region = weight_ue_addr[7:3] + 5'd1;
+  wire reload_busy = request_valid_reg || outstanding_reg;
+  wire request_fire = request_valid_reg && reload_req_ready;
+  wire reload_close = reload_done_valid && outstanding_reg;
+  wire request_take = !reload_busy && (reload_need_reg != 2'b00);
+  wire take_bank = !reload_need_reg[0];
+
+  // A failed table word asks for region 0, the parameter section, unless its bank
+  // already waits for a reload. A later event finds the word again after that one.
+  wire table_ue_valid;
+  wire table_ue_config;
+  wire table_ue_bank;
+  wire                 table_reload = table_ue_valid && table_ue_config &&
+      bank_ok[table_ue_bank] && !bank_paused[table_ue_bank];
+
+  // Pause per bank
+  assign bank_paused[0] = reload_need_reg[0] || (reload_busy && !request_bank_reg);
+  assign bank_paused[1] = reload_need_reg[1] || (reload_busy && request_bank_reg);
+  assign classifier_paused = (bank_paused != 2'b00);
+
+  // Reload requests and bad marks
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reload_need_reg   <= 2'b00;
+      request_valid_reg <= 1'b0;
+      outstanding_reg   <= 1'b0;
+      bank_bad_reg      <= 2'b00;
+    end else begin
+      if (request_take) begin
+        reload_need_reg[take_bank] <= 1'b0;
+        request_valid_reg          <= 1'b1;
+      end
+      if (table_reload) reload_need_reg[table_ue_bank] <= 1'b1;
+      if (weight_ue_valid) reload_need_reg[ue_bank] <= 1'b1;
+      if (request_fire) begin
+        request_valid_reg <= 1'b0;
+        outstanding_reg   <= 1'b1;
+      end
+      if (reload_close) outstanding_reg <= 1'b0;
+
+      // The local mark holds only until the system record shows the bank unusable
+      if (!bank_usable[0]) bank_bad_reg[0] <= 1'b0;
+      if (!bank_usable[1]) bank_bad_reg[1] <= 1'b0;
+      if (reload_close && !reload_done_ok) bank_bad_reg[request_bank_reg] <= 1'b1;
+    end
+  end
+
+  // Regions to reload
+  always @(posedge clk) begin
+    if (table_reload && !table_ue_bank) need_region0_reg <= 5'd0;
+    if (table_reload && table_ue_bank) need_region1_reg <= 5'd0;
+    if (weight_ue_valid && !ue_bank) need_region0_reg <= ue_region;
+    if (weight_ue_valid && ue_bank) need_region1_reg <= ue_region;
+    if (request_take) begin
+      request_bank_reg   <= take_bank;
+      request_region_reg <= take_bank ? need_region1_reg : need_region0_reg;
+    end
+  end
+
+  assign reload_req_valid  = request_valid_reg;
+  assign reload_req_bank   = request_bank_reg;
+  assign reload_req_region = request_region_reg;
+
+  // ---- Tables and network memory ----------------------------------------------------
+
+  wire              tables_init_done;
+  wire              network_init_done;
+  wire              queue_init_done;
+  wire              row_valid;
+  wire              row_ready;
+  wire [ADDR_W-1:0] row_addr;
+  wire [   512-1:0] row_weights;
+  wire [    64-1:0] row_thresholds;
+  wire              class_rd_en;
+  wire              class_rd_bank;
+  wire              class_rsp_valid;
+  wire [    16-1:0] class_rsp_margin;
+  wire              class_rsp_enable;
+  wire              class_rsp_ue;
+
+  brn_bnn_tables u_tables (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .init_done              (tables_init_done),
+      .cfg_wr_valid           (cfg_wr_valid),
+      .cfg_wr_ready           (cfg_wr_ready),
+      .cfg_wr_bank            (cfg_wr_bank),
+      .cfg_wr_table           (cfg_wr_table),
+      .cfg_wr_addr            (cfg_wr_addr),
+      .cfg_wr_data            (cfg_wr_data),
+      .network_init_done      (network_init_done),
+      .m_row_valid            (row_valid),
+      .m_row_ready            (row_ready),
+      .m_row_addr             (row_addr),
+      .m_row_weights          (row_weights),
+      .m_row_thresholds       (row_thresholds),
+      .class_rd_en            (class_rd_en),
+      .class_rd_bank          (class_rd_bank),
+      .class_rsp_valid        (class_rsp_valid),
+      .class_rsp_margin       (class_rsp_margin),
+      .class_rsp_enable       (class_rsp_enable),
+      .class_rsp_uncorrectable(class_rsp_ue)
+  );
+
+  wire              net_read_valid;
+  wire              net_read_ready;
+  wire [ADDR_W-1:0] net_read_addr;
+  wire [   512-1:0] net_weights;
+  wire [    64-1:0] net_thresholds;
+  wire              net_uncorrectable;
+
+  // Scrub port stays unused until the scrub unit is connected
+  /* verilator lint_off PINCONNECTEMPTY */
+  brn_bnn_netmem #(
+      .SCRUB_EN(1)
+  ) u_netmem (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .init_done              (network_init_done),
+      .s_read_valid           (net_read_valid),
+      .s_read_ready           (net_read_ready),
+      .s_read_addr            (net_read_addr),
+      .rsp_valid              (),
+      .rsp_weights            (net_weights),
+      .rsp_thresholds         (net_thresholds),
+      .rsp_corrected          (),
+      .rsp_uncorrectable      (net_uncorrectable),
+      .s_write_valid          (row_valid),
+      .s_write_ready          (row_ready),
+      .s_write_addr           (row_addr),
+      .s_write_weights        (row_weights),
+      .s_write_thresholds     (row_thresholds),
+      .s_scrub_valid          (1'b0),
+      .s_scrub_ready          (),
+      .s_scrub_addr           ({ADDR_W{1'b0}}),
+      .scrub_rsp_valid        (),
+      .scrub_rsp_addr         (),
+      .scrub_rsp_corrected    (),
+      .scrub_rsp_uncorrectable(),
+      .scrub_waiting          (),
+      .cs_active              (network_select)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign init_done = tables_init_done && network_init_done && queue_init_done;
+
+  // ---- Arrivals -----------------------------------------------------------------------
+
+  wire                 fate_fifo_ready;
+  wire                 queue_full;
+  wire                 queue_empty;
+  wire                 queue_pop;
+  wire                 queue_rsp_valid;
+  wire [FEATURE_W-1:0] queue_rsp_features;
+  wire [   META_W-1:0] queue_rsp_meta;
+  wire                 queue_rsp_features_ue;
+  wire                 queue_rsp_meta_ue;
+
+  // A full queue never holds the link, because such an arrival ends at once with a fate
+  assign s_feat_ready = init_done && fate_fifo_ready;
+
+  wire arrival = s_feat_valid && s_feat_ready;
+  wire arrival_push = arrival && !queue_full;
+  wire arrival_fate = arrival && queue_full;
+  wire arrival_reload = classifier_paused || !bank_ok[feat_bank];
+  wire [FATE_W-1:0] arrival_fate_data = {
+    feat_tag[`BRN_TAG_PARITY], arrival_reload ? CNT_RELOAD : CNT_DEADTIME
+  };
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  brn_bnn_queue #(
+      .FEATURE_W(FEATURE_W),
+      .META_W   (META_W)
+  ) u_queue (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .init_done                 (queue_init_done),
+      .push                      (arrival_push),
+      .push_features             (feat_features),
+      .push_meta                 ({s_feat_table_ue, feat_raw, feat_tag}),
+      .pop                       (queue_pop),
+      .count                     (),
+      .full                      (queue_full),
+      .empty                     (queue_empty),
+      .rsp_valid                 (queue_rsp_valid),
+      .rsp_features              (queue_rsp_features),
+      .rsp_meta                  (queue_rsp_meta),
+      .rsp_features_uncorrectable(queue_rsp_features_ue),
+      .rsp_meta_uncorrectable    (queue_rsp_meta_ue),
+      .cs_active                 (queue_select)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // ---- Sequencer and datapath ------------------------------------------------------------
+
+  wire                      dp_issue;
+  wire [             8-1:0] dp_issue_row;
+  wire                      dp_issue_event;
+  wire                      dp_load_features;
+  wire [     FEATURE_W-1:0] dp_features;
+  wire                      dp_ram_stage_valid;
+  wire                      dp_code_stage_valid;
+  wire                      dp_ue_valid;
+  wire [             8-1:0] dp_ue_row;
+  wire                      dp_ue_event;
+  wire                      dp_busy;
+  wire                      score_valid;
+  wire                      score_event;
+  wire [             3-1:0] score_row;
+  wire [4*`BRN_SCORE_W-1:0] score_values;
+  wire                      final_valid;
+  wire                      final_event;
+  wire [  `BRN_CLASS_W-1:0] final_class;
+  wire [  `BRN_SCORE_W-1:0] final_best;
+  wire [  `BRN_SCORE_W-1:0] final_second;
+  wire                      final_take;
+  wire                      argmax_busy;
+  wire                      done_valid;
+  wire                      done_ready;
+  wire [        FATE_W-1:0] done_fate;
+  wire                      done_has_class;
+  wire [         CLS_W-1:0] done_class_data;
+  wire [`BRN_LOG_ARG_W-1:0] table_ue_arg;
+  wire                      recover_valid;
+  wire                      seq_busy;
+
+  brn_bnn_seq #(
+      .META_W(META_W)
+  ) u_seq (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .queue_empty          (queue_empty),
+      .queue_pop            (queue_pop),
+      .queue_rsp_valid      (queue_rsp_valid),
+      .queue_rsp_features   (queue_rsp_features),
+      .queue_rsp_meta       (queue_rsp_meta),
+      .queue_rsp_features_ue(queue_rsp_features_ue),
+      .queue_rsp_meta_ue    (queue_rsp_meta_ue),
+      .class_rd_en          (class_rd_en),
+      .class_rd_bank        (class_rd_bank),
+      .class_rsp_valid      (class_rsp_valid),
+      .class_rsp_margin     (class_rsp_margin),
+      .class_rsp_enable     (class_rsp_enable),
+      .class_rsp_ue         (class_rsp_ue),
+      .bank_ok              (bank_ok),
+      .bank_paused          (bank_paused),
+      .net_read_valid       (net_read_valid),
+      .net_read_ready       (net_read_ready),
+      .net_read_addr        (net_read_addr),
+      .dp_issue             (dp_issue),
+      .dp_issue_row         (dp_issue_row),
+      .dp_issue_event       (dp_issue_event),
+      .dp_load_features     (dp_load_features),
+      .dp_features          (dp_features),
+      .dp_ram_stage_valid   (dp_ram_stage_valid),
+      .dp_code_stage_valid  (dp_code_stage_valid),
+      .dp_ue_valid          (dp_ue_valid),
+      .dp_ue_row            (dp_ue_row),
+      .dp_ue_event          (dp_ue_event),
+      .final_valid          (final_valid),
+      .final_event          (final_event),
+      .final_class          (final_class),
+      .final_best           (final_best),
+      .final_second         (final_second),
+      .final_take           (final_take),
+      .done_valid           (done_valid),
+      .done_ready           (done_ready),
+      .done_fate            (done_fate),
+      .done_has_class       (done_has_class),
+      .done_class_data      (done_class_data),
+      .weight_ue_valid      (weight_ue_valid),
+      .weight_ue_addr       (weight_ue_addr),
+      .table_ue_valid       (table_ue_valid),
+      .table_ue_arg         (table_ue_arg),
+      .table_ue_config      (table_ue_config),
+      .table_ue_bank        (table_ue_bank),
+      .recover_valid        (recover_valid),
+      .busy                 (seq_busy)
+  );
+
+  brn_bnn_datapath u_datapath (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .issue            (dp_issue),
+      .issue_row        (dp_issue_row),
+      .issue_event      (dp_issue_event),
+      .rsp_weights      (net_weights),
+      .rsp_thresholds   (net_thresholds),
+      .rsp_uncorrectable(net_uncorrectable),
+      .load_features    (dp_load_features),
+      .features         (dp_features),
+      .ram_stage_valid  (dp_ram_stage_valid),
+      .code_stage_valid (dp_code_stage_valid),
+      .ue_valid         (dp_ue_valid),
+      .ue_row           (dp_ue_row),
+      .ue_event         (dp_ue_event),
+      .score_valid      (score_valid),
+      .score_event      (score_event),
+      .score_row        (score_row),
+      .score_values     (score_values),
+      .busy             (dp_busy)
+  );
+
+  brn_bnn_argmax u_argmax (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .score_valid (score_valid),
+      .score_event (score_event),
+      .score_row   (score_row),
+      .score_values(score_values),
+      .final_valid (final_valid),
+      .final_event (final_event),
+      .final_class (final_class),
+      .final_best  (final_best),
+      .final_second(final_second),
+      .final_take  (final_take),
+      .busy        (argmax_busy)
+  );
+
+  // ---- Results ---------------------------------------------------------------------------
+
+  reg               result_fate_pending_reg;
+  reg               result_class_pending_reg;
+  reg  [FATE_W-1:0] result_fate_reg;
+  reg  [ CLS_W-1:0] result_class_reg;
+  wire              fate_fifo_push;
+  wire [FATE_W-1:0] fate_fifo_data;
+  wire              result_fate_push;
+
+  // Result register
+  assign done_ready = !result_fate_pending_reg && !result_class_pending_reg;
+
+  wire done_fire = done_valid && done_ready;
+
+  // Arrivals take the fate FIFO first, and a finished event pushes in the next free tick
+  assign result_fate_push = result_fate_pending_reg && fate_fifo_ready && !arrival_fate;
+  assign fate_fifo_push   = arrival_fate || result_fate_push;
+  assign fate_fifo_data   = arrival_fate ? arrival_fate_data : result_fate_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      result_fate_pending_reg  <= 1'b0;
+      result_class_pending_reg <= 1'b0;
+    end else if (done_fire) begin
+      result_fate_pending_reg  <= 1'b1;
+      result_class_pending_reg <= done_has_class;
+    end else begin
+      if (result_fate_push) result_fate_pending_reg <= 1'b0;
+      if (m_cls_ready) result_class_pending_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (done_fire) begin
+      result_fate_reg  <= done_fate;
+      result_class_reg <= done_class_data;
+    end
+  end
+
+  assign m_cls_valid = result_class_pending_reg;
+  assign m_cls_data  = result_class_reg;
+
+  wire [3-1:0] fate_count;
+
+  brn_fifo #(
+      .WIDTH  (FATE_W),
+      .DEPTH  (4),
+      .COUNT_W(3)
+  ) u_fate_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(fate_fifo_push),
+      .s_ready(fate_fifo_ready),
+      .s_data (fate_fifo_data),
+      .m_valid(m_fate_valid),
+      .m_ready(m_fate_ready),
+      .m_data (m_fate_data),
+      .count  (fate_count)
+  );
+
+  // ---- Event log ----------------------------------------------------------------------------
+
+  reg log_valid_reg;
+  reg [`BRN_LOG_W_ENTRY-1:0] log_data_reg;
+  reg [`BRN_LOG_W_ENTRY-1:0] log_entry;
+  reg log_drop_reg;
+
+  wire [1:0] log_sources = {1'b0, weight_ue_valid} + {1'b0, table_ue_valid} + {1'b0, recover_valid};
+  wire log_new = (log_sources != 2'd0);
+  wire log_room = !log_valid_reg || m_log_ready;
+
+  // Entry priority
+  always @* begin
+    if (weight_ue_valid)
+      log_entry = {`BRN_EV_WEIGHT_UE, {(`BRN_LOG_ARG_W - ADDR_W) {1'b0}}, weight_ue_addr};
+    else if (table_ue_valid) log_entry = {`BRN_EV_TABLE_UE, table_ue_arg};
+    else log_entry = {`BRN_EV_FSM_RECOVER, UNIT_CODE};
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      log_valid_reg <= 1'b0;
+      log_drop_reg  <= 1'b0;
+    end else begin
+      if (log_new && log_room) log_valid_reg <= 1'b1;
+      else if (m_log_ready) log_valid_reg <= 1'b0;
+      log_drop_reg <= (log_new && !log_room) || (log_sources > 2'd1);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (log_new && log_room) log_data_reg <= log_entry;
+  end
+
+  // Queue words are not configuration, so they raise no WEIGHT_UE interrupt
+  reg ue_pulse_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) ue_pulse_reg <= 1'b0;
+    else ue_pulse_reg <= weight_ue_valid || (table_ue_valid && table_ue_config);
+  end
+
+  assign weight_ue_pulse = ue_pulse_reg;
+  assign m_log_valid = log_valid_reg;
+  assign m_log_data = log_data_reg;
+  assign log_drop_pulse = log_drop_reg;
+
+  // ---- Activity -------------------------------------------------------------------------------
+
+  assign busy = !init_done || !queue_empty || seq_busy || dp_busy || argmax_busy ||
+      result_fate_pending_reg || result_class_pending_reg || (fate_count != 3'd0) || row_valid ||
+      log_valid_reg || log_drop_reg || ue_pulse_reg || reload_busy || (reload_need_reg != 2'b00);
+
+endmodule

@@ -1,0 +1,144 @@
+// ============================================================================
+// brn_bnn_queue.v : 16-event classifier input queue on ECC flops
+// ============================================================================
+
+module brn_bnn_queue #(
+    parameter FEATURE_W = 128,
+    parameter META_W    = 144
+) (
+    input  wire                 clk,
+    input  wire                 rst_n,
+    output wire                 init_done,
+    input  wire                 push,
+    input  wire [FEATURE_W-1:0] push_features,
+    input  wire [   META_W-1:0] push_meta,
+    input  wire                 pop,
+    output wire [        5-1:0] count,
+    output wire                 full,
+    output wire                 empty,
+    output wire                 rsp_valid,
+    output wire [FEATURE_W-1:0] rsp_features,
+    output wire [   META_W-1:0] rsp_meta,
+    output wire                 rsp_features_uncorrectable,
+    output wire                 rsp_meta_uncorrectable,
+    output wire                 cs_active
+);
+
+  // ---- Geometry ------------------------------------------------------------
+
+  localparam DEPTH = 16;
+  localparam PTR_W = 4;
+  localparam COUNT_W = 5;
+  localparam [COUNT_W-1:0] FULL_COUNT = 5'd16;
+
+  // ---- Pointers ------------------------------------------------------------
+
+  reg  [  PTR_W-1:0] write_ptr_reg;
+  reg  [  PTR_W-1:0] read_ptr_reg;
+  reg  [COUNT_W-1:0] count_reg;
+  reg  [COUNT_W-1:0] count_next;
+
+  // The caller pushes only below FULL_COUNT and pops only when not empty
+  wire               do_push = push && (count_reg != FULL_COUNT);
+  wire               do_pop = pop && (count_reg != {COUNT_W{1'b0}});
+
+  always @* begin
+    count_next = count_reg;
+    if (do_push && !do_pop) count_next = count_reg + 1'b1;
+    else if (do_pop && !do_push) count_next = count_reg - 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_ptr_reg <= {PTR_W{1'b0}};
+      read_ptr_reg  <= {PTR_W{1'b0}};
+      count_reg     <= {COUNT_W{1'b0}};
+    end else begin
+      if (do_push) write_ptr_reg <= write_ptr_reg + 1'b1;
+      if (do_pop) read_ptr_reg <= read_ptr_reg + 1'b1;
+      count_reg <= count_next;
+    end
+  end
+
+  assign count = count_reg;
+  assign full  = (count_reg == FULL_COUNT);
+  assign empty = (count_reg == {COUNT_W{1'b0}});
+
+  // ---- Storage ---------------------------------------------------------------
+
+  // Two instances keep each array under 4,096 bits, so both stay in flops
+  wire features_init_done;
+  wire meta_init_done;
+  wire features_a_cs;
+  wire features_b_cs;
+  wire meta_a_cs;
+  wire meta_b_cs;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  brn_ecc_ram_2p #(
+      .DATA_W  (FEATURE_W),
+      .DEPTH   (DEPTH),
+      .ADDR_W  (PTR_W),
+      .SCRUB_EN(0)
+  ) u_features (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .init_done              (features_init_done),
+      .a_rd_en                (do_pop),
+      .a_rd_addr              (read_ptr_reg),
+      .a_rsp_valid            (rsp_valid),
+      .a_rsp_data             (rsp_features),
+      .a_rsp_corrected        (),
+      .a_rsp_uncorrectable    (rsp_features_uncorrectable),
+      .s_wr_valid             (do_push),
+      .s_wr_ready             (),
+      .s_wr_addr              (write_ptr_reg),
+      .s_wr_data              (push_features),
+      .s_scrub_valid          (1'b0),
+      .s_scrub_ready          (),
+      .s_scrub_addr           ({PTR_W{1'b0}}),
+      .scrub_rsp_valid        (),
+      .scrub_rsp_addr         (),
+      .scrub_rsp_corrected    (),
+      .scrub_rsp_uncorrectable(),
+      .scrub_waiting          (),
+      .a_cs_active            (features_a_cs),
+      .b_cs_active            (features_b_cs)
+  );
+
+  brn_ecc_ram_2p #(
+      .DATA_W  (META_W),
+      .DEPTH   (DEPTH),
+      .ADDR_W  (PTR_W),
+      .SCRUB_EN(0)
+  ) u_meta (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .init_done              (meta_init_done),
+      .a_rd_en                (do_pop),
+      .a_rd_addr              (read_ptr_reg),
+      .a_rsp_valid            (),
+      .a_rsp_data             (rsp_meta),
+      .a_rsp_corrected        (),
+      .a_rsp_uncorrectable    (rsp_meta_uncorrectable),
+      .s_wr_valid             (do_push),
+      .s_wr_ready             (),
+      .s_wr_addr              (write_ptr_reg),
+      .s_wr_data              (push_meta),
+      .s_scrub_valid          (1'b0),
+      .s_scrub_ready          (),
+      .s_scrub_addr           ({PTR_W{1'b0}}),
+      .scrub_rsp_valid        (),
+      .scrub_rsp_addr         (),
+      .scrub_rsp_corrected    (),
+      .scrub_rsp_uncorrectable(),
+      .scrub_waiting          (),
+      .a_cs_active            (meta_a_cs),
+      .b_cs_active            (meta_b_cs)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign init_done = features_init_done && meta_init_done;
+  assign cs_active = features_a_cs || features_b_cs || meta_a_cs || meta_b_cs;
+
+endmodule

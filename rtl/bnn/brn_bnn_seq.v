@@ -1,0 +1,332 @@
+// ============================================================================
+// brn_bnn_seq.v : event staging, row sequencer and event completion
+// ============================================================================
+
+`include "brn_defs.vh"
+
+module brn_bnn_seq #(
+    parameter META_W = `BRN_RAW_W + `BRN_TAG_W + 2
+) (
+    input  wire                           clk,
+    input  wire                           rst_n,
+    input  wire                           queue_empty,
+    output wire                           queue_pop,
+    input  wire                           queue_rsp_valid,
+    input  wire [     `BRN_FEATURE_W-1:0] queue_rsp_features,
+    input  wire [             META_W-1:0] queue_rsp_meta,
+    input  wire                           queue_rsp_features_ue,
+    input  wire                           queue_rsp_meta_ue,
+    output wire                           class_rd_en,
+    output wire                           class_rd_bank,
+    input  wire                           class_rsp_valid,
+    input  wire [                 16-1:0] class_rsp_margin,
+    input  wire                           class_rsp_enable,
+    input  wire                           class_rsp_ue,
+    input  wire [                  2-1:0] bank_ok,
+    input  wire [                  2-1:0] bank_paused,
+    output wire                           net_read_valid,
+    input  wire                           net_read_ready,
+    output wire [`BRN_NET_ROW_ADDR_W-1:0] net_read_addr,
+    output wire                           dp_issue,
+    output wire [                  8-1:0] dp_issue_row,
+    output wire                           dp_issue_event,
+    output wire                           dp_load_features,
+    output wire [     `BRN_FEATURE_W-1:0] dp_features,
+    input  wire                           dp_ram_stage_valid,
+    input  wire                           dp_code_stage_valid,
+    input  wire                           dp_ue_valid,
+    input  wire [                  8-1:0] dp_ue_row,
+    input  wire                           dp_ue_event,
+    input  wire                           final_valid,
+    input  wire                           final_event,
+    input  wire [       `BRN_CLASS_W-1:0] final_class,
+    input  wire [       `BRN_SCORE_W-1:0] final_best,
+    input  wire [       `BRN_SCORE_W-1:0] final_second,
+    output wire                           final_take,
+    output wire                           done_valid,
+    input  wire                           done_ready,
+    output wire [        `BRN_FATE_W-1:0] done_fate,
+    output wire                           done_has_class,
+    output wire [    `BRN_CLS_LINK_W-1:0] done_class_data,
+    output wire                           weight_ue_valid,
+    output wire [`BRN_NET_ROW_ADDR_W-1:0] weight_ue_addr,
+    output wire                           table_ue_valid,
+    output wire [     `BRN_LOG_ARG_W-1:0] table_ue_arg,
+    output wire                           table_ue_config,
+    output wire                           table_ue_bank,
+    output wire                           recover_valid,
+    output wire                           busy
+);
+
+  // ---- Fields ----------------------------------------------------------------
+
+  localparam TAG_W = `BRN_TAG_W;
+  localparam RAW_W = `BRN_RAW_W;
+  localparam SCORE_W = `BRN_SCORE_W;
+  localparam MARGIN_W = 16;
+  localparam [5:0] CNT_AMBIGUOUS = `BRN_CNT_AMBIGUOUS;
+  localparam [5:0] CNT_RELOAD = `BRN_CNT_RELOAD;
+  localparam [7:0] LAYER2_FIRST = {`BRN_L2_FIRST_ROW};
+  localparam [7:0] LAYER3_FIRST = {`BRN_L3_FIRST_ROW};
+  localparam [7:0] LAST_ROW = 8'd135;
+  localparam [`BRN_LOG_ARG_W-1:0] ARG_GAIN = 24'd4;
+  localparam [`BRN_LOG_ARG_W-1:0] ARG_THERMO = 24'd5;
+  localparam [`BRN_LOG_ARG_W-1:0] ARG_CLASSIFIER = 24'd6;
+  // The event queue has no table id, so TABLE_UE entries name it 16
+  localparam [`BRN_LOG_ARG_W-1:0] ARG_QUEUE = 24'd16;
+
+  // Queue meta word {table_ue[1:0], raw, tag}
+  wire rsp_bank = queue_rsp_meta[`BRN_TAG_BANK];
+
+  // ---- Staging -----------------------------------------------------------------
+
+  localparam [1:0] FETCH_EMPTY = 2'd0;
+  localparam [1:0] FETCH_QUEUE = 2'd1;
+  localparam [1:0] FETCH_TABLE = 2'd2;
+  localparam [1:0] FETCH_FULL = 2'd3;
+
+  reg [1:0] fetch_state_reg;
+  reg [1:0] fetch_state_next;
+  reg [`BRN_FEATURE_W-1:0] staged_features_reg;
+  reg [META_W-1:0] staged_meta_reg;
+  reg staged_features_ue_reg;
+  reg [MARGIN_W-1:0] staged_margin_reg;
+  reg staged_enable_reg;
+  reg staged_class_ue_reg;
+
+  wire [TAG_W-1:0] staged_tag = staged_meta_reg[TAG_W-1:0];
+  wire [RAW_W-1:0] staged_raw = staged_meta_reg[TAG_W+:RAW_W];
+  wire [1:0] staged_table_ue = staged_meta_reg[TAG_W+RAW_W+:2];
+  wire staged_bank = staged_tag[`BRN_TAG_BANK];
+  wire fetch_full = (fetch_state_reg == FETCH_FULL);
+
+  // Events that cannot run end as reload pause without a pass
+  wire staged_reject = !bank_ok[staged_bank] || !staged_enable_reg || staged_class_ue_reg ||
+      (staged_table_ue != 2'b00) || staged_features_ue_reg;
+  wire staged_waits = bank_paused[staged_bank];
+
+  wire meta_lost = (fetch_state_reg == FETCH_QUEUE) && queue_rsp_valid && queue_rsp_meta_ue;
+
+  // Queue and table reads
+  assign queue_pop     = (fetch_state_reg == FETCH_EMPTY) && !queue_empty;
+  assign class_rd_en   = (fetch_state_reg == FETCH_QUEUE) && queue_rsp_valid && !queue_rsp_meta_ue;
+  assign class_rd_bank = rsp_bank;
+
+  always @(posedge clk) begin
+    if (fetch_state_reg == FETCH_QUEUE && queue_rsp_valid) begin
+      staged_features_reg    <= queue_rsp_features;
+      staged_meta_reg        <= queue_rsp_meta;
+      staged_features_ue_reg <= queue_rsp_features_ue;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fetch_state_reg == FETCH_TABLE && class_rsp_valid) begin
+      staged_margin_reg   <= class_rsp_margin;
+      staged_enable_reg   <= class_rsp_enable;
+      staged_class_ue_reg <= class_rsp_ue;
+    end
+  end
+
+  // ---- Pass sequencer ------------------------------------------------------------
+
+  localparam [1:0] SEQ_IDLE = 2'd0;
+  localparam [1:0] SEQ_ISSUE = 2'd1;
+  localparam [1:0] SEQ_DRAIN = 2'd2;
+
+  reg [1:0] seq_state_reg;
+  reg [1:0] seq_state_next;
+  reg [7:0] issue_row_reg;
+  reg [7:0] issue_row_next;
+  reg active_event_reg;
+  reg active_failed_reg;
+  reg active_failed_next;
+  reg [TAG_W-1:0] active_tag_reg;
+  reg [RAW_W-1:0] active_raw_reg;
+  reg [MARGIN_W-1:0] active_margin_reg;
+
+  reg finish_valid_reg;
+  reg finish_valid_next;
+  reg finish_event_reg;
+  reg finish_failed_reg;
+  reg [TAG_W-1:0] finish_tag_reg;
+  reg [RAW_W-1:0] finish_raw_reg;
+  reg [MARGIN_W-1:0] finish_margin_reg;
+
+  wire active_bank = active_tag_reg[`BRN_TAG_BANK];
+  wire seq_issue = (seq_state_reg == SEQ_ISSUE);
+  wire seq_drain = (seq_state_reg == SEQ_DRAIN);
+  wire seq_illegal = (seq_state_reg != SEQ_IDLE) && !seq_issue && !seq_drain;
+  wire rows_in_flight = dp_ram_stage_valid || dp_code_stage_valid;
+  wire active_ue = (seq_issue || seq_drain) && dp_ue_valid && (dp_ue_event == active_event_reg);
+
+  // The first row of a layer waits until the last row of the layer before is decoded
+  wire layer_start = (issue_row_reg == LAYER2_FIRST) || (issue_row_reg == LAYER3_FIRST);
+  wire boundary_ok = !layer_start || !rows_in_flight;
+
+  // The class rows start only when the argmax of the previous event has been handed on
+  wire scores_ok = (issue_row_reg != LAYER3_FIRST) || !finish_valid_reg;
+
+  assign net_read_valid = seq_issue && boundary_ok && scores_ok && !active_ue;
+  assign net_read_addr  = {active_bank, issue_row_reg};
+
+  wire row_issue = net_read_valid && net_read_ready;
+  wire handoff = seq_drain && !rows_in_flight && !active_ue && !finish_valid_reg;
+  wire active_free = (seq_state_reg == SEQ_IDLE) || handoff;
+  wire start = fetch_full && !staged_reject && !staged_waits && active_free;
+
+  assign dp_issue         = row_issue;
+  assign dp_issue_row     = issue_row_reg;
+  assign dp_issue_event   = active_event_reg;
+  assign dp_load_features = start;
+  assign dp_features      = staged_features_reg;
+
+  // Row sequencer
+  always @* begin
+    seq_state_next     = seq_state_reg;
+    issue_row_next     = issue_row_reg;
+    active_failed_next = active_failed_reg;
+
+    case (seq_state_reg)
+      SEQ_ISSUE: begin
+        if (active_ue) begin
+          active_failed_next = 1'b1;
+          seq_state_next     = SEQ_DRAIN;
+        end else if (row_issue) begin
+          issue_row_next = issue_row_reg + 1'b1;
+          if (issue_row_reg == LAST_ROW) seq_state_next = SEQ_DRAIN;
+        end
+      end
+      SEQ_DRAIN: begin
+        if (active_ue) active_failed_next = 1'b1;
+        else if (handoff) seq_state_next = SEQ_IDLE;
+      end
+      SEQ_IDLE: begin
+      end
+      default: seq_state_next = SEQ_IDLE;
+    endcase
+
+    if (start) begin
+      seq_state_next     = SEQ_ISSUE;
+      issue_row_next     = 8'd0;
+      active_failed_next = 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      seq_state_reg     <= SEQ_IDLE;
+      issue_row_reg     <= 8'd0;
+      active_event_reg  <= 1'b0;
+      active_failed_reg <= 1'b0;
+    end else begin
+      seq_state_reg     <= seq_state_next;
+      issue_row_reg     <= issue_row_next;
+      active_failed_reg <= active_failed_next;
+      if (start) active_event_reg <= !active_event_reg;
+    end
+  end
+
+  // Event in its pass
+  always @(posedge clk) begin
+    if (start) begin
+      active_tag_reg    <= staged_tag;
+      active_raw_reg    <= staged_raw;
+      active_margin_reg <= staged_margin_reg;
+    end
+  end
+
+  assign weight_ue_valid = active_ue;
+  assign weight_ue_addr  = {active_bank, dp_ue_row};
+  assign recover_valid   = seq_illegal;
+
+  // ---- Completion ------------------------------------------------------------------
+
+  wire final_match = final_valid && finish_valid_reg && !finish_failed_reg &&
+      (final_event == finish_event_reg);
+  wire finish_offer = finish_valid_reg && (finish_failed_reg || final_match);
+  wire skip_offer = fetch_full && staged_reject && !finish_offer;
+  wire finish_done = finish_offer && done_ready;
+  wire skip_done = skip_offer && done_ready;
+
+  // A result of an event that was lost in a recovery matches no finish entry
+  assign final_take = final_valid && (!final_match || finish_done);
+
+  always @* begin
+    finish_valid_next = finish_valid_reg;
+    if (finish_done) finish_valid_next = 1'b0;
+    if (handoff) finish_valid_next = 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) finish_valid_reg <= 1'b0;
+    else finish_valid_reg <= finish_valid_next;
+  end
+
+  // Event finishing its argmax
+  always @(posedge clk) begin
+    if (handoff) begin
+      finish_event_reg  <= active_event_reg;
+      finish_failed_reg <= active_failed_reg;
+      finish_tag_reg    <= active_tag_reg;
+      finish_raw_reg    <= active_raw_reg;
+      finish_margin_reg <= active_margin_reg;
+    end
+  end
+
+  // Scores lie within 17 bits, so the 19-bit difference never wraps
+  wire [SCORE_W:0] score_gap = {final_best[SCORE_W-1], final_best} -
+      {final_second[SCORE_W-1], final_second};
+  wire ambiguous = (score_gap < {{(SCORE_W + 1 - MARGIN_W) {1'b0}}, finish_margin_reg});
+
+  wire done_parity = finish_offer ? finish_tag_reg[`BRN_TAG_PARITY] : staged_tag[`BRN_TAG_PARITY];
+  wire [5:0] finish_counter = finish_failed_reg ? CNT_RELOAD : ambiguous ? CNT_AMBIGUOUS :
+      {1'b0, final_class};
+
+  // Result offer
+  assign done_valid = finish_offer || skip_offer;
+  assign done_fate = {done_parity, finish_offer ? finish_counter : CNT_RELOAD};
+  assign done_has_class = finish_offer && !finish_failed_reg;
+  assign done_class_data = {
+    finish_raw_reg, final_second, final_best, final_class, ambiguous, finish_tag_reg
+  };
+
+  // ---- Staging state ----------------------------------------------------------------
+
+  always @* begin
+    fetch_state_next = fetch_state_reg;
+    case (fetch_state_reg)
+      FETCH_EMPTY: if (!queue_empty) fetch_state_next = FETCH_QUEUE;
+      FETCH_QUEUE:
+      if (queue_rsp_valid) fetch_state_next = queue_rsp_meta_ue ? FETCH_EMPTY : FETCH_TABLE;
+      FETCH_TABLE: if (class_rsp_valid) fetch_state_next = FETCH_FULL;
+      default: if (start || skip_done) fetch_state_next = FETCH_EMPTY;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) fetch_state_reg <= FETCH_EMPTY;
+    else fetch_state_reg <= fetch_state_next;
+  end
+
+  // ---- Table errors -------------------------------------------------------------------
+
+  reg [`BRN_LOG_ARG_W-1:0] skip_arg;
+
+  always @* begin
+    if (staged_features_ue_reg) skip_arg = ARG_QUEUE;
+    else if (staged_table_ue[0]) skip_arg = ARG_GAIN;
+    else if (staged_table_ue[1]) skip_arg = ARG_THERMO;
+    else skip_arg = ARG_CLASSIFIER;
+  end
+
+  wire skip_logs = staged_features_ue_reg || (staged_table_ue != 2'b00) || staged_class_ue_reg;
+
+  assign table_ue_valid = meta_lost || (skip_done && skip_logs);
+  assign table_ue_arg = meta_lost ? ARG_QUEUE : skip_arg;
+  assign table_ue_config = !meta_lost && !staged_features_ue_reg;
+  assign table_ue_bank = staged_bank;
+
+  assign busy = (fetch_state_reg != FETCH_EMPTY) || (seq_state_reg != SEQ_IDLE) || finish_valid_reg;
+
+endmodule

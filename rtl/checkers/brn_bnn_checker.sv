@@ -1,0 +1,184 @@
+// ============================================================================
+// brn_bnn_checker.sv : handshake, queue and pass assertions for brn_bnn
+// ============================================================================
+
+module brn_bnn_checker (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         init_done,
+    input logic         network_init_done,
+    input logic         s_feat_valid,
+    input logic         s_feat_ready,
+    input logic [269:0] s_feat_data,
+    input logic         fate_fifo_ready,
+    input logic         m_fate_valid,
+    input logic         m_fate_ready,
+    input logic [  6:0] m_fate_data,
+    input logic         m_cls_valid,
+    input logic         m_cls_ready,
+    input logic [183:0] m_cls_data,
+    input logic         m_log_valid,
+    input logic         m_log_ready,
+    input logic [ 31:0] m_log_data,
+    input logic         reload_req_valid,
+    input logic         reload_req_ready,
+    input logic         reload_req_bank,
+    input logic [  4:0] reload_req_region,
+    input logic         outstanding,
+    input logic         cfg_wr_valid,
+    input logic         cfg_wr_ready,
+    input logic [  3:0] cfg_wr_table,
+    input logic [ 12:0] cfg_wr_addr,
+    input logic [ 31:0] cfg_wr_data,
+    input logic         arrival_push,
+    input logic         queue_full,
+    input logic         queue_pop,
+    input logic         queue_empty,
+    input logic         net_read_valid,
+    input logic         net_read_ready,
+    input logic [  8:0] net_read_addr,
+    input logic [  1:0] bank_paused,
+    input logic         ram_stage_valid,
+    input logic         code_stage_valid,
+    input logic         row_valid,
+    input logic         row_ready,
+    input logic         network_select
+);
+
+  logic       net_read_fire;
+  logic [5:0] fate_index;
+  logic       table_mine;
+
+  assign net_read_fire = net_read_valid && net_read_ready;
+  assign fate_index    = m_fate_data[5:0];
+  assign table_mine    = (cfg_wr_table == 4'd6) || (cfg_wr_table == 4'd8);
+
+  // ---- Handshakes ------------------------------------------------------------
+
+  fate_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_fate_valid && !m_fate_ready |=> m_fate_valid && $stable(
+      m_fate_data
+  ))
+  else $error("brn_bnn: fate changed or dropped before it was taken");
+
+  class_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_cls_valid && !m_cls_ready |=> m_cls_valid && $stable(
+      m_cls_data
+  ))
+  else $error("brn_bnn: class output changed or dropped before it was taken");
+
+  log_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_log_valid && !m_log_ready |=> m_log_valid && $stable(
+      m_log_data
+  ))
+  else $error("brn_bnn: log entry changed or dropped before it was taken");
+
+  reload_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reload_req_valid && !reload_req_ready |=>
+      reload_req_valid && $stable(
+      reload_req_bank
+  ) && $stable(
+      reload_req_region
+  ))
+  else $error("brn_bnn: reload request changed or dropped before it was taken");
+
+  feature_source_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_feat_valid && !s_feat_ready |=> s_feat_valid && $stable(
+      s_feat_data
+  ))
+  else $error("brn_bnn: feature source changed or dropped an event before it was taken");
+
+  cfg_source_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cfg_wr_valid && table_mine && !cfg_wr_ready |=>
+      cfg_wr_valid && $stable(
+      cfg_wr_addr
+  ) && $stable(
+      cfg_wr_data
+  ))
+  else $error("brn_bnn: configuration write changed before it was taken");
+
+  // ---- Initialization and acceptance -------------------------------------------
+
+  nothing_before_init :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !init_done |-> !s_feat_ready && !cfg_wr_ready && !net_read_fire)
+  else $error("brn_bnn: transfer accepted before initialization ended");
+
+  init_done_sticks :
+  assert property (@(posedge clk) disable iff (!rst_n) init_done |=> init_done)
+  else $error("brn_bnn: init_done fell without reset");
+
+  // The write pass starts in the second tick after reset
+  init_writes_every_tick :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && !network_init_done |-> network_select)
+  else $error("brn_bnn: network memory idle during initialization");
+
+  arrivals_only_stall_on_fates :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      init_done && !s_feat_ready |-> !fate_fifo_ready)
+  else $error("brn_bnn: feature link stalled while the fate FIFO had room");
+
+  ready_only_for_own_tables :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_wr_ready |-> cfg_wr_valid && table_mine)
+  else $error("brn_bnn: ready raised for a table of another unit");
+
+  // ---- Queue -------------------------------------------------------------------
+
+  no_push_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n) arrival_push |-> !queue_full)
+  else $error("brn_bnn: event pushed into a full queue");
+
+  no_pop_when_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> !queue_empty)
+  else $error("brn_bnn: pop from an empty queue");
+
+  // ---- Fates and classes ---------------------------------------------------------
+
+  fate_counter_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_fate_valid |-> fate_index < 6'd32 || fate_index == 6'd34 || fate_index == 6'd35 ||
+      fate_index == 6'd36)
+  else $error("brn_bnn: fate with counter %0d", fate_index);
+
+  winner_not_below_runner_up :
+  assert property (@(posedge clk) disable iff (!rst_n) m_cls_valid |-> $signed(
+      m_cls_data[57:40]
+  ) >= $signed(
+      m_cls_data[75:58]
+  ))
+  else $error("brn_bnn: winning score below the runner-up");
+
+  // ---- Pass ----------------------------------------------------------------------
+
+  no_read_of_paused_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      net_read_fire |-> !bank_paused[net_read_addr[8]])
+  else $error("brn_bnn: network row read for a paused bank");
+
+  layer_waits_for_last_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      net_read_fire && (net_read_addr[7:0] == 8'd64 || net_read_addr[7:0] == 8'd128) |->
+      !ram_stage_valid && !code_stage_valid)
+  else $error("brn_bnn: layer started before the previous layer was decoded");
+
+  row_rows_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) net_read_fire |-> net_read_addr[7:0] < 8'd136)
+  else $error("brn_bnn: read of an unused network row");
+
+  write_waits_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) row_valid |-> ##[0:16] row_ready)
+  else $error("brn_bnn: network row write waited more than 16 ticks");
+
+  one_reload_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n) reload_req_valid |-> !outstanding)
+  else $error("brn_bnn: second reload requested while one is outstanding");
+
+endmodule
