@@ -173,10 +173,11 @@ Periods and the boundary
 An integration period is ``PERIOD_LEN`` seconds (1 to 60). Each period has a 32-bit
 number and a parity bit (the number's bit 0), which selects the histogram half. The
 first activation after reset starts period 0 at once (forced boundary). A scheduled
-boundary happens on the second tick at which the current period has seen
-``PERIOD_LEN`` second ticks, provided the other half is free (read out). Otherwise the
-boundary is deferred to the first later second tick at which that half is free, and the
-period's true length is reported. A deferral writes the log entry ``BOUNDARY_DEFER``
+boundary happens in the tick after the second tick at which the current period has seen
+``PERIOD_LEN`` second ticks, provided the other half is free (read out); that second
+tick still belongs to the ending period. Otherwise the boundary is deferred to the tick
+after the first later second tick at which that half is free, and the period's true
+length is reported. A deferral writes the log entry ``BOUNDARY_DEFER``
 once per deferred boundary.
 
 An activation of a boot image or of the safe set forces a boundary at once, in the tick
@@ -319,7 +320,7 @@ The outcomes below hold where a software access and a hardware update meet in on
    ================================================ ===============================================================
    Case                                             Outcome
    ================================================ ===============================================================
-   W1C write of an IRQ_STATUS bit and a hardware set  the bit stays set
+   W1C of an IRQ_STATUS bit and a hardware set      the bit stays set
    read and write of one register in the same tick  the read returns the value before the write
    TIME_CTRL.ARM write and a PPS edge in one tick   no load at this edge; the load is taken at the next edge
    PERIOD_LEN write during a period                 applies to the current period from the next second tick on
@@ -538,8 +539,10 @@ the highest score among the other classes. The event is ambiguous when the winni
 minus the runner-up score is less than ``MARGIN``. A bank whose CLASSIFIER ``ENABLE`` is
 0 classifies nothing: its events end as reload pause.
 
-The queue holds 16 events. An event that arrives when the queue is full ends as reload
-pause while the classifier is paused and as dead time otherwise.
+The queue holds 16 events, and up to three more are held beyond it: one staged for
+the next pass, one in its pass and one finishing its argmax. An event that arrives when
+the 16 queue entries are taken ends as reload pause while the classifier is paused and as
+dead time otherwise.
 
 Fates and counters
 ------------------
@@ -744,7 +747,7 @@ packets are sent only while ``CTRL.LOG_EN`` is set; entries wait otherwise.
    0x02   TIME_LOADED       --
    0x03   WATCHDOG          --
    0x04   BOUNDARY_DEFER    period number, bits 23:0
-   0x05   FSM_RECOVER       unit code
+   0x05   FSM_RECOVER       [7:0] unit code (the unit's log source number, 9 for telemetry)
    0x10   BOOT_GOOD         [1:0] source, [23:8] version
    0x11   IMAGE_BAD         [1:0] source, [4:2] result
    0x12   SAFE_MODE         --
@@ -766,12 +769,13 @@ packets are sent only while ``CTRL.LOG_EN`` is set; entries wait otherwise.
 Memories and upsets
 ===================
 
-Every memory is SECDED-protected (section 13, shared primitives). A correctable error
+Every memory is SECDED-protected through the shared primitives. A correctable error
 is corrected on read and counted. An uncorrectable counter word marks that counter
 invalid in its half's packet, is logged, and the counter restarts from the increment.
 An uncorrectable network or table word read for an event ends that event as reload
-pause, is logged (``WEIGHT_UE``), and pauses the classifier until the region is
-reloaded. A single upset in one copy of a triplicated register, or in one bit of any
+pause, is logged (``WEIGHT_UE`` for a network row, ``TABLE_UE`` for a table word), and
+pauses the classifier for that bank until the region is reloaded (region 0 for a
+parameter table). A single upset in one copy of a triplicated register, or in one bit of any
 memory word, never changes a telemetered count.
 
 The watchdog counts second ticks while ``CTRL.WDOG_EN`` is set. A kick restarts it. When
@@ -788,5 +792,24 @@ on an access. The activity registers count the enabled ticks of each gate and th
 selected ticks of the network, queue and counter memories.
 
 .. include:: spec/units.rst
+
+Unit details
+============
+
+The sections below give each unit's pipeline, latencies and the rules that its designer
+settled where the sections above leave a choice. They bind as much as the rest of this
+document.
+
+.. include:: spec/sys.rst
+
+.. include:: spec/cfg.rst
+
+.. include:: spec/feat.rst
+
+.. include:: spec/bnn.rst
+
+.. include:: spec/hist.rst
+
+.. include:: spec/tlm.rst
 
 .. include:: spec/primitives.rst
