@@ -137,13 +137,16 @@
 `define BRN_LOG_CODE_W           8
 `define BRN_LOG_ARG_W            24
 `define BRN_LOG_W_ENTRY          (`BRN_LOG_CODE_W + `BRN_LOG_ARG_W)
-`define BRN_NUM_LOG_SOURCES      6
+`define BRN_NUM_LOG_SOURCES      9
 `define BRN_LOG_SRC_SYS          0
 `define BRN_LOG_SRC_CFG          1
 `define BRN_LOG_SRC_SEL          2
 `define BRN_LOG_SRC_HIST         3
 `define BRN_LOG_SRC_BNN          4
-`define BRN_LOG_SRC_SCRUB        5
+`define BRN_LOG_SRC_INGRESS      5
+`define BRN_LOG_SRC_SHAPER       6
+`define BRN_LOG_SRC_COINC        7
+`define BRN_LOG_SRC_SCRUB        8
 `define BRN_EV_PPS_JUMP          8'h01
 `define BRN_EV_TIME_LOADED       8'h02
 `define BRN_EV_WATCHDOG          8'h03

@@ -3,22 +3,23 @@
 # ============================================================================
 
 VERILATOR     ?= verilator
-LIB_BUILD     ?= build/lib
+LIB_BUILD     ?= $(or $(BUILD),build)/lib
+LIB_ROOT      := $(or $(RTL_ROOT),rtl)
 LIB_TB        := dv/unit/lib
 LIB_SEED      ?= 1
 LIB_VFLAGS    := --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique --quiet \
                  -CFLAGS "-O1 -I$(CURDIR)/$(LIB_TB)"
 LIB_RUNFLAGS  := +verilator+rand+reset+2 +verilator+seed+$(LIB_SEED)
-LIB_CHECKERS  := rtl/checkers/brn_fifo_checker.sv rtl/checkers/brn_ecc_ram_checker.sv \
-                 rtl/checkers/brn_lib_bind.sv
-LIB_DEPS      := $(shell grep -v '^//' rtl/lib/lib.f) rtl/lib/lib.f $(LIB_CHECKERS) $(LIB_TB)/tb_lib_util.h \
+LIB_CHECKERS  := $(LIB_ROOT)/checkers/brn_fifo_checker.sv $(LIB_ROOT)/checkers/brn_ecc_ram_checker.sv \
+                 $(LIB_ROOT)/checkers/brn_lib_bind.sv
+LIB_DEPS      := $(patsubst rtl/%,$(LIB_ROOT)/%,$(shell grep -v '^//' $(LIB_ROOT)/lib/lib.f)) $(LIB_ROOT)/lib/lib.f $(LIB_CHECKERS) $(LIB_TB)/tb_lib_util.h \
                  $(LIB_TB)/test.mk
 
 # Builds a testbench: $(1) build folder, $(2) top module, $(3) C++ file, $(4) extra options
 define lib_verilate
 	@mkdir -p $(1)
 	$(VERILATOR) $(LIB_VFLAGS) --top-module $(2) --Mdir $(1) -o tb \
-	  -f rtl/lib/lib.f $(LIB_CHECKERS) $(3) $(4)
+	  -f $(LIB_ROOT)/lib/lib.f $(LIB_CHECKERS) $(3) $(4)
 endef
 
 # ---- SECDED, one model per width ---------------------------------------------
@@ -172,8 +173,8 @@ LIB_MACRO_LINT := brn_ram_1p:-GWIDTH=640,-GDEPTH=512,-GADDR_W=9 brn_ram_1p:-GWID
                   brn_ram_1p:-GWIDTH=39,-GDEPTH=256,-GADDR_W=8 brn_ram_2p:-GWIDTH=39,-GDEPTH=256,-GADDR_W=8 \
                   brn_ram_2p:-GWIDTH=14,-GDEPTH=640,-GADDR_W=10 brn_ram_2p:-GWIDTH=32,-GDEPTH=16,-GADDR_W=4
 
-.PHONY: lint-lib
-lint-lib:
+.PHONY: lint-lib-params
+lint-lib-params:
 	@mkdir -p $(LIB_BUILD)/lint
 	@printf '`verilator_config\nlint_off -file "%s/*"\n' "$(LIB_SRAM_MODELS)" > $(LIB_BUILD)/lint/sram.vlt
 	@status=0; \
@@ -192,3 +193,6 @@ lint-lib:
 	$(SLANG) -q --timescale 1ns/1ps -DFUNCTIONAL --ignore-unknown-modules -f rtl/lib/lib_syn.f \
 	  $(addprefix -v ,$(LIB_SRAM_1P) $(LIB_SRAM_2P)) || status=1; \
 	exit $$status
+
+UNIT_TESTS += test-lib
+LINT_EXTRA += lint-lib-params

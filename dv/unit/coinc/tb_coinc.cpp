@@ -1,0 +1,706 @@
+// ============================================================================
+// tb_coinc.cpp : unit tests of the coincidence unit
+// ============================================================================
+
+#include <cstdio>
+#include <map>
+#include <random>
+
+#include "Vbrn_coinc___024root.h"
+#include "Vbrn_coinc_brn_coinc_slot.h"
+#include "coinc_bench.h"
+
+using namespace coinc;
+
+namespace {
+
+// ---- Random traffic -------------------------------------------------------------
+
+struct Traffic {
+  double particle_rate = 0.03;
+  double lone_rate     = 0.004;
+  double noise_rate    = 0.004;
+  double double_rate   = 0.03;
+  int max_delay        = 120;
+  double pileup_rate   = 0.04;
+  double settle_rate   = 0.02;
+  int boundary_ticks   = 5000;
+  bool bank_switch     = true;
+  int only_bank        = -1;
+};
+
+// Particles made of channel triggers in the stream order of the channel map:
+// channel c fires only in ticks whose slot is c mod 4.
+class Generator {
+ public:
+  Generator(Bench& bench, std::mt19937_64& rng, Traffic traffic) : bench_(bench), rng_(rng), traffic_(traffic) {
+    next_boundary_ = bench.now() + uint32_t(traffic.boundary_ticks);
+  }
+
+  void run(int ticks) {
+    for (int index = 0; index < ticks; ++index) {
+      produce(bench_.now() + kLookahead);
+      flush();
+      bench_.step();
+    }
+  }
+
+  // Lets scheduled triggers out, then stops producing
+  void finish() {
+    for (int index = 0; index < kLookahead + 40; ++index) {
+      flush();
+      bench_.step();
+    }
+  }
+
+  int bank = 0;
+  int parity = 0;
+
+ private:
+  static constexpr int kLookahead = 40;
+
+  struct Pending {
+    int bank, parity;
+    std::map<int, Trig> lanes;
+  };
+
+  Bench& bench_;
+  std::mt19937_64& rng_;
+  Traffic traffic_;
+  uint32_t next_boundary_;
+  std::map<uint32_t, Pending> pending_;
+  int boundary_count_ = 0;
+
+  bool chance(double probability) { return std::uniform_real_distribution<double>(0, 1)(rng_) < probability; }
+  int uniform(int low, int high) { return std::uniform_int_distribution<int>(low, high)(rng_); }
+
+  ResultSpec result() {
+    ResultSpec spec;
+    spec.delay = uniform(1, traffic_.max_delay);
+    spec.height = uint16_t(uniform(1, 65535));
+    spec.pileup = chance(traffic_.pileup_rate);
+    spec.settle = chance(traffic_.settle_rate);
+    return spec;
+  }
+
+  void add(uint32_t time, int channel) {
+    while ((time & 3) != uint32_t(channel & 3)) ++time;
+    // The tag of a trigger follows the period in force at its time
+    int tag_bank = bank, tag_parity = parity;
+    if (int32_t(time - next_boundary_) >= 0) {
+      tag_parity ^= 1;
+      if (traffic_.bank_switch && traffic_.only_bank < 0 && (boundary_count_ & 1)) tag_bank ^= 1;
+    }
+    Pending& slot = pending_[time];
+    if (slot.lanes.empty()) {
+      slot.bank = tag_bank;
+      slot.parity = tag_parity;
+    }
+    slot.lanes.emplace(channel / 4, Trig{channel, result()});
+  }
+
+  void produce(uint32_t time) {
+    if (int32_t(time - next_boundary_) >= 0) {
+      parity ^= 1;
+      if (traffic_.bank_switch && traffic_.only_bank < 0 && (boundary_count_ & 1)) bank ^= 1;
+      ++boundary_count_;
+      next_boundary_ += uint32_t(traffic_.boundary_ticks);
+    }
+    if (traffic_.only_bank >= 0) bank = traffic_.only_bank;
+
+    if (chance(traffic_.particle_rate)) {
+      std::vector<int> channels;
+      if (chance(0.8)) channels.push_back(uniform(0, 5));
+      if (chance(0.7)) channels.push_back(uniform(6, 11));
+      if (chance(0.5)) channels.push_back(12);
+      if (chance(0.3)) channels.push_back(13);
+      if (chance(0.08)) channels.push_back(14);
+      if (chance(0.05)) channels.push_back(15);
+      if (channels.empty()) channels.push_back(uniform(0, 11));
+      for (int channel : channels) {
+        const uint32_t at = time + uint32_t(uniform(0, 6));
+        add(at, channel);
+        if (chance(traffic_.double_rate)) add(at + uint32_t(4 * uniform(1, 5)), channel);
+      }
+    }
+    if (chance(traffic_.lone_rate)) add(time, uniform(14, 15));
+    if (chance(traffic_.noise_rate)) add(time, uniform(0, 15));
+  }
+
+  void flush() {
+    while (!pending_.empty()) {
+      auto first = pending_.begin();
+      if (int32_t(first->first - bench_.now()) > 8) break;
+      std::vector<Trig> trigs;
+      for (const auto& [lane, trig] : first->second.lanes) trigs.push_back(trig);
+      bench_.trigger(first->first, trigs, first->second.bank, first->second.parity);
+      pending_.erase(first);
+    }
+  }
+};
+
+Tables random_tables(std::mt19937_64& rng, int window_max) {
+  Tables tables;
+  for (int bank = 0; bank < 2; ++bank) {
+    for (int layer = 0; layer < kLayers; ++layer)
+      tables.window[bank][layer] = uint16_t(std::uniform_int_distribution<int>(0, window_max)(rng));
+    // Actions 0 to 3 in proportions 3:5:2:1
+    for (int pattern = 0; pattern < 64; ++pattern) {
+      const int draw = std::uniform_int_distribution<int>(0, 10)(rng);
+      tables.set_rule(bank, pattern, draw < 3 ? 0 : draw < 8 ? 1 : draw < 10 ? 2 : 3);
+    }
+  }
+  return tables;
+}
+
+std::function<bool()> random_ready(std::mt19937_64& rng, double probability) {
+  return [&rng, probability] { return std::uniform_real_distribution<double>(0, 1)(rng) < probability; };
+}
+
+// Holds 16 single-channel events in the unit with the event output stalled
+void fill_slots(Bench& bench, int bank = 0, int parity = 0) {
+  bench.evt_ready = [] { return false; };
+  const uint32_t start = bench.now() + 10;
+  for (int index = 0; index < kSlots; ++index)
+    bench.trigger(start + uint32_t(20 * index), {0}, bank, parity, ResultSpec{2, uint16_t(100 + index)});
+  bench.run(20 * kSlots + 80);
+}
+
+}  // namespace
+
+// ---- Directed cases ---------------------------------------------------------------
+
+TEST_CASE(same_tick_one_event) {
+  Bench bench;
+  bench.configure(0, uniform_tables(10, physics_rule));
+  bench.trigger(bench.now() + 20, {0, 8, 12});
+  bench.drain();
+  REQUIRE(bench.events.size() == 1);
+  CHECK_EQ(bench.events[0].data.members, 0x1101);
+  CHECK_EQ(bench.events[0].data.pattern, 0x07);
+  CHECK_EQ(bench.fate_count(kCntNocoinc), 0);
+  bench.compare_model();
+}
+
+TEST_CASE(next_tick_joins) {
+  Bench bench;
+  bench.configure(0, uniform_tables(10, physics_rule));
+  const uint32_t start = bench.now() + 20;
+  bench.trigger(start, {0});
+  bench.trigger(start + 1, {9});
+  bench.trigger(start + 100, {12});
+  bench.trigger(start + 101, {1});
+  bench.trigger(start + 102, {6});
+  bench.trigger(start + 200, {2});
+  bench.trigger(start + 201, {14});
+  bench.drain();
+  REQUIRE(bench.events.size() == 2);
+  std::set<uint16_t> members;
+  for (const SeenEvent& event : bench.events) members.insert(event.data.members);
+  CHECK(members.count(uint16_t(0x0201)) == 1);
+  CHECK(members.count(uint16_t(0x1042)) == 1);
+  CHECK_EQ(bench.fate_count(kCntVeto), 1);
+  CHECK_EQ(bench.fate_count(kCntNocoinc), 0);
+  bench.compare_model();
+}
+
+TEST_CASE(window_edges) {
+  const int joiner[kLayers] = {0, 6, 12, 13, 14, 15};
+  for (int bank = 0; bank < 2; ++bank) {
+    Bench bench;
+    Tables tables = uniform_tables(0, [](int) { return kRuleClassify; });
+    for (int layer = 0; layer < kLayers; ++layer) tables.window[bank][layer] = uint16_t(3 + 2 * layer);
+    // Bank 0 tries layers 0 to 4 against an AC2 opener, bank 1 layer 5 against F1
+    const int opener = bank == 0 ? 15 : 0;
+    tables.window[bank][layer_of(opener)] = 40;
+    bench.configure(bank, tables);
+
+    uint32_t time = bench.now() + 20;
+    int expected_events = 0;
+    const int first = bank == 0 ? 0 : 5, last = bank == 0 ? 4 : 5;
+    std::vector<std::pair<uint32_t, bool>> cases;
+    for (int layer = first; layer <= last; ++layer) {
+      const int window = 3 + 2 * layer;
+      for (int delta = window - 1; delta <= window + 1; ++delta) {
+        bench.trigger(time, {opener}, bank, bank);
+        bench.trigger(time + uint32_t(delta), {joiner[layer]}, bank, bank);
+        cases.push_back({time, delta <= window});
+        expected_events += delta <= window ? 1 : 2;
+        time += 100;
+      }
+    }
+    bench.drain();
+    CHECK_EQ(int(bench.events.size()), expected_events);
+    for (const auto& [t0, joined] : cases) {
+      int found = 0;
+      for (const SeenEvent& event : bench.events)
+        if (event.data.t0 == t0) found = __builtin_popcount(event.data.members);
+      CHECK_EQ(found, joined ? 2 : 1);
+    }
+    bench.compare_model();
+  }
+}
+
+TEST_CASE(rule_actions) {
+  Bench bench;
+  Tables tables = uniform_tables(8, [](int) { return kRuleNone; });
+  const int patterns[4] = {0x05, 0x0A, 0x03, 0x04};
+  for (int index = 0; index < 4; ++index) {
+    tables.set_rule(0, patterns[index], index);
+    tables.set_rule(1, patterns[index], (index + 1) % 4);
+  }
+  bench.configure(0, tables);
+  bench.configure(1, tables);
+  uint32_t time = bench.now() + 20;
+  for (int bank = 0; bank < 2; ++bank) {
+    bench.trigger(time, {0, 12}, bank, bank);
+    bench.trigger(time + 40, {9, 13}, bank, bank);
+    bench.trigger(time + 80, {2, 6}, bank, bank);
+    bench.trigger(time + 120, {12}, bank, bank);
+    time += 200;
+  }
+  bench.drain();
+  CHECK_EQ(int(bench.events.size()), 2);
+  CHECK_EQ(bench.fates[std::make_pair(0, kCntNocoinc)], 2);
+  CHECK_EQ(bench.fates[std::make_pair(0, kCntVeto)], 1);
+  CHECK_EQ(bench.fates[std::make_pair(1, kCntNocoinc)], 2);
+  CHECK_EQ(bench.fates[std::make_pair(1, kCntVeto)], 1);
+  CHECK_EQ(bench.created_count(0), 4);
+  for (const SeenEvent& event : bench.events)
+    CHECK_EQ(event.data.pattern, event.data.bank == 0 ? 0x0A : 0x05);
+  bench.compare_model();
+}
+
+TEST_CASE(fate_order) {
+  Bench bench;
+  bench.set_usable(1);
+  const Tables tables = uniform_tables(10, physics_rule);
+  bench.configure(0, tables);
+  bench.configure(1, tables);
+  ResultSpec clean;
+  ResultSpec pileup;
+  pileup.pileup = true;
+  ResultSpec settle;
+  settle.settle = true;
+  uint32_t time = bench.now() + 20;
+
+  bench.trigger(time, {Trig{0, pileup}});  // veto before pile-up
+  bench.trigger(time + 2, {Trig{14, clean}});
+  time += 100;
+  bench.trigger(time, {Trig{1, settle}});  // settle before veto
+  bench.trigger(time + 2, {Trig{14, clean}});
+  time += 100;
+  bench.trigger(time, {Trig{0, pileup}, Trig{12, clean}});  // pile-up
+  time += 100;
+  bench.trigger(time, {0});  // double hit
+  bench.trigger(time + 1, {13});
+  bench.trigger(time + 4, {0});
+  time += 100;
+  bench.trigger(time, {Trig{0, settle}, Trig{12, pileup}});  // settle before pile-up
+  time += 100;
+  bench.trigger(time, {0, 12}, 1, 1);  // bank not usable, classify
+  time += 100;
+  bench.trigger(time, {2, 14}, 1, 1);  // bank not usable, veto
+  time += 100;
+  bench.trigger(time, {Trig{12, settle}});  // no coincidence despite settle
+  time += 100;
+  bench.trigger(time, {1, 13});  // clean
+  bench.drain();
+
+  CHECK_EQ(bench.fate_count(kCntVeto), 1);
+  CHECK_EQ(bench.fate_count(kCntReload), 4);
+  CHECK_EQ(bench.fate_count(kCntPileup), 2);
+  CHECK_EQ(bench.fate_count(kCntNocoinc), 1);
+  CHECK_EQ(int(bench.events.size()), 1);
+  CHECK_EQ(bench.created_count(0), 8);
+  CHECK_EQ(bench.fates[std::make_pair(1, kCntReload)], 2);
+  bench.compare_model();
+}
+
+TEST_CASE(window_rollover) {
+  Bench bench(0xFFFFFF00u);
+  bench.configure(0, uniform_tables(10, [](int) { return kRuleClassify; }));
+  const uint32_t start = 0xFFFFFFFAu;
+  bench.trigger(start, {Trig{0, ResultSpec{5, 111}}});
+  bench.trigger(start + 8, {Trig{12, ResultSpec{3, 222}}});
+  // Crosses a 4096-tick boundary of the low time bits
+  bench.trigger(0x00000FFCu, {Trig{1, ResultSpec{4, 333}}});
+  bench.trigger(0x00001002u, {Trig{6, ResultSpec{9, 444}}});
+  bench.drain(8000);
+  REQUIRE(bench.events.size() == 2);
+  for (const SeenEvent& event : bench.events) CHECK_EQ(__builtin_popcount(event.data.members), 2);
+  bench.compare_model();
+}
+
+TEST_CASE(created_latency) {
+  Bench bench;
+  Tables tables = uniform_tables(0, [](int) { return kRuleClassify; });
+  const uint16_t windows[kLayers] = {5, 9, 3, 2, 1, 0};
+  for (int layer = 0; layer < kLayers; ++layer) tables.window[0][layer] = windows[layer];
+  bench.configure(0, tables);
+  const uint32_t start = bench.now() + 20;
+  bench.trigger(start, {Trig{0, ResultSpec{2, 7}}});
+  bench.trigger(start + 3, {Trig{12, ResultSpec{2, 8}}});
+  bench.drain();
+  REQUIRE(bench.events.size() == 1);
+  REQUIRE(bench.created_ticks.size() == 1);
+  CHECK_EQ(bench.created_ticks[0], start + 9 + kIngressLatency + kCreatedDelay);
+  CHECK_EQ(bench.events[0].tick, start + 9 + kIngressLatency + kEventDelay);
+  bench.compare_model();
+}
+
+TEST_CASE(oldest_event_wins) {
+  Bench bench;
+  Tables tables = uniform_tables(30, [](int) { return kRuleClassify; });
+  tables.window[0][4] = 2;
+  bench.configure(0, tables);
+  bench.evt_ready = [] { return false; };
+  // Slot 0 is held, so the older event below lands in slot 1
+  const uint32_t start = bench.now() + 20;
+  bench.trigger(start, {13});
+  bench.run(80);
+  const uint32_t older = bench.now() + 10;
+  bench.trigger(older, {0});
+  bench.run(13);
+  // Free slot 0 again; the younger event takes it
+  bool pulse = true;
+  bench.evt_ready = [&pulse] { return pulse; };
+  bench.run(1);
+  pulse = false;
+  bench.trigger(older + 5, {14});
+  bench.trigger(older + 10, {1});
+  bench.evt_ready = [] { return true; };
+  bench.drain();
+  REQUIRE(bench.events.size() == 3);
+  for (const SeenEvent& event : bench.events) {
+    if (event.data.t0 == older) CHECK_EQ(event.data.members, 0x0003);
+    if (event.data.t0 == older + 5) CHECK_EQ(event.data.members, 0x4000);
+  }
+  bench.compare_model();
+}
+
+TEST_CASE(slots_full_tracker) {
+  Bench bench;
+  Tables tables = uniform_tables(10, [](int pattern) { return (pattern & 0x0F) ? kRuleClassify : kRuleNone; });
+  tables.window[0][5] = 2;
+  bench.configure(0, tables);
+  bench.fate_ready = [] { return false; };
+  fill_slots(bench);
+  CHECK_EQ(bench.created_count(0), kSlots);
+
+  // One particle, three triggers in two ticks: one dead-time trigger. It has
+  // the other parity, so nothing but the tracker holds that parity.
+  const uint32_t particle = bench.now() + 10;
+  bench.trigger(particle, {0, 8}, 0, 1);
+  bench.trigger(particle + 1, {13}, 0, 1);
+  bench.trigger(particle + 5, {15}, 0, 1);  // outside the tracker's AC2 window: lost
+  bench.run(60);
+  CHECK_EQ(bench.created[std::make_pair(1, 1)], 1);
+  CHECK_EQ(int(bench.dut->holds_parity), 1);
+
+  // A lone anticoincidence hit opens the tracker and creates nothing
+  bench.trigger(bench.now() + 10, {14});
+  bench.run(60);
+  CHECK_EQ(bench.created_count(1), 1);
+  CHECK_EQ(bench.model.lost_triggers, 1);
+
+  bench.evt_ready = [] { return true; };
+  bench.fate_ready = [] { return true; };
+  bench.drain();
+  CHECK_EQ(int(bench.events.size()), kSlots);
+  bench.compare_model();
+}
+
+TEST_CASE(split_particle) {
+  Bench bench;
+  bench.configure(0, uniform_tables(10, [](int pattern) { return (pattern & 0x0F) ? kRuleClassify : kRuleNone; }));
+  fill_slots(bench, 0, 1);
+  REQUIRE(bench.dut->m_evt_valid);
+
+  // First trigger finds no slot; a slot frees for the next tick; the second
+  // trigger two ticks later must join the tracker, not the free slot.
+  const uint32_t particle = bench.now() + 10;
+  const uint32_t release_tick = particle + kIngressLatency + kSelectDelay;
+  bench.evt_ready = [&bench, release_tick] { return bench.tick == release_tick; };
+  bench.trigger(particle, {0});
+  bench.trigger(particle + 2, {12});
+  bench.run(60);
+  CHECK_EQ(int(bench.events.size()), 1);
+  CHECK_EQ(bench.created[std::make_pair(0, 1)], 1);
+  CHECK_EQ(bench.created_count(0), kSlots);
+
+  bench.evt_ready = [] { return true; };
+  bench.drain();
+  CHECK_EQ(int(bench.events.size()), kSlots);
+  bench.compare_model();
+}
+
+TEST_CASE(tracker_reload_unusable_bank) {
+  Bench bench;
+  const Tables tables = uniform_tables(10, [](int pattern) { return (pattern & 0x0F) ? kRuleClassify : kRuleNone; });
+  bench.configure(0, tables);
+  bench.configure(1, tables);
+  bench.set_usable(1);
+  bench.fate_ready = [] { return false; };
+  fill_slots(bench);
+  bench.trigger(bench.now() + 10, {0, 12}, 1, 1);
+  bench.run(60);
+  CHECK_EQ(bench.created[std::make_pair(1, 0)], 1);
+  CHECK_EQ(bench.created_count(1), 0);
+  CHECK((bench.dut->holds_parity & 2) != 0);
+  bench.reload_fates_not_slots = 1;
+  bench.evt_ready = [] { return true; };
+  bench.fate_ready = [] { return true; };
+  bench.drain();
+  CHECK_EQ(bench.fates[std::make_pair(1, kCntReload)], 1);
+  bench.compare_model();
+}
+
+// A result 4096 ticks after a waiting member's trigger has equal low time bits
+TEST_CASE(result_match_exact) {
+  Bench bench;
+  bench.configure(0, uniform_tables(10, physics_rule));
+  const uint32_t start = bench.now() + 20;
+  bench.trigger(start, {Trig{0, ResultSpec{5000, 1234}}, Trig{12, ResultSpec{3, 99}}});
+  bench.trigger(start + 4096, {Trig{0, ResultSpec{2, 4321}}, Trig{8, ResultSpec{2, 77}}});
+  bench.drain(12000);
+  REQUIRE(bench.events.size() == 2);
+  for (const SeenEvent& event : bench.events)
+    CHECK_EQ(event.data.heights[0], event.data.t0 == start ? 1234 : 4321);
+  bench.compare_model();
+}
+
+TEST_CASE(result_timeout) {
+  Bench bench;
+  bench.configure(0, uniform_tables(10, physics_rule));
+  const uint32_t start = bench.now() + 20;
+  ResultSpec withheld;
+  withheld.send = false;
+  bench.trigger(start, {Trig{0, ResultSpec{}}, Trig{12, withheld}});
+  bench.run(2000);
+  CHECK_EQ(bench.created_count(0), 0);
+  CHECK((bench.dut->holds_parity & 1) != 0);
+  bench.drain(16000);
+  CHECK_EQ(bench.fate_count(kCntReload), 1);
+  REQUIRE(bench.created_ticks.size() == 1);
+  CHECK(int32_t(bench.created_ticks[0] - (start + kResultTimeout)) >= 0);
+  bench.compare_model();
+}
+
+// ---- Tables and upsets --------------------------------------------------------------
+
+TEST_CASE(table_ue) {
+  Bench bench;
+  const Tables tables = uniform_tables(10, physics_rule);
+  bench.configure(0, tables);
+  bench.configure(1, tables);
+  auto* root = bench.dut->rootp;
+
+  // Two flipped bits in rule word 0 of bank 0 (patterns 0 to 15)
+  root->brn_coinc__DOT__u_tables__DOT__u_rule_ram__DOT__u_ram__DOT__mem[0] ^= 0x3ull;
+  bench.log_ready = [] { return false; };
+  uint32_t time = bench.now() + 20;
+  bench.trigger(time, {0, 12});  // pattern 5: word 0
+  bench.trigger(time + 60, {1, 13});  // pattern 9: word 0
+  bench.trigger(time + 120, {2, 6}, 1, 1);  // bank 1 is intact
+  bench.run(200);
+  bench.log_ready = [] { return true; };
+  bench.drain();
+  CHECK_EQ(bench.fates[std::make_pair(0, kCntReload)], 2);
+  CHECK_EQ(int(bench.events.size()), 1);
+  REQUIRE(bench.logs.size() == 1);
+  CHECK_EQ(bench.logs[0].code, kEvTableUe);
+  CHECK_EQ(bench.logs[0].argument, uint32_t(kTableRule));
+  CHECK_EQ(bench.log_drops, 1);
+
+  // Rewriting the word clears it
+  bench.clear_observations();
+  bench.configure(0, tables);
+  bench.trigger(bench.now() + 20, {0, 12});
+  bench.drain();
+  CHECK_EQ(int(bench.events.size()), 1);
+  CHECK(bench.logs.empty());
+
+  // A bad window word of bank 1 ends bank 1 events as reload pause
+  bench.clear_observations();
+  root->brn_coinc__DOT__u_tables__DOT__u_window_ram__DOT__u_ram__DOT__mem[8 + 2] ^= 0x5u;
+  bench.run(40);
+  time = bench.now() + 20;
+  bench.trigger(time, {0, 12}, 1, 1);
+  bench.trigger(time + 60, {1, 13}, 0, 0);
+  bench.drain();
+  CHECK_EQ(bench.fates[std::make_pair(1, kCntReload)], 1);
+  CHECK_EQ(int(bench.events.size()), 1);
+  REQUIRE(bench.logs.size() == 1);
+  CHECK_EQ(bench.logs[0].argument, uint32_t(kTableWindow));
+  bench.clear_observations();
+  bench.configure(1, tables);
+  bench.trigger(bench.now() + 20, {0, 12}, 1, 1);
+  bench.drain();
+  CHECK_EQ(int(bench.events.size()), 1);
+
+  // A word that turns bad while an event is open taints that event as well
+  bench.clear_observations();
+  Tables wide = tables;
+  for (int layer = 0; layer < kLayers; ++layer) wide.window[1][layer] = 60;
+  bench.configure(1, wide);
+  bench.trigger(bench.now() + 10, {0, 12}, 1, 1);
+  bench.run(10 + kSelectDelay + 8);
+  root->brn_coinc__DOT__u_tables__DOT__u_window_ram__DOT__u_ram__DOT__mem[8 + 3] ^= 0x6u;
+  bench.drain();
+  CHECK_EQ(bench.fates[std::make_pair(1, kCntReload)], 1);
+  CHECK(bench.events.empty());
+  REQUIRE(bench.logs.size() == 1);
+  CHECK_EQ(bench.logs[0].argument, uint32_t(kTableWindow));
+}
+
+TEST_CASE(fsm_recover) {
+  Bench bench;
+  bench.configure(0, uniform_tables(10, [](int) { return kRuleClassify; }));
+  auto* root = bench.dut->rootp;
+  root->__PVT__brn_coinc__DOT__g_slot__BRA__5__KET____DOT__u_slot->state_reg = 7;
+  bench.run(5);
+  REQUIRE(bench.logs.size() == 1);
+  CHECK_EQ(bench.logs[0].code, kEvFsmRecover);
+  CHECK_EQ(bench.logs[0].argument, 6u);
+  CHECK_EQ(int(bench.dut->holds_parity), 0);
+  // All 16 slots still take events
+  bench.new_phase();
+  fill_slots(bench);
+  CHECK_EQ(bench.created_count(0), kSlots);
+  bench.evt_ready = [] { return true; };
+  bench.drain();
+  CHECK_EQ(int(bench.events.size()), kSlots);
+  bench.compare_model();
+}
+
+// ---- Random traffic -----------------------------------------------------------------
+
+TEST_CASE(random_traffic) {
+  auto& rng = brn::rng();
+  Bench bench{static_cast<uint32_t>(rng())};
+  const Tables tables = random_tables(rng, 24);
+  bench.configure(0, tables);
+  bench.configure(1, tables);
+  Generator generator(bench, rng, Traffic{});
+
+  // Phases: free flow, light backpressure, stalls that fill the slots, bursts
+  bench.evt_ready = random_ready(rng, 0.9);
+  bench.fate_ready = random_ready(rng, 0.9);
+  bench.log_ready = random_ready(rng, 0.5);
+  generator.run(20000);
+  bench.evt_ready = random_ready(rng, 0.3);
+  bench.fate_ready = random_ready(rng, 0.4);
+  generator.run(20000);
+  bench.evt_ready = random_ready(rng, 0.01);
+  bench.fate_ready = random_ready(rng, 0.02);
+  generator.run(20000);
+  bench.evt_ready = random_ready(rng, 0.6);
+  bench.fate_ready = random_ready(rng, 0.6);
+  Traffic burst;
+  burst.particle_rate = 0.12;
+  burst.max_delay = 400;
+  Generator burst_generator(bench, rng, burst);
+  burst_generator.bank = generator.bank;
+  burst_generator.parity = generator.parity;
+  generator.finish();
+  burst_generator.run(20000);
+  burst_generator.finish();
+  bench.drain();
+
+  std::printf("  random_traffic: %zu events, %d fates, %d dead-time, %d tracker triggers, %d lost\n",
+              bench.events.size(), bench.fate_count(kCntVeto) + bench.fate_count(kCntPileup) +
+              bench.fate_count(kCntReload) + bench.fate_count(kCntNocoinc),
+              bench.created_count(1), bench.model.tracker_triggers, bench.model.lost_triggers);
+  CHECK_GT(bench.created_count(1), 10);
+  CHECK_GT(bench.model.lost_triggers, 0);
+  CHECK_GT(int(bench.events.size()), 200);
+  bench.compare_model();
+}
+
+TEST_CASE(reset_mid_traffic) {
+  auto& rng = brn::rng();
+  Bench bench;
+  const Tables tables = random_tables(rng, 16);
+  bench.configure(0, tables);
+  bench.configure(1, tables);
+  bench.evt_ready = random_ready(rng, 0.5);
+  bench.fate_ready = random_ready(rng, 0.5);
+  Generator generator(bench, rng, Traffic{});
+  generator.run(5000);
+
+  // Reset with events held, then a trigger and a write in the first tick after it
+  CHECK(bench.dut->holds_parity != 0);
+  bench.reset(3);
+  bench.clear_observations();
+  CHECK_EQ(int(bench.dut->holds_parity), 0);
+  CHECK_EQ(int(bench.dut->init_done), 0);
+  bench.trigger(bench.now(), {0, 12}, 1, 0);
+  bench.cfg_write(1, kTableWindow, 2, 7);
+  bench.model.tables = Tables{};
+  bench.step();
+  CHECK_EQ(int(bench.dut->cfg_wr_ready), 0);
+  bench.run_until_init();
+  bench.drain();
+  CHECK_EQ(bench.fate_count(kCntNocoinc), 1);
+  CHECK(bench.events.empty());
+  bench.compare_model();
+
+  // After the configuration is written again, traffic runs as before
+  bench.new_phase();
+  bench.configure(0, tables);
+  bench.configure(1, tables);
+  Generator after(bench, rng, Traffic{});
+  after.run(8000);
+  after.finish();
+  bench.drain();
+  CHECK_GT(int(bench.events.size()), 20);
+  bench.compare_model();
+}
+
+TEST_CASE(cfg_other_bank_during_traffic) {
+  auto& rng = brn::rng();
+  Bench bench;
+  const Tables first = random_tables(rng, 20);
+  bench.configure(0, first);
+  bench.configure(1, first);
+  bench.evt_ready = random_ready(rng, 0.8);
+  bench.fate_ready = random_ready(rng, 0.8);
+
+  // Bank 0 traffic while bank 1 is rewritten over and over
+  Traffic traffic;
+  traffic.only_bank = 0;
+  Generator generator(bench, rng, traffic);
+  Tables second = first;
+  for (int round = 0; round < 20; ++round) {
+    Tables fresh = random_tables(rng, 30);
+    for (int layer = 0; layer < kLayers; ++layer) {
+      second.window[1][layer] = fresh.window[1][layer];
+      bench.cfg_write(1, kTableWindow, layer, fresh.window[1][layer]);
+    }
+    for (int word = 0; word < 4; ++word) {
+      second.rule[1][word] = fresh.rule[1][word];
+      bench.cfg_write(1, kTableRule, word, fresh.rule[1][word]);
+    }
+    bench.cfg_write(1, kTableWindow, 6 + (round & 1), uint32_t(rng()));  // reserved word
+    bench.cfg_write(1, kTableRule, 200, uint32_t(rng()));                // past the table end
+    generator.run(500);
+  }
+  generator.finish();
+  bench.drain();
+  bench.compare_model();
+
+  // Then bank 1 traffic on the last tables written
+  bench.new_phase();
+  for (int layer = 0; layer < kLayers; ++layer) bench.model.tables.window[1][layer] = second.window[1][layer];
+  for (int word = 0; word < 4; ++word) bench.model.tables.rule[1][word] = second.rule[1][word];
+  traffic.only_bank = 1;
+  Generator later(bench, rng, traffic);
+  later.run(6000);
+  later.finish();
+  bench.drain();
+  CHECK_GT(int(bench.events.size()) + bench.fate_count(kCntNocoinc), 20);
+  bench.compare_model();
+}
+
+int main(int argc, char** argv) { return brn::run(argc, argv); }
