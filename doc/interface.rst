@@ -556,10 +556,12 @@ first rule that applies.
    Order Counter        Rule
    ===== ============== ========================================================================
    1     RELOAD         the bank of the tag is not usable (no image, safe set, marked bad), a member is settle-flagged,
-                        or the event reaches a full queue while the classifier is paused
+                        a rule or window word of the bank read uncorrectable, a member result is still missing
+                        12,288 ticks after ``t0``, or the event reaches a full queue while the classifier is paused
    2     VETO           the rule is veto
    3     PILEUP         a member is flagged pile-up, or a channel fired twice in the event
-   4     DEADTIME       overflow tracker, or a full queue while the classifier is not paused
+   4     DEADTIME       overflow tracker (whether its rule is classify or veto), or a full queue while the
+                        classifier is not paused
    5     RELOAD         an uncorrectable network or table word was read for the event, the bank's
                         ENABLE is 0, or the bank was marked bad while the event was queued
    6     AMBIGUOUS      winning score minus runner-up below MARGIN
@@ -801,6 +803,8 @@ settled where the sections above leave a choice. They bind as much as the rest o
 document.
 
 .. include:: spec/sys.rst
+
+.. include:: spec/coinc.rst
 
 .. include:: spec/cfg.rst
 
