@@ -1,0 +1,146 @@
+Ingress details
+---------------
+
+``brn_ingress`` takes the four ADC streams, splits them into sixteen channels and runs
+the baseline and fast trigger of the Ingress section on every sample. Each of the four
+lanes serves the four channels of its stream in slot order, and the per-channel state is
+kept in small flop arrays indexed by the slot. The samples leave on the sample link to the
+shaper and the triggers on the trigger link, both exactly four ticks after the sample was
+on ``adc_data``.
+
+Ports
+~~~~~
+
+The ports below are those of the module as built. Widths use the include file names.
+
+.. table:: brn_ingress ports
+
+   ================== ===== ====== ================================================================
+   Port               Dir   Width  Function
+   ================== ===== ====== ================================================================
+   clk, rst_n         in    1      clock, synchronous reset
+   adc_data           in    56     four samples, stream ``s`` in bits ``14s+13:14s``
+   adc_frame          in    1      slot 0 marker
+   local_tick         in    32     system bus
+   cur_parity         in    1      system bus
+   cur_bank           in    1      system bus
+   processing_en      in    1      system bus
+   chan_active        in    16     system bus
+   cfg_wr_valid       in    1      configuration write bus
+   cfg_wr_ready       out   1      high for table 0 once the table is initialized
+   cfg_wr_bank        in    1
+   cfg_wr_table       in    4
+   cfg_wr_addr        in    13
+   cfg_wr_data        in    32
+   smp_valid          out   1      sample link to the shaper
+   smp_slot           out   2
+   smp_value          out   60     lane ``l`` in bits ``15l+14:15l``, signed
+   smp_trigger        out   4
+   smp_tag            out   34
+   trig_valid         out   4      trigger link, equal to ``smp_trigger``
+   trig_slot          out   2      equal to ``smp_slot``
+   trig_tag           out   34     equal to ``smp_tag``
+   m_log_valid        out   1      event log entry
+   m_log_ready        in    1
+   m_log_data         out   32
+   log_drop_pulse     out   1      an entry was dropped while one was waiting
+   init_done          out   1      every table memory is initialized
+   ================== ===== ====== ================================================================
+
+Timing
+~~~~~~
+
+The sample on ``adc_data`` in tick ``t`` appears on the sample and trigger links in tick
+``t + 4``, with the tag ``{cur_bank, cur_parity, local_tick}`` of tick ``t``. The latency
+is fixed and does not depend on the parameters or the frame markers. ``smp_valid`` is high
+in every tick from the fourth tick after reset on. The tag time is formed at the output as
+``local_tick - 3``, which relies on ``local_tick`` counting up by one every tick as the
+specification requires.
+
+The stages are listed below.
+
+.. table:: Ingress pipeline
+
+   ===== ===========================================================================
+   Tick  Work
+   ===== ===========================================================================
+   t     slot counter, parameter read of the slot's four channels, sample registered
+   t+1   wait for the parameters
+   t+2   parameters decoded and clamped
+   t+3   difference, trigger rules and baseline, state written back
+   t+4   outputs
+   ===== ===========================================================================
+
+Because the whole state update of a channel happens in tick ``t + 3``, a channel may
+receive samples on consecutive ticks (frame markers at unexpected slots) without any
+hazard.
+
+Parameter table
+~~~~~~~~~~~~~~~
+
+The INGRESS table is held in eight two-port ECC memories, one for each lane and word
+(THRESH and REARM in one, BASE_SHIFT, GAP and HOLD in the other). Each memory has eight
+words addressed by ``{bank, slot}``, so one read on port A in tick ``t`` returns the
+parameters of all four channels of the slot, from the bank in ``cur_bank`` of tick ``t``.
+Only the used bits are stored (28 and 24 bits). Port B takes configuration writes; the
+scrub port is present and tied off until the scrub unit is connected.
+
+A write is taken in any tick once ``init_done`` is high, whatever the read port does. A
+word written in tick ``w`` is used for samples on the port from tick ``w + 1`` on. Writes
+to addresses 32 and above are taken and ignored. ``cfg_wr_ready`` is high only while
+``cfg_wr_table`` is 0.
+
+Rules not stated in the specification
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The slot counter starts at 3 after reset, so the first tick after reset carries slot 0
+unless ``adc_frame`` says otherwise.
+
+The enable of a channel is bit ``c`` of ``chan_active`` as it was in the tick before the
+sample was on the port. ``processing_en`` is taken from the tick the sample was on the
+port.
+
+A channel that is disabled, or any channel while ``processing_en`` is low, raises no
+trigger, has ``armed`` forced to 1 and counts its hold counter down to 0. Its baseline
+follows the normal rule, so it keeps tracking while ``armed`` is set and ``h`` is 0.
+
+Until the table memories are initialized, no sample raises a trigger, ``armed`` and ``h``
+behave as on a disabled channel, and BASE_SHIFT 4 and GAP 1 are used.
+
+A seed is the baseline update of its sample, so ``v`` of a seeding sample uses ``B`` from
+before the seed. ``B`` and the difference history are 0 after reset, so the first sample
+after reset gives ``v = x`` and ``d = x``.
+
+When a parameter word of the sample's channel reads as uncorrectable, that sample raises
+no trigger and leaves ``B``, ``armed``, ``h`` and the seed state unchanged; only the
+difference history moves on. The channel stays frozen in this way until the word is
+rewritten.
+
+Event log
+~~~~~~~~~
+
+The first uncorrectable read of a table word is logged as TABLE_UE with argument 0. The
+word is not reported again until it has been rewritten. One entry can wait for
+``m_log_ready``; a report that finds an entry waiting is dropped and signalled on
+``log_drop_pulse``. ``m_log_data`` stays stable while the entry waits.
+
+Verification
+~~~~~~~~~~~~
+
+The testbench compares every output tick with a model written from the Ingress section
+and the rules above. Its cases are listed below; all pass.
+
+.. table:: Ingress test cases
+
+   ============================ =================================================================
+   Case                         Content
+   ============================ =================================================================
+   deinterleave_frames          regular frames, markers at random slots and on ten ticks in a row
+   baseline_seed_hold           seed on enable, baseline held from the trigger to the end of HOLD
+   trigger_rearm_hold_random    60,000 ticks, random parameters, bank and enable changes
+   enable_from_next_tick        enable rising with a step, and one tick before it; processing off
+   tags_of_port_tick            parity and bank changes against the tag of every sample
+   cfg_write_shadow_bank        writes into the bank not in force, other tables, bad addresses
+   table_word_uncorrectable     two planted words, log entry, drop while waiting, repair
+   reset_mid_traffic            reset under traffic, a write in the first tick after reset
+   ============================ =================================================================

@@ -1,0 +1,261 @@
+Shaper details
+--------------
+
+``brn_shaper`` holds four identical lanes. Each lane filters one sample a tick, time-shared
+over the four channels of its stream, with the exact integer trapezoid of the Shaper
+section. A lane contains its settings table, the sample delay lines, the running sums, the
+peak capture with pile-up inspection, one normalizing multiplier and a small result queue.
+Lanes do not share any resource, so results of the four lanes are independent.
+
+Ports
+~~~~~
+
+The ports below are those of the module as built.
+
+.. table:: brn_shaper ports
+
+   ================== ===== ====== ================================================================
+   Port               Dir   Width  Function
+   ================== ===== ====== ================================================================
+   clk, rst_n         in    1      clock, synchronous reset
+   smp_valid          in    1      sample link from ingress
+   smp_slot           in    2
+   smp_value          in    60     lane ``l`` in bits ``15l+14:15l``, signed
+   smp_trigger        in    4
+   smp_tag            in    34
+   cfg_wr_valid       in    1      configuration write bus
+   cfg_wr_ready       out   1      high for table 1 once every lane memory is initialized
+   cfg_wr_bank        in    1
+   cfg_wr_table       in    4
+   cfg_wr_addr        in    13
+   cfg_wr_data        in    32
+   pk_valid           out   4      result on lane ``l``
+   pk_channel         out   16     4 bits a lane, ``4l + slot``
+   pk_tag             out   136    34 bits a lane, the trigger's tag
+   pk_height          out   64     16 bits a lane
+   pk_pileup          out   4
+   pk_settle          out   4
+   m_log_valid        out   1      event log entry
+   m_log_ready        in    1
+   m_log_data         out   32
+   log_drop_pulse     out   1      an entry was dropped while one was waiting
+   init_done          out   1      every settings and delay memory is initialized
+   ================== ===== ====== ================================================================
+
+The shaper needs no system bus signal. The bank of its settings is the bank bit of each
+sample's tag, which is ``cur_bank`` of the tick the sample was on the ADC port.
+
+Pipeline
+~~~~~~~~
+
+A sample that arrives in tick ``a`` passes the stages below. Every per-channel state is
+read, updated and written back within one stage, so samples of one channel may follow
+each other on consecutive ticks.
+
+.. table:: Lane pipeline
+
+   ========= ============================================================================
+   Tick      Work
+   ========= ============================================================================
+   a         settings read from the bank in the tag
+   a+2       settings decoded
+   a+3       settings in force, restart decision, sample count, both delay reads
+   a+4       ``v[n]`` written into the v line
+   a+5       delay words decoded
+   a+6       ``v[n] - v[n-k]`` and ``v[n] - v[n-k] - u[n-l]``
+   a+7       taps masked, restart applied, ``e``, ``p`` and the channel age updated
+   a+8       ``u[n]`` written into the u line, ``M e``
+   a+9       ``r = 256 p + M e``
+   a+10      ``q`` updated
+   a+11      peak capture, pile-up and settle
+   a+12      three 16 x 16 partial products of ``Q G``
+   a+13      sum with the rounding term
+   a+14      shift and saturation
+   a+15      result queue
+   a+17      ``pk_*`` when the queue was empty
+   ========= ============================================================================
+
+A result therefore appears 17 ticks after the sample that ends it: the trigger sample
+for a result that ends at once, and sample ``nt + l`` for a completed capture. The second
+result of one sample, or a result behind others in the queue, comes one tick later per
+result ahead of it.
+
+Delay lines
+~~~~~~~~~~~
+
+The three taps of ``e[n] = v[n] - v[n-k] - v[n-l] + v[n-k-l]`` are served by two delay
+lines, because ``e[n] = u[n] - u[n-l]`` with ``u[n] = v[n] - v[n-k]``. The v line delays
+``v`` by ``k`` samples and the u line delays ``u`` by ``l`` samples. Each line takes one
+read and one write per tick, which a two-port memory with one read and one write port
+sustains at one sample a tick. Three separate lines, or three copies of one 160-sample
+line, would need a third memory per lane.
+
+.. table:: Delay memories of one lane
+
+   ======== ============== ======== ======== ================================== ===============
+   Line     Words          Data     Codeword Address                            Macro
+   ======== ============== ======== ======== ================================== ===============
+   v line   4 x 64 = 256   15 bits  21 bits  ``{slot, n mod 64}``               256 x 32
+   u line   4 x 128 = 512  16 bits  22 bits  ``{slot, n mod 128}``              512 x 32
+   ======== ============== ======== ======== ================================== ===============
+
+``n`` is the channel's sample count. Both reads of a sample are issued in tick ``a+3``,
+the v write in ``a+4`` and the u write in ``a+8``. Because ``k >= 8`` and ``l >= 12``,
+a word is written at least seven ticks before it is read, and a read and a write never
+meet on one address in one tick. The lines are not scrubbed, because every word is
+rewritten within 128 samples of its channel.
+
+A tap that reaches back before the channel's filter start is taken as 0, as the
+specification requires. The age of each channel (samples since the start, saturating at
+255) decides this in tick ``a+7``; the memory is not cleared.
+
+Arithmetic
+~~~~~~~~~~
+
+All values are exact for every input in range. The widths are listed below.
+
+.. table:: Filter widths
+
+   ========== ====== ===========================================================
+   Value      Bits   Bound
+   ========== ====== ===========================================================
+   v          15     ``|v| <= 16383``
+   u          16     ``|u| <= 32766``
+   e          17     ``|e| <= 65532``
+   p          22     ``|p| <= 2 k 16383 < 2^21``
+   M e        42     ``< 2^40``, M is 24 bits unsigned
+   r          42     ``< 2^40 + 2^29``
+   q          48     ``|q| <= 16383 (256 k l + 2 k M) < 2^46``
+   ========== ====== ===========================================================
+
+``M e`` has a stage of its own, and ``e -> p``, ``r`` and ``q`` are each one addition in
+their own stage. The height ``H = min(65535, max(0, (Q G + 2^(S-1)) >> S))`` is computed
+from ``max(Q, 0)`` (47 bits) as three 16 x 16 products, a 64-bit sum with the rounding
+term, and a shift with saturation, one stage each.
+
+The running sums ``p`` and ``q``, the sample count and the age of each channel are
+triplicated registers with voting and self-correction. The count and the age are included
+because a flipped count misaligns the taps and a flipped age masks or unmasks them, and
+either would offset the sums for good.
+
+Settings
+~~~~~~~~
+
+Each lane holds its SHAPER words 0 to 2 in three two-port ECC memories of two words, one
+per bank, and reads all three for every sample on port A. Only the used bits are stored.
+Port B takes configuration writes; address ``4l + w`` is word ``w`` of lane ``l``. Word 3
+and addresses 16 and above are taken and ignored. A word written in tick ``w`` applies to
+samples arriving from tick ``w + 1`` on. The clamped values are ``k`` = RISE in 8 to 64,
+``m`` = FLAT in 4 to 32, ``l = k + m`` and ``P = max(PILEUP_PRE, l)``.
+
+The lane keeps the settings in force, those of its last good read. A sample whose RISE,
+FLAT or PZ field differs from the settings in force restarts the lane. At a boundary that
+switches banks this is exactly the condition of the specification, because the first
+sample tagged with the new bank compares the new bank's fields with the old bank's.
+
+Restart and settle
+~~~~~~~~~~~~~~~~~~
+
+A lane restart takes effect on the sample that found the change for its own channel, and
+on the next sample of each of the other three channels. A restart of a channel clears
+``p`` and ``q`` and starts a new filter, in which taps before the start are 0. A capture
+open at the restart ends at once with height 0 and the settle flag (and the pile-up flag
+if the restart sample also triggers). A trigger on one of the first ``2k + m`` samples of
+a filter start is flagged settle.
+
+A filter start also happens at the first sample of every channel after reset. Samples
+that arrive before ``init_done`` are not filtered; a trigger on such a sample gives a result
+at once with height 0 and the settle flag.
+
+When a live tap (one that reaches a sample after the filter start) reads an uncorrectable
+delay word, the channel restarts with that sample as its first, so its tap values are
+taken as 0. When a settings word reads as uncorrectable, the lane restarts as for a
+change but keeps the settings in force. While the word stays bad every sample restarts
+the lane, so every trigger of that lane is flagged settle until the word is rewritten.
+
+Capture and pile-up
+~~~~~~~~~~~~~~~~~~~
+
+A channel holds at most one open capture with its trigger's tag, the distance from the
+trigger, the running maximum of ``q`` over ``nt + k <= n <= nt + l``, the settle flag of
+the trigger, and the trigger's NORM_GAIN and NORM_SHIFT, which are used for its height
+even if a bank switch changes them without a restart. The distance to the channel's last
+trigger is counted to 256 for the pre interval.
+
+On one sample the capture logic can end the open capture (normally, by a trigger on
+samples ``nt + 1`` to ``nt + l``, or by a restart) and also end a new trigger at once (pre
+interval pile-up). The ended capture comes first. A capture that ended normally gets its
+normalized height; every other result has height 0.
+
+Result queue
+~~~~~~~~~~~~
+
+Each lane queues its results in an eight-entry FIFO whose entries hold the one or two
+results of one sample, and sends one result a tick. Results of one lane leave in the order
+of the samples that produced them. The queue cannot overflow: every result belongs to a
+trigger, and at most one trigger arrives per lane and tick, so from the moment the queue
+becomes non-empty the results pushed exceed the results sent by at most the captures that
+were open at that moment, four, plus one. The bound checker asserts that no entry is pushed
+into a full queue and that every trigger gets one result.
+
+Event log
+~~~~~~~~~
+
+The first uncorrectable read of a settings word is logged as TABLE_UE with argument 1. The
+word is not reported again until it has been rewritten. One entry can wait for
+``m_log_ready``; a report that finds an entry waiting is dropped and signalled on
+``log_drop_pulse``. Uncorrectable delay words are not logged, and corrected words are not
+counted.
+
+Verification
+~~~~~~~~~~~~
+
+The testbench drives the sample link directly and compares every result with an integer
+model written from the Shaper section and the rules above, which computes ``e`` with the
+three taps of the specification. Its cases are listed below; all pass.
+
+.. table:: Shaper test cases
+
+   ================================== ===========================================================
+   Case                               Content
+   ================================== ===========================================================
+   accuracy_all_settings              noiseless pulses at all 57 x 29 settings, see below
+   exact_random                       60,000 ticks, noise, pile-up, random settings and bank switches
+   exact_irregular_slots              frame markers at random slots, channels on consecutive ticks
+   pileup_edges                       trigger pairs at ``P - 1``, ``P``, ``P + 1``, ``l`` and ``l + 1``
+   setting_change_settle              RISE, FLAT, PZ or only gain changed at a bank switch
+   delay_word_uncorrectable_v_line    double errors planted in a channel's v line words
+   delay_word_uncorrectable_u_line    double errors planted in a channel's u line words
+   four_lanes_one_tick                triggers on all four lanes in one tick
+   reset_mid_traffic                  reset under traffic, writes in the first tick after reset
+   running_sum_upset                  40 single-copy flips of ``p``, ``q``, count and age
+   table_word_uncorrectable           double error in a PZ word, log entry, repair
+   ================================== ===========================================================
+
+The accuracy case sends two pulses on each channel at every RISE and FLAT setting, four
+settings at a time, with a decay between 12 and 64 samples, a rise time constant of 0.3
+to 1.5 samples, amplitudes of 50 to 12,000 codes and a normalization that maps the flat
+top to about four times the amplitude. The reference is the same filter in double
+precision with ``M = PZ / 256``, the same window, and ``H = Q G / 2^S`` as a real number,
+fed with the same samples. The figures measured are given below.
+
+.. table:: Peak height against the double-precision filter
+
+   =========================================== ============ =========== ===========
+   Reference input                             Pulses       RMS (LSB)   Max (LSB)
+   =========================================== ============ =========== ===========
+   same samples (the requirement)              13,248       0.288       0.500
+   pulse before ADC rounding (information)     13,248       0.539       2.457
+   =========================================== ============ =========== ===========
+
+Because the integer filter is exact, the first figure is the rounding of the final shift
+alone. The second includes the rounding of the samples to integer codes, which belongs to
+the ADC rather than to the filter.
+
+Limitations
+~~~~~~~~~~~
+
+A single upset in a pipeline register between the delay memories and the running sums
+(ticks ``a+5`` to ``a+9``) lasts one sample but offsets that channel's ``p`` or ``q`` until
+the next restart, because the recursion keeps every error. Only the running state is
+triplicated.
