@@ -208,7 +208,7 @@ pending, and in the tick of a created pulse of ``p``.
    last join of an event                            trigger time ``t0 + Wmax``
    created pulse, all results in early              tick ``t0 + Wmax + L + 6``
    event or fate valid, no output backpressure      tick ``t0 + Wmax + L + 7``
-   created pulse after the last result on port, tick r tick ``r + 6`` at the earliest
+   created pulse, last result on port in tick r     tick ``r + 6`` at the earliest
    result time-out                                  close issued from tick ``t0 + 12,288 + L + 2``
    ================================================ ===========================================
 
