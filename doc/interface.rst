@@ -305,7 +305,7 @@ until uploads are built.
    ====== ============ ============ ==================================================================
    0x01   REBOOT       --           boot A, else B, into the shadow bank for the next boundary; refused while CFG_BUSY
    0x10   RAIL_CLEAR   rail 0 to 3  re-arm a rail turned off for good; refused if the rail is not off for good
-   0x11   RAIL_NOTICE  rail 0 to 3  announce a load step of ``value[11:0]`` codes on the rail (mask window starts)
+   0x11   RAIL_NOTICE  rail 0 to 3  announce a signed load step of ``value[11:0]`` codes on the rail (mask window starts)
    ====== ============ ============ ==================================================================
 
 Any other opcode, or an argument out of range, is refused.
@@ -670,7 +670,7 @@ with 8 fractional bits). A commanded load step on a rail is a change of ``rail_e
 that rail, a change of any ``chan_en`` bit in the rail's ``RAIL_CHMASK``, or a
 RAIL_NOTICE. Its expected step ``X`` is RAIL_ON_STEP at rail turn-on, the sum of
 ``CHAN_STEP`` of the channels switched on (negative for channels switched off), or the
-notice's value. While a mask window (RAIL_MASK_TIME us after the step) or SETTLE runs,
+notice's value (signed, -2048 to 2047). While a mask window (RAIL_MASK_TIME us after the step) or SETTLE runs,
 the reference ``R`` is the baseline held from before the step (0 at turn-on) plus the
 sum of expected steps outstanding, the baseline is not updated, and a sample is over
 threshold when ``i > R + RAIL_TOL + RAIL_DELTA``. When the window ends, the mean of the
@@ -680,7 +680,8 @@ next 16 samples is accepted as the new baseline only if it lies within RAIL_TOL 
 Three consecutive over-threshold samples of one rail trip it. ``rail_en`` of that rail
 goes low at most 4 ticks after the tick with the strobe of the third sample, so at most
 132 ticks after the first. After RAIL_HOLDOFF ms the rail re-powers (SETTLE, then
-ACQUIRE with ``R`` = the pre-trip baseline plus RAIL_ON_STEP). When a trip is the third
+ACQUIRE with ``R`` = the pre-trip baseline plus any expected steps not yet absorbed;
+RAIL_ON_STEP is not added again, because the pre-trip baseline already holds it). When a trip is the third
 within RAIL_WINDOW seconds (counted in second ticks), the rail goes to DEAD, its
 ``RAIL_CHMASK`` channels enter ``LATCHUP_MASK`` from the next tick, and the log entry
 ``RAIL_PERM_OFF`` is written. RAIL_CLEAR returns a DEAD rail to OFF and clears its
@@ -807,6 +808,8 @@ document.
 .. include:: spec/coinc.rst
 
 .. include:: spec/cfg.rst
+
+.. include:: spec/sel.rst
 
 .. include:: spec/feat.rst
 
