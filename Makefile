@@ -174,6 +174,18 @@ sim:
 	+@$(MAKE) --no-print-directory --output-sync=target $(addprefix record-sim-,$(ALL_TESTS))
 	@python3 scripts/test_summary.py --dir $(RESULTS)/sim --known $(KNOWN_FAILS) $(ALL_TESTS)
 
+# ---- Formal proofs ----------------------------------------------------------
+
+# Each dv/formal/*/formal.mk adds a target to FORMAL_TARGETS that fails unless
+# the prover reports a pass.
+FORMAL_TARGETS :=
+-include $(sort $(wildcard dv/formal/*/formal.mk))
+
+.PHONY: formal
+formal: $(FORMAL_TARGETS)
+	@test -n "$(strip $(FORMAL_TARGETS))" || { echo "error: no proof is registered"; exit 1; }
+	@echo "formal passed: $(FORMAL_TARGETS)"
+
 # ---- Mutants ----------------------------------------------------------------
 
 .PHONY: mutants

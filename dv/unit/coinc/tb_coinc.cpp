@@ -562,7 +562,7 @@ TEST_CASE(fsm_recover) {
   bench.run(5);
   REQUIRE(bench.logs.size() == 1);
   CHECK_EQ(bench.logs[0].code, kEvFsmRecover);
-  CHECK_EQ(bench.logs[0].argument, 6u);
+  CHECK_EQ(bench.logs[0].argument, 7u);
   CHECK_EQ(int(bench.dut->holds_parity), 0);
   // All 16 slots still take events
   bench.new_phase();

@@ -15,13 +15,13 @@
 
 namespace {
 
-constexpr int kSources = 6;
+constexpr int kSources = 9;
 constexpr uint32_t kTypeHist = 1;
 constexpr uint32_t kTypeLog = 4;
 constexpr uint32_t kHistPayload = 74;
 constexpr uint32_t kLogOverflow = 0xFF;
 constexpr uint32_t kFsmRecover = 0x05;
-constexpr uint32_t kTlmUnitCode = 6;
+constexpr uint32_t kTlmUnitCode = 9;
 constexpr int kLogDepth = 32;
 constexpr int kTablePrescale = 7;
 

@@ -1,0 +1,26 @@
+// ============================================================================
+// brn_checkers.f : bound assertion checkers
+// ============================================================================
+rtl/checkers/brn_fifo_checker.sv
+rtl/checkers/brn_ecc_ram_checker.sv
+rtl/checkers/brn_lib_bind.sv
+rtl/checkers/brn_ingress_checker.sv
+rtl/checkers/brn_ingress_bind.sv
+rtl/checkers/brn_shaper_checker.sv
+rtl/checkers/brn_shaper_bind.sv
+rtl/checkers/brn_coinc_checker.sv
+rtl/checkers/brn_coinc_bind.sv
+rtl/checkers/brn_feat_checker.sv
+rtl/checkers/brn_feat_bind.sv
+rtl/checkers/brn_bnn_checker.sv
+rtl/checkers/brn_bnn_bind.sv
+rtl/checkers/brn_hist_checker.sv
+rtl/checkers/brn_hist_bind.sv
+rtl/checkers/brn_tlm_checker.sv
+rtl/checkers/brn_tlm_bind.sv
+rtl/checkers/brn_cfg_checker.sv
+rtl/checkers/brn_cfg_bind.sv
+rtl/checkers/brn_sel_checker.sv
+rtl/checkers/brn_sel_bind.sv
+rtl/checkers/brn_sys_checker.sv
+rtl/checkers/brn_sys_bind.sv

@@ -1,0 +1,16 @@
+// ============================================================================
+// brn_top.f : simulation file list of the whole block
+// ============================================================================
++incdir+rtl/include
+-f rtl/lib/lib.f
+-f rtl/ingress/ingress.f
+-f rtl/shaper/shaper.f
+-f rtl/coinc/coinc.f
+-f rtl/feat/feat.f
+-f rtl/bnn/bnn.f
+-f rtl/hist/hist.f
+-f rtl/tlm/tlm.f
+-f rtl/cfg/cfg.f
+-f rtl/sel/sel.f
+-f rtl/sys/sys.f
+rtl/top/brn_top.v
