@@ -196,7 +196,9 @@ of the samples that produced them. The queue cannot overflow: every result belon
 trigger, and at most one trigger arrives per lane and tick, so from the moment the queue
 becomes non-empty the results pushed exceed the results sent by at most the captures that
 were open at that moment, four, plus one. The bound checker asserts that no entry is pushed
-into a full queue and that every trigger gets one result.
+into a full queue, that no result appears without a trigger, and that no trigger is still
+without a result 40 ticks after every channel of the lane has had 97 samples since its
+last trigger.
 
 Event log
 ~~~~~~~~~
@@ -226,7 +228,7 @@ three taps of the specification. Its cases are listed below; all pass.
    setting_change_settle              RISE, FLAT, PZ or only gain changed at a bank switch
    delay_word_uncorrectable_v_line    double errors planted in a channel's v line words
    delay_word_uncorrectable_u_line    double errors planted in a channel's u line words
-   four_lanes_one_tick                triggers on all four lanes in one tick
+   four_lanes_one_tick                triggers on all four lanes in one tick, result latency
    reset_mid_traffic                  reset under traffic, writes in the first tick after reset
    running_sum_upset                  40 single-copy flips of ``p``, ``q``, count and age
    table_word_uncorrectable           double error in a PZ word, log entry, repair

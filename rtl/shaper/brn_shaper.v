@@ -1,0 +1,125 @@
+// ============================================================================
+// brn_shaper.v : four trapezoidal shaper lanes with peak capture
+// ============================================================================
+
+`include "brn_defs.vh"
+
+module brn_shaper (
+    input  wire                                        clk,
+    input  wire                                        rst_n,
+    // Samples from ingress
+    input  wire                                        smp_valid,
+    input  wire [                     `BRN_LANE_W-1:0] smp_slot,
+    input  wire [`BRN_NUM_LANES*(`BRN_SAMPLE_W+1)-1:0] smp_value,
+    input  wire [                  `BRN_NUM_LANES-1:0] smp_trigger,
+    input  wire [                      `BRN_TAG_W-1:0] smp_tag,
+    // Configuration writes
+    input  wire                                        cfg_wr_valid,
+    output wire                                        cfg_wr_ready,
+    input  wire                                        cfg_wr_bank,
+    input  wire [                `BRN_CFG_TABLE_W-1:0] cfg_wr_table,
+    input  wire [                 `BRN_CFG_ADDR_W-1:0] cfg_wr_addr,
+    input  wire [                 `BRN_CFG_DATA_W-1:0] cfg_wr_data,
+    // Results to coincidence
+    output wire [                  `BRN_NUM_LANES-1:0] pk_valid,
+    output wire [   `BRN_NUM_LANES*`BRN_CHANNEL_W-1:0] pk_channel,
+    output wire [       `BRN_NUM_LANES*`BRN_TAG_W-1:0] pk_tag,
+    output wire [    `BRN_NUM_LANES*`BRN_HEIGHT_W-1:0] pk_height,
+    output wire [                  `BRN_NUM_LANES-1:0] pk_pileup,
+    output wire [                  `BRN_NUM_LANES-1:0] pk_settle,
+    // Event log
+    output wire                                        m_log_valid,
+    input  wire                                        m_log_ready,
+    output wire [                `BRN_LOG_W_ENTRY-1:0] m_log_data,
+    output wire                                        log_drop_pulse,
+    output wire                                        init_done
+);
+
+  localparam LANES = `BRN_NUM_LANES;
+  localparam VALUE_W = `BRN_SAMPLE_W + 1;
+  localparam TAG_W = `BRN_TAG_W;
+  localparam HEIGHT_W = `BRN_HEIGHT_W;
+  localparam CHANNEL_W = `BRN_CHANNEL_W;
+  localparam TABLE_ENTRIES = 16;
+  localparam [`BRN_LOG_W_ENTRY-1:0] LOG_ENTRY = {
+    `BRN_EV_TABLE_UE, {(`BRN_LOG_ARG_W - `BRN_CFG_TABLE_W) {1'b0}}, `BRN_TABLE_SHAPER
+  };
+
+  // ---- Write decode ------------------------------------------------------------------
+
+  // Address 4l + w is word w of lane l. Word 3 and addresses past 15 are dropped.
+  wire             table_hit = (cfg_wr_table == `BRN_TABLE_SHAPER);
+  wire             write = cfg_wr_valid && table_hit && (cfg_wr_addr < TABLE_ENTRIES);
+  wire [LANES-1:0] lane_init;
+  wire [LANES-1:0] lane_ue_report;
+
+  assign cfg_wr_ready = table_hit && init_done;
+  assign init_done    = &lane_init;
+
+  // ---- Lanes -------------------------------------------------------------------------
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      localparam [1:0] LANE_ID = lane;
+
+      wire [1:0] result_slot;
+
+      brn_shaper_lane u_lane (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .init_done (lane_init[lane]),
+          .in_valid  (smp_valid),
+          .in_slot   (smp_slot),
+          .in_value  (smp_value[lane*VALUE_W+:VALUE_W]),
+          .in_trigger(smp_trigger[lane]),
+          .in_tag    (smp_tag),
+          .wr_valid  (write && (cfg_wr_addr[3:2] == LANE_ID)),
+          .wr_bank   (cfg_wr_bank),
+          .wr_word   (cfg_wr_addr[1:0]),
+          .wr_data   (cfg_wr_data),
+          .ue_report (lane_ue_report[lane]),
+          .pk_valid  (pk_valid[lane]),
+          .pk_slot   (result_slot),
+          .pk_tag    (pk_tag[lane*TAG_W+:TAG_W]),
+          .pk_height (pk_height[lane*HEIGHT_W+:HEIGHT_W]),
+          .pk_pileup (pk_pileup[lane]),
+          .pk_settle (pk_settle[lane])
+      );
+
+      assign pk_channel[lane*CHANNEL_W+:CHANNEL_W] = {LANE_ID, result_slot};
+    end
+  endgenerate
+
+  // ---- Event log -------------------------------------------------------------------------
+
+  // One entry waits for the log port, and a report that finds it waiting is dropped
+  reg log_valid_reg;
+  reg log_valid_next;
+  reg log_drop_reg;
+  reg log_drop_next;
+
+  always @* begin
+    log_valid_next = log_valid_reg && !m_log_ready;
+    log_drop_next  = 1'b0;
+    if (|lane_ue_report) begin
+      if (log_valid_next) log_drop_next = 1'b1;
+      else log_valid_next = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      log_valid_reg <= 1'b0;
+      log_drop_reg  <= 1'b0;
+    end else begin
+      log_valid_reg <= log_valid_next;
+      log_drop_reg  <= log_drop_next;
+    end
+  end
+
+  assign m_log_valid    = log_valid_reg;
+  assign m_log_data     = LOG_ENTRY;
+  assign log_drop_pulse = log_drop_reg;
+
+endmodule
