@@ -5,6 +5,7 @@
 #ifndef BRN_TEST_RUNNER_H
 #define BRN_TEST_RUNNER_H
 
+#include <cerrno>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -140,6 +141,9 @@ inline std::vector<std::shared_ptr<VerilatedContext>>& contexts() {
 // A failed assertion, $error or $stop marks the context instead of ending the
 // process, so the runner fails only the current test.
 inline std::shared_ptr<VerilatedContext> make_context() {
+  // The simulator reads errno after parsing a plusarg, so a stale value left by a
+  // math underflow would reject the random-reset option.
+  errno = 0;
   auto context = std::make_shared<VerilatedContext>();
   context->commandArgs(plus_argc(), plus_argv());
   context->fatalOnError(false);
