@@ -805,6 +805,10 @@ document.
 
 .. include:: spec/sys.rst
 
+.. include:: spec/ingress.rst
+
+.. include:: spec/shaper.rst
+
 .. include:: spec/coinc.rst
 
 .. include:: spec/cfg.rst
