@@ -65,7 +65,7 @@ Event links
    smp_slot                         2                             slot, channel of lane l is 4l + slot
    smp_value                        60                            lane l in bits 15l+14:15l, signed ``v``
    smp_trigger                      4                             lane l triggered on this sample
-   smp_tag                          34                            tag of this tick's samples
+   smp_tag                          34                            tag of this tick's samples; the shaper takes its bank from it
    trig_valid                       4      ingress to coinc, hist channel trigger on lane l (same tick as smp)
    trig_slot                        2
    trig_tag                         34
@@ -147,6 +147,8 @@ Configuration, banks and the classifier
    activate_ready                     1      sys to cfg: the forced boundary has happened
    swap_set_valid, swap_clear_valid   1, 1   cfg to sys: set or clear the pending swap to the shadow bank
    reboot_req                         1      sys to cfg: REBOOT command or watchdog expiry (pulse)
+   boot_done_pulse                    1      cfg to sys: a boot or stage ended (IRQ BOOT_DONE)
+   weight_ue_pulse                    1      bnn to sys: an uncorrectable network or table word was read (IRQ WEIGHT_UE)
    cfg_busy                           1      cfg to sys: a flash sequence runs
    boot_status                        10     cfg to sys: BOOT_STATUS bits 9:0
    spi_div, flash_timeout             4, 16  sys to cfg: registers
@@ -172,7 +174,9 @@ Event log and activity
 
 Each unit that logs has ``m_log_valid``, ``m_log_ready`` and ``m_log_data`` (32). The
 telemetry unit takes ``BRN_NUM_LOG_SOURCES`` of them, in source order of the include
-file, with fixed priority to the lowest source. A unit that cannot hand over an entry
+file (system, configuration, latch-up supervisor, histogram, classifier, ingress,
+shaper, coincidence, scrub), with fixed priority to the lowest source. The ACTIVATE
+entry is written by the system unit in the forced-boundary tick. A unit that cannot hand over an entry
 keeps at most one waiting and counts the rest as dropped (``log_drop_pulse`` to sys).
 
 ``brn_sys`` owns one clock gate for each of feat, bnn, hist, tlm and cfg (gate order
