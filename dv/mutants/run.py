@@ -15,6 +15,12 @@ from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "waiver"]
+EQUIVALENT = "equivalent:"
+
+
+def is_equivalent(row):
+    """A survivor whose note records a proof that no port can tell it apart."""
+    return row["waiver"].strip().startswith(EQUIVALENT)
 MAX_WAIVERS = 2
 
 
@@ -41,7 +47,7 @@ def read_table(path):
         rows.append(row)
     ids = [row["id"] for row in rows]
     problems += [f"{path}: id {name} used twice" for name in sorted({i for i in ids if ids.count(i) > 1})]
-    waived = [row["id"] for row in rows if row["waiver"].strip()]
+    waived = [row["id"] for row in rows if row["waiver"].strip() and not is_equivalent(row)]
     if len(waived) > MAX_WAIVERS:
         problems.append(f"{path}: {len(waived)} waivers, at most {MAX_WAIVERS}: {' '.join(waived)}")
     return rows, problems
@@ -187,7 +193,12 @@ def mutant(row, args, limits):
     if state == "failed":
         result = ("killed", "")
     else:
-        result = ("waived", row["waiver"]) if row["waiver"].strip() else ("survived", "")
+        if is_equivalent(row):
+            result = ("equivalent", row["waiver"])
+        elif row["waiver"].strip():
+            result = ("waived", row["waiver"])
+        else:
+            result = ("survived", "")
     if not args.keep:
         shutil.rmtree(work / "build", ignore_errors=True)
     return (row,) + result
@@ -251,7 +262,7 @@ def main():
         counts[state] = counts.get(state, 0) + 1
     print()
     print("mutants: " + ", ".join(f"{count} {state}" for state, count in sorted(counts.items())))
-    bad = [row["id"] for row, state, _ in results if state not in ("killed", "waived")]
+    bad = [row["id"] for row, state, _ in results if state not in ("killed", "waived", "equivalent")]
     if bad:
         print(f"error: not killed: {' '.join(bad)}")
         return 1

@@ -411,6 +411,43 @@ TEST_CASE(slots_full_tracker) {
   bench.compare_model();
 }
 
+// The tracker, its close record and the created pulse hold the parity without a gap
+TEST_CASE(tracker_holds_parity) {
+  for (int parity = 0; parity < 2; ++parity) {
+    Bench bench;
+    Tables tables = uniform_tables(10, [](int pattern) { return (pattern & 0x0F) ? kRuleClassify : kRuleNone; });
+    tables.window[0][5] = 2;
+    bench.configure(0, tables);
+    bench.fate_ready = [] { return false; };
+    fill_slots(bench, 0, 1 - parity);
+    REQUIRE((bench.dut->holds_parity >> parity & 1) == 0);
+
+    const uint32_t particle = bench.now() + 10;
+    bench.trigger(particle, {0, 8}, 0, parity);
+    bench.trigger(particle + 1, {13}, 0, parity);
+    int rises = 0, high_ticks = 0;
+    bool held = false, held_at_created = false;
+    for (int index = 0; index < 80; ++index) {
+      bench.step();
+      const bool now_held = (bench.dut->holds_parity >> parity & 1) != 0;
+      if (now_held && !held) ++rises;
+      if (now_held) ++high_ticks;
+      if (bench.dut->created_valid && bench.dut->created_parity == parity) held_at_created = now_held;
+      held = now_held;
+    }
+    CHECK_EQ(bench.created[std::make_pair(parity, 1)], 1);
+    CHECK(held_at_created);
+    CHECK_EQ(rises, 1);
+    CHECK_GT(high_ticks, 2);
+    CHECK(!held);
+
+    bench.evt_ready = [] { return true; };
+    bench.fate_ready = [] { return true; };
+    bench.drain();
+    bench.compare_model();
+  }
+}
+
 TEST_CASE(split_particle) {
   Bench bench;
   bench.configure(0, uniform_tables(10, [](int pattern) { return (pattern & 0x0F) ? kRuleClassify : kRuleNone; }));

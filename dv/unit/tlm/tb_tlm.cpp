@@ -630,6 +630,29 @@ TEST_CASE(reset_mid_packet) {
   env.check_log_packets();
 }
 
+// A drop count flipped to nonzero in an idle unit keeps the clock requested
+// until its LOG_OVERFLOW entry has left in a packet.
+TEST_CASE(drop_count_upset) {
+  Env env;
+  env.tready_rate = 1.0;
+  start(env);
+  env.dut->log_en = 1;
+  env.run(20);
+  REQUIRE(env.dut->busy == 0);
+
+  const uint32_t flipped = 0x000040;
+  env.root->brn_tlm__DOT__u_log__DOT__drop_count_reg = flipped;
+  env.dut->eval();
+  CHECK_EQ(int{env.dut->busy}, 1);
+  env.run_until_idle(2000);
+  REQUIRE(env.packets.size() == 1u);
+  env.check_framing();
+  const Packet& packet = env.packets[0];
+  CHECK_EQ(packet.words[0] >> 24, kTypeLog);
+  CHECK_EQ(packet.words[0] & 0xFFFF, 3u);
+  CHECK_EQ(packet.words[4], kLogOverflow << 24 | flipped);
+}
+
 // An illegal packetizer state returns to idle and logs FSM_RECOVER.
 TEST_CASE(fsm_recover) {
   Env env;
