@@ -304,6 +304,58 @@ TEST_CASE(request_in_first_cycle_after_reset) {
   CHECK(bench.pin_errors.empty());
 }
 
+// Nothing has been loaded, logged or dropped in the first ticks after a reset.
+void check_quiet_after_reset(Bench& bench, const char* when) {
+  bench.reset();
+  const uint64_t drops_before = bench.log_drops;
+  for (int tick = 0; tick < 16; ++tick) {
+    const Vbrn_cfg& dut = bench.dut();
+    if (dut.log_drop_pulse || dut.m_log_valid || dut.rec_wr_valid || dut.cfg_wr_valid || dut.activate_valid ||
+        dut.swap_set_valid || dut.swap_clear_valid || dut.boot_done_pulse || dut.reload_done_valid) {
+      FAIL_CHECK(when << ": tick " << tick << " after reset shows drop " << int(dut.log_drop_pulse) << " log "
+                      << int(dut.m_log_valid) << " record " << int(dut.rec_wr_valid) << " write "
+                      << int(dut.cfg_wr_valid) << " activate " << int(dut.activate_valid) << " swap "
+                      << int(dut.swap_set_valid) << int(dut.swap_clear_valid) << " done "
+                      << int(dut.boot_done_pulse) << int(dut.reload_done_valid));
+    }
+    CHECK_EQ(uint32_t(dut.boot_status), uint32_t{0});
+    CHECK(dut.cfg_busy);
+    CHECK(dut.spi_cs_n);
+    bench.step();
+  }
+  CHECK_EQ(bench.log_drops, drops_before);
+}
+
+TEST_CASE(no_spurious_outputs_after_reset) {
+  Bench bench;
+  const auto image_a = make_image(0x0A0A, 57);
+  const auto image_b = make_image(0x0B0B, 58);
+  load_flash(bench, image_a, image_b);
+
+  // From the random power-on state
+  check_quiet_after_reset(bench, "power-on");
+
+  // In the middle of the image read, with writes held
+  bench.write_ready_chance = 0.1;
+  REQUIRE(bench.run_until([&] { return bench.writes.size() > 40 && bench.dut().cfg_wr_valid; }, 2000000));
+  check_quiet_after_reset(bench, "during boot");
+
+  // With an entry waiting that the log never takes
+  bench.write_ready_chance = 1.0;
+  bench.log_ready_chance   = 0.0;
+  REQUIRE(bench.run_until([&] { return bench.dut().m_log_valid; }, 2000000));
+  bench.run(50);
+  check_quiet_after_reset(bench, "log entry waiting");
+
+  // The boot then runs normally and drops nothing.
+  bench.log_ready_chance = 1.0;
+  bench.logs.clear();
+  REQUIRE(bench.wait_boot());
+  CHECK_EQ(bench.dut().boot_status, boot_status(1, 0, false));
+  check_log(bench.logs, {{kLogBootGood, good_arg(brn::kSourceA, 0x0A0A)}});
+  CHECK_EQ(bench.log_drops, uint64_t{0});
+}
+
 void run_divider(int div) {
   Bench bench(60000000);
   const auto image_a = make_image(0x0A0A, 60 + div);
@@ -572,6 +624,54 @@ TEST_CASE(region_reload_safe_bank_fails) {
   REQUIRE(bench.wait_idle());
   CHECK_EQ(bench.flash().commands()[commands_before].opcode, 0x05);
   CHECK(bench.swap_sets.empty());
+}
+
+TEST_CASE(region_reload_flash_timeout) {
+  Bench bench;
+  const auto image_a = make_image(0x0101, 171);
+  const auto image_b = make_image(0x0202, 172);
+  boot_good(bench, image_a, image_b);
+
+  // The flash stays busy from here on, so both attempts and the stage of B time out.
+  bench.dut().flash_timeout = 1;
+  bench.flash().set_busy_until(~uint64_t{0});
+  const std::size_t writes_before   = bench.writes.size();
+  const std::size_t commands_before = bench.flash().commands().size();
+  bench.logs.clear();
+  bench.request_reload(0, 6);
+  bench.step();
+  REQUIRE(bench.run_until([&] { return !bench.reload_results.empty(); }, 400000));
+  CHECK(bench.reload_results == std::vector<bool>({false}));
+  check_last_record(bench, 0, brn::kSourceA, 0x0101, true, true);
+
+  // Each attempt gives up 65,536 ticks after its first poll.
+  const auto timeouts = bench.logs_with(kLogTimeout);
+  REQUIRE(timeouts.size() == 2);
+  REQUIRE(bench.flash().commands().size() > commands_before);
+  const uint64_t first_poll = bench.flash().commands()[commands_before].start_tick;
+  CHECK_GE(timeouts[0].tick - first_poll, uint64_t{65536});
+  CHECK_LE(timeouts[0].tick - first_poll, uint64_t{65536 + 400});
+  CHECK_GE(timeouts[1].tick - timeouts[0].tick, uint64_t{65536});
+  CHECK_LE(timeouts[1].tick - timeouts[0].tick, uint64_t{65536 + 400});
+
+  // B alone is staged into bank 1 and times out as well, so nothing is swapped.
+  REQUIRE(bench.wait_idle());
+  check_log(bench.logs, {{kLogTimeout, 0},
+                         {kLogTimeout, 0},
+                         {kLogImageBad, bad_arg(brn::kSourceA, 5)},
+                         {kLogTimeout, 0},
+                         {kLogImageBad, bad_arg(brn::kSourceB, 5)}});
+  CHECK(bench.reload_results == std::vector<bool>({false}));
+  CHECK_EQ(bench.swap_clears.size(), std::size_t{1});
+  CHECK(bench.swap_sets.empty());
+  check_last_record(bench, 1, brn::kSourceNone, 0, false, false);
+  CHECK_EQ(bench.dut().boot_status, boot_status(0, 5, false));
+  CHECK_EQ(bench.writes.size(), writes_before);
+  for (std::size_t index = commands_before; index < bench.flash().commands().size(); ++index) {
+    CHECK_EQ(bench.flash().commands()[index].opcode, 0x05);
+  }
+  CHECK_EQ(bench.log_drops, uint64_t{0});
+  check_spi_timing(bench, 1, false);
 }
 
 // ---- Illegal state ---------------------------------------------------------------------------
