@@ -25,7 +25,8 @@ module brn_tmr_reg #(
 
   // ---- Voter ---------------------------------------------------------------
 
-  (* keep = "true", dont_touch = "true" *)
+  // The voter may be buffered, so it keeps its name but not its cells
+  (* keep = "true" *)
   wire [WIDTH-1:0] vote = (copy_a_reg & copy_b_reg) | (copy_b_reg & copy_c_reg) |
       (copy_a_reg & copy_c_reg);
 
