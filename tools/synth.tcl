@@ -68,9 +68,13 @@ foreach folder $includes { lappend read_options -include $folder }
 foreach define $defines { lappend read_options -define $define }
 read_rtl {*}$read_options {*}$sources
 set_design_rules -same_polarity
+set_reset_inputs rst_n
 read_sdc $sdc_file
 
-synthesize
+# The build aims at 12 ns because the pre-repair timing that the make gate reads is
+# about 4 ns more pessimistic than the layout estimate; every report still times
+# the netlist against the 15.625 ns clock of the SDC.
+synthesize -period 12
 
 # ---- Results ----------------------------------------------------------------
 
