@@ -58,9 +58,9 @@ Read-modify-write pipeline
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 An access is issued in tick I: the memory read is started and the access enters the
-pipeline. Its memory word is decoded and the new value is computed in tick I + 2, and
-the new value is written in tick I + 3. The memory has one port, so a read is issued
-only in a tick without a write. The stages are given below.
+pipeline. Its memory word is decoded in tick I + 2, the new value is computed in tick
+I + 3 and written in tick I + 4. The memory has one port, so a read is issued only in a
+tick without a write. The stages are given below.
 
 .. table:: Pipeline stages
 
@@ -69,16 +69,17 @@ only in a tick without a write. The stages are given below.
    ===== ======= ===============================================================================
    I     issue   arbitration, memory read started
    I + 1 read    memory output registered in the wrapper
-   I + 2 compute SECDED decode, forwarding, new value (old + amount, or 0 for a readout)
-   I + 3 write   new value written; a fate is counted as retired in this tick
+   I + 2 decode  SECDED decode, word and flags registered, forwarding decided
+   I + 3 compute forwarding, new value (old + amount, or 0 for a readout)
+   I + 4 write   new value written; a fate is counted as retired in this tick
    ===== ======= ===============================================================================
 
-Accesses issued in I - 1 and I - 2 write their words in I + 2 and I + 1, after the read
-of tick I. The compute stage therefore takes the old value from the access issued in
-I - 1 when that access has the same address, else from the access issued in I - 2 when
-that one has, else from the memory. No access can be issued in I - 3, because its
-write would take the port in tick I. Back-to-back increments of one word are thereby
-exact.
+Accesses issued in I - 1, I - 2 and I - 3 write their words in I + 3, I + 2 and I + 1,
+after the read of tick I. The compute stage therefore takes the old value from the
+newest of these accesses that has the same address, else from the memory. No access
+can be issued in I - 4, because its write would take the port in tick I. Back-to-back
+increments of one word are thereby exact. Scrub results leave the decode stage, so
+they keep the two-tick timing of the wrapper's scrub port.
 
 Access kinds
 ~~~~~~~~~~~~
@@ -108,12 +109,14 @@ Port budget
 ~~~~~~~~~~~
 
 Every access holds the port for two ticks, so the pipeline sustains one access every
-two ticks (32 million a second). Up to three reads can be issued on consecutive ticks,
-after which their writes hold the port for up to three ticks, so a waiting requester
-gets the port within four ticks. The flush of a timed-out half goes first. The other
+two ticks (32 million a second). Up to four reads can be issued on consecutive ticks,
+after which their writes hold the port for up to four ticks, so a waiting requester
+gets the port within five ticks. The flush of a timed-out half goes first. The other
 five requesters (readout, pending counts, coincidence fates, classifier fates, scrub)
-take turns in round-robin order, so each waits at most five grants, that is at most
-22 ticks including a flush.
+take turns in round-robin order, so each waits for at most four other grants and the
+two accesses of a flush. Each of these holds the port for two ticks after at most four
+ticks of writes already under way, so a waiting requester is granted within
+4 + 2 x 6 = 16 ticks.
 
 A fate is held in one register per link. ``s_*_fate_ready`` is low while that register
 is full, so each link takes at most one fate every two ticks.
@@ -127,8 +130,9 @@ TRIGGER and one for DEADTIME. Up to four singles, one trigger and one dead time 
 added in a tick. A round-robin pick among the non-zero counts offers one count to the
 arbiter; when it is granted the whole count goes into one access and the count restarts
 from the arrivals of that tick, so nothing is lost or moved between halves. A count is
-picked within 36 pending grants, at most 792 ticks, and gains at most one a tick, so it
-stays below 1,023. The checker asserts that no count wraps.
+picked within 36 pending grants. The next pick is offered in the tick after a grant,
+so the grants are at most 17 ticks apart and a count is picked within 612 ticks. It
+gains at most one a tick, so it stays below 1,023. The checker asserts that no count wraps.
 
 Halves
 ~~~~~~
@@ -167,8 +171,8 @@ reaches 2^20 without a close, the time-out is taken: from that tick on the half 
 nothing, the unit waits until no pending count of p is non-zero and no fate of p is in
 the pipeline, and then takes the flush count, created minus retired (0 if retired is
 the larger, which only an upset can cause). RELOAD and FLUSHED are each incremented by
-the flush count, ``CLOSE_FLUSH`` is logged with the half and the flush count (saturated
-to 16 bits), the retired count of p is set to the created count, and the half is
+the flush count, ``CLOSE_FLUSH`` is logged in the next tick with the half and the flush
+count (saturated to 16 bits), the retired count of p is set to the created count, and the half is
 offered with ``m_half_flush`` high. ``half_closed_valid`` follows the time-out by 4 ticks
 when nothing of p is pending.
 
@@ -180,7 +184,7 @@ half are issued as read-and-clear accesses in order, each as soon as the arbiter
 it and the 4-entry readout buffer has a free entry for it (buffer entries plus readouts
 in flight below 4). A value leaves the memory only when it has a buffer entry, so no
 counter is lost however long ``m_cnt_ready`` stays low. ``m_cnt_valid`` is first high in
-the fourth tick after the handshake at the earliest, and counters follow at up to one
+the fifth tick after the handshake at the earliest, and counters follow at up to one
 every two ticks. ``m_cnt_invalid`` holds the invalid map of the half, with bit k as
 found by the read of counter k, while the last counter is offered. The half is free
 (``half_free``) in the tick after the write of the clear of counter 63, which may come

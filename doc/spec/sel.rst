@@ -60,7 +60,7 @@ baseline) is visible from tick t+2. The fixed latencies are listed below.
    strobe of the sample whose trip is the third          DEAD, ``latchup_mask`` and ``rail_dead_pulse`` in t+2
    ``rail_en_req[r]`` rises, rail OFF                    state SETTLE and ``rail_en[r]`` high in t+1
    ``rail_en_req[r]`` falls, rail in SETTLE, ACQUIRE, ON state OFF and ``rail_en[r]`` low in t+1
-   ``chan_en_req`` changes                               ``chan_en`` changes in t+2, mask window from t+2
+   ``chan_en_req`` changes                               ``chan_en`` changes in t+3, mask window from t+3
    RAIL_NOTICE pulse                                     mask window from t+1
    hold-off count ends                                   state SETTLE (or OFF) in the next tick
    RAIL_CLEAR pulse, rail DEAD                           state OFF and channels unmasked in t+1
@@ -110,7 +110,13 @@ A commanded step of ``X`` codes reaches a rail in the following cases.
   with ``RAIL_CHMASK`` and ``CHAN_STEP`` taken in the tick of the change.
 * RAIL_NOTICE for the rail. ``cmd_value`` is a two's-complement value from -2048 to
   2047, so a notice can announce a load that is removed.
-* Both in one tick, which gives the sum.
+* Both reaching the rail in one tick, which gives the sum.
+
+The channel step passes a three-stage pipeline. The signed step of every switched
+channel is registered together with ``RAIL_CHMASK`` in the tick of the change, two
+sums of eight channels per rail are formed in the next tick, and they are added in
+the tick in which the rail takes the step. A channel step therefore reaches the rail
+two ticks later than a RAIL_NOTICE of the same tick.
 
 A step reaches the rail's state as follows.
 

@@ -48,9 +48,11 @@ module brn_hist_checker #(
     input logic                 issue_ok,
     input logic                 w_valid,
     input logic                 r2_valid,
-    input logic                 r2_clear,
-    input logic                 r2_from_write,
-    input logic                 r2_from_written,
+    input logic                 c_valid,
+    input logic                 c_clear,
+    input logic                 c_from_write,
+    input logic                 c_from_written,
+    input logic                 c_from_older,
     input logic                 rsp_valid,
     input logic                 out_push_ready,
     input logic                 pick_valid,
@@ -150,12 +152,12 @@ module brn_hist_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_ok |-> !w_valid)
   else $error("brn_hist: read issued in a write tick");
 
-  response_in_compute_stage :
+  response_in_decode_stage :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid == r2_valid)
-  else $error("brn_hist: memory response out of step with the compute stage");
+  else $error("brn_hist: memory response out of step with the decode stage");
 
   readout_buffer_has_room :
-  assert property (@(posedge clk) disable iff (!rst_n) r2_valid && r2_clear |-> out_push_ready)
+  assert property (@(posedge clk) disable iff (!rst_n) c_valid && c_clear |-> out_push_ready)
   else $error("brn_hist: readout value with no buffer entry");
 
   // ---- Pending counts ----------------------------------------------------------
@@ -244,10 +246,13 @@ module brn_hist_checker #(
   // ---- Cover points --------------------------------------------------------------
 
   cover_forward_from_write :
-  cover property (@(posedge clk) disable iff (!rst_n) r2_valid && r2_from_write);
+  cover property (@(posedge clk) disable iff (!rst_n) c_valid && c_from_write);
 
   cover_forward_from_written :
-  cover property (@(posedge clk) disable iff (!rst_n) r2_valid && r2_from_written);
+  cover property (@(posedge clk) disable iff (!rst_n) c_valid && c_from_written);
+
+  cover_forward_from_older :
+  cover property (@(posedge clk) disable iff (!rst_n) c_valid && c_from_older);
 
   cover_flush_close :
   cover property (@(posedge clk) disable iff (!rst_n) half_closed_valid && m_half_flush);

@@ -151,8 +151,10 @@ module brn_sel_checker (
       rst_n, 1
   ) && $past(
       rst_n, 2
+  ) && $past(
+      rst_n, 3
   ) |-> chan_en == $past(
-      chan_en_req, 2
+      chan_en_req, 3
   ));
 
   // ---- Log handshake ---------------------------------------------------------

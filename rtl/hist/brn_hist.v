@@ -128,9 +128,7 @@ module brn_hist (
 
   wire [               1:0] arrive_parity;
   wire [               1:0] inflight_fate;
-  wire                      retire_valid;
-  wire                      retire_parity;
-  wire [         CNT_W-1:0] retire_amount;
+  wire [       2*CNT_W-1:0] retire_add;
   wire                      clear_last_retired;
   wire                      readout_req;
   wire [               6:0] readout_addr;
@@ -171,9 +169,7 @@ module brn_hist (
       .inflight_fate     (inflight_fate),
       .created_valid     (created_valid),
       .created_parity    (created_parity),
-      .retire_valid      (retire_valid),
-      .retire_parity     (retire_parity),
-      .retire_amount     (retire_amount),
+      .retire_add        (retire_add),
       .clear_last_retired(clear_last_retired),
       .accepting         (accepting),
       .half_free         (half_free),
@@ -331,9 +327,7 @@ module brn_hist (
       .issue_fate             (issue_fate),
       .issue_scrub            (issue_scrub),
       .inflight_fate          (inflight_fate),
-      .retire_valid           (retire_valid),
-      .retire_parity          (retire_parity),
-      .retire_amount          (retire_amount),
+      .retire_add             (retire_add),
       .clear_last_retired     (clear_last_retired),
       .ue_valid               (ue_valid),
       .ue_addr                (ue_addr),

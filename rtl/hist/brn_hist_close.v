@@ -5,44 +5,42 @@
 `include "brn_defs.vh"
 
 module brn_hist_close (
-    input  wire                      clk,
-    input  wire                      rst_n,
-    input  wire                      init_done,
-    input  wire                      boundary_pulse,
-    input  wire                      cur_parity,
-    input  wire [               1:0] holds_parity,
-    input  wire                      classifier_paused,
-    input  wire [               1:0] arrive_parity,
-    input  wire [               1:0] pending_parity,
-    input  wire [               1:0] inflight_fate,
-    input  wire                      created_valid,
-    input  wire                      created_parity,
-    input  wire                      retire_valid,
-    input  wire                      retire_parity,
-    input  wire [`BRN_COUNTER_W-1:0] retire_amount,
-    input  wire                      clear_last_retired,
-    output wire [               1:0] accepting,
-    output wire [               1:0] half_free,
-    output wire                      half_closed_valid,
-    output wire                      half_closed_parity,
-    output wire                      m_half_valid,
-    input  wire                      m_half_ready,
-    output wire                      m_half_parity,
-    output wire                      m_half_flush,
-    output wire                      readout_req,
-    output wire [               6:0] readout_addr,
-    input  wire                      readout_grant,
-    output wire                      flush_req,
-    output wire [               6:0] flush_addr,
-    output wire [`BRN_COUNTER_W-1:0] flush_amount,
-    input  wire                      flush_grant,
-    output wire                      readout_start,
-    output wire                      map_clear_valid,
-    output wire                      map_clear_parity,
-    output wire                      log_flush_valid,
-    output wire [`BRN_LOG_ARG_W-1:0] log_flush_arg,
-    output wire                      log_recover,
-    output wire                      busy
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire                        init_done,
+    input  wire                        boundary_pulse,
+    input  wire                        cur_parity,
+    input  wire [                 1:0] holds_parity,
+    input  wire                        classifier_paused,
+    input  wire [                 1:0] arrive_parity,
+    input  wire [                 1:0] pending_parity,
+    input  wire [                 1:0] inflight_fate,
+    input  wire                        created_valid,
+    input  wire                        created_parity,
+    input  wire [2*`BRN_COUNTER_W-1:0] retire_add,
+    input  wire                        clear_last_retired,
+    output wire [                 1:0] accepting,
+    output wire [                 1:0] half_free,
+    output wire                        half_closed_valid,
+    output wire                        half_closed_parity,
+    output wire                        m_half_valid,
+    input  wire                        m_half_ready,
+    output wire                        m_half_parity,
+    output wire                        m_half_flush,
+    output wire                        readout_req,
+    output wire [                 6:0] readout_addr,
+    input  wire                        readout_grant,
+    output wire                        flush_req,
+    output wire [                 6:0] flush_addr,
+    output wire [  `BRN_COUNTER_W-1:0] flush_amount,
+    input  wire                        flush_grant,
+    output wire                        readout_start,
+    output wire                        map_clear_valid,
+    output wire                        map_clear_parity,
+    output wire                        log_flush_valid,
+    output wire [  `BRN_LOG_ARG_W-1:0] log_flush_arg,
+    output wire                        log_recover,
+    output wire                        busy
 );
 
   localparam CNT_W = `BRN_COUNTER_W;
@@ -85,6 +83,7 @@ module brn_hist_close (
   reg [IDX_W-1:0] readout_index_next;
   reg closed_pulse_reg;
   reg closed_pulse_next;
+  reg flush_log_reg;
 
   reg active_valid_reg;
   reg active_parity_reg;
@@ -147,8 +146,8 @@ module brn_hist_close (
           retired_reg[parity] <= {CNT_W{1'b0}};
         end else if (flush_take && (close_parity_reg == parity)) begin
           retired_reg[parity] <= created_reg[parity];
-        end else if (retire_valid && (retire_parity == parity)) begin
-          retired_reg[parity] <= retired_reg[parity] + retire_amount;
+        end else begin
+          retired_reg[parity] <= retired_reg[parity] + retire_add[CNT_W*parity+:CNT_W];
         end
       end
     end
@@ -260,6 +259,7 @@ module brn_hist_close (
       flush_step_reg    <= 1'b0;
       readout_index_reg <= {IDX_W{1'b0}};
       closed_pulse_reg  <= 1'b0;
+      flush_log_reg     <= 1'b0;
     end else begin
       state_reg         <= state_next;
       close_parity_reg  <= close_parity_next;
@@ -268,6 +268,7 @@ module brn_hist_close (
       flush_step_reg    <= flush_step_next;
       readout_index_reg <= readout_index_next;
       closed_pulse_reg  <= closed_pulse_next;
+      flush_log_reg     <= flush_take;
     end
   end
 
@@ -292,10 +293,12 @@ module brn_hist_close (
   assign flush_addr = {close_parity_reg, flush_step_reg ? `BRN_CNT_FLUSHED : `BRN_CNT_RELOAD};
   assign flush_amount = flush_amount_reg;
 
-  wire [15:0] flush_logged = (flush_count[CNT_W-1:16] != {(CNT_W - 16) {1'b0}}) ?
-      FLUSH_ARG_MAX : flush_count[15:0];
+  // The entry is logged in the tick after the flush count is taken, from its
+  // register, so the log load does not wait on the subtract.
+  wire [15:0] flush_logged = (flush_amount_reg[CNT_W-1:16] != {(CNT_W - 16) {1'b0}}) ?
+      FLUSH_ARG_MAX : flush_amount_reg[15:0];
 
-  assign log_flush_valid = flush_take;
+  assign log_flush_valid = flush_log_reg;
   assign log_flush_arg   = {flush_logged, 7'd0, close_parity_reg};
   assign log_recover     = state_illegal;
 

@@ -17,9 +17,7 @@ module brn_hist_pipe (
     input  wire                         issue_fate,
     input  wire                         issue_scrub,
     output wire [                  1:0] inflight_fate,
-    output wire                         retire_valid,
-    output wire                         retire_parity,
-    output wire [   `BRN_COUNTER_W-1:0] retire_amount,
+    output wire [ 2*`BRN_COUNTER_W-1:0] retire_add,
     output wire                         clear_last_retired,
     output wire                         ue_valid,
     output wire [                  6:0] ue_addr,
@@ -63,17 +61,30 @@ module brn_hist_pipe (
   reg               r2_clear_reg;
   reg               r2_fate_reg;
   reg               r2_scrub_reg;
-  reg               r2_from_write_reg;
-  reg               r2_from_written_reg;
+
+  reg               c_valid_reg;
+  reg  [ADDR_W-1:0] c_addr_reg;
+  reg  [ CNT_W-1:0] c_amount_reg;
+  reg               c_clear_reg;
+  reg               c_fate_reg;
+  reg  [ CNT_W-1:0] c_data_reg;
+  reg               c_uncorrectable_reg;
+  reg               c_from_write_reg;
+  reg               c_from_written_reg;
+  reg               c_from_older_reg;
 
   reg               w_valid_reg;
   reg  [ADDR_W-1:0] w_addr_reg;
   reg  [ CNT_W-1:0] w_data_reg;
-  reg  [ CNT_W-1:0] w_amount_reg;
   reg               w_clear_reg;
   reg               w_fate_reg;
 
+  reg               written_valid_reg;
+  reg  [ADDR_W-1:0] written_addr_reg;
   reg  [ CNT_W-1:0] written_data_reg;
+  reg  [ CNT_W-1:0] older_data_reg;
+
+  reg  [ CNT_W-1:0] retire_add_reg      [0:1];
 
   // ---- Counter memory --------------------------------------------------------
 
@@ -132,17 +143,21 @@ module brn_hist_pipe (
       .cs_active              (sram_select)
   );
 
-  // ---- Read stage ------------------------------------------------------------
+  // ---- Read stages -----------------------------------------------------------
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      r1_valid_reg <= 1'b0;
-      r2_valid_reg <= 1'b0;
-      w_valid_reg  <= 1'b0;
+      r1_valid_reg      <= 1'b0;
+      r2_valid_reg      <= 1'b0;
+      c_valid_reg       <= 1'b0;
+      w_valid_reg       <= 1'b0;
+      written_valid_reg <= 1'b0;
     end else begin
-      r1_valid_reg <= issue_fire;
-      r2_valid_reg <= r1_valid_reg;
-      w_valid_reg  <= r2_valid_reg;
+      r1_valid_reg      <= issue_fire;
+      r2_valid_reg      <= r1_valid_reg;
+      c_valid_reg       <= r2_valid_reg;
+      w_valid_reg       <= c_valid_reg;
+      written_valid_reg <= w_valid_reg;
     end
   end
 
@@ -156,65 +171,98 @@ module brn_hist_pipe (
     end
   end
 
-  // Forwarding is decided a tick early from registers. The access now in the
-  // compute stage is written next tick, the one in the write stage now is
-  // written this tick; both are newer than the memory word being read.
   always @(posedge clk) begin
     if (r1_valid_reg) begin
-      r2_addr_reg         <= r1_addr_reg;
-      r2_amount_reg       <= r1_amount_reg;
-      r2_clear_reg        <= r1_clear_reg;
-      r2_fate_reg         <= r1_fate_reg;
-      r2_scrub_reg        <= r1_scrub_reg;
-      r2_from_write_reg   <= r2_valid_reg && (r2_addr_reg == r1_addr_reg);
-      r2_from_written_reg <= w_valid_reg && (w_addr_reg == r1_addr_reg);
+      r2_addr_reg   <= r1_addr_reg;
+      r2_amount_reg <= r1_amount_reg;
+      r2_clear_reg  <= r1_clear_reg;
+      r2_fate_reg   <= r1_fate_reg;
+      r2_scrub_reg  <= r1_scrub_reg;
+    end
+  end
+
+  // ---- Decode stage ----------------------------------------------------------
+
+  // The decoded word is registered before the add. Three older accesses write
+  // after this read was started: the one entering the write stage, the one
+  // writing now and the one that wrote in the last tick. The forwarding is
+  // decided here, one tick before it is used.
+  always @(posedge clk) begin
+    if (r2_valid_reg) begin
+      c_addr_reg          <= r2_addr_reg;
+      c_amount_reg        <= r2_amount_reg;
+      c_clear_reg         <= r2_clear_reg;
+      c_fate_reg          <= r2_fate_reg;
+      c_data_reg          <= rsp_uncorrectable ? {CNT_W{1'b0}} : rsp_data;
+      c_uncorrectable_reg <= rsp_uncorrectable;
+      c_from_write_reg    <= c_valid_reg && (c_addr_reg == r2_addr_reg);
+      c_from_written_reg  <= w_valid_reg && (w_addr_reg == r2_addr_reg);
+      c_from_older_reg    <= written_valid_reg && (written_addr_reg == r2_addr_reg);
     end
   end
 
   // ---- Compute stage ---------------------------------------------------------
 
-  wire forwarded = r2_from_write_reg || r2_from_written_reg;
-  wire word_lost = !forwarded && rsp_uncorrectable;
-  wire [CNT_W-1:0] old_value = r2_from_write_reg ? w_data_reg :
-                               r2_from_written_reg ? written_data_reg : rsp_data;
+  wire forwarded = c_from_write_reg || c_from_written_reg || c_from_older_reg;
+  wire word_lost = !forwarded && c_uncorrectable_reg;
 
-  // An uncorrectable word restarts from the increment
-  wire [CNT_W-1:0] base_value = word_lost ? {CNT_W{1'b0}} : old_value;
-  wire [CNT_W-1:0] new_value = r2_clear_reg ? {CNT_W{1'b0}} : base_value + r2_amount_reg;
+  // An uncorrectable word was registered as 0, so it restarts from the increment
+  wire [CNT_W-1:0] base_value = c_from_write_reg ? w_data_reg :
+                                c_from_written_reg ? written_data_reg :
+                                c_from_older_reg ? older_data_reg : c_data_reg;
+  wire [CNT_W-1:0] new_value = c_clear_reg ? {CNT_W{1'b0}} : base_value + c_amount_reg;
 
   always @(posedge clk) begin
-    if (r2_valid_reg) begin
-      w_addr_reg   <= r2_addr_reg;
-      w_data_reg   <= new_value;
-      w_amount_reg <= r2_amount_reg;
-      w_clear_reg  <= r2_clear_reg;
-      w_fate_reg   <= r2_fate_reg;
+    if (c_valid_reg) begin
+      w_addr_reg  <= c_addr_reg;
+      w_data_reg  <= new_value;
+      w_clear_reg <= c_clear_reg;
+      w_fate_reg  <= c_fate_reg;
     end
   end
 
+  // A fate is added to the retired count of its half in its write tick. The
+  // amount is registered per half so the add does not wait on the address.
+  genvar parity;
+  generate
+    for (parity = 0; parity < 2; parity = parity + 1) begin : g_retire
+      always @(posedge clk) begin
+        if (!rst_n) retire_add_reg[parity] <= {CNT_W{1'b0}};
+        else if (c_valid_reg && c_fate_reg && (c_addr_reg[ADDR_W-1] == parity))
+          retire_add_reg[parity] <= c_amount_reg;
+        else retire_add_reg[parity] <= {CNT_W{1'b0}};
+      end
+    end
+  endgenerate
+
+  assign retire_add = {retire_add_reg[1], retire_add_reg[0]};
+
   // ---- Write stage -----------------------------------------------------------
 
+  // The last two written words are kept for forwarding; their valid bits are
+  // the write-stage valid delayed, so they shift every tick.
   always @(posedge clk) begin
-    if (w_valid_reg) written_data_reg <= w_data_reg;
+    written_addr_reg <= w_addr_reg;
+    written_data_reg <= w_data_reg;
+    older_data_reg   <= written_data_reg;
   end
 
-  assign retire_valid = w_valid_reg && w_fate_reg;
-  assign retire_parity = w_addr_reg[ADDR_W-1];
-  assign retire_amount = w_amount_reg;
   assign clear_last_retired = w_valid_reg && w_clear_reg &&
       (w_addr_reg[`BRN_COUNTER_IDX_W-1:0] == LAST_COUNTER);
 
   assign inflight_fate[0]   = (r1_valid_reg && r1_fate_reg && !r1_addr_reg[ADDR_W-1]) ||
       (r2_valid_reg && r2_fate_reg && !r2_addr_reg[ADDR_W-1]) ||
+      (c_valid_reg && c_fate_reg && !c_addr_reg[ADDR_W-1]) ||
       (w_valid_reg && w_fate_reg && !w_addr_reg[ADDR_W-1]);
   assign inflight_fate[1]   = (r1_valid_reg && r1_fate_reg && r1_addr_reg[ADDR_W-1]) ||
       (r2_valid_reg && r2_fate_reg && r2_addr_reg[ADDR_W-1]) ||
+      (c_valid_reg && c_fate_reg && c_addr_reg[ADDR_W-1]) ||
       (w_valid_reg && w_fate_reg && w_addr_reg[ADDR_W-1]);
 
   // ---- Error reports ---------------------------------------------------------
 
-  assign ue_valid = r2_valid_reg && word_lost;
-  assign ue_addr = r2_addr_reg;
+  assign ue_valid = c_valid_reg && word_lost;
+  assign ue_addr = c_addr_reg;
 
   assign scrub_rsp_valid = r2_valid_reg && r2_scrub_reg;
   assign scrub_rsp_addr = r2_addr_reg;
@@ -230,8 +278,8 @@ module brn_hist_pipe (
   reg  [ `BRN_NUM_COUNTERS-1:0] report_reg;
   reg  [ `BRN_NUM_COUNTERS-1:0] report_next;
 
-  wire [`BRN_COUNTER_IDX_W-1:0] r2_counter = r2_addr_reg[`BRN_COUNTER_IDX_W-1:0];
-  wire                          r2_invalid = word_lost || invalid_map_reg[r2_addr_reg];
+  wire [`BRN_COUNTER_IDX_W-1:0] c_counter = c_addr_reg[`BRN_COUNTER_IDX_W-1:0];
+  wire                          c_invalid = word_lost || invalid_map_reg[c_addr_reg];
 
   always @* begin
     invalid_map_next = invalid_map_reg;
@@ -239,13 +287,13 @@ module brn_hist_pipe (
       if (map_clear_parity) invalid_map_next[DEPTH-1:`BRN_NUM_COUNTERS] = {`BRN_NUM_COUNTERS{1'b0}};
       else invalid_map_next[`BRN_NUM_COUNTERS-1:0] = {`BRN_NUM_COUNTERS{1'b0}};
     end
-    if (ue_valid) invalid_map_next[r2_addr_reg] = 1'b1;
+    if (ue_valid) invalid_map_next[c_addr_reg] = 1'b1;
   end
 
   always @* begin
     report_next = report_reg;
     if (readout_start) report_next = {`BRN_NUM_COUNTERS{1'b0}};
-    else if (r2_valid_reg && r2_clear_reg) report_next[r2_counter] = r2_invalid;
+    else if (c_valid_reg && c_clear_reg) report_next[c_counter] = c_invalid;
   end
 
   always @(posedge clk) begin
@@ -268,7 +316,7 @@ module brn_hist_pipe (
   wire out_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [OUT_COUNT_W-1:0] in_flight = {2'b00, r1_valid_reg && r1_clear_reg} +
-      {2'b00, r2_valid_reg && r2_clear_reg};
+      {2'b00, r2_valid_reg && r2_clear_reg} + {2'b00, c_valid_reg && c_clear_reg};
   wire [OUT_COUNT_W-1:0] out_reserved = out_count + in_flight;
 
   assign readout_credit = (out_reserved < OUT_DEPTH_COUNT);
@@ -280,9 +328,9 @@ module brn_hist_pipe (
   ) u_readout_buffer (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(r2_valid_reg && r2_clear_reg),
+      .s_valid(c_valid_reg && c_clear_reg),
       .s_ready(out_push_ready),
-      .s_data ({r2_counter == LAST_COUNTER, base_value}),
+      .s_data ({c_counter == LAST_COUNTER, base_value}),
       .m_valid(m_cnt_valid),
       .m_ready(m_cnt_ready),
       .m_data ({m_cnt_last, m_cnt_data}),
@@ -291,6 +339,6 @@ module brn_hist_pipe (
 
   assign m_cnt_invalid = report_reg;
 
-  assign busy = r1_valid_reg || r2_valid_reg || w_valid_reg || m_cnt_valid;
+  assign busy = r1_valid_reg || r2_valid_reg || c_valid_reg || w_valid_reg || m_cnt_valid;
 
 endmodule

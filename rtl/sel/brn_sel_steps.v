@@ -24,6 +24,9 @@ module brn_sel_steps #(
   localparam SENSE_W = `BRN_SENSE_W;
   localparam HALF = NUM_CHANNELS / 2;
   localparam DELTA_W = SENSE_W + 1;
+  localparam MASK_W = NUM_RAILS * NUM_CHANNELS;
+  localparam DELTAS_W = NUM_CHANNELS * DELTA_W;
+  localparam CAPTURE_W = NUM_RAILS + MASK_W + DELTAS_W;
   localparam PART_W = 16;
   localparam STAGE_W = NUM_RAILS + 2 * NUM_RAILS * PART_W;
 
@@ -33,53 +36,27 @@ module brn_sel_steps #(
   wire [NUM_CHANNELS-1:0] switched_on = chan_en_req & ~chan_seen_q;
   wire [NUM_CHANNELS-1:0] switched_off = ~chan_en_req & chan_seen_q;
 
-  reg signed [DELTA_W-1:0] chan_delta[NUM_CHANNELS];
+  reg [DELTAS_W-1:0] deltas;
+  reg [NUM_RAILS-1:0] rail_changed;
   integer channel;
+  integer rail;
 
   always @* begin
     for (channel = 0; channel < NUM_CHANNELS; channel = channel + 1) begin
       if (switched_on[channel]) begin
-        chan_delta[channel] = $signed({1'b0, chan_step[SENSE_W*channel+:SENSE_W]});
+        deltas[DELTA_W*channel+:DELTA_W] = {1'b0, chan_step[SENSE_W*channel+:SENSE_W]};
       end else if (switched_off[channel]) begin
-        chan_delta[channel] = -$signed({1'b0, chan_step[SENSE_W*channel+:SENSE_W]});
+        deltas[DELTA_W*channel+:DELTA_W] = -{1'b0, chan_step[SENSE_W*channel+:SENSE_W]};
       end else begin
-        chan_delta[channel] = {DELTA_W{1'b0}};
+        deltas[DELTA_W*channel+:DELTA_W] = {DELTA_W{1'b0}};
       end
     end
-  end
 
-  // Each rail sums its channels in two halves of eight, added in the next tick
-  reg signed [PART_W-1:0] part_low;
-  reg signed [PART_W-1:0] part_high;
-  reg [2*NUM_RAILS*PART_W-1:0] parts;
-  reg [NUM_RAILS-1:0] rail_changed;
-  integer rail;
-
-  always @* begin
-    parts = {2 * NUM_RAILS * PART_W{1'b0}};
     for (rail = 0; rail < NUM_RAILS; rail = rail + 1) begin
-      part_low = {PART_W{1'b0}};
-      part_high = {PART_W{1'b0}};
       rail_changed[rail] = |((switched_on | switched_off) &
           rail_chmask[NUM_CHANNELS*rail+:NUM_CHANNELS]);
-      for (channel = 0; channel < HALF; channel = channel + 1) begin
-        if (rail_chmask[NUM_CHANNELS*rail+channel]) begin
-          part_low = part_low + {{(PART_W - DELTA_W) {chan_delta[channel][DELTA_W-1]}},
-                                 chan_delta[channel]};
-        end
-        if (rail_chmask[NUM_CHANNELS*rail+HALF+channel]) begin
-          part_high = part_high + {
-            {(PART_W - DELTA_W) {chan_delta[HALF+channel][DELTA_W-1]}}, chan_delta[HALF+channel]
-          };
-        end
-      end
-      parts[PART_W*rail+:PART_W] = part_low;
-      parts[PART_W*(NUM_RAILS+rail)+:PART_W] = part_high;
     end
   end
-
-  wire [NUM_RAILS-1:0] changed_q;
-  wire [2*NUM_RAILS*PART_W-1:0] parts_q;
 
   brn_tmr_reg #(
       .WIDTH      (NUM_CHANNELS),
@@ -93,6 +70,55 @@ module brn_sel_steps #(
       .mismatch()
   );
 
+  // The masks are captured with the steps, so both are those of the tick of
+  // the change.
+  wire [NUM_RAILS-1:0] changed_capture_q;
+  wire [   MASK_W-1:0] chmask_q;
+  wire [ DELTAS_W-1:0] deltas_q;
+
+  brn_tmr_reg #(
+      .WIDTH      (CAPTURE_W),
+      .RESET_VALUE({CAPTURE_W{1'b0}})
+  ) u_delta (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   ({rail_changed, rail_chmask, deltas}),
+      .q       ({changed_capture_q, chmask_q, deltas_q}),
+      .mismatch()
+  );
+
+  // ---- Second stage: two eight-channel sums per rail ------------------------
+
+  reg signed [PART_W-1:0] part_low;
+  reg signed [PART_W-1:0] part_high;
+  reg [2*NUM_RAILS*PART_W-1:0] parts;
+
+  always @* begin
+    parts = {2 * NUM_RAILS * PART_W{1'b0}};
+    for (rail = 0; rail < NUM_RAILS; rail = rail + 1) begin
+      part_low  = {PART_W{1'b0}};
+      part_high = {PART_W{1'b0}};
+      for (channel = 0; channel < HALF; channel = channel + 1) begin
+        if (chmask_q[NUM_CHANNELS*rail+channel]) begin
+          part_low = part_low + {{(PART_W - DELTA_W) {deltas_q[DELTA_W*channel+DELTA_W-1]}},
+                                 deltas_q[DELTA_W*channel+:DELTA_W]};
+        end
+        if (chmask_q[NUM_CHANNELS*rail+HALF+channel]) begin
+          part_high = part_high + {
+            {(PART_W - DELTA_W) {deltas_q[DELTA_W*(HALF+channel)+DELTA_W-1]}},
+            deltas_q[DELTA_W*(HALF+channel)+:DELTA_W]
+          };
+        end
+      end
+      parts[PART_W*rail+:PART_W] = part_low;
+      parts[PART_W*(NUM_RAILS+rail)+:PART_W] = part_high;
+    end
+  end
+
+  wire [         NUM_RAILS-1:0] changed_q;
+  wire [2*NUM_RAILS*PART_W-1:0] parts_q;
+
   brn_tmr_reg #(
       .WIDTH      (STAGE_W),
       .RESET_VALUE({STAGE_W{1'b0}})
@@ -100,12 +126,12 @@ module brn_sel_steps #(
       .clk     (clk),
       .rst_n   (rst_n),
       .we      (1'b1),
-      .wdata   ({rail_changed, parts}),
+      .wdata   ({changed_capture_q, parts}),
       .q       ({changed_q, parts_q}),
       .mismatch()
   );
 
-  // ---- Second stage: rail steps and the channel enables ---------------------
+  // ---- Third stage: rail steps and the channel enables ----------------------
 
   genvar index;
   generate
@@ -121,6 +147,20 @@ module brn_sel_steps #(
   assign step_valid = changed_q;
 
   // The enables leave in the tick the rails start their mask windows
+  wire [NUM_CHANNELS-1:0] chan_held_q;
+
+  brn_tmr_reg #(
+      .WIDTH      (NUM_CHANNELS),
+      .RESET_VALUE({NUM_CHANNELS{1'b0}})
+  ) u_chan_hold (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (chan_seen_q),
+      .q       (chan_held_q),
+      .mismatch()
+  );
+
   brn_tmr_reg #(
       .WIDTH      (NUM_CHANNELS),
       .RESET_VALUE({NUM_CHANNELS{1'b0}})
@@ -128,7 +168,7 @@ module brn_sel_steps #(
       .clk     (clk),
       .rst_n   (rst_n),
       .we      (1'b1),
-      .wdata   (chan_seen_q),
+      .wdata   (chan_held_q),
       .q       (chan_en),
       .mismatch()
   );

@@ -157,6 +157,7 @@ class Env {
   // Pipeline observation
   uint64_t forward_write = 0;
   uint64_t forward_written = 0;
+  uint64_t forward_older = 0;
   uint64_t back_to_back_same = 0;
   bool last_issue = false;
   int last_issue_addr = -1;
@@ -514,9 +515,10 @@ class Env {
     if (issue && last_issue && addr == last_issue_addr) ++back_to_back_same;
     last_issue = issue;
     last_issue_addr = issue ? addr : -1;
-    if (root->brn_hist__DOT__u_pipe__DOT__r2_valid_reg) {
-      if (root->brn_hist__DOT__u_pipe__DOT__r2_from_write_reg) ++forward_write;
-      else if (root->brn_hist__DOT__u_pipe__DOT__r2_from_written_reg) ++forward_written;
+    if (root->brn_hist__DOT__u_pipe__DOT__c_valid_reg) {
+      if (root->brn_hist__DOT__u_pipe__DOT__c_from_write_reg) ++forward_write;
+      else if (root->brn_hist__DOT__u_pipe__DOT__c_from_written_reg) ++forward_written;
+      else if (root->brn_hist__DOT__u_pipe__DOT__c_from_older_reg) ++forward_older;
     }
   }
 
@@ -646,7 +648,8 @@ TEST_CASE(forwarding_same_word) {
   for (int round = 0; round < 200; ++round) {
     brn::Watchdog watchdog(5000);
     while (!env.upstream_idle() || env.scrub_valid || env.root->brn_hist__DOT__u_pipe__DOT__r1_valid_reg ||
-           env.root->brn_hist__DOT__u_pipe__DOT__r2_valid_reg || env.root->brn_hist__DOT__u_pipe__DOT__w_valid_reg) {
+           env.root->brn_hist__DOT__u_pipe__DOT__r2_valid_reg || env.root->brn_hist__DOT__u_pipe__DOT__c_valid_reg ||
+           env.root->brn_hist__DOT__u_pipe__DOT__w_valid_reg) {
       env.step();
       watchdog.tick();
     }
@@ -660,6 +663,7 @@ TEST_CASE(forwarding_same_word) {
   env.compare_packets();
   CHECK_GT(env.forward_write, 100u);
   CHECK_GT(env.forward_written, 100u);
+  CHECK_GT(env.forward_older, 100u);
   CHECK_GT(env.back_to_back_same, 100u);
   CHECK_GT(env.scrub_responses, 100u);
   CHECK_EQ(env.scrub_errors, 0u);

@@ -95,9 +95,9 @@ class Model {
     rails_ = {};
     sample_valid_ = false;
     sample_rail_ = sample_data_ = 0;
-    chan_seen_ = chan_out_ = 0;
-    changed_ = {};
-    step_sum_ = {};
+    chan_seen_ = chan_held_ = chan_out_ = 0;
+    changed_ = captured_changed_ = {};
+    step_sum_ = captured_sum_ = {};
     pending_ = 0;
     trip_arg_ = mean_arg_ = {};
     log_valid_ = false;
@@ -162,10 +162,13 @@ class Model {
     dead_pulse_ = any_perm;
 
     rails_        = next;
-    chan_out_     = chan_seen_;
-    chan_seen_    = in.chan_en_req;
-    changed_      = changed_next;
-    step_sum_     = sum_next;
+    chan_out_        = chan_held_;
+    chan_held_       = chan_seen_;
+    chan_seen_       = in.chan_en_req;
+    changed_         = captured_changed_;
+    step_sum_        = captured_sum_;
+    captured_changed_ = changed_next;
+    captured_sum_     = sum_next;
     sample_valid_ = in.strobe;
     sample_rail_  = in.rail;
     sample_data_  = in.data;
@@ -379,7 +382,10 @@ class Model {
   int      sample_rail_  = 0;
   int      sample_data_  = 0;
   uint16_t chan_seen_    = 0;
+  uint16_t chan_held_    = 0;
   uint16_t chan_out_     = 0;
+  std::array<bool, kRails> captured_changed_{};
+  std::array<int, kRails>  captured_sum_{};
   std::array<bool, kRails> changed_{};
   std::array<int, kRails>  step_sum_{};
   uint32_t pending_ = 0;

@@ -305,6 +305,8 @@ TEST_CASE(chan_en_latency) {
   bench.step();
   CHECK_EQ(int(bench.dut->chan_en), 0);
   bench.step();
+  CHECK_EQ(int(bench.dut->chan_en), 0);
+  bench.step();
   CHECK_EQ(int(bench.dut->chan_en), 0xA5A5);
   for (int i = 0; i < 500; ++i) {
     bench.in.chan_en_req = static_cast<uint16_t>(brn::rng()());
@@ -599,7 +601,9 @@ std::vector<TmrRef> tmr_registers(Bench& bench) {
       SEL_TMR(brn_sel__DOT__u_sample, 15),
       SEL_TMR(brn_sel__DOT__u_dead_pulse, 1),
       SEL_TMR(brn_sel__DOT__u_steps__DOT__u_seen, 16),
+      SEL_TMR(brn_sel__DOT__u_steps__DOT__u_delta, 276),
       SEL_TMR(brn_sel__DOT__u_steps__DOT__u_stage, 132),
+      SEL_TMR(brn_sel__DOT__u_steps__DOT__u_chan_hold, 16),
       SEL_TMR(brn_sel__DOT__u_steps__DOT__u_chan_en, 16),
       SEL_TMR(brn_sel__DOT__u_log__DOT__u_state, 154),
       SEL_RAIL_TMR(0),
