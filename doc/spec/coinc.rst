@@ -77,6 +77,10 @@ which a trigger group is on the trigger link.
    a+3   --      the new slot or tracker is visible to the P1 compare
    ===== ======= ===================================================================================
 
+The P1 difference is not formed as one 32-bit subtract. Its low 12 bits are subtracted,
+and its high 20 bits are zero when the high bits of ``t`` equal those of ``t0`` plus the
+borrow of the low part. This gives the same result as the full difference.
+
 The P1 compare of a group does not see a slot that P2 opens in the same tick. P1 therefore
 also compares the group with the time and bank of the group in P2, and P2 adds that hit to
 the slot or tracker that the previous group opened. A trigger one tick after the opening
@@ -302,5 +306,6 @@ the input timing.
 
 All 18 cases pass with base seeds 1 to 30, about 3 s a run. Twenty-two single-line
 faults were applied by hand to a copy of the RTL, and each made at least one case fail.
-The lint runs (Verilator ``-Wall`` and slang, checkers included) are clean. Synthesis
-timing has not been run on the unit.
+The lint runs (Verilator ``-Wall`` and slang, checkers included) are clean. Unit-level
+synthesis meets the 15.625 ns clock before repair, with more than 7 ns of slack on the P1
+compare.

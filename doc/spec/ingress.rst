@@ -61,19 +61,22 @@ The stages are listed below.
 
 .. table:: Ingress pipeline
 
-   ===== ===========================================================================
+   ===== ==================================================================================
    Tick  Work
-   ===== ===========================================================================
+   ===== ==================================================================================
    t     slot counter, parameter read of the slot's four channels, sample registered
    t+1   wait for the parameters
-   t+2   parameters decoded and clamped
-   t+3   difference, trigger rules and baseline, state written back
-   t+4   outputs
-   ===== ===========================================================================
+   t+2   parameters decoded and clamped, baseline read
+   t+3   difference, trigger rules and baseline step, state other than ``B`` written back
+   t+4   outputs, ``B`` written back
+   ===== ==================================================================================
 
-Because the whole state update of a channel happens in tick ``t + 3``, a channel may
-receive samples on consecutive ticks (frame markers at unexpected slots) without any
-hazard.
+The baseline is read a tick ahead and written back a tick late, which keeps the add off
+the subtract and shift. Frame markers at unexpected slots can give a channel samples on
+consecutive ticks. The read in tick ``t + 2`` therefore takes the value being written
+back in that tick, and a sample in tick ``t + 3`` whose channel has an update pending
+takes the pending seed, or the read baseline plus the pending step. Every sample sees the
+baseline left by the channel's previous sample, whatever the spacing of the samples.
 
 Parameter table
 ~~~~~~~~~~~~~~~

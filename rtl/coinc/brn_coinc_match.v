@@ -33,6 +33,7 @@ module brn_coinc_match #(
   localparam TIME_W = `BRN_TICK_W;
   localparam NUM_LANES = `BRN_NUM_LANES;
   localparam WINDOW_W = 12;
+  localparam HIGH_W = TIME_W - WINDOW_W;
   localparam [TIME_W-1:0] P1_OFFSET = INGRESS_LATENCY;
 
   // ---- Input registers (P1) ------------------------------------------------
@@ -105,19 +106,47 @@ module brn_coinc_match #(
 
   // ---- Compare -------------------------------------------------------------
 
-  // One tag serves the whole tick, so the time difference is formed once per
-  // slot and compared against the window of each lane's layer.
+  // A time lies within a window when (later - earlier) mod 2^32 <= window. The
+  // difference is split so that no 32-bit subtract feeds the compare: the low
+  // 12 bits are subtracted, and the high bits of the difference are zero when
+  // the high bits of the later time equal those of the earlier one plus the
+  // borrow of the low part.
+  function near_of;
+    input [TIME_W-1:0] later;
+    input [TIME_W-1:0] earlier;
+    reg borrow;
+    reg [HIGH_W-1:0] earlier_next;
+    begin
+      borrow = (later[WINDOW_W-1:0] < earlier[WINDOW_W-1:0]);
+      earlier_next = earlier[TIME_W-1:WINDOW_W] + 1'b1;
+      near_of      = borrow ? (later[TIME_W-1:WINDOW_W] == earlier_next) :
+          (later[TIME_W-1:WINDOW_W] == earlier[TIME_W-1:WINDOW_W]);
+    end
+  endfunction
+
   wire [NUM_SLOTS*NUM_LANES-1:0] hit;
   wire [NUM_LANES-1:0] tracker_hit;
   wire [NUM_LANES-1:0] bypass_hit;
+  wire [NUM_SLOTS-1:0] slot_near;
+  wire [NUM_SLOTS*WINDOW_W-1:0] slot_age_flat;
 
-  wire [TIME_W-1:0] tracker_age = p1_time - tracker_t0;
-  wire [TIME_W-1:0] bypass_age = p1_time - p2_time;
-  wire tracker_near = (tracker_age[TIME_W-1:WINDOW_W] == {(TIME_W - WINDOW_W) {1'b0}});
-  wire bypass_near = (bypass_age[TIME_W-1:WINDOW_W] == {(TIME_W - WINDOW_W) {1'b0}});
+  wire [WINDOW_W-1:0] tracker_age = p1_time[WINDOW_W-1:0] - tracker_t0[WINDOW_W-1:0];
+  wire [WINDOW_W-1:0] bypass_age = p1_time[WINDOW_W-1:0] - p2_time[WINDOW_W-1:0];
+  wire tracker_near = near_of(p1_time, tracker_t0);
+  wire bypass_near = near_of(p1_time, p2_time);
 
+  // One tag serves the whole tick, so the time difference is formed once per slot
   genvar lane;
   genvar slot;
+  generate
+    for (slot = 0; slot < NUM_SLOTS; slot = slot + 1) begin : g_age
+      wire [TIME_W-1:0] t0 = slot_t0_flat[slot*TIME_W+:TIME_W];
+      assign slot_age_flat[slot*WINDOW_W+:WINDOW_W] = p1_time[WINDOW_W-1:0] - t0[WINDOW_W-1:0];
+      assign slot_near[slot] = near_of(p1_time, t0);
+    end
+  endgenerate
+
+  // Each slot's difference is compared against the window of each lane's layer
   generate
     for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin : g_lane
       localparam [`BRN_LANE_W-1:0] LANE = lane;
@@ -126,19 +155,17 @@ module brn_coinc_match #(
       wire [WINDOW_W-1:0] window_bank1 = window_of(window_flat, 1'b1, layer);
 
       for (slot = 0; slot < NUM_SLOTS; slot = slot + 1) begin : g_slot
-        wire [TIME_W-1:0] age = p1_time - slot_t0_flat[slot*TIME_W+:TIME_W];
-        wire near = (age[TIME_W-1:WINDOW_W] == {(TIME_W - WINDOW_W) {1'b0}});
         wire [WINDOW_W-1:0] window = slot_bank[slot] ? window_bank1 : window_bank0;
-        assign hit[lane*NUM_SLOTS+slot] = p1_valid_reg[lane] && slot_open[slot] && near &&
-            (age[WINDOW_W-1:0] <= window);
+        assign hit[lane*NUM_SLOTS+slot] = p1_valid_reg[lane] && slot_open[slot] &&
+            slot_near[slot] && (slot_age_flat[slot*WINDOW_W+:WINDOW_W] <= window);
       end
 
       assign tracker_hit[lane] = p1_valid_reg[lane] && tracker_open && tracker_near &&
-          (tracker_age[WINDOW_W-1:0] <= (tracker_bank ? window_bank1 : window_bank0));
+          (tracker_age <= (tracker_bank ? window_bank1 : window_bank0));
 
       // Against the event that P2 may open in this tick, resolved in P2
       assign bypass_hit[lane] = p1_valid_reg[lane] && bypass_near &&
-          (bypass_age[WINDOW_W-1:0] <= (p2_bank ? window_bank1 : window_bank0));
+          (bypass_age <= (p2_bank ? window_bank1 : window_bank0));
     end
   endgenerate
 

@@ -219,6 +219,7 @@ module brn_ingress (
           .rst_n         (rst_n),
           .in_valid      (s3_valid_reg),
           .in_slot       (s3_slot_reg),
+          .in_next_slot  (s2_slot_reg),
           .in_sample     (s3_sample_reg[lane*SAMPLE_W+:SAMPLE_W]),
           .in_enabled    (s3_enabled_reg[lane]),
           .in_processing (s3_processing_reg),

@@ -10,6 +10,7 @@ module brn_ingress_lane (
     // Sample with its parameters
     input  wire                     in_valid,
     input  wire [  `BRN_LANE_W-1:0] in_slot,
+    input  wire [  `BRN_LANE_W-1:0] in_next_slot,
     input  wire [`BRN_SAMPLE_W-1:0] in_sample,
     input  wire                     in_enabled,
     input  wire                     in_processing,
@@ -32,6 +33,7 @@ module brn_ingress_lane (
   localparam HISTORY_W = DEPTH * SAMPLE_W;
   localparam CHANNELS = 4;
   localparam HOLD_W = 16;
+  localparam SLOT_W = `BRN_LANE_W;
 
   // ---- Channel state -----------------------------------------------------------
 
@@ -43,20 +45,18 @@ module brn_ingress_lane (
   reg  [ CHANNELS-1:0] was_enabled_reg;
 
   reg  [HISTORY_W-1:0] history_next;
-  reg  [   BASE_W-1:0] baseline_next;
   reg  [   HOLD_W-1:0] hold_next;
   reg                  armed_next;
   reg  [ SAMPLE_W-1:0] older;
   reg                  trigger;
 
   wire [HISTORY_W-1:0] history = history_reg[in_slot];
-  wire [   BASE_W-1:0] baseline = baseline_reg[in_slot];
   wire [   HOLD_W-1:0] hold = hold_reg[in_slot];
   wire                 armed = armed_reg[in_slot];
   wire                 fresh = fresh_reg[in_slot];
   wire                 was_enabled = was_enabled_reg[in_slot];
 
-  // ---- Difference and baseline arithmetic --------------------------------------
+  // ---- Difference --------------------------------------------------------------
 
   always @* begin
     case (in_gap_index)
@@ -75,21 +75,34 @@ module brn_ingress_lane (
   wire above_thresh = (difference >= $signed({1'b0, in_thresh}));
   wire below_rearm = (difference < $signed({1'b0, in_rearm}));
 
+  // ---- Baseline of the sample ---------------------------------------------------
+
+  // The baseline is read one tick ahead and written back one tick after its step is
+  // formed. A sample of the channel in write-back takes the pending seed, or the old
+  // baseline and the pending step, so the add never sits in front of the subtract.
+  reg wb_pending_reg;
+  reg [SLOT_W-1:0] wb_slot_reg;
+  reg wb_seed_reg;
+  reg [BASE_W-1:0] wb_target_reg;
+  reg [BASE_W:0] wb_step_reg;
+  reg [BASE_W-1:0] read_baseline_reg;
+  reg forward_reg;
+
+  wire [BASE_W-1:0] base_low = (forward_reg && wb_seed_reg) ? wb_target_reg : read_baseline_reg;
+  wire [BASE_W:0] base_step = (forward_reg && !wb_seed_reg) ? wb_step_reg : {(BASE_W + 1) {1'b0}};
+
   wire [BASE_W-1:0] target = {in_sample, 8'd0};
-  wire signed [BASE_W:0] error = $signed({1'b0, target}) - $signed({1'b0, baseline});
+  wire signed [BASE_W:0] error = {1'b0, target} - {1'b0, base_low} - base_step;
   wire signed [BASE_W:0] step = error >>> in_shift;
 
-  // The update lands between the old baseline and the target, so bit 22 is never set
+  // v uses the baseline from before this sample's update, and the carry out of the
+  // fraction bits completes the integer part of base_low + base_step
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [BASE_W:0] tracked = $signed({1'b0, baseline}) + step;
+  // Only the carry of the fraction sum is needed
+  wire [8:0] fraction_sum = {1'b0, base_low[7:0]} + {1'b0, base_step[7:0]};
   /* verilator lint_on UNUSEDSIGNAL */
-
-  // v uses the baseline from before this sample's update
-  wire signed [VALUE_W-1:0] value = $signed(
-      {1'b0, in_sample}
-  ) - $signed(
-      {1'b0, baseline[BASE_W-1:8]}
-  );
+  wire [VALUE_W-1:0] value = {1'b0, in_sample} - {1'b0, base_low[BASE_W-1:8]} -
+      base_step[BASE_W:8] - {{(VALUE_W - 1) {1'b0}}, fraction_sum[8]};
 
   // ---- Trigger and hold rules ------------------------------------------------
 
@@ -97,15 +110,14 @@ module brn_ingress_lane (
   wire seed = fresh || (in_enabled && !was_enabled);
   wire track = armed && (hold == {HOLD_W{1'b0}});
 
-  always @* begin
-    history_next  = {history[HISTORY_W-SAMPLE_W-1:0], in_sample};
-    baseline_next = baseline;
-    hold_next     = hold;
-    armed_next    = armed;
-    trigger       = 1'b0;
+  // An uncorrectable parameter word freezes the channel, only the history moves on
+  wire update = in_valid && !in_param_ue;
 
-    if (seed) baseline_next = target;
-    else if (track) baseline_next = tracked[BASE_W-1:0];
+  always @* begin
+    history_next = {history[HISTORY_W-SAMPLE_W-1:0], in_sample};
+    hold_next    = hold;
+    armed_next   = armed;
+    trigger      = 1'b0;
 
     if (!allowed) begin
       armed_next = 1'b1;
@@ -121,10 +133,40 @@ module brn_ingress_lane (
     end
   end
 
-  // ---- State update ----------------------------------------------------------
+  // ---- Baseline write-back ---------------------------------------------------
 
-  // An uncorrectable parameter word freezes the channel, only the history moves on
-  wire update = in_valid && !in_param_ue;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wb_pending_reg <= 1'b0;
+      forward_reg    <= 1'b0;
+    end else begin
+      wb_pending_reg <= update && (seed || track);
+      forward_reg    <= update && (seed || track) && (in_slot == in_next_slot);
+    end
+  end
+
+  always @(posedge clk) begin
+    wb_slot_reg   <= in_slot;
+    wb_seed_reg   <= seed;
+    wb_target_reg <= target;
+    wb_step_reg   <= step;
+  end
+
+  // The update lands between the old baseline and the target, so bit 22 is never set
+  wire [BASE_W-1:0] wb_baseline = baseline_reg[wb_slot_reg];
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [BASE_W:0] wb_tracked = {1'b0, wb_baseline} + wb_step_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [BASE_W-1:0] wb_baseline_next = wb_seed_reg ? wb_target_reg : wb_tracked[BASE_W-1:0];
+
+  // The read for the next sample looks past the write-back of this tick
+  wire read_hit = wb_pending_reg && (wb_slot_reg == in_next_slot);
+
+  always @(posedge clk) begin
+    read_baseline_reg <= read_hit ? wb_baseline_next : baseline_reg[in_next_slot];
+  end
+
+  // ---- State update ----------------------------------------------------------
 
   integer channel;
   always @(posedge clk) begin
@@ -140,12 +182,12 @@ module brn_ingress_lane (
     end else begin
       if (in_valid) history_reg[in_slot] <= history_next;
       if (update) begin
-        baseline_reg[in_slot]    <= baseline_next;
         hold_reg[in_slot]        <= hold_next;
         armed_reg[in_slot]       <= armed_next;
         fresh_reg[in_slot]       <= 1'b0;
         was_enabled_reg[in_slot] <= in_enabled;
       end
+      if (wb_pending_reg) baseline_reg[wb_slot_reg] <= wb_baseline_next;
     end
   end
 
