@@ -48,9 +48,12 @@ sample's tag, which is ``cur_bank`` of the tick the sample was on the ADC port.
 Pipeline
 ~~~~~~~~
 
-A sample that arrives in tick ``a`` passes the stages below. Every per-channel state is
-read, updated and written back within one stage, so samples of one channel may follow
-each other on consecutive ticks.
+A sample that arrives in tick ``a`` passes the stages below. The age, ``p`` and ``q`` of a
+channel are read one tick before the tick that updates them. When the sample in the
+update stage belongs to the same channel, its new value is forwarded in place of the
+stored one, so samples of one channel may follow each other on consecutive ticks. The
+bound checker asserts that every update that does not restart the channel starts from
+the value the store holds at that moment.
 
 .. table:: Lane pipeline
 
@@ -62,13 +65,14 @@ each other on consecutive ticks.
    a+3       settings in force, restart decision, sample count, both delay reads
    a+4       ``v[n]`` written into the v line
    a+5       delay words decoded
-   a+6       ``v[n] - v[n-k]`` and ``v[n] - v[n-k] - u[n-l]``
-   a+7       taps masked, restart applied, ``e``, ``p`` and the channel age updated
+   a+6       ``v[n] - v[n-k]`` and ``v[n] - v[n-k] - u[n-l]``, age and ``p`` read, restart
+             decided
+   a+7       taps masked, ``e``, ``p`` and the channel age updated
    a+8       ``u[n]`` written into the u line, ``M e``
-   a+9       ``r = 256 p + M e``
+   a+9       ``r = 256 p + M e``, ``q`` read
    a+10      ``q`` updated
    a+11      peak capture, pile-up and settle
-   a+12      three 16 x 16 partial products of ``Q G``
+   a+12      three 16 x 16 partial products of ``Q G``, rounding term decoded
    a+13      sum with the rounding term
    a+14      shift and saturation
    a+15      result queue
@@ -107,7 +111,7 @@ rewritten within 128 samples of its channel.
 
 A tap that reaches back before the channel's filter start is taken as 0, as the
 specification requires. The age of each channel (samples since the start, saturating at
-255) decides this in tick ``a+7``; the memory is not cleared.
+255) decides this in tick ``a+6``. The memory is not cleared.
 
 Arithmetic
 ~~~~~~~~~~
@@ -129,9 +133,11 @@ All values are exact for every input in range. The widths are listed below.
    ========== ====== ===========================================================
 
 ``M e`` has a stage of its own, and ``e -> p``, ``r`` and ``q`` are each one addition in
-their own stage. The height ``H = min(65535, max(0, (Q G + 2^(S-1)) >> S))`` is computed
-from ``max(Q, 0)`` (47 bits) as three 16 x 16 products, a 64-bit sum with the rounding
-term, and a shift with saturation, one stage each.
+their own stage. The restart zeroing of ``p`` and ``q`` is applied to the value read in the
+stage before, so the update stages hold the addition alone. The height
+``H = min(65535, max(0, (Q G + 2^(S-1)) >> S))`` is computed from ``max(Q, 0)`` (47 bits)
+as three 16 x 16 products, a 64-bit sum with the rounding term, and a shift with
+saturation, one stage each. The rounding term is decoded from ``S`` beside the products.
 
 The running sums ``p`` and ``q``, the sample count and the age of each channel are
 triplicated registers with voting and self-correction. The count and the age are included
@@ -258,6 +264,6 @@ Limitations
 ~~~~~~~~~~~
 
 A single upset in a pipeline register between the delay memories and the running sums
-(ticks ``a+5`` to ``a+9``) lasts one sample but offsets that channel's ``p`` or ``q`` until
-the next restart, because the recursion keeps every error. Only the running state is
-triplicated.
+(ticks ``a+5`` to ``a+10``, including the values of ``p`` and ``q`` read for the update) lasts
+one sample but offsets that channel's ``p`` or ``q`` until the next restart, because the
+recursion keeps every error. Only the running state is triplicated.

@@ -23,6 +23,8 @@ module brn_shaper_checker #(
     input logic [ 3:0] pk_pileup,
     input logic [ 3:0] queue_push,
     input logic [ 3:0] queue_ready,
+    input logic [ 3:0] p_read_match,
+    input logic [ 3:0] q_read_match,
     input logic        m_log_valid,
     input logic        m_log_ready,
     input logic [31:0] m_log_data,
@@ -94,6 +96,19 @@ module brn_shaper_checker #(
     assert property (@(posedge clk) disable iff (!rst_n)
         pk_valid[lane] && pk_pileup[lane] |-> pk_height[16*lane+:16] == 16'd0)
     else $error("shaper: lane %0d pile-up result with a height", lane);
+  end
+
+  // ---- Running state forwarding ---------------------------------------------
+
+  // The age, p and q used by an update must equal what the store holds by then
+  for (genvar lane = 0; lane < 4; lane++) begin : g_read
+    p_read_current :
+    assert property (@(posedge clk) disable iff (!rst_n) p_read_match[lane])
+    else $error("shaper: lane %0d updates p or the age from a stale value", lane);
+
+    q_read_current :
+    assert property (@(posedge clk) disable iff (!rst_n) q_read_match[lane])
+    else $error("shaper: lane %0d updates q from a stale value", lane);
   end
 
   // ---- Configuration and log -----------------------------------------------

@@ -90,11 +90,9 @@ module brn_shaper_filter #(
   reg [        6:0] s4_rise_reg;
   reg [        6:0] s5_rise_reg;
   reg [        6:0] s6_rise_reg;
-  reg [        6:0] s7_rise_reg;
   reg [        6:0] s4_span_reg;
   reg [        6:0] s5_span_reg;
   reg [        6:0] s6_span_reg;
-  reg [        6:0] s7_span_reg;
   reg [   PZ_W-1:0] s4_pz_reg;
   reg [   PZ_W-1:0] s5_pz_reg;
   reg [   PZ_W-1:0] s6_pz_reg;
@@ -108,6 +106,7 @@ module brn_shaper_filter #(
   reg               s9_restart_reg;
   reg               s10_restart_reg;
   reg               s11_restart_reg;
+  reg               s7_settle_reg;
   reg               s8_settle_reg;
   reg               s9_settle_reg;
   reg               s10_settle_reg;
@@ -177,11 +176,9 @@ module brn_shaper_filter #(
     s4_rise_reg     <= in_rise;
     s5_rise_reg     <= s4_rise_reg;
     s6_rise_reg     <= s5_rise_reg;
-    s7_rise_reg     <= s6_rise_reg;
     s4_span_reg     <= in_span;
     s5_span_reg     <= s4_span_reg;
     s6_span_reg     <= s5_span_reg;
-    s7_span_reg     <= s6_span_reg;
     s4_pz_reg       <= in_pz;
     s5_pz_reg       <= s4_pz_reg;
     s6_pz_reg       <= s5_pz_reg;
@@ -190,10 +187,11 @@ module brn_shaper_filter #(
     s4_restart_reg  <= in_restart;
     s5_restart_reg  <= s4_restart_reg;
     s6_restart_reg  <= s5_restart_reg;
-    s7_restart_reg  <= s6_restart_reg;
+    s8_restart_reg  <= s7_restart_reg;
     s9_restart_reg  <= s8_restart_reg;
     s10_restart_reg <= s9_restart_reg;
     s11_restart_reg <= s10_restart_reg;
+    s8_settle_reg   <= s7_settle_reg;
     s9_settle_reg   <= s8_settle_reg;
     s10_settle_reg  <= s9_settle_reg;
     s11_settle_reg  <= s10_settle_reg;
@@ -201,6 +199,30 @@ module brn_shaper_filter #(
     s6_count_reg    <= s5_count_reg;
     s7_count_reg    <= s6_count_reg;
     s8_count_reg    <= s7_count_reg;
+  end
+
+  // ---- Running state access -------------------------------------------------------
+
+  // A channel's age, p and q are read one tick before they are updated. When the same
+  // channel sits in the update stage at that moment, its new value is forwarded
+  // instead of the stored one, because the store is written only at the end of the tick.
+  reg [CHANNELS-1:0] s7_write_reg;
+  reg [CHANNELS-1:0] s10_write_reg;
+  reg                s6_forward_reg;
+  reg                s9_forward_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s7_write_reg   <= {CHANNELS{1'b0}};
+      s10_write_reg  <= {CHANNELS{1'b0}};
+      s6_forward_reg <= 1'b0;
+      s9_forward_reg <= 1'b0;
+    end else begin
+      s7_write_reg   <= {{(CHANNELS - 1) {1'b0}}, s6_run_reg} << s6_slot_reg;
+      s10_write_reg  <= {{(CHANNELS - 1) {1'b0}}, s9_run_reg} << s9_slot_reg;
+      s6_forward_reg <= s6_run_reg && (s6_slot_reg == s5_slot_reg);
+      s9_forward_reg <= s9_run_reg && (s9_slot_reg == s8_slot_reg);
+    end
   end
 
   // ---- Sample counters (entry stage) -------------------------------------------
@@ -251,7 +273,7 @@ module brn_shaper_filter #(
       ) u_age (
           .clk     (clk),
           .rst_n   (rst_n),
-          .we      (s7_run_reg && (s7_slot_reg == CHANNEL_ID)),
+          .we      (s7_write_reg[channel]),
           .wdata   (age_new),
           .q       (age_vote[channel]),
           .mismatch(age_mismatch)
@@ -263,7 +285,7 @@ module brn_shaper_filter #(
       ) u_p (
           .clk     (clk),
           .rst_n   (rst_n),
-          .we      (s7_run_reg && (s7_slot_reg == CHANNEL_ID)),
+          .we      (s7_write_reg[channel]),
           .wdata   (p_new),
           .q       (p_vote[channel]),
           .mismatch(p_mismatch)
@@ -275,7 +297,7 @@ module brn_shaper_filter #(
       ) u_q (
           .clk     (clk),
           .rst_n   (rst_n),
-          .we      (s10_run_reg && (s10_slot_reg == CHANNEL_ID)),
+          .we      (s10_write_reg[channel]),
           .wdata   (q_new),
           .q       (q_vote[channel]),
           .mismatch(q_mismatch)
@@ -424,48 +446,55 @@ module brn_shaper_filter #(
 
   reg [U_W-1:0] s7_diff_k_reg;
   reg [E_W-1:0] s7_diff_kl_reg;
-  reg s7_v_ue_reg;
-  reg s7_u_ue_reg;
 
   always @(posedge clk) begin
     s7_diff_k_reg  <= diff_k;
     s7_diff_kl_reg <= diff_kl;
-    s7_v_ue_reg    <= s6_v_ue_reg;
-    s7_u_ue_reg    <= s6_u_ue_reg;
   end
 
-  // ---- Restart, masking and p (s7 to s8) ---------------------------------------------
+  // ---- Restart decision and state read (s6 to s7) -------------------------------------
 
   // Taps that reach back before the filter start count as zero. A bad word read through
   // a live tap restarts the channel with this sample as its first.
-  wire        [AGE_W-1:0] age = age_vote[s7_slot_reg];
-  wire        [  P_W-1:0] p_old = p_vote[s7_slot_reg];
-  wire                    k_live = (age >= {1'b0, s7_rise_reg});
-  wire                    l_live = (age >= {1'b0, s7_span_reg});
-  wire                    ue_hit = (k_live && s7_v_ue_reg) || (l_live && s7_u_ue_reg);
-  wire                    restart = s7_restart_reg || ue_hit;
-  wire                    tap_k = k_live && !restart;
-  wire                    tap_l = l_live && !restart;
-  wire        [AGE_W-1:0] age_now = restart ? {AGE_W{1'b0}} : age;
-  wire        [AGE_W-1:0] settle_len = {1'b0, s7_rise_reg} + {1'b0, s7_span_reg};
+  wire [AGE_W-1:0] age = s6_forward_reg ? age_new : age_vote[s6_slot_reg];
+  wire [  P_W-1:0] p_old = s6_forward_reg ? p_new : p_vote[s6_slot_reg];
+  wire             k_live = (age >= {1'b0, s6_rise_reg});
+  wire             l_live = (age >= {1'b0, s6_span_reg});
+  wire             ue_hit = (k_live && s6_v_ue_reg) || (l_live && s6_u_ue_reg);
+  wire             restart = s6_restart_reg || ue_hit;
+  wire [AGE_W-1:0] age_now = restart ? {AGE_W{1'b0}} : age;
+  wire [AGE_W-1:0] settle_len = {1'b0, s6_rise_reg} + {1'b0, s6_span_reg};
 
-  wire signed [  U_W-1:0] value_u = {s7_value_reg[V_W-1], s7_value_reg};
-  wire signed [  U_W-1:0] u_now = tap_k ? s7_diff_k_reg : value_u;
-  wire signed [  E_W-1:0] e_now = tap_l ? s7_diff_kl_reg : {u_now[U_W-1], u_now};
-  wire signed [  P_W-1:0] p_base = restart ? {P_W{1'b0}} : p_old;
+  reg              s7_tap_k_reg;
+  reg              s7_tap_l_reg;
+  reg  [AGE_W-1:0] s7_age_reg;
+  reg  [  P_W-1:0] s7_p_base_reg;
 
-  assign p_new   = p_base + {{(P_W - E_W) {e_now[E_W-1]}}, e_now};
-  assign age_new = (age_now == AGE_MAX) ? AGE_MAX : age_now + 1'b1;
+  always @(posedge clk) begin
+    s7_restart_reg <= restart;
+    s7_tap_k_reg   <= k_live && !restart;
+    s7_tap_l_reg   <= l_live && !restart;
+    s7_age_reg     <= age_now;
+    s7_settle_reg  <= (age_now < settle_len);
+    s7_p_base_reg  <= restart ? {P_W{1'b0}} : p_old;
+  end
+
+  // ---- Masking and p (s7 to s8) -----------------------------------------------------
+
+  wire signed [U_W-1:0] value_u = {s7_value_reg[V_W-1], s7_value_reg};
+  wire signed [U_W-1:0] u_now = s7_tap_k_reg ? s7_diff_k_reg : value_u;
+  wire signed [E_W-1:0] e_now = s7_tap_l_reg ? s7_diff_kl_reg : {u_now[U_W-1], u_now};
+
+  assign p_new   = s7_p_base_reg + {{(P_W - E_W) {e_now[E_W-1]}}, e_now};
+  assign age_new = (s7_age_reg == AGE_MAX) ? AGE_MAX : s7_age_reg + 1'b1;
 
   reg [E_W-1:0] s8_e_reg;
   reg [P_W-1:0] s8_p_reg;
 
   always @(posedge clk) begin
-    s8_u_reg       <= u_now;
-    s8_e_reg       <= e_now;
-    s8_p_reg       <= p_new;
-    s8_restart_reg <= restart;
-    s8_settle_reg  <= (age_now < settle_len);
+    s8_u_reg <= u_now;
+    s8_e_reg <= e_now;
+    s8_p_reg <= p_new;
   end
 
   // ---- Pole-zero product (s8 to s9) ------------------------------------------------
@@ -487,18 +516,19 @@ module brn_shaper_filter #(
   wire signed [R_W-1:0] p_scaled = {{(R_W - P_W - 8) {s9_p_reg[P_W-1]}}, s9_p_reg, 8'd0};
   wire signed [R_W-1:0] r_now = p_scaled + s9_product_reg;
 
+  wire [Q_W-1:0] q_old = s9_forward_reg ? q_new : q_vote[s9_slot_reg];
+
   reg [R_W-1:0] s10_r_reg;
+  reg [Q_W-1:0] s10_q_base_reg;
 
   always @(posedge clk) begin
-    s10_r_reg <= r_now;
+    s10_r_reg      <= r_now;
+    s10_q_base_reg <= s9_restart_reg ? {Q_W{1'b0}} : q_old;
   end
 
   // ---- q (s10 to s11) -----------------------------------------------------------------
 
-  wire [Q_W-1:0] q_old = q_vote[s10_slot_reg];
-  wire [Q_W-1:0] q_base = s10_restart_reg ? {Q_W{1'b0}} : q_old;
-
-  assign q_new = q_base + {{(Q_W - R_W) {s10_r_reg[R_W-1]}}, s10_r_reg};
+  assign q_new = s10_q_base_reg + {{(Q_W - R_W) {s10_r_reg[R_W-1]}}, s10_r_reg};
 
   reg [Q_W-1:0] s11_q_reg;
 

@@ -30,6 +30,7 @@ module brn_shaper_norm #(
   reg  [PART_W-1:0] n1_mid_reg;
   reg  [PART_W-1:0] n1_high_reg;
   reg  [       5:0] n1_shift_reg;
+  reg  [ SUM_W-1:0] n1_round_reg;
   reg  [SIDE_W-1:0] n1_side_reg;
 
   wire [      15:0] peak_low = in_peak[15:0];
@@ -41,21 +42,24 @@ module brn_shaper_norm #(
     else n1_valid_reg <= in_valid;
   end
 
+  // Rounding term, decoded here to keep it off the sum stage
+  wire [SUM_W-1:0] round_term = (in_shift == 6'd0) ? {SUM_W{1'b0}} :
+      ({{(SUM_W - 1) {1'b0}}, 1'b1} << (in_shift - 6'd1));
+
   always @(posedge clk) begin
     n1_scale_reg <= in_scale;
     n1_low_reg   <= peak_low * in_gain;
     n1_mid_reg   <= peak_mid * in_gain;
     n1_high_reg  <= peak_high * in_gain;
     n1_shift_reg <= in_shift;
+    n1_round_reg <= round_term;
     n1_side_reg  <= in_side;
   end
 
   // ---- Sum with the rounding term ----------------------------------------------------
 
-  wire [SUM_W-1:0] round_term = (n1_shift_reg == 6'd0) ? {SUM_W{1'b0}} :
-      ({{(SUM_W - 1) {1'b0}}, 1'b1} << (n1_shift_reg - 6'd1));
   wire [SUM_W-1:0] product = {32'd0, n1_low_reg} + {16'd0, n1_mid_reg, 16'd0} +
-      {n1_high_reg, 32'd0} + round_term;
+      {n1_high_reg, 32'd0} + n1_round_reg;
 
   reg n2_valid_reg;
   reg n2_scale_reg;
