@@ -240,8 +240,10 @@ module brn_ecc_ram_2p #(
     end
   end
 
+  // Reset so that the register has a value even where the scrub port is tied off
   always @(posedge clk) begin
-    if (scrub_fire) scrub_addr_reg <= s_scrub_addr;
+    if (!rst_n) scrub_addr_reg <= {ADDR_W{1'b0}};
+    else if (scrub_fire) scrub_addr_reg <= s_scrub_addr;
   end
 
   always @(posedge clk) begin
