@@ -1,0 +1,606 @@
+// ============================================================================
+// brn_model.cpp : transaction-level reference model of Beroun-BNN
+// ============================================================================
+
+#include "brn_model.h"
+
+#include <algorithm>
+#include <bit>
+#include <sstream>
+
+namespace brn::model {
+
+int channel_layer(int channel) {
+  if (channel < 6) return 0;
+  if (channel < 12) return 1;
+  return channel - 10;
+}
+
+namespace {
+
+int clamp_int(int value, int low, int high) { return std::min(high, std::max(low, value)); }
+
+}  // namespace
+
+IngressConfig ingress_config(const IngressChannel& entry) {
+  IngressConfig config;
+  config.thresh     = entry.thresh;
+  config.rearm      = entry.rearm;
+  config.base_shift = clamp_int(entry.base_shift, 4, 12);
+  config.gap        = clamp_int(entry.gap, 1, 8);
+  config.hold       = entry.hold;
+  return config;
+}
+
+ShaperConfig shaper_config(const ShaperLane& entry) {
+  ShaperConfig config;
+  config.k          = clamp_int(entry.rise, 8, 64);
+  config.m          = clamp_int(entry.flat, 4, 32);
+  config.l          = config.k + config.m;
+  config.pz         = entry.pz;
+  config.gain       = entry.norm_gain;
+  config.shift      = entry.norm_shift;
+  config.pileup_pre = entry.pileup_pre;
+  config.pre        = std::max<int>(entry.pileup_pre, config.l);
+  return config;
+}
+
+// ---- Ingress ------------------------------------------------------------------
+
+IngressChannelModel::Output IngressChannelModel::step(int x, const IngressConfig& config, bool enabled,
+                                                      bool processing) {
+  Output out;
+
+  // The seed is the baseline update of its sample, so v uses B from before it. B and
+  // the difference history are 0 after reset.
+  const bool seed = !started_ || (enabled && !was_enabled_);
+  started_        = true;
+  was_enabled_    = enabled;
+
+  const int  difference = x - history_[config.gap - 1];
+  const bool track      = armed_ && hold_ == 0;
+  out.v                 = x - static_cast<int>(baseline_ >> 8);
+
+  if (enabled && processing) {
+    if (armed_ && difference >= config.thresh) {
+      out.trigger = true;
+      armed_      = false;
+    } else if (!armed_ && difference < config.rearm) {
+      armed_ = true;
+      hold_  = config.hold;
+    } else if (hold_ > 0) {
+      --hold_;
+    }
+  } else {
+    armed_ = true;
+    if (hold_ > 0) --hold_;
+  }
+
+  if (seed) {
+    baseline_ = int64_t{x} << 8;
+  } else if (track) {
+    baseline_ += ((int64_t{x} << 8) - baseline_) >> config.base_shift;
+  }
+
+  for (int index = 7; index > 0; --index) history_[index] = history_[index - 1];
+  history_[0] = x;
+  return out;
+}
+
+// ---- Shaper -------------------------------------------------------------------
+
+int64_t ShaperChannelModel::v_at(uint64_t back) const {
+  if (back > n_ - start_) return 0;
+  return history_[(n_ - back) % history_.size()];
+}
+
+uint16_t ShaperChannelModel::height_of(int64_t peak) const {
+  const __int128 product = static_cast<__int128>(peak) * config_.gain;
+  if (product <= 0) return 0;
+  const __int128 rounded = config_.shift == 0 ? product : product + (static_cast<__int128>(1) << (config_.shift - 1));
+  const __int128 height  = rounded >> config_.shift;
+  return static_cast<uint16_t>(height > 65535 ? 65535 : static_cast<int64_t>(height));
+}
+
+void ShaperChannelModel::restart(const ShaperConfig& config, uint64_t tick, std::vector<ShaperResult>& done) {
+  config_        = config;
+  start_         = n_;
+  p_             = 0;
+  q_             = 0;
+  settle_until_  = n_ + 2 * config_.k + config_.m;
+  if (open_) {
+    ShaperResult result;
+    result.trigger_id = capture_.trigger_id;
+    result.pileup     = capture_.pileup;
+    result.settle     = true;
+    result.ready_tick = tick;
+    done.push_back(result);
+    open_ = false;
+  }
+}
+
+void ShaperChannelModel::step(int v, int trigger_id, uint64_t tick, std::vector<ShaperResult>& done) {
+  history_[n_ % history_.size()] = v;
+  const int64_t k = config_.k;
+  const int64_t l = config_.l;
+  const int64_t e = v - v_at(k) - v_at(l) + v_at(k + l);
+  p_ += e;
+  q_ += 256 * p_ + config_.pz * e;
+
+  auto emit = [&](const Capture& capture, uint16_t height) {
+    ShaperResult result;
+    result.trigger_id = capture.trigger_id;
+    result.height     = height;
+    result.pileup     = capture.pileup;
+    result.settle     = capture.settle;
+    result.peak       = capture.peak;
+    result.ready_tick = tick;
+    done.push_back(result);
+  };
+
+  if (trigger_id >= 0) {
+    Capture fresh;
+    fresh.trigger_id = trigger_id;
+    fresh.nt         = n_;
+    fresh.settle     = n_ < settle_until_;
+    fresh.pileup     = have_last_trigger_ && n_ - last_trigger_n_ <= static_cast<uint64_t>(config_.pre);
+
+    if (open_) {
+      capture_.pileup = true;
+      emit(capture_, 0);
+      open_ = false;
+    }
+    if (fresh.pileup) {
+      emit(fresh, 0);
+    } else {
+      capture_ = fresh;
+      open_    = true;
+    }
+    have_last_trigger_ = true;
+    last_trigger_n_    = n_;
+  }
+
+  if (open_ && n_ >= capture_.nt + k) {
+    if (!capture_.have_peak || q_ > capture_.peak) capture_.peak = q_;
+    capture_.have_peak = true;
+  }
+  if (open_ && n_ == capture_.nt + l) {
+    emit(capture_, capture_.settle ? 0 : height_of(capture_.peak));
+    open_ = false;
+  }
+  ++n_;
+}
+
+double trapezoid_reference(const std::vector<double>& v, int k, int m, double pz, std::size_t n) {
+  const int l = k + m;
+  auto at = [&](long index) { return index < 0 ? 0.0 : v[static_cast<std::size_t>(index)]; };
+  double p = 0.0;
+  double q = 0.0;
+  for (std::size_t index = 0; index <= n; ++index) {
+    const long i = static_cast<long>(index);
+    const double e = at(i) - at(i - k) - at(i - l) + at(i - k - l);
+    p += e;
+    q += 256.0 * p + pz * e;
+  }
+  return q;
+}
+
+// ---- Features -----------------------------------------------------------------
+
+int log_code(uint32_t energy) {
+  if (energy == 0) return 0;
+  const int lead     = 31 - std::countl_zero(energy);
+  const uint32_t sub = (static_cast<uint64_t>(energy) << 4 >> lead) & 0xF;
+  return 16 * lead + static_cast<int>(sub) + 1;
+}
+
+FeatureResult extract_features(const ImageParams& params, uint16_t hit, const std::array<uint16_t, 16>& heights) {
+  constexpr uint32_t kEnergyMax = (1u << 19) - 1;
+  FeatureResult result;
+  result.hit = hit;
+
+  std::array<uint32_t, 16> scaled{};
+  for (int channel = 0; channel < 16; ++channel) {
+    if (!((hit >> channel) & 1)) continue;
+    const int64_t product = (static_cast<int64_t>(heights[channel]) * params.gain[channel]) >> 12;
+    const int64_t value   = product + params.offset[channel];
+    scaled[channel]       = static_cast<uint32_t>(std::min<int64_t>(65535, std::max<int64_t>(0, value)));
+  }
+
+  auto saturate = [](uint64_t value) { return static_cast<uint32_t>(std::min<uint64_t>(value, kEnergyMax)); };
+  uint64_t front = 0;
+  uint64_t second = 0;
+  for (int channel = 0; channel < 6; ++channel) front += scaled[channel];
+  for (int channel = 6; channel < 12; ++channel) second += scaled[channel];
+  result.energy[0] = saturate(front);
+  result.energy[1] = saturate(second);
+  result.energy[2] = scaled[12];
+  result.energy[3] = scaled[13];
+  result.energy[4] = saturate(uint64_t{result.energy[0]} + result.energy[1]);
+  result.energy[5] = saturate(uint64_t{result.energy[4]} + result.energy[2] + result.energy[3]);
+
+  auto set_bit = [&](int bit) { result.bits[bit / 32] |= 1u << (bit % 32); };
+  for (int energy = 0; energy < 6; ++energy) {
+    result.log[energy] = log_code(result.energy[energy]);
+    for (int level = 0; level < 19; ++level) {
+      if (result.log[energy] >= params.thermo[19 * energy + level]) set_bit(19 * energy + level);
+    }
+  }
+  for (int channel = 0; channel < 12; ++channel) {
+    if ((hit >> channel) & 1) set_bit(114 + channel);
+  }
+  if ((hit >> 14) & 1) set_bit(126);
+  if ((hit >> 15) & 1) set_bit(127);
+  return result;
+}
+
+// ---- Classifier ---------------------------------------------------------------
+
+namespace {
+
+using Bits = std::vector<uint64_t>;
+
+bool bit_of(const Bits& bits, int index) { return (bits[index / 64] >> (index % 64)) & 1; }
+
+// popcount(XNOR) of count inputs against weight bits first .. first + count - 1 of a row.
+int agreement(const NetworkRow& row, int first, const Bits& inputs, int count) {
+  int total = 0;
+  for (int index = 0; index < count; ++index) total += row.weight(first + index) == bit_of(inputs, index);
+  return total;
+}
+
+}  // namespace
+
+int argmax_lowest(const std::array<int, 32>& scores, int* runner_up) {
+  int best = 0;
+  for (int cls = 1; cls < 32; ++cls) {
+    if (scores[cls] > scores[best]) best = cls;
+  }
+  int second = -1;
+  for (int cls = 0; cls < 32; ++cls) {
+    if (cls == best) continue;
+    if (second < 0 || scores[cls] > second) second = scores[cls];
+  }
+  if (runner_up) *runner_up = second;
+  return best;
+}
+
+ClassResult classify(const Image& image, const std::array<uint32_t, 4>& features) {
+  Bits inputs(2, 0);
+  inputs[0] = uint64_t{features[0]} | uint64_t{features[1]} << 32;
+  inputs[1] = uint64_t{features[2]} | uint64_t{features[3]} << 32;
+
+  Bits first(4, 0);
+  for (int row = 0; row < 64; ++row) {
+    for (int group = 0; group < 4; ++group) {
+      const uint16_t th  = image.network[row].th[group];
+      const int count    = agreement(image.network[row], 128 * group, inputs, 128);
+      const bool output  = (count >= (th & 0x7FFF)) != ((th >> 15) & 1);
+      const int neuron   = 4 * row + group;
+      if (output) first[neuron / 64] |= uint64_t{1} << (neuron % 64);
+    }
+  }
+
+  Bits second(2, 0);
+  for (int row = 64; row < 128; ++row) {
+    for (int group = 0; group < 2; ++group) {
+      const uint16_t th  = image.network[row].th[group];
+      const int count    = agreement(image.network[row], 256 * group, first, 256);
+      const bool output  = (count >= (th & 0x7FFF)) != ((th >> 15) & 1);
+      const int neuron   = 2 * (row - 64) + group;
+      if (output) second[neuron / 64] |= uint64_t{1} << (neuron % 64);
+    }
+  }
+
+  ClassResult result;
+  for (int row = 128; row < 136; ++row) {
+    for (int group = 0; group < 4; ++group) {
+      const int count = agreement(image.network[row], 128 * group, second, 128);
+      result.scores[4 * (row - 128) + group] = count + static_cast<int16_t>(image.network[row].th[group]);
+    }
+  }
+  result.cls       = argmax_lowest(result.scores, &result.runner_up);
+  result.win       = result.scores[result.cls];
+  result.ambiguous = result.win - result.runner_up < static_cast<int>(image.params.margin);
+  return result;
+}
+
+// ---- Event path -----------------------------------------------------------------
+
+EventModel::EventModel(const Image& image, const Image* second) : image_(image), second_(second ? *second : image) {
+  const auto first_words  = encode_params(image_.params);
+  const auto second_words = encode_params(second_.params);
+  for (int word = kWordIngress; word < kWordGain; ++word) {
+    if (word >= kWordShaper && word < kWordWindow && word % 4 == 3) continue;
+    same_front_end_ = same_front_end_ && first_words[word] == second_words[word];
+  }
+  for (int channel = 0; channel < 16; ++channel) ingress_cfg_[channel] = ingress_config(image.params.ingress[channel]);
+  for (int lane = 0; lane < 4; ++lane) shaper_cfg_[lane] = shaper_config(image.params.shaper[lane]);
+  for (int channel = 0; channel < 16; ++channel) shaper_[channel].configure(shaper_cfg_[channel / 4]);
+  for (int layer = 0; layer < 6; ++layer) wmax_ = std::max<int>(wmax_, image.params.window[layer]);
+  pending_trigger_.fill(-1);
+  enables_.push_back({0, 0xFFFF});
+}
+
+void EventModel::set_enable(uint64_t from_tick, uint16_t mask) {
+  if (from_tick == 0) enables_.clear();
+  enables_.push_back({from_tick, mask});
+}
+
+void EventModel::restart_lanes(uint64_t tick) { restarts_.push_back(tick); }
+
+void EventModel::push_tick(uint64_t tick, int slot, const std::array<uint16_t, 4>& lane_samples) {
+  now_ = tick;
+  close_events(tick);
+
+  uint16_t mask = 0;
+  for (const auto& entry : enables_) {
+    if (entry.first <= tick) mask = entry.second;
+  }
+
+  done_.clear();
+  for (int lane = 0; lane < 4; ++lane) {
+    const int channel = 4 * lane + slot;
+    while (restart_index_[channel] < restarts_.size() && restarts_[restart_index_[channel]] <= tick) {
+      shaper_[channel].restart(shaper_cfg_[lane], tick, done_);
+      ++restart_index_[channel];
+    }
+  }
+
+  for (int lane = 0; lane < 4; ++lane) {
+    const int channel = 4 * lane + slot;
+    const auto out    = ingress_[channel].step(lane_samples[lane], ingress_cfg_[channel], (mask >> channel) & 1,
+                                                 tick >= processing_from_);
+    const uint64_t n  = sample_count_[channel]++;
+    int id            = -1;
+    if (out.trigger) {
+      add_trigger(channel, n, tick);
+      id = static_cast<int>(triggers_.size()) - 1;
+    }
+    shaper_[channel].step(out.v, id, tick, done_);
+  }
+
+  for (const ShaperResult& result : done_) {
+    Trigger& trigger    = triggers_[result.trigger_id];
+    trigger.result      = result;
+    trigger.have_result = true;
+    if (result.height) ++stats_.heights_nonzero;
+    if (trigger.event >= 0 && events_[trigger.event].closed) try_decide(events_[trigger.event]);
+  }
+}
+
+void EventModel::add_trigger(int channel, uint64_t n, uint64_t tick) {
+  Trigger trigger;
+  trigger.id      = static_cast<int>(triggers_.size());
+  trigger.channel = channel;
+  trigger.n       = n;
+  trigger.tick    = tick;
+  ++stats_.triggers;
+
+  const int layer = channel_layer(channel);
+  int best        = -1;
+  for (int index : open_events_) {
+    const Event& event = events_[index];
+    const uint32_t age = static_cast<uint32_t>(tick - event.t0);
+    if (age <= image_.params.window[layer] && (best < 0 || event.t0 < events_[best].t0)) best = index;
+  }
+
+  if (best < 0) {
+    Event event;
+    event.id   = static_cast<int>(events_.size());
+    event.t0   = tick;
+    event.wmax = wmax_;
+    events_.push_back(event);
+    open_events_.push_back(event.id);
+    best = event.id;
+    ++stats_.events;
+
+    while (!slot_release_.empty() && slot_release_.front() <= tick) slot_release_.pop_front();
+    const int busy = static_cast<int>(open_events_.size() + pending_events_.size() + slot_release_.size());
+    stats_.max_open_slots = std::max(stats_.max_open_slots, busy);
+  }
+
+  Event& event = events_[best];
+  if ((event.hit >> channel) & 1) event.double_hit = true;
+  event.hit     = static_cast<uint16_t>(event.hit | (1u << channel));
+  event.pattern = static_cast<uint8_t>(event.pattern | (1u << layer));
+  event.members.push_back(trigger.id);
+  trigger.event = best;
+  triggers_.push_back(trigger);
+}
+
+void EventModel::close_events(uint64_t tick) {
+  std::vector<int> still_open;
+  for (int index : open_events_) {
+    Event& event = events_[index];
+    if (tick >= event.t0 + static_cast<uint64_t>(event.wmax) + 1) {
+      event.closed = true;
+      event.rule   = image_.params.rule[event.pattern];
+      if (event.rule == 3) event.rule = kRuleNone;
+      if (event.rule == kRuleNone) {
+        event.decided      = true;
+        event.counter      = kCntNocoinc;
+        event.release_tick = tick;
+      } else {
+        pending_events_.push_back(index);
+        try_decide(event);
+      }
+    } else {
+      still_open.push_back(index);
+    }
+  }
+  open_events_.swap(still_open);
+
+  std::vector<int> still_pending;
+  for (int index : pending_events_) {
+    if (!events_[index].decided) still_pending.push_back(index);
+  }
+  pending_events_.swap(still_pending);
+}
+
+void EventModel::try_decide(Event& event) {
+  if (event.decided || !event.closed) return;
+  for (int member : event.members) {
+    if (!triggers_[member].have_result) return;
+  }
+  event.decided = true;
+  ++stats_.created;
+
+  bool settle = false;
+  bool pileup = event.double_hit;
+  uint64_t ready = event.t0 + event.wmax + 1;
+  std::array<uint16_t, 16> heights{};
+  for (int member : event.members) {
+    const Trigger& trigger = triggers_[member];
+    settle = settle || trigger.result.settle;
+    pileup = pileup || trigger.result.pileup;
+    heights[trigger.channel] = trigger.result.height;
+    ready = std::max(ready, trigger.result.ready_tick);
+  }
+  event.release_tick = ready;
+
+  uint16_t mask = 0;
+  for (const auto& entry : enables_) {
+    if (entry.first <= ready) mask = entry.second;
+  }
+  event.feature_hit = event.hit & mask;
+  event.heights     = heights;
+
+  if (settle) {
+    event.fate = Fate::kReload;
+  } else if (event.rule == kRuleVeto) {
+    event.fate = Fate::kVeto;
+  } else if (pileup) {
+    event.fate = Fate::kPileup;
+  } else {
+    event.classified = true;
+    event.features = extract_features(image_.params, event.feature_hit, heights);
+    event.result   = classify(image_, event.features.bits);
+    event.fate     = !image_.params.enable ? Fate::kReload : event.result.ambiguous ? Fate::kAmbiguous : Fate::kClass;
+    estimate_occupancy(event);
+  }
+
+  switch (event.fate) {
+    case Fate::kReload:    event.counter = kCntReload; break;
+    case Fate::kVeto:      event.counter = kCntVeto; break;
+    case Fate::kPileup:    event.counter = kCntPileup; break;
+    case Fate::kDeadtime:  event.counter = kCntDeadtime; break;
+    case Fate::kAmbiguous: event.counter = kCntAmbiguous; break;
+    case Fate::kClass:     event.counter = event.result.cls; break;
+    case Fate::kNone:      break;
+  }
+
+  // Slot hold estimate: the event leaves its slot a few ticks after the last result.
+  slot_release_.push_back(ready + 8);
+  std::sort(slot_release_.begin(), slot_release_.end());
+}
+
+// Queue estimate with 146 ticks a network pass; only a warning figure for the tests.
+void EventModel::estimate_occupancy(Event& event) {
+  const uint64_t arrival = event.release_tick + 16;
+  while (!queue_finish_.empty() && queue_finish_.front() <= arrival) queue_finish_.pop_front();
+  stats_.max_queue = std::max(stats_.max_queue, static_cast<int>(queue_finish_.size()));
+  const uint64_t start = std::max(arrival, queue_busy_until_);
+  queue_busy_until_    = start + 146;
+  queue_finish_.push_back(queue_busy_until_);
+}
+
+void EventModel::drain() { close_events(~uint64_t{0} >> 1); }
+
+std::map<uint32_t, Counters> EventModel::counters(const std::vector<Boundary>& boundaries,
+                                                  const std::array<BankState, 2>& banks) const {
+  std::map<uint32_t, Counters> result;
+  auto find = [&](uint64_t tick) -> const Boundary* {
+    const Boundary* found = nullptr;
+    for (const Boundary& boundary : boundaries) {
+      if (boundary.tick <= tick) found = &boundary;
+    }
+    return found;
+  };
+  for (const Boundary& boundary : boundaries) result[boundary.period].fill(0);
+
+  for (const Trigger& trigger : triggers_) {
+    const Boundary* boundary = find(trigger.tick);
+    if (!boundary) continue;
+    ++result[boundary->period][kCntSingles0 + trigger.channel];
+  }
+  for (const Event& event : events_) {
+    if (!event.decided) continue;
+    const Boundary* boundary = find(event.t0);
+    if (!boundary) continue;
+    Counters& counts = result[boundary->period];
+    if (event.counter == kCntNocoinc) {
+      ++counts[kCntNocoinc];
+      continue;
+    }
+    ++counts[kCntTrigger];
+    const BankState& bank = banks[boundary->bank & 1];
+    if (!bank.usable || bank.safe) {
+      ++counts[kCntReload];
+    } else {
+      int counter = event.counter;
+      if (boundary->bank == 1) classify_event(event, 1, counter);
+      ++counts[counter];
+    }
+  }
+  return result;
+}
+
+// Features and class of an event that reached the classifier, with the image of a slot.
+// Features and class of an event that reached the classifier, with the image of a slot.
+void EventModel::classify_event(const Event& event, int slot, int& counter) const {
+  if (!event.classified) return;
+  const Image& image = slot == 1 ? second_ : image_;
+  if (!image.params.enable) {
+    counter = kCntReload;
+    return;
+  }
+  const FeatureResult features = extract_features(image.params, event.feature_hit, event.heights);
+  const ClassResult result     = classify(image, features.bits);
+  counter                      = result.ambiguous ? kCntAmbiguous : result.cls;
+}
+
+std::string EventModel::describe_event(const Event& event) const {
+  std::ostringstream out;
+  out << "event t0=" << event.t0 << " pattern=0x" << std::hex << int(event.pattern) << " hit=0x" << event.hit
+      << std::dec << " rule=" << event.rule << " counter=" << event.counter << " members:";
+  for (int member : event.members) {
+    const Trigger& trigger = triggers_[member];
+    out << " ch" << trigger.channel << "@" << trigger.tick << " h=" << trigger.result.height
+        << (trigger.result.pileup ? "P" : "") << (trigger.result.settle ? "S" : "");
+  }
+  return out.str();
+}
+
+// ---- Boot ---------------------------------------------------------------------------
+
+BootPrediction predict_boot(const std::vector<uint8_t>& flash, bool timeout_a, bool timeout_b) {
+  BootPrediction prediction;
+  auto try_slot = [&](uint32_t address, bool timeout, int& result) {
+    if (timeout) {
+      result = kBootTimeout;
+      return false;
+    }
+    const std::size_t available = flash.size() > address ? flash.size() - address : 0;
+    const ParsedImage parsed    = parse_image(flash.data() + address, available);
+    result                      = parsed.result;
+    if (parsed.result == kBootGood) {
+      prediction.image   = parsed.image;
+      prediction.version = parsed.image.version;
+      return true;
+    }
+    return false;
+  };
+
+  if (try_slot(kImageAAddress, timeout_a, prediction.result_a)) {
+    prediction.source = kSourceA;
+  } else if (try_slot(kImageBAddress, timeout_b, prediction.result_b)) {
+    prediction.source = kSourceB;
+  } else {
+    prediction.source = kSourceSafe;
+    prediction.safe   = true;
+  }
+  return prediction;
+}
+
+}  // namespace brn::model

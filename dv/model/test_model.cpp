@@ -1,0 +1,858 @@
+// ============================================================================
+// test_model.cpp : self-test of the reference model and device models
+// ============================================================================
+
+#include <cmath>
+#include <cstring>
+
+#include "brn_axil.h"
+#include "brn_axis.h"
+#include "brn_crc.h"
+#include "brn_events.h"
+#include "brn_flash.h"
+#include "brn_image.h"
+#include "brn_model.h"
+#include "test_runner.h"
+
+using namespace brn;
+using namespace brn::model;
+
+namespace {
+
+std::array<ShaperSetting, 4> plain_lanes() {
+  std::array<ShaperSetting, 4> lanes{};
+  return lanes;
+}
+
+// Feeds generator samples tick by tick, slot = tick mod 4.
+void feed(EventModel& model, EventGenerator& generator, uint64_t from, uint64_t to) {
+  for (uint64_t tick = from; tick < to; ++tick) {
+    const int slot = static_cast<int>(tick % 4);
+    std::array<uint16_t, 4> samples{};
+    for (int lane = 0; lane < 4; ++lane) samples[lane] = generator.sample(4 * lane + slot, tick);
+    model.push_tick(tick, slot, samples);
+  }
+}
+
+uint32_t bitwise_crc(const uint8_t* data, std::size_t length) {
+  uint32_t crc = 0xFFFFFFFFu;
+  for (std::size_t index = 0; index < length; ++index) {
+    crc ^= data[index];
+    for (int bit = 0; bit < 8; ++bit) crc = (crc >> 1) ^ (0xEDB88320u & (0u - (crc & 1u)));
+  }
+  return ~crc;
+}
+
+}  // namespace
+
+// ---- CRC and image ------------------------------------------------------------------
+
+TEST_CASE(crc_matches_bitwise_reference) {
+  const char* check = "123456789";
+  CHECK_EQ(crc32_bytes(reinterpret_cast<const uint8_t*>(check), 9), 0xCBF43926u);
+  std::vector<uint8_t> data(3000);
+  for (auto& byte : data) byte = static_cast<uint8_t>(rng()());
+  for (std::size_t length : {0ul, 1ul, 7ul, 100ul, 3000ul}) {
+    CHECK_EQ(crc32_bytes(data.data(), length), bitwise_crc(data.data(), length));
+  }
+  const uint32_t words[2] = {0x04030201u, 0x08070605u};
+  const uint8_t bytes[8]  = {1, 2, 3, 4, 5, 6, 7, 8};
+  CHECK_EQ(crc32_words(words, 2), bitwise_crc(bytes, 8));
+}
+
+TEST_CASE(image_round_trip) {
+  Image image = default_image(0x1234, rng(), plain_lanes());
+  for (int channel = 0; channel < 16; ++channel) image.params.ingress[channel].hold = static_cast<uint16_t>(rng()());
+  image.params.offset[3] = -77;
+  image.params.token_bucket = 0xDEADBEEF;
+  const auto bytes = build_image(image);
+  CHECK_EQ(bytes.size(), std::size_t(10524));
+  CHECK_EQ(load_le32(bytes.data()), 0x4E4E5242u);
+  CHECK_EQ(int(bytes[0]), int('B'));
+  CHECK_EQ(load_le32(&bytes[10520]), bitwise_crc(bytes.data(), 10520));
+  CHECK_EQ(load_le32(&bytes[10448]), bitwise_crc(&bytes[16], 640));
+  CHECK_EQ(load_le32(&bytes[10448 + 4 * 17]), bitwise_crc(&bytes[656 + 16 * 576], 576));
+
+  const ParsedImage parsed = parse_image(bytes.data(), bytes.size());
+  CHECK_EQ(int(parsed.result), int(kBootGood));
+  CHECK_EQ(parsed.image.version, 0x1234);
+  CHECK(encode_params(parsed.image.params) == encode_params(image.params));
+  bool rows_equal = true;
+  for (int row = 0; row < kNetRows; ++row) {
+    rows_equal = rows_equal && parsed.image.network[row].weights == image.network[row].weights &&
+                 parsed.image.network[row].th == image.network[row].th;
+  }
+  CHECK(rows_equal);
+  CHECK_EQ(parsed.image.params.offset[3], -77);
+  CHECK_EQ(parsed.image.params.token_bucket, 0xDEADBEEFu);
+
+  struct Case {
+    Corruption kind;
+    int        region;
+    int        result;
+  };
+  const Case cases[] = {
+      {Corruption::kMagic, 0, kBootBadHeader},   {Corruption::kFormat, 0, kBootBadHeader},
+      {Corruption::kLength, 0, kBootBadLength},  {Corruption::kImageCrc, 0, kBootBadCrc},
+      {Corruption::kRegionCrc, 5, kBootBadCrc},  {Corruption::kRegionData, 0, kBootBadCrc},
+      {Corruption::kRegionData, 17, kBootBadCrc},
+  };
+  for (const Case& item : cases) {
+    const auto bad = build_image(image, {item.kind, item.region});
+    const ParsedImage result = parse_image(bad.data(), bad.size());
+    CHECK_EQ(int(result.result), item.result);
+    if (item.kind == Corruption::kRegionCrc || item.kind == Corruption::kRegionData) {
+      CHECK_EQ(result.bad_region, item.region);
+      CHECK_EQ(load_le32(&bad[10520]), bitwise_crc(bad.data(), 10520));
+    }
+  }
+}
+
+TEST_CASE(params_field_layout) {
+  ImageParams params;
+  params.ingress[5].thresh     = 0x1ABC;
+  params.ingress[5].rearm      = 0x0123;
+  params.ingress[5].base_shift = 9;
+  params.ingress[5].gap        = 7;
+  params.ingress[5].hold       = 0xBEEF;
+  params.shaper[2].rise        = 40;
+  params.shaper[2].flat        = 20;
+  params.shaper[2].pileup_pre  = 0x55;
+  params.shaper[2].pz          = 0xABCDEF;
+  params.shaper[2].norm_gain   = 0x8001;
+  params.shaper[2].norm_shift  = 33;
+  params.window[4]             = 0xFED;
+  params.rule[0x23]            = 2;
+  params.rule[0x3F]            = 3;
+  params.thermo[0]             = 0x101;
+  params.thermo[113]           = 0x1FF;
+  params.margin                = 9;
+  params.enable                = true;
+  params.prescale[31]          = 0x7777;
+  const auto words = encode_params(params);
+  CHECK_EQ(words[10], 0x01231ABCu);
+  CHECK_EQ(words[11], 0x00BEEF79u);
+  CHECK_EQ(words[40], 0x00551428u);
+  CHECK_EQ(words[41], 0x00ABCDEFu);
+  CHECK_EQ(words[42], 0x00218001u);
+  CHECK_EQ(words[52], 0x00000FEDu);
+  CHECK_EQ(words[58], 0x00000080u);  // pattern 0x23 = 35: word 2, bits 7:6
+  CHECK_EQ(words[59], 0xC0000000u);
+  CHECK_EQ(words[76], 0x00000101u);
+  CHECK_EQ(words[132], 0x01FF0000u);
+  CHECK_EQ(words[133], 0x00010009u);
+  CHECK_EQ(words[152], 0x77770000u);
+  CHECK(encode_params(decode_params(words.data())) == words);
+
+  const IngressConfig ingress = ingress_config(IngressChannel{0, 0, 2, 12, 0});
+  CHECK_EQ(ingress.base_shift, 4);
+  CHECK_EQ(ingress.gap, 8);
+  ShaperLane lane;
+  lane.rise = 5;
+  lane.flat = 60;
+  const ShaperConfig shaper = shaper_config(lane);
+  CHECK_EQ(shaper.k, 8);
+  CHECK_EQ(shaper.m, 32);
+  CHECK_EQ(shaper.pre, 40);
+}
+
+// ---- Ingress --------------------------------------------------------------------------
+
+TEST_CASE(ingress_trigger_and_baseline_hold) {
+  IngressConfig config;
+  config.thresh     = 50;
+  config.rearm      = 10;
+  config.base_shift = 4;
+  config.gap        = 2;
+  config.hold       = 3;
+  IngressChannelModel channel;
+
+  // The first sample after reset seeds B; v and d use the zero state before it.
+  auto out = channel.step(1000, config, true, true);
+  CHECK_EQ(out.v, 1000);
+  CHECK(out.trigger);
+  CHECK_EQ(channel.baseline(), 1000 * 256);
+  channel.step(1000, config, true, true);
+  channel.step(1000, config, true, true);  // d = 0 < REARM: armed again, h = 3
+  for (int held = 0; held < 4; ++held) channel.step(1000, config, true, true);
+  CHECK(channel.armed());
+  CHECK_EQ(channel.hold(), 0);
+
+  // Tracking: B += ((x << 8) - B) >>> 4
+  out = channel.step(1016, config, true, true);
+  CHECK_EQ(out.v, 16);
+  CHECK_EQ(channel.baseline(), 1000 * 256 + (16 * 256 >> 4));
+  out = channel.step(1000, config, true, true);
+  const int64_t after = 1001 * 256 + ((1000 * 256 - 1001 * 256) >> 4);
+  CHECK_EQ(channel.baseline(), after);
+
+  // Step of 100: d = x[n] - x[n-2] = 100 fires; the baseline tracks this sample
+  // (armed and h = 0 before it) and then holds.
+  out = channel.step(1100, config, true, true);
+  CHECK(out.trigger);
+  CHECK(!channel.armed());
+  const int64_t tracked = after + ((1100 * 256 - after) >> 4);
+  CHECK_EQ(channel.baseline(), tracked);
+  out = channel.step(1100, config, true, true);  // d = 100, not armed: no change
+  CHECK(!out.trigger);
+  CHECK_EQ(channel.baseline(), tracked);
+  out = channel.step(1100, config, true, true);  // d = 0 < 10: re-arm, h = 3
+  CHECK(channel.armed());
+  CHECK_EQ(channel.hold(), 3);
+  for (int held = 0; held < 3; ++held) {
+    CHECK_EQ(channel.baseline(), tracked);
+    channel.step(1100, config, true, true);
+  }
+  CHECK_EQ(channel.hold(), 0);
+  CHECK_EQ(channel.baseline(), tracked);
+  channel.step(1100, config, true, true);
+  CHECK_NE(channel.baseline(), tracked);
+
+  // A disabled channel never fires and keeps tracking; the enable seeds the baseline,
+  // with v from the baseline before the seed.
+  IngressChannelModel other;
+  other.step(500, config, false, true);
+  out = other.step(900, config, false, true);
+  CHECK(!out.trigger);
+  CHECK_EQ(other.baseline(), 500 * 256 + (400 * 256 >> 4));
+  out = other.step(2000, config, true, true);
+  CHECK_EQ(other.baseline(), 2000 * 256);
+  CHECK_EQ(out.v, 2000 - 525);
+  CHECK(out.trigger);  // d = 2000 - 500 with the history kept running
+}
+
+// ---- Shaper -----------------------------------------------------------------------------
+
+TEST_CASE(shaper_matches_double_trapezoid) {
+  // Clean pulses at every lane setting: the exact filter equals the double recursion on the
+  // same samples, the flat top is 256 A k (M/256 + 1), and the height is within 0.5 LSB of
+  // the floating-point height.
+  double worst = 0.0;
+  double sum_square = 0.0;
+  int pulses = 0;
+  for (int rise = 8; rise <= 64; rise += 8) {
+    for (int flat = 4; flat <= 32; flat += 7) {
+      for (double tau : {40.0, 100.0, 400.0}) {
+        ShaperSetting setting;
+        setting.rise = rise;
+        setting.flat = flat;
+        setting.tau  = tau;
+        ShaperLane lane;
+        lane.rise = static_cast<uint8_t>(rise);
+        lane.flat = static_cast<uint8_t>(flat);
+        lane.pz   = pz_for_tau(tau);
+        std::array<ShaperSetting, 4> lanes{setting, setting, setting, setting};
+        std::mt19937_64 local(rise * 1000 + flat);
+        const Image image = default_image(1, local, lanes);
+        lane.norm_gain  = image.params.shaper[0].norm_gain;
+        lane.norm_shift = image.params.shaper[0].norm_shift;
+        const ShaperConfig config = shaper_config(lane);
+
+        const double amplitude = 500.0 + 37.0 * rise + 11.0 * flat;
+        const int start = 20;
+        std::vector<double> exact;
+        std::vector<double> ideal;
+        for (int n = 0; n < start + 2 * (rise + flat) + 10; ++n) {
+          double value = 0.0;
+          if (n >= start) value = amplitude * std::exp(-(n - start) / tau);
+          ideal.push_back(value);
+          exact.push_back(std::round(value));
+        }
+
+        ShaperChannelModel shaper;
+        shaper.configure(config);
+        std::vector<ShaperResult> done;
+        bool same = true;
+        for (std::size_t n = 0; n < exact.size(); ++n) {
+          shaper.step(static_cast<int>(exact[n]), n == static_cast<std::size_t>(start) ? 0 : -1, n, done);
+          same = same && static_cast<double>(shaper.q()) == trapezoid_reference(exact, rise, flat, lane.pz, n);
+        }
+        CHECK(same);
+        REQUIRE(done.size() == 1u);
+
+        const double flat_top = trapezoid_reference(ideal, rise, flat, lane.pz, start + rise + flat / 2);
+        const double expected = 256.0 * amplitude * rise * (lane.pz / 256.0 + 1.0);
+        CHECK_LT(std::fabs(flat_top - expected) / expected, 2e-3);
+
+        double peak = -1e30;
+        for (int n = start + rise; n <= start + rise + flat; ++n) {
+          peak = std::max(peak, trapezoid_reference(exact, rise, flat, lane.pz, n));
+        }
+        const double height = peak * lane.norm_gain / std::ldexp(1.0, lane.norm_shift);
+        const double error  = done[0].height - height;
+        worst = std::max(worst, std::fabs(error));
+        sum_square += error * error;
+        ++pulses;
+      }
+    }
+  }
+  CHECK_LE(worst, 0.5);
+  CHECK_LE(std::sqrt(sum_square / pulses), 0.5);
+}
+
+TEST_CASE(shaper_pileup_and_restart) {
+  ShaperLane lane;
+  lane.rise       = 8;
+  lane.flat       = 4;
+  lane.pileup_pre = 30;
+  lane.pz         = pz_for_tau(100);
+  lane.norm_gain  = 1;
+  lane.norm_shift = 0;
+  const ShaperConfig config = shaper_config(lane);  // l = 12, P = 30
+  ShaperChannelModel shaper;
+  shaper.configure(config);
+  std::vector<ShaperResult> done;
+
+  // Triggers at 10 and 15 (inside l): both flagged, both at once with height 0.
+  // Trigger at 40 (25 after 15, inside P = 30): flagged by the pre interval.
+  // Trigger at 80: clean, result after sample 92.
+  for (uint64_t n = 0; n < 120; ++n) {
+    int id = -1;
+    if (n == 10) id = 1;
+    if (n == 15) id = 2;
+    if (n == 40) id = 3;
+    if (n == 80) id = 4;
+    shaper.step(n >= 80 ? 100 : 0, id, n, done);
+  }
+  REQUIRE(done.size() == 4u);
+  CHECK_EQ(done[0].trigger_id, 1);
+  CHECK(done[0].pileup);
+  CHECK_EQ(done[0].ready_tick, 15u);
+  CHECK_EQ(done[1].trigger_id, 2);
+  CHECK(done[1].pileup);
+  CHECK_EQ(done[2].trigger_id, 3);
+  CHECK(done[2].pileup);
+  CHECK_EQ(done[2].ready_tick, 40u);
+  CHECK_EQ(done[3].trigger_id, 4);
+  CHECK(!done[3].pileup);
+  CHECK_EQ(done[3].ready_tick, 92u);
+  CHECK_GT(done[3].height, 0);
+
+  // Restart: the open capture ends with settle, triggers in the next 2k + m = 20 samples are
+  // settle-flagged, the 21st is not.
+  done.clear();
+  shaper.step(0, 5, 200, done);
+  shaper.restart(config, 201, done);
+  REQUIRE(done.size() == 1u);
+  CHECK(done[0].settle);
+  done.clear();
+  for (uint64_t n = 0; n < 80; ++n) shaper.step(0, n == 19 ? 6 : n == 56 ? 7 : -1, 300 + n, done);
+  REQUIRE(done.size() == 2u);
+  CHECK(done[0].settle);
+  CHECK(!done[1].settle);
+}
+
+TEST_CASE(shaper_is_fir_after_k_plus_l) {
+  // Two filters started at different samples agree once k + l samples have passed.
+  ShaperLane lane;
+  lane.rise = 16;
+  lane.flat = 8;
+  lane.pz   = pz_for_tau(80);
+  const ShaperConfig config = shaper_config(lane);
+  ShaperChannelModel early;
+  ShaperChannelModel late;
+  early.configure(config);
+  late.configure(config);
+  std::vector<ShaperResult> done;
+  std::uniform_int_distribution<int> value(-300, 300);
+  bool agree = true;
+  for (int n = 0; n < 400; ++n) {
+    const int v = value(rng());
+    early.step(v, -1, n, done);
+    if (n == 50) late.restart(config, n, done);
+    late.step(v, -1, n, done);
+    if (n >= 50 + config.k + config.l) agree = agree && early.q() == late.q();
+  }
+  CHECK(agree);
+}
+
+// ---- Features and classifier ------------------------------------------------------------
+
+TEST_CASE(log_and_thermometer_codes) {
+  CHECK_EQ(log_code(0), 0);
+  CHECK_EQ(log_code(1), 1);
+  CHECK_EQ(log_code(2), 17);
+  CHECK_EQ(log_code(3), 25);
+  CHECK_EQ(log_code(5), 16 * 2 + 4 + 1);
+  CHECK_EQ(log_code(16), 65);
+  CHECK_EQ(log_code(17), 66);
+  CHECK_EQ(log_code(31), 80);
+  CHECK_EQ(log_code(0x1234), 16 * 12 + 0x2 + 1);
+  CHECK_EQ(log_code((1u << 19) - 1), 304);
+
+  ImageParams params;
+  for (int channel = 0; channel < 16; ++channel) params.gain[channel] = 4096;
+  params.gain[1]   = 8192;
+  params.offset[1] = -10;
+  params.offset[13] = 100;
+  for (int level = 0; level < 114; ++level) params.thermo[level] = static_cast<uint16_t>(150 + 5 * (level % 19));
+  std::array<uint16_t, 16> heights{};
+  heights[1]  = 1000;   // e1 = 2000 - 10 = 1990
+  heights[7]  = 65535;
+  heights[12] = 300;
+  heights[13] = 40;     // e13 = 140
+  heights[14] = 999;    // masked below
+  const uint16_t hit = (1u << 1) | (1u << 7) | (1u << 12) | (1u << 13) | (1u << 15);
+  const FeatureResult result = extract_features(params, hit, heights);
+  CHECK_EQ(result.energy[0], 1990u);
+  CHECK_EQ(result.energy[1], 65535u);
+  CHECK_EQ(result.energy[2], 300u);
+  CHECK_EQ(result.energy[3], 140u);
+  CHECK_EQ(result.energy[4], 67525u);
+  CHECK_EQ(result.energy[5], 67965u);
+  CHECK_EQ(result.log[0], log_code(1990));
+  // L(1990) = 16*10 + 15 + 1 = 176: levels 150, 155, ..., 175 are met (6 levels).
+  CHECK_EQ(result.log[0], 176);
+  CHECK_EQ(result.bits[0] & 0x7FFFFu, 0x3Fu);
+  auto bit = [&](int index) { return (result.bits[index / 32] >> (index % 32)) & 1; };
+  CHECK_EQ(bit(114 + 1), 1u);
+  CHECK_EQ(bit(114 + 7), 1u);
+  CHECK_EQ(bit(114 + 0), 0u);
+  CHECK_EQ(bit(126), 0u);
+  CHECK_EQ(bit(127), 1u);
+
+  // Saturation at 2^19 - 1
+  std::array<uint16_t, 16> full{};
+  full.fill(65535);
+  const FeatureResult saturated = extract_features(params, 0xFFFF, full);
+  CHECK_EQ(saturated.energy[4], (1u << 19) - 1);
+  CHECK_EQ(saturated.energy[5], (1u << 19) - 1);
+  CHECK_EQ(saturated.log[5], 304);
+}
+
+TEST_CASE(argmax_tie_rule) {
+  std::array<int, 32> scores{};
+  scores.fill(10);
+  int runner = 0;
+  CHECK_EQ(argmax_lowest(scores, &runner), 0);
+  CHECK_EQ(runner, 10);
+  scores[7]  = 20;
+  scores[19] = 20;
+  scores[3]  = 15;
+  CHECK_EQ(argmax_lowest(scores, &runner), 7);
+  CHECK_EQ(runner, 20);
+  scores[19] = -5;
+  CHECK_EQ(argmax_lowest(scores, &runner), 7);
+  CHECK_EQ(runner, 15);
+  scores.fill(-100);
+  scores[31] = -99;
+  CHECK_EQ(argmax_lowest(scores, &runner), 31);
+  CHECK_EQ(runner, -100);
+}
+
+TEST_CASE(classifier_matches_plus_minus_one_matmul) {
+  Image image = default_image(3, rng(), plain_lanes());
+  image.params.margin = 3;
+  int ambiguous = 0;
+  std::array<int, 32> seen{};
+  for (int trial = 0; trial < 300; ++trial) {
+    std::array<uint32_t, 4> features{};
+    for (auto& word : features) word = static_cast<uint32_t>(rng()());
+    const ClassResult result = classify(image, features);
+
+    // Independent form: inputs and weights as +1/-1, dot products, thresholds on
+    // pc = (dot + N) / 2.
+    auto input = [&](int index) { return ((features[index / 32] >> (index % 32)) & 1) ? 1 : -1; };
+    auto weight = [&](int row, int bit) { return image.network[row].weight(bit) ? 1 : -1; };
+    std::array<int, 256> first{};
+    for (int neuron = 0; neuron < 256; ++neuron) {
+      const int row = neuron / 4, group = neuron % 4;
+      int dot = 0;
+      for (int index = 0; index < 128; ++index) dot += weight(row, 128 * group + index) * input(index);
+      const uint16_t th = image.network[row].th[group];
+      const bool fire = (dot + 128) / 2 >= (th & 0x7FFF);
+      first[neuron] = (fire != bool(th >> 15)) ? 1 : -1;
+    }
+    std::array<int, 128> second{};
+    for (int neuron = 0; neuron < 128; ++neuron) {
+      const int row = 64 + neuron / 2, group = neuron % 2;
+      int dot = 0;
+      for (int index = 0; index < 256; ++index) dot += weight(row, 256 * group + index) * first[index];
+      const uint16_t th = image.network[row].th[group];
+      const bool fire = (dot + 256) / 2 >= (th & 0x7FFF);
+      second[neuron] = (fire != bool(th >> 15)) ? 1 : -1;
+    }
+    std::array<int, 32> scores{};
+    for (int cls = 0; cls < 32; ++cls) {
+      const int row = 128 + cls / 4, group = cls % 4;
+      int dot = 0;
+      for (int index = 0; index < 128; ++index) dot += weight(row, 128 * group + index) * second[index];
+      scores[cls] = (dot + 128) / 2 + static_cast<int16_t>(image.network[row].th[group]);
+    }
+    CHECK(scores == result.scores);
+    int best = 0;
+    for (int cls = 0; cls < 32; ++cls) {
+      if (scores[cls] > scores[best]) best = cls;
+    }
+    CHECK_EQ(result.cls, best);
+    ambiguous += result.ambiguous;
+    ++seen[result.cls];
+  }
+  int distinct = 0;
+  for (int count : seen) distinct += count > 0;
+  CHECK_GT(distinct, 3);
+  CHECK_GT(ambiguous, 0);
+}
+
+// ---- Coincidence ---------------------------------------------------------------------
+
+TEST_CASE(coincidence_same_tick_and_windows) {
+  std::array<ShaperSetting, 4> lanes = plain_lanes();
+  Image image = default_image(1, rng(), lanes);
+  for (int layer = 0; layer < 6; ++layer) image.params.window[layer] = 20;
+  image.params.window[2] = 8;
+  GeneratorConfig config;
+  config.rate        = 0;
+  config.noise_sigma = 0;
+  config.drift       = 0;
+  EventGenerator generator(config);
+  generator.start(0);
+
+  // Sharp steps (one-sample rise) land on the first sample at or after the start tick.
+  auto particle = [&](double tick, std::initializer_list<std::pair<int, double>> hits) {
+    std::array<double, 16> amplitude{};
+    std::array<double, 16> delay{};
+    for (const auto& hit : hits) {
+      amplitude[hit.first] = 2000;
+      delay[hit.first]     = hit.second;
+    }
+    generator.add_particle(tick, amplitude, delay, 1.0);
+  };
+  // Channels 0, 8 and 12 share slot 0: one tick, one event (F1 F2 B1).
+  particle(4000.5, {{0, 0}, {8, 0}, {12, 0}});
+  // Channel 1 (F1, slot 1) then channel 6 (F2, slot 2) one tick later.
+  particle(8000.5, {{1, 0}, {6, 1}});
+  // B1 exactly at its window of 8 joins, B1 at 9 ticks opens its own event.
+  particle(12000.5, {{0, 0}, {8, 0}, {12, 8}});
+  particle(16000.5, {{0, 0}, {8, 0}, {12, 12}});
+  // Lone AC1 hit: no coincidence.
+  particle(20000.5, {{14, 0}});
+  // AC2 with F1 and F2: veto.
+  particle(24000.5, {{0, 0}, {6, 0}, {15, 2}});
+
+  EventModel model(image);
+  model.set_processing_from(100);
+  feed(model, generator, 0, 30000);
+  model.drain();
+
+  std::vector<const Event*> events;
+  for (const Event& event : model.events()) events.push_back(&event);
+  REQUIRE(events.size() == 7u);
+  CHECK_EQ(events[0]->t0, 4004u);
+  CHECK_EQ(int(events[0]->pattern), 0x07);
+  CHECK_EQ(events[0]->members.size(), 3u);
+  CHECK_EQ(events[0]->rule, kRuleClassify);
+  CHECK_EQ(events[1]->t0, 8001u);
+  CHECK_EQ(int(events[1]->pattern), 0x03);
+  CHECK_EQ(int(events[2]->pattern), 0x07);
+  CHECK_EQ(int(events[3]->pattern), 0x03);
+  CHECK_EQ(int(events[4]->pattern), 0x04);
+  CHECK_EQ(events[4]->counter, kCntNocoinc);
+  CHECK_EQ(int(events[5]->pattern), 0x10);
+  CHECK_EQ(events[5]->counter, kCntNocoinc);
+  CHECK_EQ(int(events[6]->pattern), 0x23);
+  CHECK_EQ(events[6]->counter, kCntVeto);
+  for (int index : {0, 1, 2, 3}) {
+    CHECK(events[index]->counter >= 0 && events[index]->counter != kCntPileup);
+  }
+
+  std::vector<Boundary> boundaries{{0, 0, 0}, {14000, 1, 0}};
+  const auto counts = model.counters(boundaries, {BankState{}, BankState{}});
+  CHECK_EQ(counts.at(0)[kCntTrigger], 3u);
+  CHECK_EQ(counts.at(1)[kCntTrigger], 2u);
+  CHECK_EQ(counts.at(1)[kCntNocoinc], 2u);
+  CHECK_EQ(counts.at(0)[kCntSingles0 + 0], 2u);
+  CHECK_EQ(counts.at(1)[kCntSingles0 + 12], 1u);
+  for (const auto& entry : counts) {
+    uint32_t sum = 0;
+    for (int index = 0; index <= kCntReload; ++index) sum += entry.second[index];
+    CHECK_EQ(sum, entry.second[kCntTrigger]);
+  }
+
+  // Safe mode or an unusable bank turns every created trigger into reload pause.
+  BankState safe;
+  safe.safe = true;
+  const auto safe_counts = model.counters(boundaries, {safe, safe});
+  CHECK_EQ(safe_counts.at(0)[kCntReload], 3u);
+}
+
+// ---- Device models ---------------------------------------------------------------
+
+TEST_CASE(flash_model_read_and_status) {
+  SpiFlash flash;
+  std::vector<uint8_t> data(64);
+  for (std::size_t index = 0; index < data.size(); ++index) data[index] = static_cast<uint8_t>(index * 7 + 3);
+  flash.load(0x10000, data);
+  flash.set_busy_until(300);
+
+  uint64_t tick = 0;
+  bool sclk = false, cs_n = true, mosi = false, miso = true;
+  auto step = [&]() { miso = flash.step(tick++, cs_n, sclk, mosi); };
+  // Mode 0 master with a half period of two ticks, sampling at the rising edge.
+  auto transfer = [&](uint8_t out) {
+    uint8_t in = 0;
+    for (int bit = 7; bit >= 0; --bit) {
+      mosi = (out >> bit) & 1;
+      step();
+      step();
+      sclk = true;
+      step();
+      in = static_cast<uint8_t>(in << 1 | miso);
+      step();
+      sclk = false;
+    }
+    return in;
+  };
+  auto select = [&](bool on) {
+    for (int pause = 0; pause < 10; ++pause) step();
+    cs_n = !on;
+  };
+
+  select(true);
+  transfer(0x05);
+  CHECK_EQ(int(transfer(0)), 1);
+  select(false);
+  while (tick < 320) step();
+  select(true);
+  transfer(0x05);
+  CHECK_EQ(int(transfer(0)), 0);
+  CHECK_EQ(int(transfer(0)), 0);
+  select(false);
+
+  select(true);
+  transfer(0x03);
+  transfer(0x01);
+  transfer(0x00);
+  transfer(0x05);
+  bool match = true;
+  for (int index = 5; index < 40; ++index) match = match && transfer(0) == data[index];
+  select(false);
+  CHECK(match);
+  CHECK(flash.errors().empty());
+  REQUIRE(flash.commands().size() == 3u);
+  CHECK_EQ(int(flash.commands()[2].opcode), 0x03);
+  CHECK_EQ(flash.commands()[2].address, 0x10005u);
+  CHECK_EQ(flash.commands()[2].min_half, 2u);
+  CHECK(flash.commands()[0].busy_seen);
+
+  // A busy part ignores a read.
+  flash.set_busy_until(tick + 10000);
+  select(true);
+  transfer(0x03);
+  transfer(0x01);
+  transfer(0x00);
+  transfer(0x00);
+  CHECK_EQ(int(transfer(0)), 0xFF);
+  select(false);
+}
+
+TEST_CASE(stream_sink_checks_packets) {
+  AxisSink sink(5);
+  Backpressure backpressure;
+  backpressure.ready_probability = 0.5;
+  backpressure.stall_start       = 0.01;
+  backpressure.stall_min         = 5;
+  backpressure.stall_max         = 50;
+  sink.set_backpressure(backpressure);
+
+  auto make_packet = [](uint32_t sequence, bool corrupt) {
+    std::vector<uint32_t> words = {0x01010000u | 74u, sequence, 0x1000u + sequence, 0};
+    for (int index = 0; index < 74; ++index) words.push_back(static_cast<uint32_t>(index * 3));
+    words.push_back(crc32_words(words.data(), words.size()) ^ (corrupt ? 1u : 0u));
+    return words;
+  };
+  std::vector<std::vector<uint32_t>> sent = {make_packet(0, false), make_packet(1, false), make_packet(2, true)};
+  uint64_t tick = 1;
+  for (const auto& packet : sent) {
+    std::size_t index = 0;
+    while (index < packet.size()) {
+      const bool ready = sink.ready(tick);
+      sink.edge(tick, ready, true, packet[index], index + 1 == packet.size());
+      if (ready) ++index;
+      ++tick;
+    }
+  }
+  REQUIRE(sink.packets().size() == 3u);
+  CHECK(sink.packets()[0].crc_ok);
+  CHECK(sink.packets()[1].crc_ok);
+  CHECK(!sink.packets()[2].crc_ok);
+  CHECK_EQ(sink.errors().size(), 1u);
+  CHECK_GT(sink.stalled_ticks(), 100u);
+  const HistogramPacket hist = decode_histogram(sink.packets()[1]);
+  CHECK_EQ(hist.period, 0u);
+  CHECK_EQ(hist.counters[0], 24u);
+}
+
+TEST_CASE(axil_master_against_register_slave) {
+  // A slave with random ready signals and one response register per channel.
+  AxilMaster master(11);
+  master.set_delays(4, 0.5);
+  std::map<uint16_t, uint32_t> registers;
+  std::mt19937_64& random = rng();
+  AxilSeen seen;
+  bool have_aw = false, have_w = false;
+  uint16_t aw_address = 0;
+  uint32_t w_data = 0;
+  std::vector<int> writes, reads, late_reads;
+  for (int index = 0; index < 40; ++index) writes.push_back(master.write(static_cast<uint16_t>(4 * index), 100u + index));
+  for (int index = 0; index < 40; ++index) reads.push_back(master.read(static_cast<uint16_t>(4 * index)));
+
+  auto run = [&]() {
+    for (uint64_t tick = 1; tick < 20000 && !master.idle(); ++tick) {
+      AxilDrive pins;
+      master.drive(pins, tick);
+      seen.awready = !have_aw && !seen.bvalid && (random() & 1);
+      seen.wready  = !have_w && !seen.bvalid && (random() & 1);
+      seen.arready = !seen.rvalid && (random() & 1);
+      master.edge(pins, seen, tick);
+
+      if (pins.bready && seen.bvalid) seen.bvalid = false;
+      if (pins.rready && seen.rvalid) seen.rvalid = false;
+      if (pins.awvalid && seen.awready) {
+        have_aw    = true;
+        aw_address = pins.awaddr;
+      }
+      if (pins.wvalid && seen.wready) {
+        have_w = true;
+        w_data = pins.wdata;
+      }
+      if (have_aw && have_w && !seen.bvalid) {
+        registers[aw_address] = w_data;
+        seen.bvalid = true;
+        seen.bresp  = kRespOkay;
+        have_aw = have_w = false;
+      }
+      if (pins.arvalid && seen.arready) {
+        seen.rvalid = true;
+        seen.rdata  = registers.count(pins.araddr) ? registers[pins.araddr] : 0xBAD;
+      }
+    }
+  };
+  run();
+  for (int index = 0; index < 40; ++index) late_reads.push_back(master.read(static_cast<uint16_t>(4 * index)));
+  run();
+
+  bool all = true;
+  for (int id : writes) all = all && master.done(id) && master.result(id).resp == kRespOkay;
+  CHECK(all);
+  // Reads overlap the writes, so each sees the new value or nothing yet; later reads see the new value.
+  for (std::size_t index = 0; index < reads.size(); ++index) {
+    const AxilResult& result = master.result(reads[index]);
+    CHECK(result.done);
+    CHECK(result.data == 100u + index || result.data == 0xBADu);
+    CHECK_EQ(master.result(late_reads[index]).data, 100u + index);
+  }
+  CHECK(master.errors().empty());
+}
+
+TEST_CASE(generator_rate_and_shapes) {
+  GeneratorConfig config;
+  config.rate = 200000.0;
+  config.seed = 17;
+  EventGenerator generator(config);
+  generator.start(1000);
+  const uint64_t end = 1000 + 6400000;
+  double sum = 0.0, sum_square = 0.0;
+  uint64_t count = 0;
+  for (uint64_t tick = 1000; tick < end; tick += 4) {
+    const double value = generator.sample(13, tick);
+    (void)value;
+    const double quiet = generator.sample(15, tick);
+    sum += quiet;
+    sum_square += quiet * quiet;
+    ++count;
+  }
+  const double expected = 200000.0 * 0.1;
+  const double seen     = static_cast<double>(generator.particles_between(1000, end));
+  CHECK_LT(std::fabs(seen - expected), 5 * std::sqrt(expected));
+  int both_front = 0;
+  for (const Particle& particle : generator.particles()) both_front += (particle.pattern & 3) == 3;
+  CHECK_GT(both_front, static_cast<int>(0.7 * seen));
+  CHECK_GT(sum / count, 990.0);
+
+  // One noiseless pulse: linear rise then exponential decay.
+  GeneratorConfig clean;
+  clean.rate        = 0;
+  clean.noise_sigma = 0;
+  clean.drift       = 0;
+  EventGenerator single(clean);
+  single.start(0);
+  std::array<double, 16> amplitude{};
+  std::array<double, 16> delay{};
+  amplitude[2] = 1000;
+  single.add_particle(400, amplitude, delay, 3.0);
+  CHECK_EQ(int(single.sample(2, 400)), 1000);
+  CHECK_EQ(int(single.sample(2, 404)), 1333);
+  CHECK_EQ(int(single.sample(2, 412)), 2000);
+  CHECK_EQ(int(single.sample(2, 412 + 400)), 1000 + int(std::lround(1000 * std::exp(-1.0))));
+}
+
+TEST_CASE(model_end_to_end_sanity) {
+  std::array<ShaperSetting, 4> lanes = plain_lanes();
+  const Image image = default_image(2, rng(), lanes);
+  GeneratorConfig config;
+  config.rate = 50000;
+  config.seed = 23;
+  EventGenerator generator(config);
+  generator.start(2000);
+  EventModel model(image);
+  model.set_processing_from(100);
+  feed(model, generator, 0, 2000000);
+  model.drain();
+  const auto counts = model.counters({{0, 0, 0}}, {BankState{}, BankState{}}).at(0);
+  const double particles = static_cast<double>(generator.particles_between(2000, 2000000 - 2000));
+  uint32_t classes = 0;
+  for (int cls = 0; cls < 32; ++cls) classes += counts[cls];
+  std::printf("  particles %.0f triggers %u classes %u veto %u pileup %u ambiguous %u nocoinc %u slots %d queue %d\n",
+              particles, counts[kCntTrigger], classes, counts[kCntVeto], counts[kCntPileup], counts[kCntAmbiguous],
+              counts[kCntNocoinc], model.stats().max_open_slots, model.stats().max_queue);
+  CHECK_GT(counts[kCntTrigger], static_cast<uint32_t>(0.8 * particles));
+  CHECK_LT(counts[kCntTrigger], static_cast<uint32_t>(1.05 * particles));
+  CHECK_GT(classes, counts[kCntTrigger] / 2);
+  CHECK_GT(counts[kCntVeto], 0u);
+  CHECK_GT(counts[kCntNocoinc], 0u);
+  CHECK_EQ(counts[kCntDeadtime], 0u);
+  uint32_t sum = 0;
+  for (int index = 0; index <= kCntReload; ++index) sum += counts[index];
+  CHECK_EQ(sum, counts[kCntTrigger]);
+}
+
+TEST_CASE(model_two_image_slots) {
+  // Periods of slot 1 classify with the second image, exactly as a model of that image alone.
+  std::array<ShaperSetting, 4> lanes = plain_lanes();
+  const Image first  = default_image(2, rng(), lanes);
+  Image second       = first;
+  second.version     = 3;
+  random_network(second, rng());
+  second.params.margin = 1;
+  GeneratorConfig config;
+  config.rate = 100000;
+  config.seed = 29;
+  EventGenerator generator_a(config);
+  EventGenerator generator_b(config);
+  generator_a.start(2000);
+  generator_b.start(2000);
+  EventModel both(first, &second);
+  EventModel alone(second);
+  both.set_processing_from(100);
+  alone.set_processing_from(100);
+  CHECK(both.same_front_end());
+  feed(both, generator_a, 0, 600000);
+  feed(alone, generator_b, 0, 600000);
+  both.drain();
+  alone.drain();
+  const std::vector<Boundary> mixed{{0, 0, 0}, {300000, 1, 1}};
+  const std::vector<Boundary> plain{{0, 0, 0}, {300000, 1, 0}};
+  const auto counts_both  = both.counters(mixed, {BankState{}, BankState{}});
+  const auto counts_alone = alone.counters(plain, {BankState{}, BankState{}});
+  CHECK(counts_both.at(1) == counts_alone.at(1));
+  CHECK(counts_both.at(0) != counts_alone.at(0));
+  CHECK_GT(counts_both.at(1)[kCntTrigger], 50u);
+
+  Image other_front = second;
+  other_front.params.ingress[3].thresh = 70;
+  EventModel different(first, &other_front);
+  CHECK(!different.same_front_end());
+}
+
+int main(int argc, char** argv) { return brn::run(argc, argv); }

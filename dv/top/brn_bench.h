@@ -1,0 +1,251 @@
+// ============================================================================
+// brn_bench.h : standard bring-up and checks for top-level cases
+// ============================================================================
+
+#ifndef BRN_BENCH_H
+#define BRN_BENCH_H
+
+#include <cstdio>
+
+#include "Vbrn_top.h"
+#include "brn_env.h"
+
+namespace brn {
+
+using TopEnv = Env<Vbrn_top>;
+
+struct BenchOptions {
+  double                        rate          = 50000.0;
+  std::array<ShaperSetting, 4>  lanes{};
+  Backpressure                  backpressure{0.8, 2e-4, 50, 1500};
+  uint64_t                      budget        = 30000000;
+  uint32_t                      chan_en       = 0xFFFF;
+  uint32_t                      ctrl          = reg::kCtrlLogEn;
+  uint32_t                      period_len    = 1;
+  Corruption                    corrupt_a     = Corruption::kNone;
+  Corruption                    corrupt_b     = Corruption::kNone;
+  int                           corrupt_region = 3;
+  bool                          load_b        = true;
+  uint64_t                      flash_busy    = 0;  // ticks of write in progress after reset release
+};
+
+class Bench {
+ public:
+  explicit Bench(const BenchOptions& options) : options_(options), env_(make_config(options)) {
+    image_a_ = default_image(0x0A11, rng(), options.lanes);
+    image_b_ = default_image(0x0B22, rng(), options.lanes);
+    env_.flash().load(kImageAAddress, build_image(image_a_, {options.corrupt_a, options.corrupt_region}));
+    if (options.load_b) {
+      env_.flash().load(kImageBAddress, build_image(image_b_, {options.corrupt_b, options.corrupt_region}));
+    }
+    prediction_ = model::predict_boot(env_.flash().memory(), false, false);
+    env_.set_model_image(prediction_.safe ? safe_set_image() : prediction_.image);
+  }
+
+  TopEnv& env() { return env_; }
+  const Image& image_a() const { return image_a_; }
+  const Image& image_b() const { return image_b_; }
+  model::BootPrediction& prediction() { return prediction_; }
+  void set_prediction(const model::BootPrediction& prediction) {
+    prediction_ = prediction;
+    env_.set_model_image(prediction_.safe ? safe_set_image() : prediction_.image);
+  }
+
+  // Reset with the first register writes presented in the first tick after reset.
+  void reset_and_configure() {
+    env_.reset();
+    if (options_.flash_busy) env_.flash().set_busy_until(env_.now() + options_.flash_busy);
+    first_write_ = env_.axil().write(reg::kChanEn, options_.chan_en, 0xF, true);
+    env_.axil().write(reg::kPeriodLen, options_.period_len);
+    env_.axil().write(reg::kCtrl, options_.ctrl);
+    env_.run_until([&] { return env_.axil().idle(); }, 5000);
+    const AxilResult& first = env_.axil().result(first_write_);
+    CHECK(first.done);
+    CHECK_EQ(int(first.resp), int(kRespOkay));
+    CHECK_EQ(first.offer_tick, env_.epoch().origin);
+    CHECK_LE(first.accept_tick, env_.epoch().origin + kInitTicks + 2);
+  }
+
+  // Waits for the boot result and the activation, then starts the stimulus.
+  bool boot(bool start = true) {
+    const auto status = env_.wait_boot();
+    if (!status) return false;
+    boot_status_ = *status;
+    for (int poll = 0; poll < 100; ++poll) {
+      if (env_.read(reg::kStatus) & reg::kStatusActive) break;
+      env_.run(1000);
+    }
+    if (start) env_.start_stimulus();
+    return true;
+  }
+
+  void check_boot_registers() {
+    const model::BootPrediction& expected = prediction_;
+    CHECK_EQ(boot_status_, expected.boot_status());
+    const uint32_t record = env_.read(reg::kBank0Record);
+    CHECK_EQ(record, expected.bank_record());
+    const uint32_t status = env_.read(reg::kStatus);
+    CHECK(status & reg::kStatusInitDone);
+    CHECK(status & reg::kStatusActive);
+    CHECK_EQ(bool(status & reg::kStatusSafeMode), expected.safe);
+    CHECK_EQ(int((status >> reg::kStatusSourceShift) & 3), expected.source);
+    CHECK_EQ(int((status >> 8) & 1), 0);
+    const uint32_t irq = env_.read(reg::kIrqStatus);
+    CHECK(irq & reg::kIrqBootDone);
+    CHECK_EQ(bool(irq & reg::kIrqSafeMode), expected.safe);
+  }
+
+  // Drives count PPS edges spacing ticks apart, then lets the last packets drain.
+  void periods(int count, uint64_t spacing, uint64_t drain = 30000) {
+    env_.pps_train(count, spacing);
+    env_.run(drain);
+  }
+
+  // Counters, headers and period starts of the current epoch against the model. With
+  // LOCAL_TICK moved through public access, mission time no longer equals it.
+  int compare(bool local_moved = false) {
+    const bool require_packets = true;
+    Epoch& epoch = env_.epoch();
+    std::array<model::BankState, 2> banks{};
+    if (prediction_.safe) banks = {model::BankState{true, true}, model::BankState{true, true}};
+    const int compared = env_.compare_with_model(epoch, banks);
+    if (require_packets) CHECK_GT(compared, 0);
+    env_.check_period_starts(epoch);
+    uint32_t expected_period = 0;
+    for (const HistogramPacket& hist : env_.histograms(epoch)) {
+      CHECK_EQ(hist.period, expected_period);
+      ++expected_period;
+      if (epoch.slot_of(hist.source, hist.version) == 0) {
+        CHECK_EQ(hist.version, prediction_.safe ? uint16_t{0} : prediction_.version);
+        CHECK_EQ(hist.source, prediction_.source);
+      }
+      CHECK_EQ(hist.safe, prediction_.safe);
+      if (check_mask) CHECK_EQ(hist.chan_mask, uint16_t(options_.chan_en));
+      CHECK(!hist.flushed);
+      if (!local_moved) CHECK_EQ(uint32_t(hist.start_mtime), hist.start_tick);
+    }
+    for (const Packet& packet : epoch.packets) {
+      CHECK_EQ(packet.mtime, packet.offer_tick - epoch.origin);
+    }
+    return compared;
+  }
+
+  // Short summary line for the log.
+  void summary(const char* label) {
+    const auto hists = env_.histograms(env_.epoch());
+    uint64_t triggers = 0, classes = 0, singles = 0;
+    for (const HistogramPacket& hist : hists) {
+      triggers += hist.counters[model::kCntTrigger];
+      for (int cls = 0; cls < 32; ++cls) classes += hist.counters[cls];
+      for (int channel = 0; channel < 16; ++channel) singles += hist.counters[model::kCntSingles0 + channel];
+    }
+    std::printf("  %s: %zu histogram packets, %llu triggers, %llu classified, %llu singles, tick %llu\n", label,
+                hists.size(), static_cast<unsigned long long>(triggers), static_cast<unsigned long long>(classes),
+                static_cast<unsigned long long>(singles), static_cast<unsigned long long>(env_.now()));
+  }
+
+  uint32_t boot_status() const { return boot_status_; }
+  bool     check_mask = true;  // headers carry the mask of the options
+
+ private:
+  static EnvConfig make_config(const BenchOptions& options) {
+    EnvConfig config;
+    config.generator.rate = options.rate;
+    config.generator.seed = seed() ^ 0x1234;
+    for (int lane = 0; lane < 4; ++lane) config.generator.tau[lane] = options.lanes[lane].tau;
+    config.backpressure = options.backpressure;
+    config.budget       = options.budget;
+    return config;
+  }
+
+  BenchOptions          options_;
+  TopEnv                env_;
+  Image                 image_a_{};
+  Image                 image_b_{};
+  model::BootPrediction prediction_{};
+  uint32_t              boot_status_ = 0;
+  int                   first_write_ = -1;
+};
+
+// ---- Helpers ------------------------------------------------------------------------
+
+inline std::vector<LogEntry> log_entries(const Epoch& epoch) {
+  std::vector<LogEntry> entries;
+  for (const Packet& packet : epoch.packets) {
+    if (packet.type != kPacketLog) continue;
+    for (const LogEntry& entry : decode_log(packet)) entries.push_back(entry);
+  }
+  return entries;
+}
+
+inline int count_code(const std::vector<LogEntry>& entries, uint8_t code) {
+  int count = 0;
+  for (const LogEntry& entry : entries) count += entry.code == code;
+  return count;
+}
+
+inline const LogEntry* first_code(const std::vector<LogEntry>& entries, uint8_t code) {
+  for (const LogEntry& entry : entries) {
+    if (entry.code == code) return &entry;
+  }
+  return nullptr;
+}
+
+inline uint64_t plusarg_number(const char* name, uint64_t fallback) {
+  std::string text;
+  return plusarg_value(name, text) ? std::strtoull(text.c_str(), nullptr, 0) : fallback;
+}
+
+// Second ticks of the epoch from the boundary tick start up to the next boundary tick end;
+// the second tick that decides a boundary belongs to the ending period.
+inline uint32_t seconds_between(const Epoch& epoch, uint64_t start, uint64_t end) {
+  uint32_t count = 0;
+  for (uint64_t tick : epoch.second_ticks) count += tick >= start && tick < end;
+  return count;
+}
+
+inline void check_lengths(TopEnv& env, const Epoch& epoch) {
+  for (const HistogramPacket& hist : env.histograms(epoch)) {
+    const uint64_t start    = epoch.bench_tick(hist.start_tick, env.now());
+    const uint64_t end      = epoch.bench_tick(hist.start_tick + hist.length_ticks, env.now());
+    const uint32_t expected = seconds_between(epoch, start, end);
+    note_check();
+    if (hist.length_sec != expected) {
+      std::ostringstream seconds;
+      for (uint64_t tick : epoch.second_ticks) {
+        if (tick + 1 >= start && tick < end) seconds << " " << static_cast<int64_t>(tick - start);
+      }
+      FAIL_CHECK("period " << hist.period << " from bench tick " << start << " for " << hist.length_ticks
+                           << " ticks: length " << hist.length_sec << " s, expected " << expected
+                           << " (second ticks at offsets" << seconds.str() << ")");
+    }
+  }
+}
+
+inline std::array<ShaperSetting, 4> lanes_of(int rise, int flat, double tau, int pre = 0) {
+  std::array<ShaperSetting, 4> lanes{};
+  for (auto& lane : lanes) {
+    lane.rise       = rise;
+    lane.flat       = flat;
+    lane.tau        = tau;
+    lane.pileup_pre = pre;
+  }
+  return lanes;
+}
+
+// One step per listed channel, landing on that channel's sample at tick (slot-aligned).
+inline void sharp_particle(EventGenerator& generator, uint64_t tick, std::initializer_list<int> channels,
+                    double amplitude = 2500.0) {
+  std::array<double, 16> amplitudes{};
+  std::array<double, 16> delays{};
+  for (int channel : channels) {
+    amplitudes[channel] = amplitude;
+    const uint64_t slot_tick = tick + ((channel % 4) - tick % 4 + 4) % 4;
+    delays[channel] = static_cast<double>(slot_tick - tick) - 0.5;
+  }
+  generator.add_particle(static_cast<double>(tick), amplitudes, delays, 0.1);
+}
+
+}  // namespace brn
+
+#endif  // BRN_BENCH_H

@@ -1,0 +1,737 @@
+// ============================================================================
+// tb_top.cpp : top-level cases of brn_top against the reference model
+// ============================================================================
+
+#include <cmath>
+#include <cstdio>
+#include <string>
+
+#include "brn_bench.h"
+
+using namespace brn;
+
+namespace {
+
+constexpr uint64_t kSpacing = 24000;  // ticks between driven PPS edges
+
+void boot_log_checks(TopEnv& env, const model::BootPrediction& expected) {
+  const auto entries = log_entries(env.epoch());
+  if (expected.result_a != kBootGood && expected.result_a != kBootNotTried) {
+    const LogEntry* bad = first_code(entries, reg::kLogImageBad);
+    CHECK(bad != nullptr);
+    if (bad) CHECK_EQ(bad->argument, uint32_t(kSourceA) | uint32_t(expected.result_a) << 2);
+  }
+  if (expected.safe) {
+    CHECK_EQ(count_code(entries, reg::kLogSafeMode), 1);
+    CHECK_EQ(count_code(entries, reg::kLogBootGood), 0);
+  } else {
+    const LogEntry* good = first_code(entries, reg::kLogBootGood);
+    CHECK(good != nullptr);
+    if (good) CHECK_EQ(good->argument, uint32_t(expected.source) | uint32_t(expected.version) << 8);
+  }
+  const LogEntry* activate = first_code(entries, reg::kLogActivate);
+  CHECK(activate != nullptr);
+  if (activate) CHECK_EQ(activate->argument, uint32_t(expected.source) << 1);
+}
+
+// Flash commands of one boot: status polls, then one continuous read per slot tried.
+void boot_flash_checks(TopEnv& env, const model::BootPrediction& expected, std::size_t first = 0) {
+  std::vector<const FlashCommand*> reads;
+  const auto& commands = env.flash().commands();
+  for (std::size_t index = first; index < commands.size(); ++index) {
+    const FlashCommand& command = commands[index];
+    if (command.opcode == 0x03) reads.push_back(&command);
+    CHECK(command.opcode == 0x03 || command.opcode == 0x05);
+  }
+  const std::size_t slots = expected.result_a == kBootGood || expected.result_a == kBootTimeout ? 1 : 2;
+  const std::size_t wanted = expected.result_a == kBootTimeout ? (expected.result_b == kBootTimeout ? 0 : 1) : slots;
+  CHECK_EQ(reads.size(), wanted);
+  if (!reads.empty() && expected.result_a != kBootTimeout) {
+    CHECK_EQ(reads[0]->address, kImageAAddress);
+    if (expected.result_a == kBootGood) CHECK_GE(reads[0]->bytes_out, uint64_t(kImageBytes));
+  }
+  if (expected.source == kSourceB) {
+    CHECK_EQ(reads.back()->address, kImageBAddress);
+    CHECK_GE(reads.back()->bytes_out, uint64_t(kImageBytes));
+  }
+  if (!commands.empty()) CHECK_EQ(int(commands[first].opcode), 0x05);
+  // Chip select high for at least four SCLK periods between commands
+  for (std::size_t index = first + 1; index < commands.size(); ++index) {
+    if (commands[index].max_half > 0) CHECK_GE(commands[index].cs_high_before, 8 * commands[index].max_half);
+  }
+}
+
+// Runs a bench with Poisson traffic at a rate and compares every histogram packet.
+void traffic_case(double rate, const std::array<ShaperSetting, 4>& lanes, int periods, uint64_t spacing,
+                  const Backpressure& backpressure = {0.8, 2e-4, 50, 1500}) {
+  BenchOptions options;
+  options.rate         = rate;
+  options.lanes        = lanes;
+  options.backpressure = backpressure;
+  Bench bench(options);
+  bench.reset_and_configure();
+  REQUIRE(bench.boot());
+  bench.check_boot_registers();
+  bench.periods(periods, spacing);
+  const int compared = bench.compare();
+  CHECK_GE(compared, periods - 1);
+  check_lengths(bench.env(), bench.env().epoch());
+  bench.summary("traffic");
+  const auto& stats = bench.env().epoch().model->stats();
+  std::printf("  model: %llu triggers, %llu events, %d slots at most, queue estimate %d\n",
+              static_cast<unsigned long long>(stats.triggers), static_cast<unsigned long long>(stats.events),
+              stats.max_open_slots, stats.max_queue);
+  bench.env().check_clean();
+}
+
+}  // namespace
+
+// ---- Registers ---------------------------------------------------------------------
+
+TEST_CASE(registers_access) {
+  BenchOptions options;
+  options.rate = 0;
+  Bench bench(options);
+  TopEnv& env = bench.env();
+  env.reset();
+
+  // Presented in the first tick after reset, taken after initialization.
+  const int first = env.axil().read(reg::kStatus, true);
+  env.run_until([&] { return env.axil().done(first); }, 2000);
+  const AxilResult& status = env.axil().result(first);
+  CHECK(status.done);
+  CHECK_EQ(status.offer_tick, env.epoch().origin);
+  CHECK_LE(status.accept_tick, env.epoch().origin + kInitTicks + 2);
+  CHECK(status.data & reg::kStatusInitDone);
+
+  CHECK_EQ(env.read(reg::kId), reg::kIdValue);
+  CHECK_EQ(env.read(reg::kVersion), reg::kVersionValue);
+
+  struct Reset {
+    uint16_t address;
+    uint32_t value;
+  };
+  const Reset resets[] = {
+      {reg::kCtrl, 0},          {reg::kIrqEnable, 0},        {reg::kSpiDiv, 1},        {reg::kFlashTimeout, 512},
+      {reg::kPeriodLen, 10},    {reg::kPpsTol, 6400},        {reg::kTimeCtrl, 0},      {reg::kWdogLimit, 60},
+      {reg::kChanEn, 0},        {reg::kRailEn, 0},           {reg::kRailStatus, 0},    {reg::kLatchupMask, 0},
+      {reg::kLogDropped, 0},    {reg::kRailDelta0, 200},     {reg::kRailDelta0 + 12, 200},
+      {reg::kRailOnStep0, 0},   {reg::kRailChmask0, 0x003F}, {reg::kRailChmask0 + 4, 0x0FC0},
+      {reg::kRailChmask0 + 8, 0x3000}, {reg::kRailChmask0 + 12, 0xC000}, {reg::kChanStep0, 0},
+      {reg::kRailTol, 32},      {reg::kRailHoldoff, 10},     {reg::kRailSettle, 200},  {reg::kRailMaskTime, 500},
+      {reg::kRailWindow, 60},   {reg::kRailBaseShift, 4},    {reg::kPpsStatus, 0},     {reg::kPeriodNum, 0},
+      {reg::kScrubStatus, 0},
+  };
+  for (const Reset& item : resets) {
+    const uint32_t value = env.read(item.address);
+    if (value != item.value) FAIL_CHECK("reset value of 0x" << std::hex << item.address << " is 0x" << value);
+    else note_check();
+  }
+
+  // Write-only registers read 0
+  for (uint16_t address : {reg::kCommand, reg::kWdogKick, reg::kActClear}) CHECK_EQ(env.read(address), 0u);
+
+  // Refused accesses answer SLVERR and change nothing
+  uint8_t response = 0;
+  env.read(0x3F0, &response);
+  CHECK_EQ(int(response), int(kRespSlverr));
+  env.read(0x400, &response);
+  CHECK_EQ(int(response), int(kRespSlverr));
+  CHECK_EQ(int(env.write(0x3F0, 1)), int(kRespSlverr));
+  CHECK_EQ(int(env.write(reg::kId, 0)), int(kRespSlverr));
+  CHECK_EQ(int(env.write(reg::kCtrl, 3, 0x7)), int(kRespSlverr));
+  CHECK_EQ(env.read(reg::kCtrl), 0u);
+  CHECK_EQ(int(env.write(reg::kPeriodLen, 0)), int(kRespSlverr));
+  CHECK_EQ(int(env.write(reg::kPeriodLen, 61)), int(kRespSlverr));
+  CHECK_EQ(env.read(reg::kPeriodLen), 10u);
+  CHECK_EQ(int(env.write(reg::kPeriodLen, 60)), int(kRespOkay));
+  CHECK_EQ(env.read(reg::kPeriodLen), 60u);
+  CHECK_EQ(int(env.write(reg::kPpsTol, 0)), int(kRespSlverr));
+  CHECK_EQ(int(env.write(reg::kPpsTol, 1000001)), int(kRespSlverr));
+  CHECK_EQ(int(env.write(reg::kFlashTimeout, 0)), int(kRespSlverr));
+  CHECK_EQ(int(env.write(reg::kWdogLimit, 0)), int(kRespSlverr));
+  CHECK_EQ(int(env.write(reg::kRailHoldoff, 101)), int(kRespSlverr));
+  CHECK_EQ(int(env.write(reg::kRailBaseShift, 9)), int(kRespSlverr));
+  CHECK_EQ(int(env.write(reg::kCommand, 0x7F)), int(kRespSlverr));
+  CHECK_EQ(int(env.write(reg::kCommand, reg::kCmdRailClear | 0 << 8)), int(kRespSlverr));
+  CHECK_EQ(int(env.write(reg::kCommand, reg::kCmdRailNotice | 4 << 8)), int(kRespSlverr));
+
+  // The boot runs now, so a REBOOT is refused
+  CHECK(env.read(reg::kStatus) & reg::kStatusCfgBusy);
+  CHECK_EQ(int(env.write(reg::kCommand, reg::kCmdReboot)), int(kRespSlverr));
+
+  // Free-running time
+  const uint32_t first_tick = env.read(reg::kLocalTick);
+  env.run(1000);
+  const uint32_t second_tick = env.read(reg::kLocalTick);
+  CHECK_GE(second_tick - first_tick, 1000u);
+  CHECK_LE(second_tick - first_tick, 1100u);
+  const uint32_t low  = env.read(reg::kMtimeLo);
+  const uint32_t high = env.read(reg::kMtimeHi);
+  CHECK_EQ(high, 0u);
+  CHECK_GE(low, second_tick);
+  CHECK_LE(low - second_tick, 200u);
+  env.check_clean();
+}
+
+// ---- Boot and event path ---------------------------------------------------------------
+
+TEST_CASE(boot_good) {
+  BenchOptions options;
+  options.rate = 20000;
+  Bench bench(options);
+  bench.reset_and_configure();
+  REQUIRE(bench.boot());
+  bench.check_boot_registers();
+  CHECK_EQ(bench.env().read(reg::kBank1Record), 0u);
+  CHECK_EQ(bench.env().read(reg::kPeriodNum), 0u);
+  boot_flash_checks(bench.env(), bench.prediction());
+  bench.periods(2, kSpacing);
+  CHECK_EQ(bench.env().read(reg::kPeriodNum), 2u);
+  bench.compare();
+  boot_log_checks(bench.env(), bench.prediction());
+  const auto hists = bench.env().histograms(bench.env().epoch());
+  REQUIRE(!hists.empty());
+  CHECK_EQ(hists[0].period, 0u);
+  CHECK_EQ(hists[0].version, bench.image_a().version);
+  CHECK_EQ(hists[0].source, int(kSourceA));
+  CHECK_EQ(hists[0].length_sec, 1u);
+  CHECK(bench.env().read(reg::kIrqStatus) & reg::kIrqHistReady);
+  bench.summary("boot_good");
+  bench.env().check_clean();
+}
+
+TEST_CASE(event_path_1k) { traffic_case(1000.0, lanes_of(16, 8, 100), 3, 400000); }
+
+TEST_CASE(event_path_50k) { traffic_case(50000.0, lanes_of(32, 16, 200, 60), 4, kSpacing); }
+
+TEST_CASE(event_path_200k) {
+  std::array<ShaperSetting, 4> lanes = lanes_of(8, 4, 60);
+  lanes[1] = ShaperSetting{24, 12, 0, 120.0};
+  lanes[2] = ShaperSetting{64, 32, 0, 300.0};
+  lanes[3] = ShaperSetting{12, 20, 50, 80.0};
+  traffic_case(200000.0, lanes, 6, kSpacing);
+}
+
+TEST_CASE(event_path_backpressure) {
+  traffic_case(100000.0, lanes_of(16, 8, 100), 5, 30000, Backpressure{0.3, 1e-3, 200, 6000});
+}
+
+// ---- Same-tick triggers (R2) ------------------------------------------------------------
+
+TEST_CASE(same_tick_triggers) {
+  BenchOptions options;
+  options.rate = 0;
+  Bench bench(options);
+  TopEnv& env = bench.env();
+  bench.reset_and_configure();
+  REQUIRE(bench.boot());
+
+  // Slot 0 of streams 0, 2 and 3 (F1 pad 0, F2 pad 2, B1) in one tick; F1 pad 4 and F2
+  // pad 3 one tick apart; F1, F2 and AC1 in one tick (veto); two F1 pads with F2.
+  const uint64_t base = (env.now() + 4000) & ~uint64_t{3};
+  int particles = 0;
+  for (int repeat = 0; repeat < 12; ++repeat) {
+    const uint64_t at = base + 12000 * repeat;
+    sharp_particle(env.generator(), at, {0, 8, 12});
+    sharp_particle(env.generator(), at + 3000, {4, 9});
+    sharp_particle(env.generator(), at + 6002, {2, 6, 14});
+    sharp_particle(env.generator(), at + 9000, {0, 4, 8});
+    particles += 4;
+  }
+  env.run(base + 12000 * 12 - env.now());
+  bench.periods(2, 20000);
+
+  CHECK_GT(bench.compare(), 0);
+  uint32_t triggers = 0, nocoinc = 0, veto = 0;
+  for (const HistogramPacket& hist : env.histograms(env.epoch())) {
+    triggers += hist.counters[model::kCntTrigger];
+    nocoinc += hist.counters[model::kCntNocoinc];
+    veto += hist.counters[model::kCntVeto];
+  }
+  CHECK_EQ(triggers, uint32_t(particles));
+  CHECK_EQ(nocoinc, 0u);
+  CHECK_EQ(veto, uint32_t(particles / 4));
+  env.check_clean();
+}
+
+// ---- Channel mask ------------------------------------------------------------------------
+
+// Channels 3 and 14 are disabled in mid-period, away from any particle: they raise no
+// trigger from then on, feature vectors lose them, and the headers report the change.
+TEST_CASE(channel_mask_change) {
+  BenchOptions options;
+  options.rate = 100000;
+  Bench bench(options);
+  bench.check_mask = false;
+  TopEnv& env = bench.env();
+  bench.reset_and_configure();
+  REQUIRE(bench.boot());
+  bench.periods(1, kSpacing, 8000);
+
+  const uint16_t mask = 0xFFFF & ~((1u << 3) | (1u << 14));
+  env.generator().pause(env.now(), env.now() + 6000);
+  env.run(3000);
+  CHECK(env.write_ok(reg::kChanEn, mask));
+  CHECK(env.run_until([&] { return env.outputs().chan_en == mask; }, 100));
+  env.run(3000);
+  bench.periods(2, kSpacing);
+
+  CHECK_GE(bench.compare(), 3);
+  const auto hists = env.histograms(env.epoch());
+  REQUIRE(hists.size() >= 3);
+  CHECK_EQ(hists[0].chan_mask, 0xFFFF);
+  CHECK(!hists[0].mask_changed);
+  CHECK_EQ(hists[1].chan_mask, 0xFFFF);
+  CHECK(hists[1].mask_changed);
+  CHECK_EQ(hists[2].chan_mask, mask);
+  CHECK(!hists[2].mask_changed);
+  CHECK_EQ(hists[2].counters[model::kCntSingles0 + 3], 0u);
+  CHECK_EQ(hists[2].counters[model::kCntSingles0 + 14], 0u);
+  CHECK_GT(hists[2].counters[model::kCntSingles0 + 2], 0u);
+  env.check_clean();
+}
+
+// ---- Period boundaries (R1) -----------------------------------------------------------
+
+TEST_CASE(boundary_burst) {
+  BenchOptions options;
+  options.rate = 400000;
+  Bench bench(options);
+  TopEnv& env = bench.env();
+  bench.reset_and_configure();
+  REQUIRE(bench.boot());
+  env.run(2000);
+
+  // Besides the Poisson burst, a prompt particle straddles each boundary: F1 opens the
+  // event a few ticks before the boundary tick and F2 joins after it.
+  for (int index = 0; index < 6; ++index) {
+    const uint64_t edge     = env.now() + 1000;
+    const uint64_t boundary = edge + 4;
+    const int offset        = index - 3;
+    sharp_particle(env.generator(), boundary + offset - 2, {1});
+    sharp_particle(env.generator(), boundary + offset + 2, {7});
+    env.pps_at(edge);
+    env.run(kSpacing);
+  }
+  env.run(30000);
+  CHECK_GE(bench.compare(), 5);
+  check_lengths(env, env.epoch());
+  bench.summary("burst");
+  env.check_clean();
+}
+
+TEST_CASE(boundary_defer) {
+  BenchOptions options;
+  options.rate         = 50000;
+  options.backpressure = Backpressure{1.0, 0.0, 0, 0};
+  Bench bench(options);
+  TopEnv& env = bench.env();
+  bench.reset_and_configure();
+  REQUIRE(bench.boot());
+
+  // Period 0 ends; its packet is held back until after the fourth of the next five
+  // second ticks, so the boundaries at the first three are deferred.
+  env.pps_train(1, kSpacing);
+  const uint64_t hold_from = env.now();
+  env.sink().hold_off(hold_from, hold_from + 3 * kSpacing + 8000);
+  bool deferred_seen = false;
+  for (int index = 0; index < 5; ++index) {
+    const uint64_t edge = hold_from + 10000 + index * kSpacing;
+    env.pps_at(edge);
+    env.run(edge + kSpacing / 2 - env.now());
+    deferred_seen = deferred_seen || (env.read(reg::kStatus) & reg::kStatusDeferred);
+  }
+  env.run(40000);
+
+  // Half 0 is free again only after the hold, so period 1 takes four second ticks and
+  // period 2 the fifth.
+  CHECK(deferred_seen);
+  CHECK_GE(bench.compare(), 3);
+  check_lengths(env, env.epoch());
+  const auto hists = env.histograms(env.epoch());
+  REQUIRE(hists.size() >= 3);
+  CHECK_EQ(hists[1].length_sec, 4u);
+  CHECK_EQ(hists[2].length_sec, 1u);
+  const auto entries = log_entries(env.epoch());
+  CHECK_EQ(count_code(entries, reg::kLogBoundaryDefer), 1);  // once per deferred boundary
+  for (const LogEntry& entry : entries) {
+    if (entry.code == reg::kLogBoundaryDefer) CHECK_EQ(entry.argument, 1u);
+  }
+  env.check_clean();
+}
+
+// ---- Resets -------------------------------------------------------------------------------
+
+TEST_CASE(reset_mid_traffic) {
+  BenchOptions options;
+  options.rate         = 100000;
+  options.backpressure = Backpressure{0.5, 0.0, 0, 0};
+  Bench bench(options);
+  TopEnv& env = bench.env();
+  bench.reset_and_configure();
+  REQUIRE(bench.boot());
+  bench.periods(2, kSpacing, 4000);
+
+  // Reset while a packet is on the stream.
+  CHECK(env.run_until([&] { return env.sink().mid_packet(); }, 200000));
+  const std::size_t before = env.epoch().packets.size();
+  CHECK_GE(bench.compare(), 1);
+  bench.reset_and_configure();
+  CHECK_EQ(env.epochs().size(), 2u);
+  REQUIRE(bench.boot());
+  bench.check_boot_registers();
+  CHECK_EQ(env.read(reg::kPeriodNum), 0u);
+  bench.periods(2, kSpacing);
+  CHECK_GE(bench.compare(), 2);
+
+  // Reset right after a boundary, with events in every stage.
+  env.pps_at(env.now() + 1000);
+  env.run(1100);
+  bench.reset_and_configure();
+  CHECK_EQ(env.epochs().size(), 3u);
+  REQUIRE(bench.boot());
+  bench.periods(2, kSpacing);
+  CHECK_GE(bench.compare(), 2);
+  CHECK_GT(before, 0u);
+  env.check_clean();
+}
+
+// ---- Time --------------------------------------------------------------------------------
+
+TEST_CASE(pps_jump_and_time_load) {
+  BenchOptions options;
+  options.rate = 30000;
+  Bench bench(options);
+  TopEnv& env = bench.env();
+  bench.reset_and_configure();
+  REQUIRE(bench.boot());
+  env.pps_train(1, kSpacing);
+  env.run(10000);
+
+  // Load mission time just below a carry into the high word, at the next edge.
+  const uint64_t load = 0x1FFFFF000ull;
+  CHECK(env.write_ok(reg::kTimeLoadLo, static_cast<uint32_t>(load)));
+  CHECK(env.write_ok(reg::kTimeLoadHi, static_cast<uint32_t>(load >> 32)));
+  CHECK(env.write_ok(reg::kTimeCtrl, 1));
+  CHECK_EQ(env.read(reg::kTimeCtrl), 1u);
+  const uint64_t load_edge = env.now() + 2000;
+  env.pps_at(load_edge);
+  env.run(load_edge + 3000 - env.now());
+  CHECK_EQ(env.read(reg::kTimeCtrl), 0u);
+  const uint64_t load_tick = load_edge + 3;
+
+  // An edge inside the tolerance only re-aligns; the two after it are jumps again.
+  const uint64_t realign_edge = env.now();
+  env.pps_at(realign_edge, false);
+  const uint64_t realign = realign_edge + 3;
+  env.run(12000);
+  env.pps_at(env.now());
+  env.run(kSpacing);
+  env.pps_at(env.now());
+  env.run(30000);
+
+  const uint32_t low  = env.read(reg::kMtimeLo);
+  const uint64_t read_tick = env.now();
+  const uint32_t high = env.read(reg::kMtimeHi);
+  const uint64_t mtime = uint64_t{high} << 32 | low;
+  CHECK_EQ(high, 2u);
+  const int64_t lag = static_cast<int64_t>(load + (read_tick - load_tick)) - static_cast<int64_t>(mtime);
+  CHECK_GE(lag, 0);
+  CHECK_LE(lag, 40);
+
+  const uint32_t pps = env.read(reg::kPpsStatus);
+  CHECK_EQ(pps & 0xFFFF, 4u);
+  CHECK(pps & (1u << 16));
+  CHECK(env.read(reg::kIrqStatus) & reg::kIrqPpsJump);
+
+  // Headers and packet times follow the loaded time.
+  const Epoch& epoch = env.epoch();
+  for (const HistogramPacket& hist : env.histograms(epoch)) {
+    const uint64_t start = epoch.bench_tick(hist.start_tick);
+    if (start >= load_tick) CHECK_EQ(hist.start_mtime, load + (start - load_tick));
+  }
+  for (const Packet& packet : epoch.packets) {
+    if (packet.offer_tick > load_tick) CHECK_EQ(packet.mtime, load + (packet.offer_tick - load_tick));
+  }
+  CHECK(env.compare_with_model(epoch) >= 3);
+  env.check_period_starts(epoch);
+
+  // PPS_JUMP arguments are the flywheel count in each edge tick: 0 in the tick after a
+  // second tick or a re-alignment, and 0 in the first tick after reset.
+  const auto entries = log_entries(epoch);
+  CHECK_EQ(count_code(entries, reg::kLogTimeLoaded), 1);
+  std::vector<uint32_t> jumps;
+  for (const LogEntry& entry : entries) {
+    if (entry.code == reg::kLogPpsJump) jumps.push_back(entry.argument);
+  }
+  REQUIRE(jumps.size() == 4u);
+  const auto& seconds = epoch.second_ticks;
+  CHECK_EQ(jumps[0], static_cast<uint32_t>(seconds[0] - epoch.origin) & 0xFFFFFF);
+  CHECK_EQ(jumps[1], static_cast<uint32_t>(seconds[1] - seconds[0] - 1) & 0xFFFFFF);
+  CHECK_EQ(jumps[2], static_cast<uint32_t>(seconds[2] - realign - 1) & 0xFFFFFF);
+  CHECK_EQ(jumps[3], static_cast<uint32_t>(seconds[3] - seconds[2] - 1) & 0xFFFFFF);
+  env.check_clean();
+}
+
+// ---- Boot fallbacks ----------------------------------------------------------------------------
+
+namespace {
+
+void fallback_case(const BenchOptions& options, bool timeout_a = false, bool timeout_b = false) {
+  Bench bench(options);
+  TopEnv& env = bench.env();
+  if (timeout_a || timeout_b) bench.set_prediction(model::predict_boot(env.flash().memory(), timeout_a, timeout_b));
+  bench.reset_and_configure();
+  REQUIRE(bench.boot());
+  bench.check_boot_registers();
+  boot_flash_checks(env, bench.prediction());
+  CHECK_EQ(env.read(reg::kBank1Record), 0u);
+  bench.periods(2, kSpacing);
+  boot_log_checks(env, bench.prediction());
+  CHECK_GE(bench.compare(), 2);
+  if (bench.prediction().safe) {
+    // The safe set keeps triggers and singles; every created trigger is reload pause.
+    uint32_t triggers = 0;
+    for (const HistogramPacket& hist : env.histograms(env.epoch())) {
+      CHECK_EQ(hist.counters[model::kCntReload], hist.counters[model::kCntTrigger]);
+      triggers += hist.counters[model::kCntTrigger];
+    }
+    CHECK_GT(triggers, 0u);
+    CHECK(env.read(reg::kStatus) & reg::kStatusSafeMode);
+  }
+  env.check_clean();
+}
+
+}  // namespace
+
+TEST_CASE(boot_a_bad_header) {
+  BenchOptions options;
+  options.corrupt_a = Corruption::kMagic;
+  fallback_case(options);
+}
+
+TEST_CASE(boot_a_bad_format) {
+  BenchOptions options;
+  options.corrupt_a = Corruption::kFormat;
+  fallback_case(options);
+}
+
+TEST_CASE(boot_a_bad_length) {
+  BenchOptions options;
+  options.corrupt_a = Corruption::kLength;
+  fallback_case(options);
+}
+
+TEST_CASE(boot_a_bad_image_crc) {
+  BenchOptions options;
+  options.corrupt_a = Corruption::kImageCrc;
+  fallback_case(options);
+}
+
+TEST_CASE(boot_a_bad_region_crc) {
+  BenchOptions options;
+  options.corrupt_a      = Corruption::kRegionCrc;
+  options.corrupt_region = 9;
+  fallback_case(options);
+}
+
+TEST_CASE(boot_a_bad_region_data) {
+  BenchOptions options;
+  options.corrupt_a      = Corruption::kRegionData;
+  options.corrupt_region = 0;
+  fallback_case(options);
+}
+
+TEST_CASE(boot_both_bad_safe_mode) {
+  BenchOptions options;
+  options.corrupt_a = Corruption::kImageCrc;
+  options.corrupt_b = Corruption::kLength;
+  fallback_case(options);
+}
+
+TEST_CASE(boot_flash_busy) {
+  BenchOptions options;
+  options.flash_busy = 150000;
+  Bench bench(options);
+  TopEnv& env = bench.env();
+  bench.reset_and_configure();
+  REQUIRE(bench.boot());
+  bench.check_boot_registers();
+  boot_flash_checks(env, bench.prediction());
+  bool busy_seen = false;
+  for (const FlashCommand& command : env.flash().commands()) {
+    busy_seen = busy_seen || command.busy_seen;
+    if (command.opcode == 0x03) CHECK_GE(command.start_tick, env.epoch().origin + 150000);
+  }
+  CHECK(busy_seen);
+  bench.periods(2, kSpacing);
+  CHECK_GE(bench.compare(), 2);
+  env.check_clean();
+}
+
+TEST_CASE(reboot_flash_timeout) {
+  // A REBOOT with FLASH_TIMEOUT = 1 (65,536 ticks) while the part stays busy for 100,000
+  // ticks: A times out, B is staged into bank 1 and swapped in at the next boundary.
+  BenchOptions options;
+  options.rate   = 30000;
+  options.budget = 40000000;
+  Bench bench(options);
+  TopEnv& env = bench.env();
+  env.set_model_image(bench.image_a(), &bench.image_b());
+  bench.reset_and_configure();
+  REQUIRE(bench.boot());
+  env.epoch().image_slots[uint32_t(kSourceB) << 16 | bench.image_b().version] = 1;
+  bench.periods(1, kSpacing, 8000);
+
+  CHECK(env.write_ok(reg::kFlashTimeout, 1));
+  CHECK(env.write_ok(reg::kIrqStatus, reg::kIrqBootDone));
+  const std::size_t first = env.flash().commands().size();
+  env.flash().set_busy_until(env.now() + 100000);
+  CHECK_EQ(int(env.write(reg::kCommand, reg::kCmdReboot)), int(kRespOkay));
+  bool finished = false;
+  for (int poll = 0; poll < 200 && !finished; ++poll) {
+    env.run(4096);
+    finished = !(env.read(reg::kStatus) & reg::kStatusCfgBusy);
+  }
+  REQUIRE(finished);
+
+  const uint32_t expected_status = uint32_t(kBootTimeout) | uint32_t(kBootGood) << 4 | reg::kBootDone;
+  CHECK_EQ(env.read(reg::kBootStatus), expected_status);
+  CHECK_EQ(env.read(reg::kBank1Record), uint32_t(kSourceB) | 1u << 2 | uint32_t(bench.image_b().version) << 16);
+  CHECK(env.read(reg::kStatus) & reg::kStatusSwapPending);
+  CHECK(env.read(reg::kIrqStatus) & reg::kIrqBootDone);
+  int reads = 0;
+  for (std::size_t index = first; index < env.flash().commands().size(); ++index) {
+    const FlashCommand& command = env.flash().commands()[index];
+    if (command.opcode != 0x03) continue;
+    ++reads;
+    CHECK_EQ(command.address, kImageBAddress);
+    CHECK_GE(command.start_tick, env.epoch().origin);
+  }
+  CHECK_EQ(reads, 1);
+
+  bench.periods(3, kSpacing);
+  CHECK(env.read(reg::kStatus) & reg::kStatusBank);
+  const auto entries = log_entries(env.epoch());
+  CHECK_EQ(count_code(entries, reg::kLogFlashTimeout), 1);
+  const LogEntry* bad = first_code(entries, reg::kLogImageBad);
+  CHECK(bad != nullptr);
+  if (bad) CHECK_EQ(bad->argument, uint32_t(kSourceA) | uint32_t(kBootTimeout) << 2);
+  CHECK_EQ(count_code(entries, reg::kLogBootGood), 2);
+
+  // Every period names one image, B from the first boundary after the stage.
+  int on_b = 0;
+  for (const HistogramPacket& hist : env.histograms(env.epoch())) {
+    if (hist.source == kSourceB) {
+      ++on_b;
+      CHECK_EQ(hist.version, bench.image_b().version);
+    }
+  }
+  CHECK_GE(on_b, 2);
+  CHECK_GE(bench.compare(), 4);
+  env.check_clean();
+}
+
+// Particles while the boot runs reach no counter: processing starts with the activation.
+TEST_CASE(boot_traffic_ignored) {
+  BenchOptions options;
+  options.rate = 200000;
+  Bench bench(options);
+  TopEnv& env = bench.env();
+  bench.reset_and_configure();
+  env.generator().start(env.now());
+  env.generator().pause(env.now() + 250000, ~uint64_t{0});
+  REQUIRE(bench.boot(false));
+  CHECK_GT(env.generator().particles().size(), 500u);
+  bench.periods(2, kSpacing);
+  const auto hists = env.histograms(env.epoch());
+  CHECK_GE(hists.size(), 2u);
+  for (const HistogramPacket& hist : hists) {
+    uint64_t total = 0;
+    for (uint32_t count : hist.counters) total += count;
+    CHECK_EQ(total, 0u);
+  }
+  env.check_clean();
+}
+
+TEST_CASE(boot_reset_during_boot) {
+  BenchOptions options;
+  Bench bench(options);
+  TopEnv& env = bench.env();
+  bench.reset_and_configure();
+  env.run(120000);
+  CHECK(env.read(reg::kStatus) & reg::kStatusCfgBusy);
+  const std::size_t first = env.flash().commands().size();
+  bench.reset_and_configure();
+  REQUIRE(bench.boot());
+  bench.check_boot_registers();
+  boot_flash_checks(env, bench.prediction(), first);
+  bool cut = false;
+  for (std::size_t index = 0; index < first; ++index) {
+    const FlashCommand& command = env.flash().commands()[index];
+    cut = cut || (command.opcode == 0x03 && command.bytes_out < uint64_t(kImageBytes));
+  }
+  CHECK(cut);
+  bench.periods(2, kSpacing);
+  CHECK_GE(bench.compare(), 2);
+  env.check_clean();
+}
+
+namespace {
+
+void reboot_case(uint32_t divider) {
+  BenchOptions options;
+  options.rate   = 20000;
+  options.budget = 60000000;
+  Bench bench(options);
+  TopEnv& env = bench.env();
+  bench.reset_and_configure();
+  REQUIRE(bench.boot());
+  bench.periods(1, kSpacing, 8000);
+
+  CHECK(env.write_ok(reg::kSpiDiv, divider));
+  CHECK(env.write_ok(reg::kIrqStatus, reg::kIrqBootDone));
+  CHECK(!(env.read(reg::kIrqStatus) & reg::kIrqBootDone));
+  const std::size_t first = env.flash().commands().size();
+  CHECK_EQ(int(env.write(reg::kCommand, reg::kCmdReboot)), int(kRespOkay));
+  env.run(100);
+  CHECK(env.read(reg::kStatus) & reg::kStatusCfgBusy);
+  const uint64_t limit = 2ull * kImageBytes * 8 * 2 * (divider + 1) + 400000;
+  bool finished = false;
+  for (uint64_t waited = 0; waited < limit && !finished; waited += 8192) {
+    env.run(8192);
+    finished = !(env.read(reg::kStatus) & reg::kStatusCfgBusy);
+  }
+  REQUIRE(finished);
+
+  const FlashCommand* read = nullptr;
+  for (std::size_t index = first; index < env.flash().commands().size(); ++index) {
+    if (env.flash().commands()[index].opcode == 0x03) read = &env.flash().commands()[index];
+  }
+  REQUIRE(read != nullptr);
+  CHECK_EQ(read->address, kImageAAddress);
+  CHECK_GE(read->bytes_out, uint64_t(kImageBytes));
+  CHECK_EQ(read->min_half, uint64_t(divider + 1));
+  CHECK_EQ(read->max_half, uint64_t(divider + 1));
+
+  const uint32_t expected_record = uint32_t(kSourceA) | 1u << 2 | uint32_t(bench.image_a().version) << 16;
+  CHECK_EQ(env.read(reg::kBank1Record), expected_record);
+  CHECK(env.read(reg::kStatus) & reg::kStatusSwapPending);
+  CHECK(env.read(reg::kIrqStatus) & reg::kIrqBootDone);
+
+  bench.periods(2, kSpacing);
+  const uint32_t status = env.read(reg::kStatus);
+  CHECK(status & reg::kStatusBank);
+  CHECK(!(status & reg::kStatusSwapPending));
+  CHECK_GE(bench.compare(), 3);
+  env.check_clean();
+}
+
+}  // namespace
+
+TEST_CASE(reboot_spi_div_0) { reboot_case(0); }
+
+TEST_CASE(reboot_spi_div_15) { reboot_case(15); }
+
+int main(int argc, char** argv) { return brn::run(argc, argv); }

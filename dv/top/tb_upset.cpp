@@ -1,0 +1,366 @@
+// ============================================================================
+// tb_upset.cpp : upset injection and local tick rollover through public access
+// ============================================================================
+
+#include <cstdio>
+#include <set>
+#include <string>
+
+#include "brn_bench.h"
+#include "brn_probe.h"
+
+using namespace brn;
+
+namespace {
+
+constexpr uint64_t kSpacing = 24000;
+
+bool load_probe(Probe& probe) {
+  std::string path;
+  if (!plusarg_value("names", path)) path = "build/top/tb_upset/names.txt";
+  const bool loaded = probe.load_names(path);
+  if (!loaded) FAIL_CHECK("no public names in " << path);
+  return loaded;
+}
+
+// The three copies of every triplicated register, by the name of copy A.
+struct TmrRegister {
+  std::string name;
+  std::array<vpiHandle, 3> copies{};
+  int width = 0;
+};
+
+std::vector<TmrRegister> tmr_registers(const Probe& probe) {
+  std::vector<TmrRegister> result;
+  for (const std::string& name : probe.matching("\\.copy_a_reg$")) {
+    TmrRegister entry;
+    entry.name = name.substr(0, name.size() - std::string(".copy_a_reg").size());
+    bool found = true;
+    const char* const suffixes[] = {".copy_a_reg", ".copy_b_reg", ".copy_c_reg"};
+    for (int copy = 0; copy < 3; ++copy) {
+      entry.copies[copy] = probe.handle(entry.name + suffixes[copy]);
+      found = found && entry.copies[copy] != nullptr;
+    }
+    if (!found) {
+      FAIL_CHECK("no public handle for the copies of " << entry.name);
+      continue;
+    }
+    entry.width = probe.width(entry.copies[0]);
+    result.push_back(entry);
+  }
+  return result;
+}
+
+// Behavioral RAM arrays: every "mem" next to a RAM read port.
+std::vector<std::string> ram_arrays(const Probe& probe) {
+  std::vector<std::string> result;
+  std::set<std::string> names(probe.names().begin(), probe.names().end());
+  for (const std::string& name : probe.matching("\\.mem$")) {
+    const std::string base = name.substr(0, name.size() - 4);
+    if (names.count(base + ".rdata") || names.count(base + ".a_rd_data")) result.push_back(name);
+  }
+  return result;
+}
+
+Bench* start_traffic(BenchOptions options) {
+  auto* bench = new Bench(options);
+  bench->reset_and_configure();
+  if (!bench->boot()) return bench;
+  bench->periods(1, kSpacing, 10000);
+  return bench;
+}
+
+}  // namespace
+
+// ---- Triplicated registers ---------------------------------------------------------------
+
+TEST_CASE(upset_tmr_copies) {
+  Probe probe;
+  REQUIRE(load_probe(probe));
+  BenchOptions options;
+  options.rate = 100000;
+  std::unique_ptr<Bench> bench(start_traffic(options));
+  TopEnv& env = bench->env();
+
+  auto registers = tmr_registers(probe);
+  REQUIRE(!registers.empty());
+  int boundary_registers = 0;
+  for (const TmrRegister& entry : registers) {
+    boundary_registers += std::regex_search(entry.name, std::regex("u_period\\.u_state|bank|swap|parity"));
+  }
+  std::printf("  %zu triplicated registers, %d of them period or bank state\n", registers.size(), boundary_registers);
+  CHECK_GT(boundary_registers, 0);
+
+  // Outputs that must not move: channel and rail enables
+  bool enables_moved = false;
+  env.add_hook([&](uint64_t) {
+    if (!env.in_reset() && (env.outputs().chan_en != 0xFFFF || env.outputs().rail_en != 0)) enables_moved = true;
+  });
+
+  // One copy of one register every 97 ticks, copies in rotation; period and bank
+  // state also right at each second tick. A register is hit only while its copies
+  // agree, so every upset stays single: registers of a gated unit are repaired only
+  // when their clock runs.
+  std::uniform_int_distribution<int> pick_bit(0, 1 << 20);
+  std::size_t next = 0;
+  int upsets = 0;
+  int skipped = 0;
+  auto agree = [&](const TmrRegister& entry) {
+    for (int bit = 0; bit < entry.width; ++bit) {
+      const bool a = probe.get_bit(entry.copies[0], bit);
+      if (a != probe.get_bit(entry.copies[1], bit) || a != probe.get_bit(entry.copies[2], bit)) return false;
+    }
+    return true;
+  };
+  for (int period = 0; period < 5; ++period) {
+    const uint64_t edge = env.now() + 1000;
+    env.pps_at(edge);
+    while (env.now() < edge + kSpacing) {
+      const uint64_t second = edge + 3;
+      if (env.now() + 1 >= second && env.now() <= second + 1) {
+        for (const TmrRegister& entry : registers) {
+          if (!std::regex_search(entry.name, std::regex("u_period\\.u_state|bank|swap|parity"))) continue;
+          if (!agree(entry)) continue;
+          CHECK(probe.flip_bit(entry.copies[(env.now() + period) % 3], pick_bit(rng()) % entry.width));
+          ++upsets;
+        }
+      } else if (env.now() % 97 == 0) {
+        const TmrRegister& entry = registers[next % registers.size()];
+        if (agree(entry)) {
+          CHECK(probe.flip_bit(entry.copies[(next / registers.size()) % 3], pick_bit(rng()) % entry.width));
+          ++upsets;
+        } else {
+          ++skipped;
+        }
+        ++next;
+      }
+      env.cycle();
+    }
+  }
+  env.run(30000);
+  std::printf("  %d upsets, %d skipped while a copy was still unrepaired, %zu rounds\n", upsets, skipped,
+              next / registers.size());
+  CHECK_GE(next, 3 * registers.size());
+  CHECK_GT(upsets, static_cast<int>(2 * registers.size()));
+  CHECK(!enables_moved);
+
+  // Copies still differing at the end belong to units whose clock has not run since.
+  for (const TmrRegister& entry : registers) {
+    if (!agree(entry)) std::printf("  copies of %s still differ\n", entry.name.c_str());
+  }
+  CHECK_GE(bench->compare(), 5);
+  env.check_clean();
+}
+
+// ---- Memory words ------------------------------------------------------------------------
+
+TEST_CASE(upset_memory_words) {
+  Probe probe;
+  REQUIRE(load_probe(probe));
+  BenchOptions options;
+  options.rate = 100000;
+  std::unique_ptr<Bench> bench(start_traffic(options));
+  TopEnv& env = bench->env();
+
+  const auto arrays = ram_arrays(probe);
+  REQUIRE(!arrays.empty());
+  bool network = false, counters = false;
+  for (const std::string& name : arrays) {
+    network  = network || std::regex_search(name, std::regex("u_bnn\\.u_netmem"));
+    counters = counters || std::regex_search(name, std::regex("u_hist"));
+  }
+  CHECK(network);
+  CHECK(counters);
+
+  // One bit in each of up to 24 distinct words of every array, spread over the traffic.
+  struct Target {
+    vpiHandle word;
+    int       width;
+  };
+  std::vector<Target> targets;
+  for (const std::string& name : arrays) {
+    vpiHandle array = probe.handle(name);
+    if (!array) {
+      FAIL_CHECK("no public handle for " << name);
+      continue;
+    }
+    const int depth = probe.depth(array);
+    std::vector<int> words(static_cast<std::size_t>(depth));
+    for (int index = 0; index < depth; ++index) words[index] = index;
+    std::shuffle(words.begin(), words.end(), rng());
+    for (int index = 0; index < std::min(depth, 24); ++index) {
+      vpiHandle word = probe.word(array, words[index]);
+      if (!word) {
+        FAIL_CHECK("no handle for word " << words[index] << " of " << name);
+        break;
+      }
+      targets.push_back({word, probe.width(word)});
+    }
+  }
+  std::shuffle(targets.begin(), targets.end(), rng());
+  std::printf("  %zu arrays, %zu words hit\n", arrays.size(), targets.size());
+
+  std::size_t next = 0;
+  for (int period = 0; period < 5; ++period) {
+    const uint64_t edge = env.now() + 1000;
+    env.pps_at(edge);
+    const uint64_t step = std::max<uint64_t>(1, kSpacing / (targets.size() / 5 + 1));
+    while (env.now() < edge + kSpacing) {
+      if (env.now() % step == 0 && next < targets.size()) {
+        std::uniform_int_distribution<int> bit(0, targets[next].width - 1);
+        CHECK(probe.flip_bit(targets[next].word, bit(rng())));
+        ++next;
+      }
+      env.cycle();
+    }
+  }
+  env.run(30000);
+  CHECK_EQ(next, targets.size());
+  CHECK_GE(bench->compare(), 5);
+  const auto entries = log_entries(env.epoch());
+  CHECK_EQ(count_code(entries, reg::kLogCounterUe), 0);
+  CHECK_EQ(count_code(entries, reg::kLogWeightUe), 0);
+  CHECK_EQ(env.read(reg::kScrubStatus) >> 16, 0u);
+  env.check_clean();
+}
+
+// ---- Uncorrectable weight word ----------------------------------------------------------------
+
+// Two bits of one weight codeword of row 77 in bank 0: the next event classified ends as
+// reload pause, region 10 is read again from image A, the word is repaired and every
+// later event is classified as before.
+TEST_CASE(weight_word_uncorrectable) {
+  Probe probe;
+  REQUIRE(load_probe(probe));
+  BenchOptions options;
+  options.rate = 10000;
+  std::unique_ptr<Bench> bench(start_traffic(options));
+  TopEnv& env = bench->env();
+
+  vpiHandle memory = probe.handle("brn_top.u_bnn.u_netmem.u_ram.mem");
+  REQUIRE(memory != nullptr);
+  const int row = 77;
+  vpiHandle word = probe.word(memory, row);
+  REQUIRE(word != nullptr);
+  const int width = probe.width(word);
+  std::vector<bool> original(static_cast<std::size_t>(width));
+  for (int bit = 0; bit < width; ++bit) original[bit] = probe.get_bit(word, bit);
+  const std::size_t first_command = env.flash().commands().size();
+  CHECK(probe.flip_bit(word, 5));
+  CHECK(probe.flip_bit(word, 9));
+
+  for (int period = 0; period < 3; ++period) {
+    env.pps_at(env.now() + 1000);
+    env.run(2 * kSpacing);
+  }
+  env.run(30000);
+
+  bool repaired = true;
+  for (int bit = 0; bit < width; ++bit) repaired = repaired && probe.get_bit(word, bit) == original[bit];
+  CHECK(repaired);
+  CHECK(env.read(reg::kIrqStatus) & reg::kIrqWeightUe);
+  CHECK(!(env.read(reg::kStatus) & reg::kStatusPaused));
+  CHECK_EQ(env.read(reg::kBank0Record), bench->prediction().bank_record());
+  const auto entries = log_entries(env.epoch());
+  const LogEntry* weight = first_code(entries, reg::kLogWeightUe);
+  CHECK(weight != nullptr);
+  if (weight) CHECK_EQ(weight->argument, uint32_t(row));
+  CHECK_EQ(count_code(entries, reg::kLogWeightUe), 1);
+
+  // Region 10 (rows 72 to 79) and its table word read again from slot A
+  bool table_read = false, region_read = false;
+  for (std::size_t index = first_command; index < env.flash().commands().size(); ++index) {
+    const FlashCommand& command = env.flash().commands()[index];
+    if (command.opcode != 0x03) continue;
+    table_read  = table_read || (command.address == uint32_t(kRegionTableOffset + 4 * 10) && command.bytes_out >= 4);
+    region_read = region_read || (command.address == uint32_t(kNetOffset + 9 * kRegionRows * kRowBytes) &&
+                                  command.bytes_out >= uint64_t(kRegionRows * kRowBytes));
+  }
+  CHECK(table_read);
+  CHECK(region_read);
+
+  // Against the model: one classified event moved to RELOAD, nothing else.
+  Epoch& epoch = env.epoch();
+  epoch.model->drain();
+  const auto predicted = epoch.model->counters(env.boundaries(epoch), {});
+  std::array<int64_t, 64> difference{};
+  int compared = 0;
+  for (const HistogramPacket& hist : env.histograms(epoch)) {
+    const auto found = predicted.find(hist.period);
+    if (found == predicted.end()) continue;
+    ++compared;
+    for (int index = 0; index < 64; ++index) difference[index] += int64_t{hist.counters[index]} - found->second[index];
+  }
+  CHECK_GE(compared, 4);
+  CHECK_EQ(difference[model::kCntReload], 1);
+  int64_t moved = 0;
+  for (int index = 0; index <= model::kCntAmbiguous; ++index) {
+    if (index == model::kCntVeto || index == model::kCntPileup) continue;
+    moved += difference[index];
+    CHECK_LE(difference[index], 0);
+  }
+  CHECK_EQ(moved, -1);
+  for (int index = model::kCntVeto; index < 64; ++index) {
+    if (index == model::kCntReload || index == model::kCntAmbiguous) continue;
+    if (difference[index] != 0) FAIL_CHECK(counter_name(index) << " differs by " << difference[index]);
+  }
+  env.check_clean();
+}
+
+// ---- LOCAL_TICK rollover ---------------------------------------------------------------------
+
+TEST_CASE(local_tick_rollover) {
+  // LOCAL_TICK rolls over every 67 s, so it is moved to 20,000 ticks before the wrap
+  // through public access, right after a boundary and away from any particle.
+  Probe probe;
+  REQUIRE(load_probe(probe));
+  BenchOptions options;
+  options.rate = 100000;
+  std::unique_ptr<Bench> bench(start_traffic(options));
+  TopEnv& env = bench->env();
+
+  std::vector<vpiHandle> counters;
+  for (const std::string& name : probe.matching("u_sys.*local_tick[a-z_]*(_reg|\\.copy_[abc]_reg)$")) {
+    if (vpiHandle handle = probe.handle(name)) {
+      if (probe.width(handle) == 32) {
+        counters.push_back(handle);
+        std::printf("  local tick register %s\n", name.c_str());
+      }
+    } else {
+      FAIL_CHECK("no public handle for " << name);
+    }
+  }
+  REQUIRE(!counters.empty());
+
+  const uint64_t edge = env.now() + 1000;
+  env.pps_at(edge);
+  const uint64_t poke = edge + 3 + 6000;
+  env.generator().pause(poke - 3000, poke + 200);
+  env.run(poke - env.now());
+  // The checkers assert that LOCAL_TICK counts by one and that tags follow it through the
+  // ingress pipeline, which the write breaks on purpose, so assertions are off for the
+  // 32 ticks after it.
+  const uint32_t value = 0xFFFFFFFFu - 20000;
+  env.context().assertOn(false);
+  for (vpiHandle handle : counters) probe.put(handle, value);
+  env.note_local_write(env.now(), value);
+  env.run(32);
+  env.context().assertOn(true);
+  env.run(kSpacing - 6000);
+  env.pps_train(3, kSpacing);
+  env.run(30000);
+
+  const uint32_t read = env.read(reg::kLocalTick);
+  CHECK_LT(read, 200000u);
+  CHECK_EQ(env.read(reg::kPeriodNum), 5u);
+  CHECK_EQ(env.read(reg::kStatus) & reg::kStatusDeferred, 0u);
+  const auto hists = env.histograms(env.epoch());
+  bool wrapped = false;
+  for (const HistogramPacket& hist : hists) wrapped = wrapped || hist.start_tick < 100000;
+  CHECK(wrapped);
+  CHECK_GE(bench->compare(true), 4);
+  check_lengths(env, env.epoch());
+  env.check_clean();
+}
+
+int main(int argc, char** argv) { return brn::run(argc, argv); }

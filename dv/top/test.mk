@@ -1,0 +1,112 @@
+# ============================================================================
+# test.mk : top-level tests, model self-test and target measurements
+# ============================================================================
+
+TOP_BUILD    := $(BUILD)/top
+TOP_JOBS     ?= $(shell nproc)
+TOP_SEED     ?= 1
+TOP_PLUSARGS := +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) +seed=$(TOP_SEED)
+
+TOP_HARNESS  := dv/common/brn_image.cpp dv/common/brn_events.cpp dv/model/brn_model.cpp
+TOP_HEADERS  := $(wildcard dv/common/*.h dv/model/*.h dv/top/*.h)
+TOP_RTL      := $(wildcard $(RTL_ROOT)/*/*.v $(RTL_ROOT)/*/*.sv $(RTL_ROOT)/include/*.vh $(RTL_ROOT)/*.f $(RTL_ROOT)/*/*.f)
+TOP_CFLAGS   := -CFLAGS -std=gnu++20 -CFLAGS -I$(abspath dv/top) -O3 -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2"
+TOP_PUBLIC   := --public-flat-rw --vpi
+
+# Cases of make test; the long measurements have targets of their own.
+TOP_CASES    := registers_access boot_good event_path_1k event_path_50k event_path_200k \
+                event_path_backpressure same_tick_triggers boundary_burst boundary_defer \
+                channel_mask_change reset_mid_traffic pps_jump_and_time_load boot_a_bad_header boot_a_bad_format \
+                boot_a_bad_length boot_a_bad_image_crc boot_a_bad_region_crc boot_a_bad_region_data \
+                boot_both_bad_safe_mode boot_flash_busy reboot_flash_timeout boot_traffic_ignored \
+                boot_reset_during_boot \
+                reboot_spi_div_0 reboot_spi_div_15
+TOP_UPSET_CASES := upset_tmr_copies upset_memory_words weight_word_uncorrectable local_tick_rollover
+
+LOSS_PERIODS    ?= 60
+ACTIVITY_WINDOW ?= 3200000
+
+# Variables read by the simulator flow of every registered test
+test-top_TOP           := brn_top
+test-top_LISTS         := $(TOP_LIST) $(CHECKER_LIST)
+test-top_SOURCES       := dv/top/tb_top.cpp $(TOP_HARNESS)
+test-top_FLAGS         := $(TOP_CFLAGS)
+test-top-upset_TOP     := brn_top
+test-top-upset_LISTS   := $(TOP_LIST) $(CHECKER_LIST)
+test-top-upset_SOURCES := dv/top/tb_upset.cpp $(TOP_HARNESS)
+test-top-upset_FLAGS   := $(TOP_CFLAGS) $(TOP_PUBLIC)
+
+# ---- Builds ---------------------------------------------------------------------
+
+# $(call top_binary,NAME,EXTRA_FLAGS) builds $(TOP_BUILD)/NAME/NAME from dv/top/NAME.cpp.
+define top_binary
+$(TOP_BUILD)/$(1)/$(1): dv/top/$(1).cpp $(TOP_HARNESS) $(TOP_HEADERS) $(TOP_RTL) dv/top/test.mk
+	@mkdir -p $(TOP_BUILD)/$(1)
+	verilator $(VERILATOR_TEST_FLAGS) $(TOP_CFLAGS) $(2) --build -j 0 \
+	  --top-module brn_top --Mdir $(TOP_BUILD)/$(1) -o $(1) \
+	  +incdir+$(RTL_ROOT)/include -f $(TOP_LIST) -f $(CHECKER_LIST) \
+	  $(abspath dv/top/$(1).cpp $(TOP_HARNESS))
+	@grep -oh 'brn_top__DOT__[A-Za-z0-9_]*' $(TOP_BUILD)/$(1)/Vbrn_top*.h | sort -u | \
+	  sed -e 's/__DOT__/./g' -e 's/__BRA__/[/g' -e 's/__KET__/]/g' > $(TOP_BUILD)/$(1)/names.txt
+endef
+
+$(eval $(call top_binary,tb_top,))
+$(eval $(call top_binary,tb_upset,$(TOP_PUBLIC)))
+$(eval $(call top_binary,tb_measure,$(TOP_PUBLIC)))
+
+$(TOP_BUILD)/model/test_model: dv/model/test_model.cpp $(TOP_HARNESS) $(TOP_HEADERS)
+	@mkdir -p $(TOP_BUILD)/model
+	g++ -std=gnu++20 -O2 -Wall -Wextra -Idv/common -Idv/model dv/model/test_model.cpp $(TOP_HARNESS) -lz -o $@
+
+# ---- Runs -----------------------------------------------------------------------
+
+# $(call top_run,BINARY,CASES,TARGET,PLUSARGS,FIRST_LOG) runs each case as its own
+# process, in parallel, and gathers the logs in case order into $(BUILD)/test/TARGET.log
+# after FIRST_LOG, if given.
+define top_run
+	@mkdir -p $(BUILD)/test $(TOP_BUILD)/log
+	@status=0; \
+	printf '%s\n' $(2) | xargs -P $(TOP_JOBS) -I{} sh -c \
+	  'timeout $(TEST_TIMEOUT) $(TOP_BUILD)/$(1)/$(1) $(TOP_PLUSARGS) $(4) {} > $(TOP_BUILD)/log/{}.log 2>&1; \
+	   echo $$? > $(TOP_BUILD)/log/{}.rc'; \
+	: > $(TOP_BUILD)/log/$(3).log; \
+	for first in $(5); do \
+	  cat $$first.log >> $(TOP_BUILD)/log/$(3).log; \
+	  [ "$$(cat $$first.rc)" = 0 ] || status=1; \
+	done; \
+	for name in $(2); do \
+	  cat $(TOP_BUILD)/log/$$name.log >> $(TOP_BUILD)/log/$(3).log; \
+	  rc=$$(cat $(TOP_BUILD)/log/$$name.rc); \
+	  grep -q "^PASS $$name$$\|^FAIL $$name:" $(TOP_BUILD)/log/$$name.log || \
+	    echo "FAIL $$name: exit $$rc without a result" >> $(TOP_BUILD)/log/$(3).log; \
+	  [ "$$rc" = 0 ] || status=1; \
+	done; \
+	cp $(TOP_BUILD)/log/$(3).log $(BUILD)/test/$(3).log; \
+	echo $$status > $(BUILD)/test/$(3).rc; \
+	cat $(BUILD)/test/$(3).log; \
+	exit $$status
+endef
+
+.PHONY: build-test-top build-test-top-upset test-top test-top-upset measure-loss measure-activity measure-top
+
+build-test-top: $(TOP_BUILD)/tb_top/tb_top $(TOP_BUILD)/model/test_model
+build-test-top-upset: $(TOP_BUILD)/tb_upset/tb_upset
+
+# The model self-test runs first and its results lead the top-level log.
+test-top: build-test-top
+	@mkdir -p $(TOP_BUILD)/log
+	@$(TOP_BUILD)/model/test_model > $(TOP_BUILD)/log/model.log 2>&1; echo $$? > $(TOP_BUILD)/log/model.rc
+	$(call top_run,tb_top,$(TOP_CASES),test-top,,$(TOP_BUILD)/log/model)
+
+test-top-upset: build-test-top-upset
+	$(call top_run,tb_upset,$(TOP_UPSET_CASES),test-top-upset,+names=$(TOP_BUILD)/tb_upset/names.txt)
+
+measure-loss: $(TOP_BUILD)/tb_measure/tb_measure
+	$(call top_run,tb_measure,measure_loss_200k,measure-loss,+periods=$(LOSS_PERIODS) +names=$(TOP_BUILD)/tb_measure/names.txt)
+
+measure-activity: $(TOP_BUILD)/tb_measure/tb_measure
+	$(call top_run,tb_measure,measure_activity_1k,measure-activity,+window=$(ACTIVITY_WINDOW) +names=$(TOP_BUILD)/tb_measure/names.txt)
+
+measure-top: measure-loss measure-activity
+
+TOP_TESTS += test-top test-top-upset
