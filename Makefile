@@ -128,7 +128,7 @@ UNIT_TESTS :=
 TOP_TESTS  :=
 LINT_EXTRA :=
 -include $(sort $(wildcard dv/unit/*/test.mk))
--include dv/top/test.mk
+-include $(sort $(wildcard dv/top/*.mk))
 ALL_TESTS := $(UNIT_TESTS) $(TOP_TESTS)
 RESULTS   := $(BUILD)/results
 
