@@ -687,7 +687,9 @@ within RAIL_WINDOW seconds (counted in second ticks), the rail goes to DEAD, its
 ``RAIL_PERM_OFF`` is written. RAIL_CLEAR returns a DEAD rail to OFF and clears its
 channels from ``LATCHUP_MASK`` unless another dead rail powers them.
 
-``rail_en[r]`` is high in SETTLE, ACQUIRE and ON only.
+``rail_en[r]`` is high in SETTLE, ACQUIRE and ON only. ``chan_en`` follows ``CHAN_EN``
+whatever the rail states; a dead rail's channels are masked through ``LATCHUP_MASK``,
+and their front ends are unpowered because the rail is off.
 
 Telemetry packets
 =================
@@ -731,7 +733,7 @@ stream is the words in order, each word least significant byte first.
    5       length in local ticks (end tick minus start tick, modulo 2^32)
    6       [15:0] image version, [17:16] image source, [24] safe mode, [25] channel mask changed
            during the period, [26] close time-out flush
-   7       [15:0] channel mask in force at the start of the period
+   7       [15:0] channel mask in force at the start of the period (``CHAN_EN & ~LATCHUP_MASK``)
    8-71    counters 0 to 63
    72, 73  invalid-counter map, bit i for counter i, low word first
    ======= =================================================================================
