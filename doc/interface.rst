@@ -630,12 +630,13 @@ then read with command 03h and a 24-bit address, in one continuous read of the i
 Boot
 ----
 
-Boot starts when initialization ends. It loads image A into bank 0, writing every table
+Boot starts when initialization ends, with the reset values of ``SPI_DIV`` and
+``FLASH_TIMEOUT``; a write to them affects later sequences only. It loads image A into bank 0, writing every table
 and network row as the data arrives and computing every CRC on the way. If A is good,
 bank 0's record becomes {A, version, intact} and bank 0 is activated. If not, image B is
 loaded the same way; a good B is activated as {B, version, intact}. If both fail, the
 safe set (a constant table with the classifier disabled) is written into bank 0 with
-the record {safe set}, the block enters safe mode, and bank 0 is activated. In safe
+the record {safe set, version 0, not intact}, the block enters safe mode, and bank 0 is activated. In safe
 mode every trigger ends as reload pause. Activation forces a boundary. The results are
 reported in ``BOOT_STATUS`` (0 not tried, 1 good, 2 bad header, 3 bad length, 4 bad CRC,
 5 flash time-out) and logged (``BOOT_GOOD``, ``IMAGE_BAD``, ``SAFE_MODE``,

@@ -755,8 +755,7 @@ TEST_CASE(generator_rate_and_shapes) {
   double sum = 0.0, sum_square = 0.0;
   uint64_t count = 0;
   for (uint64_t tick = 1000; tick < end; tick += 4) {
-    const double value = generator.sample(13, tick);
-    (void)value;
+    generator.sample(13, tick);
     const double quiet = generator.sample(15, tick);
     sum += quiet;
     sum_square += quiet * quiet;

@@ -23,7 +23,6 @@ TEST_CASE(measure_loss_200k) {
   TopEnv& env = bench.env();
   bench.reset_and_configure();
   REQUIRE(bench.boot());
-  const uint64_t start = env.now();
   bench.periods(periods, 64000);
   const Epoch& epoch = env.epoch();
   CHECK_GE(bench.compare(), periods - 1);
@@ -63,7 +62,6 @@ TEST_CASE(measure_loss_200k) {
   std::printf("TARGET loss_200k: %.4f %% of %llu coincident events (%llu lost, %llu triggers, %.1f ms), limit 0.1 %%\n",
               loss, static_cast<unsigned long long>(coincident), static_cast<unsigned long long>(lost),
               static_cast<unsigned long long>(created), (to - from) / 64000.0);
-  (void)start;
   CHECK_GT(coincident, 1000u);
   CHECK_LE(loss, 0.1);
   env.check_clean();
