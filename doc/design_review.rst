@@ -34,7 +34,7 @@ budgets. Its findings are listed below.
      - A trigger stamped just before a boundary is created after it. The half closes early, the late fate lands in a cleared half, and the bank is released while still read.
      - high
      - Half p closes only after a guard of 4,112 ticks, with no slot, tracker or pending count of p, and with created triggers equal to retired fates. The close releases the bank.
-     - test-hist: guard_late_event, boundary_full_rate; test-top: boundary_burst
+     - test-hist: guard_late_event, boundary_full_rate; test-top: boundary_burst, boundary_defer
 
    * - R2
      - Three hits of one proton in one tick open three events.
@@ -52,7 +52,7 @@ budgets. Its findings are listed below.
      - A header built from the bank at readout names an image loaded after the period ended.
      - medium
      - Source and version are copied into the period's triplicated record at the boundary, and the header uses the copy.
-     - test-sys: bank_switch_records
+     - test-sys: bank_switch_records; test-top: reboot_flash_timeout
 
    * - R5
      - Nothing clears a half, and a clear outside the counter pipeline races the scrub write-back.
@@ -70,7 +70,7 @@ budgets. Its findings are listed below.
      - A latch-up inside a mask window is taken as the new baseline.
      - high
      - Through mask and settle the reference is the held baseline plus the expected steps, and re-acquisition is accepted only within the tolerance.
-     - test-sel: latchup_in_settle_and_acquire, latchup_after_notice_window
+     - test-sel: latchup_in_settle_and_acquire, latchup_after_notice_window; test-top-rails: latchup_during_boot
 
    * - R8
      - A reset during a sector erase makes both images read bad.
@@ -94,7 +94,7 @@ budgets. Its findings are listed below.
      - A second stage overwrites a staged bank just before the boundary, which then activates a mixed image.
      - high
      - Starting a stage clears the pending swap, only a fully good stage sets it, and the flag is triplicated with bank and parity.
-     - test-cfg: reboot_stages_shadow_bank; test-sys: bank_switch_records
+     - test-cfg: reboot_stages_shadow_bank; test-sys: bank_switch_records; test-top: reboot_flash_timeout, latchup_during_swap
 
    * - R12
      - Threshold bits carried no check bits.

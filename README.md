@@ -70,7 +70,7 @@ each.
 
 | Item | Requirement | Measured | Make target |
 |---|---|---|---|
-| Loss to queues and histogram swaps at 200,000 Poisson coincident events/s | at most 0.1 % | 0 of 3,590 events lost (19.1 ms of simulated time) | `make measure-loss` |
+| Loss to queues and histogram swaps at 200,000 Poisson coincident events/s | at most 0.1 % | 0 of 11,274 events lost (60 periods, 59 ms of simulated time) | `make measure-loss` |
 | Feature, classifier, histogram gates at 1,000 events/s | at most 1 % of ticks | 0.03 %, 0.19 %, 0.16 % | `make measure-activity` |
 | Network, queue, counter SRAM selects at 1,000 events/s | at most 1 % of ticks | 0.16 %, 0.002 %, 0.02 % | `make measure-activity` |
 | Rail-off from the first over-threshold sample | at most 320 ticks | worst 130 ticks over 120 latch-ups | `make sel-railoff` |
@@ -107,8 +107,16 @@ and branch coverage.
   registers and 24 logic checks; the make gate accepts it. An 18-entry flop array in the
   configuration parser can be read past its end in the synthesized netlist (warning
   only; the parser never forms such an address).
-- Loss at 200,000 events per second was measured over 3,590 events, so one lost event
-  would read 0.028 %.
+- Loss at 200,000 events per second was measured over 11,274 events, so one lost event
+  would read 0.009 %. In these runs at most 5 assembly slots were busy and the classifier
+  queue never filled, so the reference model's dead-time prediction for full slots and a
+  full queue is not exercised at the top level (it is at unit level).
+- The configuration engine's triplicated records are repaired only while its gated
+  clock runs, so two upsets in different copies of one bit between two wake-ups would
+  change the value.
+- The top-level tests run about 25,000 ticks a second, so each top-level case is short
+  (periods are ended by PPS jumps) and `LOCAL_TICK` rollover is reached by writing the
+  counter's copies through public signal access.
 - Mutants: the draw gave 20 control and 10 data rows rather than 15 and 15. M016 is
   waived (a reset value seen only in the first tick after reset). M023, M027 and M030
   were proved equivalent by k-induction on copies of their units outside the repository
