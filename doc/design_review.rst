@@ -94,7 +94,7 @@ budgets. Its findings are listed below.
      - A second stage overwrites a staged bank just before the boundary, which then activates a mixed image.
      - high
      - Starting a stage clears the pending swap, only a fully good stage sets it, and the flag is triplicated with bank and parity.
-     - test-cfg: reboot_stages_shadow_bank; test-sys: bank_switch_records; test-top: reboot_flash_timeout, latchup_during_swap
+     - test-cfg: reboot_stages_shadow_bank; test-sys: bank_switch_records; test-top: reboot_flash_timeout; test-top-rails: latchup_during_swap
 
    * - R12
      - Threshold bits carried no check bits.
