@@ -42,7 +42,7 @@ test-top-upset_FLAGS   := $(TOP_CFLAGS) $(TOP_PUBLIC)
 define top_binary
 $(TOP_BUILD)/$(1)/$(1): dv/top/$(1).cpp $(TOP_HARNESS) $(TOP_HEADERS) $(TOP_RTL) dv/top/test.mk
 	@mkdir -p $(TOP_BUILD)/$(1)
-	verilator $(VERILATOR_TEST_FLAGS) $(TOP_CFLAGS) $(2) --build -j 0 \
+	$(VERILATOR) $(VERILATOR_TEST_FLAGS) $(TOP_CFLAGS) $(2) --build -j 0 \
 	  --top-module brn_top --Mdir $(TOP_BUILD)/$(1) -o $(1) \
 	  +incdir+$(RTL_ROOT)/include -f $(TOP_LIST) -f $(CHECKER_LIST) \
 	  $(abspath dv/top/$(1).cpp $(TOP_HARNESS))
