@@ -16,12 +16,12 @@ from pathlib import Path
 
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "waiver"]
 EQUIVALENT = "equivalent:"
+MAX_WAIVERS = 2
 
 
 def is_equivalent(row):
     """A survivor whose note records a proof that no port can tell it apart."""
     return row["waiver"].strip().startswith(EQUIVALENT)
-MAX_WAIVERS = 2
 
 
 # ---- Table ------------------------------------------------------------------
@@ -192,13 +192,12 @@ def mutant(row, args, limits):
         return row, "not-built", f"no model under {work / 'build'} read {mutated}"
     if state == "failed":
         result = ("killed", "")
+    elif is_equivalent(row):
+        result = ("equivalent", row["waiver"])
+    elif row["waiver"].strip():
+        result = ("waived", row["waiver"])
     else:
-        if is_equivalent(row):
-            result = ("equivalent", row["waiver"])
-        elif row["waiver"].strip():
-            result = ("waived", row["waiver"])
-        else:
-            result = ("survived", "")
+        result = ("survived", "")
     if not args.keep:
         shutil.rmtree(work / "build", ignore_errors=True)
     return (row,) + result
