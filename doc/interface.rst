@@ -247,7 +247,7 @@ voters and self-correction.
    0x090   SEL_QUEUE         RO     0             ticks with the event queue memory selected
    0x094   SEL_COUNTERS      RO     0             ticks with the counter memory selected
    0x098   ACT_CLEAR         WO     --            any write clears ACT_TICKS to SEL_COUNTERS
-   0x09C   SCRUB_STATUS      RO     0             [15:0] corrected words, [31:16] uncorrectable words, saturating
+   0x09C   SCRUB_STATUS      RO     0             all memory kinds: [15:0] corrected, [31:16] uncorrectable, saturating
    0x0A0   RAIL_DELTA0..3    RW     200           [11:0] trip delta above the reference, at 0x0A0 + 4r
    0x0B0   RAIL_ON_STEP0..3  RW     0             [11:0] expected current step at rail turn-on, at 0x0B0 + 4r
    0x0C0   RAIL_CHMASK0..3   RW     see below     [15:0] channels powered by rail r, at 0x0C0 + 4r
@@ -258,6 +258,10 @@ voters and self-correction.
    0x0FC   RAIL_MASK_TIME    RW     500           [11:0] mask window after a commanded step in us, 1 to 4095
    0x100   RAIL_WINDOW       RW     60            [7:0] three-trip window in seconds, 1 to 255
    0x104   RAIL_BASE_SHIFT   RW     4             [3:0] baseline filter shift, 1 to 8
+   0x108   SCRUB_PASS_TICKS  RO     0             ticks taken by the last complete scrub pass, saturating
+   0x10C   SCRUB_PASSES      RO     0             complete scrub passes since reset
+   0x110   MEM_ERR0..9       RO     0             memory kind k at 0x110 + 4k: [15:0] corrected, [31:16] uncorrectable, saturating
+   0x138   SCRUB_PERIOD      RW     32            [5:0] scrub pass start interval in units of 65,536 ticks, 1 to 40
    ======= ================= ====== ============= ===========================================================
 
 ``RAIL_CHMASK`` resets to ``0x003F``, ``0x0FC0``, ``0x3000`` and ``0xC000`` for rails 0
@@ -279,6 +283,7 @@ until uploads are built.
    8     BANK          bank in force
    9     SWAP_PENDING  a verified staged image waits for the next boundary
    10    DEFERRED      a scheduled boundary is being deferred
+   11    SCRUB_SLOW    copy of ``IRQ_STATUS.SCRUB_SLOW``, cleared with it
    ===== ============= ==========================================================
 
 .. table:: IRQ_STATUS fields
@@ -294,6 +299,7 @@ until uploads are built.
    5     PPS_JUMP     a PPS jump is recognized
    6     WEIGHT_UE    an uncorrectable network or table word is read
    7     HIST_READY   a histogram packet has been sent
+   8     SCRUB_SLOW   a scrub pass has run longer than 50 ms
    ===== ============ ===========================================
 
 ``irq`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set.
@@ -768,7 +774,9 @@ packets are sent only while ``CTRL.LOG_EN`` is set; entries wait otherwise.
    0x31   CLOSE_FLUSH       [0] half, [23:8] triggers flushed
    0x40   WEIGHT_UE         [8:0] network memory row
    0x41   TABLE_UE          table id
-   0x50   SCRUB_CE          memory id
+   0x50   SCRUB_CE          [3:0] memory kind, [23:4] word
+   0x51   SCRUB_UE          [3:0] memory kind, [23:4] word
+   0x52   SCRUB_SLOW        scrub pass ticks, bits 31:8
    0xFF   LOG_OVERFLOW      entries dropped
    ====== ================= ============================================
 
@@ -776,7 +784,9 @@ Memories and upsets
 ===================
 
 Every memory is SECDED-protected through the shared primitives. A correctable error
-is corrected on read and counted. An uncorrectable counter word marks that counter
+is corrected on read and counted in ``MEM_ERRk`` of its memory kind and in
+``SCRUB_STATUS``. The scrub unit reads every word of every memory except the shaper delay
+lines at least once in 50 ms and has a corrected word written back. An uncorrectable counter word marks that counter
 invalid in its half's packet, is logged, and the counter restarts from the increment.
 An uncorrectable network or table word read for an event ends that event as reload
 pause, is logged (``WEIGHT_UE`` for a network row, ``TABLE_UE`` for a table word), and
@@ -825,5 +835,7 @@ document.
 .. include:: spec/hist.rst
 
 .. include:: spec/tlm.rst
+
+.. include:: spec/scrub.rst
 
 .. include:: spec/primitives.rst

@@ -37,7 +37,10 @@ Bits                            Content
 
 In Hamming numbering, check bit j sits at position 2^j and the data bits take
 the remaining positions 3, 5, 6, 7, 9 and so on in ascending order of data bit.
-Check bit j is the XOR of the data bits whose position has bit j set. The
+Check bit j is the XOR of the data bits whose position has bit j set. The three
+functions of this geometry (``check_bits``, ``data_position`` and ``check_mask``)
+are defined once, in the include file ``brn_secded.vh``, which the encoder, the
+decoder and both ECC RAM wrappers include in their module bodies. The
 all-zero data word encodes to the all-zero codeword, which is the word every ECC
 memory is initialized to.
 
@@ -136,6 +139,7 @@ Port                        Dir  Description
 ``scrub_rsp_corrected``     out  single error found, write-back scheduled
 ``scrub_rsp_uncorrectable`` out  uncorrectable error found, no write-back
 ``scrub_waiting``           out  scrub access blocked by a functional request
+``scrub_urgent``            out  the next cycle must be left free for the scrub
 ``cs_active``               out  RAM chip select, for activity counting
 =========================== ==== =====================================================
 
@@ -185,8 +189,22 @@ corrected data with ``rsp_corrected`` set.
 ``scrub_waiting`` is high in a cycle where a functional request holds the port
 while either a write-back is pending or a scrub request could otherwise be
 granted. It is combinational from the functional valid, so an owner that yields
-a cycle must register it first. With ``SCRUB_EN`` = 0, ``s_scrub_ready``,
-``scrub_waiting`` and the scrub responses are held low.
+a cycle must register it first.
+
+**Waiting bound.** ``scrub_urgent`` is a register. It is high in cycle c+1 when
+``scrub_waiting`` was high in each of the ``BRN_SCRUB_MAX_WAIT`` (16) cycles
+c-15 to c. In a cycle with ``scrub_urgent`` high the owner must present no
+functional request (``s_req_valid`` of the one-port wrapper, ``s_wr_valid`` of
+the two-port wrapper), so the waiting scrub read or write-back takes that
+cycle, and ``scrub_urgent`` is low again in the next cycle. A scrub read
+therefore waits at most 16 cycles for the port, and a write-back at most 16
+cycles after it is due. An owner whose functional requests never fill 16
+consecutive cycles can leave ``scrub_urgent`` unconnected. A functional request
+presented while ``scrub_urgent`` is high still wins the port, and the checker
+flags it.
+
+With ``SCRUB_EN`` = 0, ``s_scrub_ready``, ``scrub_waiting``, ``scrub_urgent``
+and the scrub responses are held low.
 
 A reset in mid-operation drops every outstanding response and write-back and
 starts a new initialization pass.
@@ -260,5 +278,7 @@ ECC RAMs        no request, scrub or read accepted before ``init_done``,
                 cycles after each grant, scrub only in a cycle without a
                 functional request, write-back only after a corrected scrub read
                 of that word, never after a functional write to it, never beside
-                a functional request, and always in the first free cycle
+                a functional request, and always in the first free cycle,
+                ``scrub_urgent`` exactly after 16 waiting cycles, and no
+                functional request while ``scrub_urgent`` is high
 =============== =================================================================

@@ -183,3 +183,56 @@ keeps at most one waiting and counts the rest as dropped (``log_drop_pulse`` to 
 of the include file). ``gate_request`` (5) from ``brn_top`` is each unit's ``busy`` ORed
 with every valid arriving at it; ``gclk`` (5) are the gated clocks. ``sram_select`` (3)
 are the network, queue and counter chip selects, counted in the activity registers.
+
+Scrub clients
+-------------
+
+Every SECDED memory belongs to one memory kind, and each kind is one scrub client of
+``brn_scrub``. The kinds are listed below with the index used by ``MEM_ERRk``, the client
+vectors and the log arguments.
+
+.. table:: Memory kinds
+
+   ==== ================ ========================================== ===========
+   Kind Include name     Memories                                   Owner
+   ==== ================ ========================================== ===========
+   0    BRN_MEM_INGRESS  INGRESS table, both banks                  brn_ingress
+   1    BRN_MEM_SHAPER   SHAPER table, both banks                   brn_shaper
+   2    BRN_MEM_COINC    WINDOW and RULE tables                     brn_coinc
+   3    BRN_MEM_FEAT     GAIN and THERMO tables                     brn_feat
+   4    BRN_MEM_CLASS    CLASSIFIER table                           brn_bnn
+   5    BRN_MEM_NETWORK  network memory, a row's five codewords     brn_bnn
+   6    BRN_MEM_QUEUE    event queue                                brn_bnn
+   7    BRN_MEM_COUNTERS counters, both halves                      brn_hist
+   8    BRN_MEM_PRESCALE PRESCALE table                             brn_tlm
+   9    BRN_MEM_CFG      page buffer and region CRC store           brn_cfg
+   ==== ================ ========================================== ===========
+
+A unit has one client port per kind that it owns, with the signals below.
+``brn_top`` joins them into vectors indexed by kind (``scrub_req_valid``,
+``scrub_req_ready``, ``scrub_rsp_valid``, ``scrub_rsp_corrected``,
+``scrub_rsp_uncorrectable``, ``scrub_req_pending``, and the ``BRN_ERR_COUNT_W``-bit
+fields of ``mem_fn_corrected`` and ``mem_fn_uncorrectable``). ``scrub_req_addr`` is shared.
+
+.. table:: Scrub client port (unit view)
+
+   ======================= === ================ =================================================
+   Signal                  Dir Width            Meaning
+   ======================= === ================ =================================================
+   s_scrub_valid           in  1                scrub asks for word ``s_scrub_addr``
+   s_scrub_ready           out 1                request taken
+   s_scrub_addr            in  BRN_SCRUB_ADDR_W word index in the client's flat word space
+   scrub_rsp_valid         out 1                result of the oldest taken request
+   scrub_rsp_corrected     out 1                a single error was found and is written back
+   scrub_rsp_uncorrectable out 1                the word is uncorrectable
+   fn_corrected            out BRN_ERR_COUNT_W  functional reads in this tick that corrected a word
+   fn_uncorrectable        out BRN_ERR_COUNT_W  functional reads in this tick that were uncorrectable
+   ======================= === ================ =================================================
+
+A functional read is counted once per memory word read, and a network row read counts
+once for its five codewords (uncorrectable when any codeword is, else corrected when any
+codeword is). A unit that reads more than seven words with errors in one tick reports
+seven. The scrub section gives each client's word map and the bounds on its answers.
+
+``brn_scrub`` also drives ``scrub_pass_pulse`` to the shaper, high in the first tick of
+every scrub pass.

@@ -167,6 +167,8 @@
 `define BRN_EV_WEIGHT_UE         8'h40
 `define BRN_EV_TABLE_UE          8'h41
 `define BRN_EV_SCRUB_CE          8'h50
+`define BRN_EV_SCRUB_UE          8'h51
+`define BRN_EV_SCRUB_SLOW        8'h52
 `define BRN_EV_LOG_OVERFLOW      8'hFF
 
 // ---- Packets ------------------------------------------------------------------
@@ -189,6 +191,42 @@
 `define BRN_SELECT_NETWORK       0
 `define BRN_SELECT_QUEUE         1
 `define BRN_SELECT_COUNTERS      2
+
+// ---- Memory kinds and scrub ------------------------------------------------
+`define BRN_NUM_MEM_KINDS        10
+`define BRN_MEM_KIND_W           4
+`define BRN_MEM_INGRESS          0
+`define BRN_MEM_SHAPER           1
+`define BRN_MEM_COINC            2
+`define BRN_MEM_FEAT             3
+`define BRN_MEM_CLASS            4
+`define BRN_MEM_NETWORK          5
+`define BRN_MEM_QUEUE            6
+`define BRN_MEM_COUNTERS         7
+`define BRN_MEM_PRESCALE         8
+`define BRN_MEM_CFG              9
+`define BRN_SCRUB_ADDR_W         12
+`define BRN_ERR_COUNT_W          3
+`define BRN_SCRUB_MAX_WAIT       16
+`define BRN_SCRUB_WORDS_INGRESS  64
+`define BRN_SCRUB_WORDS_SHAPER   24
+`define BRN_SCRUB_WORDS_COINC    24
+`define BRN_SCRUB_WORDS_FEAT     160
+`define BRN_SCRUB_WORDS_CLASS    2
+`define BRN_SCRUB_WORDS_NETWORK  512
+`define BRN_SCRUB_WORDS_QUEUE    32
+`define BRN_SCRUB_WORDS_COUNTERS 128
+`define BRN_SCRUB_WORDS_PRESCALE 64
+`define BRN_SCRUB_WORDS_CFG      82
+`define BRN_SCRUB_PERIOD_W       16
+`define BRN_SCRUB_PERIOD_SHIFT   16
+`define BRN_SCRUB_PERIOD_MIN     1
+`define BRN_SCRUB_PERIOD_MAX     40
+`define BRN_SCRUB_PERIOD_RESET   32
+`define BRN_SCRUB_SLOW_TICKS     3200000
+`define BRN_SCRUB_TAKE_LIMIT     64
+`define BRN_SCRUB_RSP_MIN        2
+`define BRN_SCRUB_RSP_MAX        8
 
 // ---- SECDED codeword width for up to 247 data bits ------------------------------
 `define BRN_ECC_W(w) ((w) + 1 + (((w) <= 1) ? 2 : ((w) <= 4) ? 3 : ((w) <= 11) ? 4 : ((w) <= 26) ? 5 : ((w) <= 57) ? 6 : ((w) <= 120) ? 7 : 8))

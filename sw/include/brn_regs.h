@@ -60,6 +60,10 @@
 #define BRN_REG_RAIL_MASK_TIME         0x0FCu
 #define BRN_REG_RAIL_WINDOW            0x100u
 #define BRN_REG_RAIL_BASE_SHIFT        0x104u
+#define BRN_REG_SCRUB_PASS_TICKS       0x108u
+#define BRN_REG_SCRUB_PASSES           0x10Cu
+#define BRN_REG_MEM_ERR(k)             (0x110u + 4u * (unsigned)(k))
+#define BRN_REG_SCRUB_PERIOD           0x138u
 
 /* Reserved for the upload page buffer; accesses return SLVERR */
 #define BRN_REG_PAGE_BUFFER            0x400u
@@ -134,6 +138,7 @@
 #define BRN_STATUS_BANK                (1u << 8)
 #define BRN_STATUS_SWAP_PENDING        (1u << 9)
 #define BRN_STATUS_DEFERRED            (1u << 10)
+#define BRN_STATUS_SCRUB_SLOW          (1u << 11)
 
 /* Image source codes, in STATUS.SOURCE and the bank records */
 #define BRN_SOURCE_NONE                0u
@@ -156,6 +161,7 @@
 #define BRN_IRQ_PPS_JUMP               (1u << 5)
 #define BRN_IRQ_WEIGHT_UE              (1u << 6)
 #define BRN_IRQ_HIST_READY             (1u << 7)
+#define BRN_IRQ_SCRUB_SLOW             (1u << 8)
 #define BRN_IRQ_ALL                    0xFFu
 
 /* ---- COMMAND ------------------------------------------------------------------ */
@@ -224,10 +230,30 @@
 #define BRN_BOOT_BAD_CRC               4u
 #define BRN_BOOT_FLASH_TIMEOUT         5u
 
-/* SCRUB_STATUS */
+/* SCRUB_STATUS and MEM_ERRk */
 #define BRN_SCRUB_CORRECTED_MASK       0x0000FFFFu
 #define BRN_SCRUB_UNCORRECTABLE_SHIFT  16u
 #define BRN_SCRUB_UNCORRECTABLE_MASK   0xFFFF0000u
+
+/* Memory kinds, the index k of MEM_ERRk */
+#define BRN_NUM_MEM_KINDS              10u
+#define BRN_MEM_INGRESS                0u
+#define BRN_MEM_SHAPER                 1u
+#define BRN_MEM_COINC                  2u
+#define BRN_MEM_FEAT                   3u
+#define BRN_MEM_CLASS                  4u
+#define BRN_MEM_NETWORK                5u
+#define BRN_MEM_QUEUE                  6u
+#define BRN_MEM_COUNTERS               7u
+#define BRN_MEM_PRESCALE               8u
+#define BRN_MEM_CFG                    9u
+
+/* SCRUB_PERIOD: units of 65,536 ticks */
+#define BRN_SCRUB_PERIOD_MASK          0x3Fu
+#define BRN_SCRUB_PERIOD_MIN           1u
+#define BRN_SCRUB_PERIOD_MAX           40u
+#define BRN_SCRUB_PERIOD_RESET         32u
+#define BRN_SCRUB_SLOW_TICKS           3200000u
 
 /* RAIL_*: 12-bit values; CHAN_STEP i holds channel 2i in 11:0 and 2i+1 in 27:16 */
 #define BRN_RAIL_VALUE_MASK            0xFFFu
@@ -265,6 +291,10 @@
 #define BRN_EV_WEIGHT_UE               0x40u
 #define BRN_EV_TABLE_UE                0x41u
 #define BRN_EV_SCRUB_CE                0x50u
+#define BRN_EV_SCRUB_UE                0x51u
+#define BRN_EV_SCRUB_SLOW              0x52u
+#define BRN_SCRUB_LOG_KIND_MASK        0xFu
+#define BRN_SCRUB_LOG_WORD_SHIFT       4u
 #define BRN_EV_LOG_OVERFLOW            0xFFu
 
 #endif /* BRN_REGS_H */

@@ -1,0 +1,269 @@
+Scrub details
+-------------
+
+``brn_scrub`` reads every word of every SECDED memory in a fixed order, one word at a
+time, through the scrub client port of the unit that owns the memory. The owner decodes
+the word, writes a corrected word back and reports the result. The scrub unit counts the
+results of its own reads and the errors that the units find on functional reads, logs
+what its reads find and times each pass. It acts on no error itself: an uncorrectable
+word is handled by its owner, whether the scrub or a functional read found it. The unit
+runs on the ungated clock, so it keeps time while every gated unit sleeps.
+
+Ports
+~~~~~
+
+The ports of ``brn_scrub`` are listed below. ``K`` is ``BRN_NUM_MEM_KINDS`` (10) and
+``E`` is ``BRN_ERR_COUNT_W`` (3). Vectors are indexed by memory kind, kind ``k`` of an
+``E``-bit vector in bits ``E k + E - 1 : E k``.
+
+.. table:: brn_scrub ports
+
+   ========================== === ========= ==============================================================
+   Port                       Dir Width     Meaning
+   ========================== === ========= ==============================================================
+   init_done                  in  1         every ECC memory is initialized
+   scrub_period               in  16        ``SCRUB_PERIOD`` register value
+   scrub_req_valid            out K         request for word ``scrub_req_addr`` of client ``k``
+   scrub_req_ready            in  K         client ``k`` takes the request
+   scrub_req_addr             out 12        word index, shared by all clients
+   scrub_req_pending          out K         a request of client ``k`` is presented or awaits its response
+   scrub_rsp_valid            in  K         response of client ``k``
+   scrub_rsp_corrected        in  K         the word had a single error, which is written back
+   scrub_rsp_uncorrectable    in  K         the word is uncorrectable
+   mem_fn_corrected           in  E K       functional reads of kind ``k`` in this tick that corrected a word
+   mem_fn_uncorrectable       in  E K       functional reads of kind ``k`` in this tick that were uncorrectable
+   scrub_status               out 32        ``SCRUB_STATUS`` value
+   mem_err_counts             out 32 K      ``MEM_ERRk`` in bits ``32k+31:32k``
+   scrub_pass_ticks           out 32        ``SCRUB_PASS_TICKS`` value
+   scrub_passes               out 32        ``SCRUB_PASSES`` value
+   scrub_slow_pulse           out 1         a running pass has passed 50 ms (IRQ ``SCRUB_SLOW``)
+   scrub_pass_pulse           out 1         high in the start tick of every pass
+   m_log_valid, _ready, _data --  1, 1, 32  event-log entries of this unit
+   log_drop_pulse             out 1         an entry of this unit was dropped
+   ========================== === ========= ==============================================================
+
+The parameter ``CLIENT_EN`` (``K`` bits) selects the clients that the pass visits. It is
+all ones in the product. A kind whose bit is 0 is skipped by the pass and never sees a
+request, while its functional counts are still added.
+
+Memory kinds and word maps
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each client presents its memories as one flat space of ``WORDS`` words, numbered from 0.
+A word of the flat space is one memory word, so every word has exactly one codeword,
+except a network row, which is one word of five codewords. The maps below follow the
+memory geometries of the unit sections. Fields are bit ranges of the word index ``w``.
+
+.. table:: Client word spaces
+
+   ==== ============ ===== ==========================================================================
+   Kind Client       WORDS Map of the word index ``w``
+   ==== ============ ===== ==========================================================================
+   0    ingress      64    ``w[5]`` memory (0 THRESH and REARM, 1 BASE_SHIFT, GAP and HOLD),
+                           ``w[4:3]`` lane, ``w[2:0]`` memory word ``{bank, slot}``
+   1    shaper       24    ``w[4:3]`` SHAPER word 0, 1 or 2, ``w[2:1]`` lane, ``w[0]`` bank
+   2    coinc        24    0 to 15 WINDOW word ``w[3:0]``, 16 to 23 RULE word ``w[2:0]``
+   3    feat         160   0 to 127 THERMO lane ``w[6:4]`` word ``w[3:0]``, 128 to 159 GAIN word ``w[4:0]``
+   4    bnn          2     CLASSIFIER word of bank ``w[0]``
+   5    bnn          512   network memory row ``w[8:0]`` (bank ``w[8]``), all five codewords
+   6    bnn          32    event queue, ``w[4]`` array (0 feature, 1 meta), ``w[3:0]`` entry
+   7    hist         128   counter ``w[5:0]`` of half ``w[6]``
+   8    tlm          64    PRESCALE memory word ``w[5:0]`` (``{bank, word}``)
+   9    cfg          82    0 to 63 page buffer word ``w[5:0]``, 64 to 81 region CRC store word ``w - 64``
+   ==== ============ ===== ==========================================================================
+
+The total is 1,092 words. Every word of a memory is visited, including words that no
+image fills (WINDOW words 6 and 7, PRESCALE words 17 to 31 of a bank, network rows 136
+to 255), because they hold the zero codeword from initialization and must stay clean.
+Where the configuration engine keeps the region CRC store in flops, words 64 to 81 of
+kind 9 are answered with a clean response at the latency of the page buffer.
+
+The shaper delay memories are not scrubbed. Every word of a delay line is rewritten
+within 128 samples of its channel (512 ticks, 8 us), so an upset lives no longer than
+that, while a scrub pass visits a word only once in up to 42 ms. An uncorrectable delay
+word restarts its channel's filter, as the shaper section specifies.
+
+Client port
+~~~~~~~~~~~
+
+A client takes a request in a tick with ``scrub_req_valid[k]`` and ``scrub_req_ready[k]``
+high. It answers every taken request with exactly one response, in order. The flags are
+valid only with ``scrub_rsp_valid[k]`` and are never both high. The bounds below are
+required of every client, and the pass-time bound rests on them.
+
+.. table:: Client bounds
+
+   ================================================ ==============
+   Rule                                             Bound
+   ================================================ ==============
+   a request is taken after it is first presented   within 64 ticks
+   the response follows the taking tick             2 to 8 ticks
+   ``scrub_req_ready[k]`` without a request         never
+   a response without an outstanding request        never
+   ================================================ ==============
+
+The ECC RAM wrappers, the network memory port and the counter pipeline answer exactly
+two ticks after the taking tick. A client that maps its space onto several memories
+forwards the request to the one memory that holds the word, and that memory's wrapper
+obeys the waiting rule of ``scrub_urgent`` (section on the shared primitives), so a
+one-port memory that is busy on every tick yields to the scrub after 16 ticks.
+
+The gate request of a gated unit includes ``scrub_req_pending`` of each of its kinds
+(feat 3, bnn 4 to 6, hist 7, tlm 8, cfg 9), so a sleeping unit wakes for the request and
+keeps its clock until the response. The unit keeps its own ``busy`` high while a
+write-back is pending in one of its memories.
+
+Pass order and pacing
+~~~~~~~~~~~~~~~~~~~~~
+
+A pass visits the kinds in ascending order, 0 to 9, and within a kind the words in
+ascending order, 0 to ``WORDS - 1``. Exactly one request is in flight at a time. The
+request for the next word is presented in the tick after the response to the previous
+one, so with a client that takes at once and answers in two ticks a word takes three
+ticks. The pass is kept this simple because its time is a small fraction of the
+bound (below).
+
+A pass starts in tick ``S`` (``scrub_pass_pulse`` high). The first request is presented
+in tick ``S + 1``. The pass ends in tick ``E``, the tick of the response to the last
+word of the last enabled kind. The first pass after reset starts in the first tick with
+``init_done`` high. Every later pass starts in the first tick ``t`` after the last end
+tick for which ``t - S_prev >= SCRUB_PERIOD x 65,536``, where ``S_prev`` is the start
+tick of the previous pass. A pass that runs longer than the period is followed by the
+next pass in the tick after its end.
+
+``SCRUB_PERIOD`` is the pass start interval in units of 65,536 ticks (1.024 ms), from 1 to
+40, with the reset value 32 (32.8 ms). The unit uses the register value clamped to 1 to
+40. A change applies to the next start decision, so a pass that is waiting can start at
+once when the period is shortened.
+
+Pass-time bound
+~~~~~~~~~~~~~~~
+
+With every client taking each request at once and answering in two ticks, a pass takes
+``3 x 1,092 = 3,276`` ticks (51 us) from ``S`` to ``E``. In the worst case that the
+client bounds allow, a word takes at most ``64 + 8 + 1 = 73`` ticks, so a pass takes at
+most ``1,092 x 73 = 79,716`` ticks (1.25 ms). A word visited in two consecutive passes is
+therefore visited again within ``40 x 65,536 + 79,716 = 2,701,156`` ticks (42.2 ms), below
+the 50 ms (3,200,000 ticks) that the requirement allows.
+
+The client bounds hold at the highest load for the following reasons.
+
+* At 400,000 events per second the classifier reads the network memory in nearly every
+  tick. The network memory gives a scrub read or write-back the port after 16 ticks of
+  waiting, and the pass stalls for that tick. The event queue, the classifier table and
+  the PRESCALE memory are read at most a few times per event.
+* The tables of ingress, shaper, coincidence and feature extraction are read on port A.
+  Port B carries only configuration writes, which arrive at most one in 64 ticks at the
+  fastest SPI clock, and the scrub accesses.
+* At a period boundary with a readout, the counter memory serves fates, pending counts,
+  the readout and the scrub in round-robin order, so a scrub request is taken within 16
+  ticks, as the histogram section shows.
+* A region reload writes network rows at the SPI rate, which leaves most ticks free.
+
+The pass time is measured in every pass, and a pass that takes more than 3,200,000 ticks
+raises ``SCRUB_SLOW`` (below), so a client that breaks its bound is seen.
+
+Counting
+~~~~~~~~
+
+The unit counts per memory kind, separately for corrected and uncorrectable results.
+In every tick the increment of kind ``k`` is the sum of the scrub response flag of
+``k`` and the functional count ``mem_fn_*`` of ``k``, so up to 8 per field and tick. A
+count is a detection, not a distinct word: a word with a single upset is counted by
+every read that finds it before it is written back, by the scrub or by a functional read.
+
+.. table:: Count registers
+
+   ================= ============================================================================
+   Register          Value
+   ================= ============================================================================
+   ``MEM_ERRk``      ``[15:0]`` corrected detections of kind ``k``, ``[31:16]`` uncorrectable
+                     detections of kind ``k``, each field saturating at 65,535
+   ``SCRUB_STATUS``  ``[15:0]`` corrected detections of all kinds, ``[31:16]`` uncorrectable
+                     detections of all kinds, each field saturating at 65,535
+   ================= ============================================================================
+
+A ``SCRUB_STATUS`` field is the saturated sum of all increments, not the sum of the
+saturated ``MEM_ERRk`` fields. Flags and counts on the client ports in tick ``t`` are
+in the registers from tick ``t + 3`` on. Every count is 0 after reset and is cleared
+only by reset.
+
+Pass registers
+~~~~~~~~~~~~~~
+
+``SCRUB_PASS_TICKS`` takes ``E - S`` of every completed pass, from tick ``E + 1`` on,
+saturating at 2^32 - 1. ``SCRUB_PASSES`` counts completed passes and wraps at 2^32. Both
+are 0 until the first pass ends.
+
+``scrub_slow_pulse`` is high for one tick in tick ``S + 3,200,001`` of a pass that is
+still running then, so a pass that takes more than 50 ms, or never ends, raises
+``IRQ_STATUS.SCRUB_SLOW`` and ``STATUS.SCRUB_SLOW`` once. A pass with ``E - S`` of
+3,200,000 or less raises nothing.
+
+Event log
+~~~~~~~~~
+
+The entries of the unit are listed below, all with log source number 8.
+
+.. table:: Event-log entries of brn_scrub
+
+   ================ ================================== ============================================
+   Code             Argument                           When
+   ================ ================================== ============================================
+   ``SCRUB_CE``     ``[23:4]`` word, ``[3:0]`` kind    a scrub response with the corrected flag
+   ``SCRUB_UE``     ``[23:4]`` word, ``[3:0]`` kind    a scrub response with the uncorrectable flag
+   ``SCRUB_SLOW``   ``E - S`` bits 31:8                a pass with ``E - S`` above 3,200,000 ended
+   ================ ================================== ============================================
+
+Errors found by functional reads are logged by their units, not here. One entry waits
+for ``m_log_ready``. A ``SCRUB_CE`` or ``SCRUB_UE`` entry that finds it taken is dropped,
+and ``log_drop_pulse`` is high in the next tick. A ``SCRUB_SLOW`` entry is never dropped:
+it waits until the waiting entry is free and no response entry is formed in that tick.
+
+Write-back meetings
+~~~~~~~~~~~~~~~~~~~
+
+A corrected word is written back by its owner after the response, in the first tick
+without a functional request, and a functional write always wins. A configuration
+write is a functional write of the owner's memory. The outcomes are listed below for a
+scrub read of word ``a`` in tick ``t``.
+
+.. table:: Meetings of a scrub access with other accesses
+
+   ===================================================== ==================================================
+   Case                                                  Outcome
+   ===================================================== ==================================================
+   functional or configuration write to ``a`` in tick    the scrub read is not granted in that tick and is
+   ``t``                                                 taken in a later free tick
+   functional or configuration write to ``a`` after      the write-back is cancelled, the memory keeps the
+   ``t`` and before the write-back                       written data
+   functional write to another word in the tick the      the write-back waits for the next free tick
+   write-back is due
+   functional read of ``a`` before the write-back        corrected data with the corrected flag, counted as
+                                                         a functional detection as well
+   counter increment or readout clear of the scrubbed    both pass the one read-modify-write pipeline with
+   counter                                               forwarding, so the increment or the clear is kept
+   row write of a network row after its scrub read       the write-back of the row is cancelled
+   (reload or staging)
+   uncorrectable word                                    no write-back, the owner acts on the word
+   ===================================================== ==================================================
+
+Reset
+~~~~~
+
+There is one reset, so a reset in mid-pass also resets every client: the request in
+flight, its response and any pending write-back are dropped, and every memory is
+initialized again. Every count, ``SCRUB_PASS_TICKS`` and ``SCRUB_PASSES`` return to 0.
+In the first tick after reset no request is presented, because ``init_done`` is low,
+and the log offers no entry. The first pass starts again from kind 0, word 0, in the
+first tick with ``init_done`` high.
+
+Checker
+~~~~~~~
+
+The bound checker of ``brn_scrub`` asserts these rules: at most one request or response
+outstanding, requests only of enabled kinds, the address held with the request and
+within ``WORDS`` of its kind, a request taken within 64 ticks, a response within 2 to 8
+ticks of the taking tick and only from the kind that has one outstanding, the pass
+order, no count ever decreasing, and ``scrub_slow_pulse`` only in tick
+``S + 3,200,001`` of a running pass.
