@@ -102,6 +102,7 @@ module brn_bnn_queue #(
       .scrub_rsp_corrected    (),
       .scrub_rsp_uncorrectable(),
       .scrub_waiting          (),
+      .scrub_urgent           (),
       .a_cs_active            (features_a_cs),
       .b_cs_active            (features_b_cs)
   );
@@ -133,6 +134,7 @@ module brn_bnn_queue #(
       .scrub_rsp_corrected    (),
       .scrub_rsp_uncorrectable(),
       .scrub_waiting          (),
+      .scrub_urgent           (),
       .a_cs_active            (meta_a_cs),
       .b_cs_active            (meta_b_cs)
   );

@@ -119,6 +119,7 @@ module brn_bnn_tables (
       .scrub_rsp_corrected    (),
       .scrub_rsp_uncorrectable(),
       .scrub_waiting          (),
+      .scrub_urgent           (),
       .a_cs_active            (),
       .b_cs_active            ()
   );

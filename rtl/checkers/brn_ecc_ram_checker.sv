@@ -2,6 +2,8 @@
 // brn_ecc_ram_checker.sv : init, latency and scrub assertions for ECC RAMs
 // ============================================================================
 
+`include "brn_defs.vh"
+
 module brn_ecc_ram_checker #(
     parameter int ADDR_W = 8
 ) (
@@ -24,6 +26,7 @@ module brn_ecc_ram_checker #(
     input logic              scrub_rsp_corrected,
     input logic              scrub_rsp_uncorrectable,
     input logic              scrub_waiting,
+    input logic              scrub_urgent,
     input logic              ram_write,
     input logic [ADDR_W-1:0] ram_addr
 );
@@ -87,6 +90,24 @@ module brn_ecc_ram_checker #(
   waiting_only_when_port_taken :
   assert property (@(posedge clk) disable iff (!rst_n) scrub_waiting |-> req_valid && init_done)
   else $error("ecc ram: scrub_waiting without a functional request");
+
+  // ---- Waiting bound -------------------------------------------------------
+
+  int unsigned waited;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) waited <= 0;
+    else if (!scrub_waiting) waited <= 0;
+    else if (waited < `BRN_SCRUB_MAX_WAIT) waited <= waited + 1;
+  end
+
+  urgent_after_max_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_urgent == (waited >= `BRN_SCRUB_MAX_WAIT))
+  else $error("ecc ram: scrub_urgent does not follow %0d waiting cycles", `BRN_SCRUB_MAX_WAIT);
+
+  no_request_while_urgent :
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_urgent |-> !req_valid)
+  else $error("ecc ram: functional request while scrub_urgent is high");
 
   // ---- Write-back tracking -------------------------------------------------
 

@@ -40,6 +40,7 @@ bind brn_ecc_ram_1p brn_ecc_ram_checker #(
     .scrub_rsp_corrected    (scrub_rsp_corrected),
     .scrub_rsp_uncorrectable(scrub_rsp_uncorrectable),
     .scrub_waiting          (scrub_waiting),
+    .scrub_urgent           (scrub_urgent),
     .ram_write              (ram_cs && ram_we),
     .ram_addr               (ram_addr)
 );
@@ -66,6 +67,7 @@ bind brn_ecc_ram_2p brn_ecc_ram_checker #(
     .scrub_rsp_corrected    (scrub_rsp_corrected),
     .scrub_rsp_uncorrectable(scrub_rsp_uncorrectable),
     .scrub_waiting          (scrub_waiting),
+    .scrub_urgent           (scrub_urgent),
     .ram_write              (b_cs && b_we),
     .ram_addr               (b_addr)
 );

@@ -81,7 +81,7 @@ module brn_coinc_tables (
 
   // Scrub port tied off until the scrub unit is connected
   wire [3:0] unused_window_scrub_addr;
-  wire [6:0] unused_window_scrub_flags;
+  wire [7:0] unused_window_scrub_flags;
 
   brn_ecc_ram_2p #(
       .DATA_W  (WINDOW_W),
@@ -110,6 +110,7 @@ module brn_coinc_tables (
       .scrub_rsp_corrected    (unused_window_scrub_flags[2]),
       .scrub_rsp_uncorrectable(unused_window_scrub_flags[3]),
       .scrub_waiting          (unused_window_scrub_flags[4]),
+      .scrub_urgent           (unused_window_scrub_flags[7]),
       .a_cs_active            (unused_window_scrub_flags[5]),
       .b_cs_active            (unused_window_scrub_flags[6])
   );
@@ -196,7 +197,7 @@ module brn_coinc_tables (
   wire       rule_init_done;
   wire       unused_rule_corrected;
   wire [2:0] unused_rule_scrub_addr;
-  wire [6:0] unused_rule_scrub_flags;
+  wire [7:0] unused_rule_scrub_flags;
 
   brn_ecc_ram_2p #(
       .DATA_W  (`BRN_CFG_DATA_W),
@@ -225,6 +226,7 @@ module brn_coinc_tables (
       .scrub_rsp_corrected    (unused_rule_scrub_flags[2]),
       .scrub_rsp_uncorrectable(unused_rule_scrub_flags[3]),
       .scrub_waiting          (unused_rule_scrub_flags[4]),
+      .scrub_urgent           (unused_rule_scrub_flags[7]),
       .a_cs_active            (unused_rule_scrub_flags[5]),
       .b_cs_active            (unused_rule_scrub_flags[6])
   );

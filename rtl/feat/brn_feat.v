@@ -173,6 +173,7 @@ module brn_feat (
       .scrub_rsp_corrected    (),
       .scrub_rsp_uncorrectable(),
       .scrub_waiting          (),
+      .scrub_urgent           (),
       .a_cs_active            (),
       .b_cs_active            ()
   );

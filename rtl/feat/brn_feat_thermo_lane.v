@@ -53,6 +53,7 @@ module brn_feat_thermo_lane #(
       .scrub_rsp_corrected    (),
       .scrub_rsp_uncorrectable(),
       .scrub_waiting          (),
+      .scrub_urgent           (),
       .a_cs_active            (),
       .b_cs_active            ()
   );

@@ -112,6 +112,7 @@ module brn_hist_pipe (
   wire              wrapper_scrub_rsp_corrected;
   wire              wrapper_scrub_rsp_uncorrectable;
   wire              wrapper_scrub_waiting;
+  wire              wrapper_scrub_urgent;
   /* verilator lint_on UNUSEDSIGNAL */
 
   brn_ecc_ram_1p #(
@@ -140,6 +141,7 @@ module brn_hist_pipe (
       .scrub_rsp_corrected    (wrapper_scrub_rsp_corrected),
       .scrub_rsp_uncorrectable(wrapper_scrub_rsp_uncorrectable),
       .scrub_waiting          (wrapper_scrub_waiting),
+      .scrub_urgent           (wrapper_scrub_urgent),
       .cs_active              (sram_select)
   );
 

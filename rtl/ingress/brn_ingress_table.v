@@ -92,6 +92,7 @@ module brn_ingress_table (
       wire limit_scrub_rsp_corrected;
       wire limit_scrub_rsp_uncorrectable;
       wire limit_scrub_waiting;
+      wire limit_scrub_urgent;
       wire limit_a_cs;
       wire limit_b_cs;
       wire limit_corrected;
@@ -101,6 +102,7 @@ module brn_ingress_table (
       wire timing_scrub_rsp_corrected;
       wire timing_scrub_rsp_uncorrectable;
       wire timing_scrub_waiting;
+      wire timing_scrub_urgent;
       wire timing_a_cs;
       wire timing_b_cs;
       wire timing_corrected;
@@ -133,6 +135,7 @@ module brn_ingress_table (
           .scrub_rsp_corrected    (limit_scrub_rsp_corrected),
           .scrub_rsp_uncorrectable(limit_scrub_rsp_uncorrectable),
           .scrub_waiting          (limit_scrub_waiting),
+          .scrub_urgent           (limit_scrub_urgent),
           .a_cs_active            (limit_a_cs),
           .b_cs_active            (limit_b_cs)
       );
@@ -164,6 +167,7 @@ module brn_ingress_table (
           .scrub_rsp_corrected    (timing_scrub_rsp_corrected),
           .scrub_rsp_uncorrectable(timing_scrub_rsp_uncorrectable),
           .scrub_waiting          (timing_scrub_waiting),
+          .scrub_urgent           (timing_scrub_urgent),
           .a_cs_active            (timing_a_cs),
           .b_cs_active            (timing_b_cs)
       );

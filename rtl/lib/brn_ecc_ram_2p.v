@@ -2,6 +2,8 @@
 // brn_ecc_ram_2p.v : two-port SECDED RAM with zero init and scrub
 // ============================================================================
 
+`include "brn_defs.vh"
+
 module brn_ecc_ram_2p #(
     parameter DATA_W   = 32,
     parameter DEPTH    = 16,
@@ -29,24 +31,24 @@ module brn_ecc_ram_2p #(
     output wire              scrub_rsp_corrected,
     output wire              scrub_rsp_uncorrectable,
     output wire              scrub_waiting,
+    output wire              scrub_urgent,
     output wire              a_cs_active,
     output wire              b_cs_active
 );
 
-  function integer check_bits;
-    input integer width;
-    integer bits;
-    begin
-      bits = 1;
-      while ((1 << bits) < width + bits + 1) bits = bits + 1;
-      check_bits = bits;
-    end
-  endfunction
+  // Testbenches plant upsets through the flattened path of the memory array, which
+  // holds only while simulation inlines this wrapper.
+  /* verilator inline_module */
+
+  `include "brn_secded.vh"
 
   localparam CODE_W = DATA_W + check_bits(DATA_W) + 1;
   localparam integer LAST_INDEX = DEPTH - 1;
   localparam [ADDR_W-1:0] LAST_ADDR = LAST_INDEX[ADDR_W-1:0];
   localparam SCRUB_ON = (SCRUB_EN != 0);
+  localparam WAIT_W = 5;
+  localparam integer LAST_WAIT_INDEX = `BRN_SCRUB_MAX_WAIT - 1;
+  localparam [WAIT_W-1:0] LAST_WAIT = LAST_WAIT_INDEX[WAIT_W-1:0];
 
   // ---- Zero initialization -------------------------------------------------
 
@@ -104,6 +106,30 @@ module brn_ecc_ram_2p #(
 
   assign scrub_waiting = SCRUB_ON && init_done_reg && s_wr_valid &&
       (writeback_pending_reg || (s_scrub_valid && !scrub_stage1_reg && !scrub_stage2_reg));
+
+  // ---- Scrub waiting bound -------------------------------------------------
+
+  reg [WAIT_W-1:0] wait_count_reg;
+  reg [WAIT_W-1:0] wait_count_next;
+  reg              scrub_urgent_reg;
+
+  always @* begin
+    wait_count_next = {WAIT_W{1'b0}};
+    if (scrub_waiting && wait_count_reg != LAST_WAIT) wait_count_next = wait_count_reg + 1'b1;
+    else if (scrub_waiting) wait_count_next = LAST_WAIT;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wait_count_reg   <= {WAIT_W{1'b0}};
+      scrub_urgent_reg <= 1'b0;
+    end else begin
+      wait_count_reg   <= wait_count_next;
+      scrub_urgent_reg <= scrub_waiting && (wait_count_reg == LAST_WAIT);
+    end
+  end
+
+  assign scrub_urgent = scrub_urgent_reg;
 
   // ---- RAM access ----------------------------------------------------------
 

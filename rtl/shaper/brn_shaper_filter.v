@@ -338,6 +338,7 @@ module brn_shaper_filter #(
   wire                v_scrub_rsp_corrected;
   wire                v_scrub_rsp_uncorrectable;
   wire                v_scrub_waiting;
+  wire                v_scrub_urgent;
   wire                v_a_cs;
   wire                v_b_cs;
   wire                u_tap_valid;
@@ -349,6 +350,7 @@ module brn_shaper_filter #(
   wire                u_scrub_rsp_corrected;
   wire                u_scrub_rsp_uncorrectable;
   wire                u_scrub_waiting;
+  wire                u_scrub_urgent;
   wire                u_a_cs;
   wire                u_b_cs;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -380,6 +382,7 @@ module brn_shaper_filter #(
       .scrub_rsp_corrected    (v_scrub_rsp_corrected),
       .scrub_rsp_uncorrectable(v_scrub_rsp_uncorrectable),
       .scrub_waiting          (v_scrub_waiting),
+      .scrub_urgent           (v_scrub_urgent),
       .a_cs_active            (v_a_cs),
       .b_cs_active            (v_b_cs)
   );
@@ -411,6 +414,7 @@ module brn_shaper_filter #(
       .scrub_rsp_corrected    (u_scrub_rsp_corrected),
       .scrub_rsp_uncorrectable(u_scrub_rsp_uncorrectable),
       .scrub_waiting          (u_scrub_waiting),
+      .scrub_urgent           (u_scrub_urgent),
       .a_cs_active            (u_a_cs),
       .b_cs_active            (u_b_cs)
   );

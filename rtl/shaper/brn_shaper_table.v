@@ -69,6 +69,7 @@ module brn_shaper_table (
   wire [MEMS-1:0] scrub_rsp_corrected;
   wire [MEMS-1:0] scrub_rsp_uncorrectable;
   wire [MEMS-1:0] scrub_waiting;
+  wire [MEMS-1:0] scrub_urgent;
   wire [MEMS-1:0] a_cs_active;
   wire [MEMS-1:0] b_cs_active;
   wire [MEMS-1:0] mem_corrected;
@@ -101,6 +102,7 @@ module brn_shaper_table (
       .scrub_rsp_corrected    (scrub_rsp_corrected[0]),
       .scrub_rsp_uncorrectable(scrub_rsp_uncorrectable[0]),
       .scrub_waiting          (scrub_waiting[0]),
+      .scrub_urgent           (scrub_urgent[0]),
       .a_cs_active            (a_cs_active[0]),
       .b_cs_active            (b_cs_active[0])
   );
@@ -132,6 +134,7 @@ module brn_shaper_table (
       .scrub_rsp_corrected    (scrub_rsp_corrected[1]),
       .scrub_rsp_uncorrectable(scrub_rsp_uncorrectable[1]),
       .scrub_waiting          (scrub_waiting[1]),
+      .scrub_urgent           (scrub_urgent[1]),
       .a_cs_active            (a_cs_active[1]),
       .b_cs_active            (b_cs_active[1])
   );
@@ -163,6 +166,7 @@ module brn_shaper_table (
       .scrub_rsp_corrected    (scrub_rsp_corrected[2]),
       .scrub_rsp_uncorrectable(scrub_rsp_uncorrectable[2]),
       .scrub_waiting          (scrub_waiting[2]),
+      .scrub_urgent           (scrub_urgent[2]),
       .a_cs_active            (a_cs_active[2]),
       .b_cs_active            (b_cs_active[2])
   );

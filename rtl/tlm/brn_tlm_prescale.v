@@ -47,6 +47,7 @@ module brn_tlm_prescale (
   wire              scrub_rsp_corrected;
   wire              scrub_rsp_uncorrectable;
   wire              scrub_waiting;
+  wire              scrub_urgent;
   wire              cs_active;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -76,6 +77,7 @@ module brn_tlm_prescale (
       .scrub_rsp_corrected    (scrub_rsp_corrected),
       .scrub_rsp_uncorrectable(scrub_rsp_uncorrectable),
       .scrub_waiting          (scrub_waiting),
+      .scrub_urgent           (scrub_urgent),
       .cs_active              (cs_active)
   );
 

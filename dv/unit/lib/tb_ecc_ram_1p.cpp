@@ -22,6 +22,7 @@ namespace {
 constexpr int kDataW = TB_DATA_W;
 constexpr int kDepth = TB_DEPTH;
 constexpr bool kScrub = TB_SCRUB_EN != 0;
+constexpr int kMaxWait = 16;
 constexpr uint64_t kDataMask = kDataW >= 64 ? ~uint64_t{0} : (uint64_t{1} << kDataW) - 1;
 
 // Word contents are taken when the read is accepted
@@ -396,6 +397,67 @@ int main(int argc, char** argv) {
       bench.idle_cycles(4);
       finish_case("ecc1p_functional_priority", reason);
     }
+
+    // ---- Waiting bound of a scrub read -------------------------------------
+    report.begin(bench.context);
+    {
+      std::string reason;
+      const int target = 0;
+      int granted_at = -1;
+      for (int count = 0; count < 40 && granted_at < 0; ++count) {
+        bench.top->eval();
+        const bool urgent = bench.top->scrub_urgent;
+        if (urgent) bench.idle();
+        else bench.request(false, 1 + count % (kDepth - 1), 0);
+        bench.top->s_scrub_valid = 1;
+        bench.top->s_scrub_addr = target;
+        bench.top->eval();
+        if (urgent != (count == kMaxWait)) reason = "scrub_urgent wrong in waiting cycle " + std::to_string(count);
+        if (bench.top->s_scrub_ready) granted_at = count;
+        bench.cycle();
+      }
+      bench.top->s_scrub_valid = 0;
+      if (reason.empty() && granted_at != kMaxWait)
+        reason = "scrub read granted after " + std::to_string(granted_at) + " waiting cycles";
+      bench.idle_cycles(3);
+      if (reason.empty() && bench.top->scrub_urgent) reason = "scrub_urgent held after the grant";
+      finish_case("ecc1p_scrub_urgent_read_after_16", reason);
+    }
+
+    // ---- Waiting bound of a write-back -------------------------------------
+    report.begin(bench.context);
+    {
+      std::string reason;
+      const int target = 7 % kDepth;
+      const uint64_t value = bench.random_data();
+      bench.request(true, target, value);
+      bench.cycle();
+      bench.idle_cycles(1);
+      bench.inject(target, 3);
+      scrub(target);
+      int repaired_at = -1;
+      int urgent_at = -1;
+      for (int count = 0; count < 40 && repaired_at < 0; ++count) {
+        bench.top->eval();
+        if (bench.top->scrub_urgent) {
+          bench.idle();
+          if (urgent_at < 0) urgent_at = count;
+        } else {
+          bench.request(false, (target + 1 + count % (kDepth - 1)) % kDepth, 0);
+        }
+        bench.cycle();
+        // The scrub response is checked two cycles after the grant
+        if (count == 1) bench.damage[target].reset();
+        if (count >= 1 && bench.stored(target) == bench.encoded(value)) repaired_at = count;
+      }
+      bench.idle_cycles(3);
+      // The write-back is due in the cycle after the response and waits 16 cycles
+      if (reason.empty() && urgent_at != 2 + kMaxWait)
+        reason = "scrub_urgent for the write-back at cycle " + std::to_string(urgent_at);
+      if (reason.empty() && repaired_at != urgent_at)
+        reason = "write-back made at cycle " + std::to_string(repaired_at);
+      finish_case("ecc1p_scrub_urgent_writeback_after_16", reason);
+    }
   } else {
     // ---- Scrub port tied off -----------------------------------------------
     report.begin(bench.context);
@@ -406,7 +468,8 @@ int main(int argc, char** argv) {
         bench.top->s_scrub_valid = 1;
         bench.top->s_scrub_addr = count % kDepth;
         bench.top->eval();
-        if (bench.top->s_scrub_ready || bench.top->scrub_waiting || bench.top->scrub_rsp_valid)
+        if (bench.top->s_scrub_ready || bench.top->scrub_waiting || bench.top->scrub_rsp_valid ||
+            bench.top->scrub_urgent)
           reason = "scrub port active with SCRUB_EN=0";
         bench.cycle();
       }

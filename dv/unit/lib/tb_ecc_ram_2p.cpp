@@ -21,6 +21,7 @@ namespace {
 
 constexpr int kDataW = TB_DATA_W;
 constexpr int kDepth = TB_DEPTH;
+constexpr int kMaxWait = 16;
 constexpr uint64_t kDataMask = kDataW >= 64 ? ~uint64_t{0} : (uint64_t{1} << kDataW) - 1;
 
 // Word contents are taken when the read is accepted
@@ -348,6 +349,92 @@ int main(int argc, char** argv) {
     bench.cycle();
     bench.idle_cycles(3);
     finish_case("ecc2p_uncorrectable_reported_not_written", reason);
+  }
+
+  // ---- Port A read before the write-back ----------------------------------
+  report.begin(bench.context);
+  {
+    std::string reason;
+    const int target = 8 % kDepth;
+    const uint64_t value = bench.random_data();
+    bench.write(target, value);
+    bench.cycle();
+    bench.idle_cycles(1);
+    bench.inject(target, 2);
+    bench.scrub(target);
+    // Writes elsewhere hold port B, so the reads below see the word before its repair
+    for (int count = 0; count < 6; ++count) {
+      bench.idle();
+      bench.write((target + 1 + count) % kDepth, bench.random_data());
+      bench.read(target);
+      bench.cycle();
+    }
+    bench.idle_cycles(3);
+    if (bench.stored(target) != bench.encoded(value)) reason = "word not written back after the reads";
+    bench.damage[target].reset();
+    bench.read(target);
+    bench.cycle();
+    bench.idle_cycles(3);
+    finish_case("ecc2p_read_before_writeback_corrected", reason);
+  }
+
+  // ---- Waiting bound of a scrub read ---------------------------------------
+  report.begin(bench.context);
+  {
+    std::string reason;
+    const int target = 0;
+    int granted_at = -1;
+    for (int count = 0; count < 40 && granted_at < 0; ++count) {
+      bench.top->eval();
+      const bool urgent = bench.top->scrub_urgent;
+      bench.idle();
+      if (!urgent) bench.write(1 + count % (kDepth - 1), bench.random_data());
+      bench.top->s_scrub_valid = 1;
+      bench.top->s_scrub_addr = target;
+      bench.top->eval();
+      if (urgent != (count == kMaxWait)) reason = "scrub_urgent wrong in waiting cycle " + std::to_string(count);
+      if (bench.top->s_scrub_ready) granted_at = count;
+      bench.cycle();
+    }
+    bench.top->s_scrub_valid = 0;
+    if (reason.empty() && granted_at != kMaxWait)
+      reason = "scrub read granted after " + std::to_string(granted_at) + " waiting cycles";
+    bench.idle_cycles(3);
+    if (reason.empty() && bench.top->scrub_urgent) reason = "scrub_urgent held after the grant";
+    finish_case("ecc2p_scrub_urgent_read_after_16", reason);
+  }
+
+  // ---- Waiting bound of a write-back ---------------------------------------
+  report.begin(bench.context);
+  {
+    std::string reason;
+    const int target = 7 % kDepth;
+    const uint64_t value = bench.random_data();
+    bench.write(target, value);
+    bench.cycle();
+    bench.idle_cycles(1);
+    bench.inject(target, 3);
+    bench.scrub(target);
+    int repaired_at = -1;
+    int urgent_at = -1;
+    for (int count = 0; count < 40 && repaired_at < 0; ++count) {
+      bench.top->eval();
+      const bool urgent = bench.top->scrub_urgent;
+      bench.idle();
+      if (urgent && urgent_at < 0) urgent_at = count;
+      if (!urgent) bench.write((target + 1 + count % (kDepth - 1)) % kDepth, bench.random_data());
+      bench.cycle();
+      // The scrub response is checked two cycles after the grant
+      if (count == 1) bench.damage[target].reset();
+      if (count >= 1 && bench.stored(target) == bench.encoded(value)) repaired_at = count;
+    }
+    bench.idle_cycles(3);
+    // The write-back is due in the cycle after the response and waits 16 cycles
+    if (reason.empty() && urgent_at != 2 + kMaxWait)
+      reason = "scrub_urgent for the write-back at cycle " + std::to_string(urgent_at);
+    if (reason.empty() && repaired_at != urgent_at)
+      reason = "write-back made at cycle " + std::to_string(repaired_at);
+    finish_case("ecc2p_scrub_urgent_writeback_after_16", reason);
   }
 
   // ---- Reset in mid-traffic ------------------------------------------------

@@ -12,13 +12,14 @@ LIB_VFLAGS    := --cc --exe --build -j 0 --assert --x-assign unique --x-initial 
 LIB_RUNFLAGS  := +verilator+rand+reset+2 +verilator+seed+$(LIB_SEED)
 LIB_CHECKERS  := $(LIB_ROOT)/checkers/brn_fifo_checker.sv $(LIB_ROOT)/checkers/brn_ecc_ram_checker.sv \
                  $(LIB_ROOT)/checkers/brn_lib_bind.sv
+LIB_INCLUDES  := $(LIB_ROOT)/include/brn_defs.vh $(LIB_ROOT)/include/brn_secded.vh
 LIB_DEPS      := $(patsubst rtl/%,$(LIB_ROOT)/%,$(shell grep -v '^//' $(LIB_ROOT)/lib/lib.f)) $(LIB_ROOT)/lib/lib.f $(LIB_CHECKERS) $(LIB_TB)/tb_lib_util.h \
-                 $(LIB_TB)/test.mk
+                 $(LIB_INCLUDES) $(LIB_TB)/test.mk
 
 # Builds a testbench: $(1) build folder, $(2) top module, $(3) C++ file, $(4) extra options
 define lib_verilate
 	@mkdir -p $(1)
-	$(VERILATOR) $(LIB_VFLAGS) --top-module $(2) --Mdir $(1) -o tb \
+	$(VERILATOR) $(LIB_VFLAGS) --top-module $(2) --Mdir $(1) -o tb +incdir+$(LIB_ROOT)/include \
 	  -f $(LIB_ROOT)/lib/lib.f $(LIB_CHECKERS) $(3) $(4)
 endef
 
@@ -180,7 +181,7 @@ lint-lib-params:
 	@status=0; \
 	for spec in $(LIB_LINT_SPECS); do \
 	  echo "lint $$spec"; \
-	  $(VERILATOR) --lint-only -Wall --assert -f rtl/lib/lib.f $(LIB_CHECKERS) --top-module $${spec%%:*} \
+	  $(VERILATOR) --lint-only -Wall --assert +incdir+rtl/include -f rtl/lib/lib.f $(LIB_CHECKERS) --top-module $${spec%%:*} \
 	    $$(echo "$${spec#*:}" | tr ',' ' ') || status=1; \
 	done; \
 	for spec in $(LIB_MACRO_LINT); do \
@@ -189,8 +190,8 @@ lint-lib-params:
 	    rtl/lib/macro/$${spec%%:*}.v rtl/lib/macro/$${spec%%:*}_tile.v $(LIB_SRAM_1P) $(LIB_SRAM_2P) \
 	    --top-module $${spec%%:*} $$(echo "$${spec#*:}" | tr ',' ' ') || status=1; \
 	done; \
-	$(SLANG) -q -f rtl/lib/lib.f $(LIB_CHECKERS) || status=1; \
-	$(SLANG) -q --timescale 1ns/1ps -DFUNCTIONAL --ignore-unknown-modules -f rtl/lib/lib_syn.f \
+	$(SLANG) -q +incdir+rtl/include -f rtl/lib/lib.f $(LIB_CHECKERS) || status=1; \
+	$(SLANG) -q +incdir+rtl/include --timescale 1ns/1ps -DFUNCTIONAL --ignore-unknown-modules -f rtl/lib/lib_syn.f \
 	  $(addprefix -v ,$(LIB_SRAM_1P) $(LIB_SRAM_2P)) || status=1; \
 	exit $$status
 
