@@ -1,0 +1,48 @@
+# ============================================================================
+# test.mk : build and run the scrub unit tests
+# ============================================================================
+
+RTL_ROOT       ?= rtl
+SCRUB_BUILD    := $(or $(BUILD),build)/scrub
+SCRUB_TB       := dv/unit/scrub
+SCRUB_LISTS    := $(RTL_ROOT)/scrub/scrub.f
+SCRUB_RTL       = $(patsubst rtl/%,$(RTL_ROOT)/%,$(shell sed 's@//.*@@' $(SCRUB_LISTS)))
+SCRUB_CHECKER  := $(RTL_ROOT)/checkers/brn_scrub_checker.sv
+SCRUB_INCLUDES := $(RTL_ROOT)/include/brn_defs.vh
+SCRUB_SOURCES  := $(SCRUB_TB)/tb_scrub.cpp dv/common/test_runner.h
+SCRUB_RUNFLAGS := +verilator+rand+reset+2 +verilator+seed+1
+
+# The second build enables five clients and leaves the client bounds out of the
+# checker, so that a client can stall a pass past 50 ms.
+SCRUB_STALL_EN := 10'h2A5
+
+# $(call scrub_build,BINARY,BIND,OPTIONS)
+define scrub_build
+	@mkdir -p $(SCRUB_BUILD)/$(notdir $(1))_obj
+	$(or $(VERILATOR),verilator) $(VERILATE_BUILD) --cc --exe --quiet --assert --x-assign unique \
+	  --x-initial unique -CFLAGS -O2 -CFLAGS -I$(abspath dv/common) $(3) \
+	  --top-module brn_scrub --Mdir $(SCRUB_BUILD)/$(notdir $(1))_obj -o $(abspath $(1)) \
+	  +incdir+$(RTL_ROOT)/include $(SCRUB_RTL) $(SCRUB_CHECKER) $(2) $(abspath $(SCRUB_TB)/tb_scrub.cpp)
+	+$(MAKE) -s --no-print-directory -C $(SCRUB_BUILD)/$(notdir $(1))_obj -f Vbrn_scrub.mk
+endef
+
+$(SCRUB_BUILD)/tb_scrub: $(SCRUB_LISTS) $(SCRUB_RTL) $(SCRUB_CHECKER) $(SCRUB_INCLUDES) $(SCRUB_SOURCES) \
+                         $(RTL_ROOT)/checkers/brn_scrub_bind.sv
+	$(call scrub_build,$@,$(RTL_ROOT)/checkers/brn_scrub_bind.sv,)
+
+$(SCRUB_BUILD)/tb_scrub_stall: $(SCRUB_LISTS) $(SCRUB_RTL) $(SCRUB_CHECKER) $(SCRUB_INCLUDES) $(SCRUB_SOURCES) \
+                               $(SCRUB_TB)/tb_scrub_stall_bind.sv
+	$(call scrub_build,$@,$(SCRUB_TB)/tb_scrub_stall_bind.sv,-GCLIENT_EN="$(SCRUB_STALL_EN)" \
+	  -CFLAGS -DTB_CLIENT_EN=0x2A5 -CFLAGS -DTB_STALL)
+
+SCRUB_BINS := $(SCRUB_BUILD)/tb_scrub $(SCRUB_BUILD)/tb_scrub_stall
+
+.PHONY: test-scrub
+test-scrub: $(SCRUB_BINS)
+	@status=0; for bin in $(SCRUB_BINS); do \
+	  echo "== $$(basename $$bin)"; \
+	  timeout $(or $(TEST_TIMEOUT),1200) $$bin $(SCRUB_RUNFLAGS) > $$bin.log 2>&1 || status=$$?; \
+	  cat $$bin.log; \
+	done; exit $$status
+
+UNIT_TESTS += test-scrub

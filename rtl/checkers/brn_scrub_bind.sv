@@ -1,0 +1,20 @@
+// ============================================================================
+// brn_scrub_bind.sv : binds the scrub checker
+// ============================================================================
+
+bind brn_scrub brn_scrub_checker #(
+    .CLIENT_EN(CLIENT_EN)
+) u_scrub_checker (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .scrub_req_valid        (scrub_req_valid),
+    .scrub_req_ready        (scrub_req_ready),
+    .scrub_req_addr         (scrub_req_addr),
+    .scrub_rsp_valid        (scrub_rsp_valid),
+    .scrub_rsp_corrected    (scrub_rsp_corrected),
+    .scrub_rsp_uncorrectable(scrub_rsp_uncorrectable),
+    .scrub_status           (scrub_status),
+    .mem_err_counts         (mem_err_counts),
+    .scrub_pass_pulse       (scrub_pass_pulse),
+    .scrub_slow_pulse       (scrub_slow_pulse)
+);

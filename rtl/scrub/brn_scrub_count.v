@@ -1,0 +1,131 @@
+// ============================================================================
+// brn_scrub_count.v : saturating error counts per memory kind
+// ============================================================================
+
+`include "brn_defs.vh"
+
+module brn_scrub_count (
+    input  wire                                           clk,
+    input  wire                                           rst_n,
+    input  wire [                 `BRN_NUM_MEM_KINDS-1:0] scrub_rsp_valid,
+    input  wire [                 `BRN_NUM_MEM_KINDS-1:0] scrub_rsp_corrected,
+    input  wire [                 `BRN_NUM_MEM_KINDS-1:0] scrub_rsp_uncorrectable,
+    input  wire [`BRN_ERR_COUNT_W*`BRN_NUM_MEM_KINDS-1:0] mem_fn_corrected,
+    input  wire [`BRN_ERR_COUNT_W*`BRN_NUM_MEM_KINDS-1:0] mem_fn_uncorrectable,
+    output wire [                                   31:0] scrub_status,
+    output wire [              32*`BRN_NUM_MEM_KINDS-1:0] mem_err_counts
+);
+
+  localparam KINDS = `BRN_NUM_MEM_KINDS;
+  localparam FN_W = `BRN_ERR_COUNT_W;
+  localparam INC_W = FN_W + 1;
+  localparam TOTAL_W = INC_W + 4;
+  localparam FIELD_W = 16;
+  localparam [FIELD_W-1:0] FIELD_MAX = {FIELD_W{1'b1}};
+
+  // Two-field saturating add, corrected in the low half
+  function [2*FIELD_W-1:0] add_saturating;
+    input [2*FIELD_W-1:0] count;
+    input [TOTAL_W-1:0] corrected;
+    input [TOTAL_W-1:0] uncorrectable;
+    reg [FIELD_W:0] low;
+    reg [FIELD_W:0] high;
+    begin
+      low = {1'b0, count[FIELD_W-1:0]} + {{(FIELD_W + 1 - TOTAL_W) {1'b0}}, corrected};
+      high = {1'b0, count[2*FIELD_W-1:FIELD_W]} + {{(FIELD_W + 1 - TOTAL_W) {1'b0}}, uncorrectable};
+      add_saturating = {
+        high[FIELD_W] ? FIELD_MAX : high[FIELD_W-1:0], low[FIELD_W] ? FIELD_MAX : low[FIELD_W-1:0]
+      };
+    end
+  endfunction
+
+  // ---- Stage 1: inputs -----------------------------------------------------
+
+  reg [     KINDS-1:0] scrub_corrected_reg;
+  reg [     KINDS-1:0] scrub_uncorrectable_reg;
+  reg [FN_W*KINDS-1:0] fn_corrected_reg;
+  reg [FN_W*KINDS-1:0] fn_uncorrectable_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      scrub_corrected_reg     <= {KINDS{1'b0}};
+      scrub_uncorrectable_reg <= {KINDS{1'b0}};
+      fn_corrected_reg        <= {FN_W * KINDS{1'b0}};
+      fn_uncorrectable_reg    <= {FN_W * KINDS{1'b0}};
+    end else begin
+      scrub_corrected_reg     <= scrub_rsp_valid & scrub_rsp_corrected;
+      scrub_uncorrectable_reg <= scrub_rsp_valid & scrub_rsp_uncorrectable;
+      fn_corrected_reg        <= mem_fn_corrected;
+      fn_uncorrectable_reg    <= mem_fn_uncorrectable;
+    end
+  end
+
+  // ---- Stage 2: increments -------------------------------------------------
+
+  reg     [INC_W*KINDS-1:0] inc_corrected;
+  reg     [INC_W*KINDS-1:0] inc_uncorrectable;
+  reg     [    TOTAL_W-1:0] total_corrected;
+  reg     [    TOTAL_W-1:0] total_uncorrectable;
+  reg     [INC_W*KINDS-1:0] inc_corrected_reg;
+  reg     [INC_W*KINDS-1:0] inc_uncorrectable_reg;
+  reg     [    TOTAL_W-1:0] total_corrected_reg;
+  reg     [    TOTAL_W-1:0] total_uncorrectable_reg;
+
+  integer                   index;
+  always @* begin
+    total_corrected     = {TOTAL_W{1'b0}};
+    total_uncorrectable = {TOTAL_W{1'b0}};
+    for (index = 0; index < KINDS; index = index + 1) begin
+      inc_corrected[INC_W*index+:INC_W] =
+          {1'b0, fn_corrected_reg[FN_W*index+:FN_W]} + {{FN_W{1'b0}}, scrub_corrected_reg[index]};
+      inc_uncorrectable[INC_W*index+:INC_W] =
+          {1'b0, fn_uncorrectable_reg[FN_W*index+:FN_W]} + {{FN_W{1'b0}}, scrub_uncorrectable_reg[index]};
+      total_corrected = total_corrected + {{(TOTAL_W - INC_W) {1'b0}}, inc_corrected[INC_W*index+:INC_W]};
+      total_uncorrectable = total_uncorrectable +
+          {{(TOTAL_W - INC_W) {1'b0}}, inc_uncorrectable[INC_W*index+:INC_W]};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      inc_corrected_reg       <= {INC_W * KINDS{1'b0}};
+      inc_uncorrectable_reg   <= {INC_W * KINDS{1'b0}};
+      total_corrected_reg     <= {TOTAL_W{1'b0}};
+      total_uncorrectable_reg <= {TOTAL_W{1'b0}};
+    end else begin
+      inc_corrected_reg       <= inc_corrected;
+      inc_uncorrectable_reg   <= inc_uncorrectable;
+      total_corrected_reg     <= total_corrected;
+      total_uncorrectable_reg <= total_uncorrectable;
+    end
+  end
+
+  // ---- Stage 3: counts -----------------------------------------------------
+
+  reg     [        31:0] status_reg;
+  reg     [32*KINDS-1:0] counts_reg;
+  integer                kind;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      status_reg <= 32'd0;
+      counts_reg <= {32 * KINDS{1'b0}};
+    end else begin
+      status_reg <= add_saturating(status_reg, total_corrected_reg, total_uncorrectable_reg);
+      for (kind = 0; kind < KINDS; kind = kind + 1)
+      counts_reg[32*kind+:32] <= add_saturating(
+          counts_reg[32*kind+:32],
+          {
+            {(TOTAL_W - INC_W) {1'b0}}, inc_corrected_reg[INC_W*kind+:INC_W]
+          },
+          {
+            {(TOTAL_W - INC_W) {1'b0}}, inc_uncorrectable_reg[INC_W*kind+:INC_W]
+          }
+      );
+    end
+  end
+
+  assign scrub_status   = status_reg;
+  assign mem_err_counts = counts_reg;
+
+endmodule
