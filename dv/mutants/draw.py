@@ -197,6 +197,8 @@ def main():
     parser.add_argument("--test", help="catching test as TARGET or TARGET/CASE (default test-UNIT)")
     parser.add_argument("--table", type=Path, default=Path("dv/mutants/mutants.tsv"))
     parser.add_argument("--seed-file", type=Path, default=Path("build/mutants/draw_seed.bin"))
+    parser.add_argument("--kind", choices=["both", "control", "data"], default="both",
+                        help="draw only lines of this class, to even out the table")
     args = parser.parse_args()
     os.chdir(Path(__file__).resolve().parents[2])
 
@@ -224,6 +226,10 @@ def main():
     source = seed_file(args.seed_file)
     control = shuffled(sorted(k for k, v in candidates.items() if v[2] == "control"), source)
     data = shuffled(sorted(k for k, v in candidates.items() if v[2] == "data"), source)
+    if args.kind == "control":
+        data = []
+    elif args.kind == "data":
+        control = []
 
     # Half control, half data, the rest from the other class if one runs short.
     want_control = min(len(control), (args.count + 1) // 2)
