@@ -20,6 +20,8 @@ rtl/checkers/brn_tlm_checker.sv
 rtl/checkers/brn_tlm_bind.sv
 rtl/checkers/brn_cfg_checker.sv
 rtl/checkers/brn_cfg_bind.sv
+rtl/checkers/brn_scrub_checker.sv
+rtl/checkers/brn_scrub_bind.sv
 rtl/checkers/brn_sel_checker.sv
 rtl/checkers/brn_sel_bind.sv
 rtl/checkers/brn_sys_checker.sv

@@ -11,6 +11,7 @@
 -f rtl/hist/hist.f
 -f rtl/tlm/tlm.f
 -f rtl/cfg/cfg.f
+-f rtl/scrub/scrub.f
 -f rtl/sel/sel.f
 -f rtl/sys/sys.f
 rtl/top/brn_top.v

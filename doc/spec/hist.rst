@@ -51,8 +51,7 @@ ports of their own.
 
 The scrub port has the timing of the scrub port of the ECC RAM wrappers: a request is
 taken in a tick with ``s_scrub_valid`` and ``s_scrub_ready`` high, and its result comes
-exactly two ticks later. It is tied off (``s_scrub_valid`` low) until the scrub unit
-exists.
+exactly two ticks later. It is scrub client 7 (the counter memory kind).
 
 Read-modify-write pipeline
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

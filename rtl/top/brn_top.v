@@ -92,19 +92,57 @@ module brn_top (
   wire [     `BRN_NUM_LOG_SOURCES-1:0] unit_drop_pulse;
   wire                                 tlm_drop_pulse;
 
-  // The scrub unit is not built yet, so its source is idle and its ports go unread
+  // ---- Scrub clients ------------------------------------------------------------------
+
+  localparam KINDS = `BRN_NUM_MEM_KINDS;
+  localparam COUNT_W = `BRN_ERR_COUNT_W;
+
+  wire [                    KINDS-1:0] scrub_req_ready;
+  wire [                    KINDS-1:0] scrub_rsp_valid;
+  wire [                    KINDS-1:0] scrub_rsp_corrected;
+  wire [                    KINDS-1:0] scrub_rsp_uncorrectable;
+  wire [            COUNT_W*KINDS-1:0] mem_fn_corrected;
+  wire [            COUNT_W*KINDS-1:0] mem_fn_uncorrectable;
+  wire [                         31:0] scrub_status;
+  wire [      `BRN_SCRUB_PERIOD_W-1:0] scrub_period;
+
+  // Read in full once every client, the register file and the shaper are connected
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                                 scrub_log_ready = log_ready[`BRN_LOG_SRC_SCRUB];
-  wire                                 hist_scrub_ready;
-  wire                                 hist_scrub_rsp_valid;
+  wire [                    KINDS-1:0] scrub_req_valid;
+  wire [        `BRN_SCRUB_ADDR_W-1:0] scrub_req_addr;
+  wire [                    KINDS-1:0] scrub_req_pending;
+  wire [                 32*KINDS-1:0] mem_err_counts;
+  wire [                         31:0] scrub_pass_ticks;
+  wire [                         31:0] scrub_passes;
+  wire                                 scrub_slow_pulse;
+  wire                                 scrub_pass_pulse;
   wire [                          6:0] hist_scrub_rsp_addr;
-  wire                                 hist_scrub_rsp_corrected;
-  wire                                 hist_scrub_rsp_uncorrectable;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign log_valid[`BRN_LOG_SRC_SCRUB] = 1'b0;
-  assign log_data[`BRN_LOG_SRC_SCRUB*`BRN_LOG_W_ENTRY+:`BRN_LOG_W_ENTRY] = {`BRN_LOG_W_ENTRY{1'b0}};
-  assign unit_drop_pulse[`BRN_LOG_SRC_SCRUB] = 1'b0;
+  // ---- Scrub tie-offs until the client units connect ----------------------------------
+
+  // Only the counter memory answers the scrub so far. Every other kind is left out of
+  // the pass, so its request is never presented and its answers stay idle. Each owner
+  // replaces its bits here and in SCRUB_CLIENTS. The pass period stays at its reset
+  // value until the register file drives SCRUB_PERIOD.
+  localparam [KINDS-1:0] SCRUB_CLIENTS = 1 << `BRN_MEM_COUNTERS;
+
+  assign scrub_period = `BRN_SCRUB_PERIOD_RESET;
+
+  genvar kind;
+  generate
+    for (kind = 0; kind < KINDS; kind = kind + 1) begin : g_scrub_idle
+      if (kind != `BRN_MEM_COUNTERS) begin : g_tied
+        assign scrub_req_ready[kind]         = 1'b0;
+        assign scrub_rsp_valid[kind]         = 1'b0;
+        assign scrub_rsp_corrected[kind]     = 1'b0;
+        assign scrub_rsp_uncorrectable[kind] = 1'b0;
+      end
+    end
+  endgenerate
+
+  assign mem_fn_corrected     = {COUNT_W * KINDS{1'b0}};
+  assign mem_fn_uncorrectable = {COUNT_W * KINDS{1'b0}};
 
   assign log_drop_pulse = unit_drop_pulse | {{(`BRN_NUM_LOG_SOURCES - 1) {1'b0}}, tlm_drop_pulse};
 
@@ -246,17 +284,54 @@ module brn_top (
       ((cfg_wr_table == `BRN_TABLE_CLASSIFIER) || (cfg_wr_table == `BRN_TABLE_NETWORK));
   wire cfg_for_tlm = cfg_wr_valid && (cfg_wr_table == `BRN_TABLE_PRESCALE);
 
-  assign gate_request[`BRN_GATE_FEAT] = feat_busy || !feat_init_done || evt_valid || cfg_for_feat;
+  // A scrub request keeps its unit clocked until the response
+  wire scrub_for_feat = scrub_req_pending[`BRN_MEM_FEAT];
+  wire scrub_for_bnn = scrub_req_pending[`BRN_MEM_CLASS] || scrub_req_pending[`BRN_MEM_NETWORK] ||
+      scrub_req_pending[`BRN_MEM_QUEUE];
+  wire scrub_for_hist = scrub_req_pending[`BRN_MEM_COUNTERS];
+  wire scrub_for_tlm = scrub_req_pending[`BRN_MEM_PRESCALE];
+  wire scrub_for_cfg = scrub_req_pending[`BRN_MEM_CFG];
+
+  assign gate_request[`BRN_GATE_FEAT] = feat_busy || !feat_init_done || evt_valid || cfg_for_feat ||
+      scrub_for_feat;
   assign gate_request[`BRN_GATE_BNN] = bnn_busy || !bnn_init_done || feat_valid || cfg_for_bnn ||
-      reload_done_valid || reload_req_valid;
+      reload_done_valid || reload_req_valid || scrub_for_bnn;
   assign gate_request[`BRN_GATE_HIST] = hist_busy || !hist_init_done || boundary_pulse ||
-      (|trig_valid) || created_valid || coinc_fate_valid || bnn_fate_valid;
+      (|trig_valid) || created_valid || coinc_fate_valid || bnn_fate_valid || scrub_for_hist;
   assign gate_request[`BRN_GATE_TLM] = tlm_busy || !tlm_init_done || half_valid || cnt_valid ||
-      cls_valid || (|log_valid) || cfg_for_tlm;
+      cls_valid || (|log_valid) || cfg_for_tlm || scrub_for_tlm;
   assign gate_request[`BRN_GATE_CFG] = cfg_gate_busy || reboot_req || reload_req_valid ||
-      activate_ready || half_closed_valid || boundary_pulse;
+      activate_ready || half_closed_valid || boundary_pulse || scrub_for_cfg;
 
   // ---- Units ------------------------------------------------------------------------
+
+  brn_scrub #(
+      .CLIENT_EN(SCRUB_CLIENTS)
+  ) u_scrub (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .init_done              (init_done),
+      .scrub_period           (scrub_period),
+      .scrub_req_valid        (scrub_req_valid),
+      .scrub_req_ready        (scrub_req_ready),
+      .scrub_req_addr         (scrub_req_addr),
+      .scrub_req_pending      (scrub_req_pending),
+      .scrub_rsp_valid        (scrub_rsp_valid),
+      .scrub_rsp_corrected    (scrub_rsp_corrected),
+      .scrub_rsp_uncorrectable(scrub_rsp_uncorrectable),
+      .mem_fn_corrected       (mem_fn_corrected),
+      .mem_fn_uncorrectable   (mem_fn_uncorrectable),
+      .scrub_status           (scrub_status),
+      .mem_err_counts         (mem_err_counts),
+      .scrub_pass_ticks       (scrub_pass_ticks),
+      .scrub_passes           (scrub_passes),
+      .scrub_slow_pulse       (scrub_slow_pulse),
+      .scrub_pass_pulse       (scrub_pass_pulse),
+      .m_log_valid            (log_valid[`BRN_LOG_SRC_SCRUB]),
+      .m_log_ready            (log_ready[`BRN_LOG_SRC_SCRUB]),
+      .m_log_data             (log_data[`BRN_LOG_SRC_SCRUB*`BRN_LOG_W_ENTRY+:`BRN_LOG_W_ENTRY]),
+      .log_drop_pulse         (unit_drop_pulse[`BRN_LOG_SRC_SCRUB])
+  );
 
   brn_sys u_sys (
       .clk              (clk),
@@ -316,7 +391,7 @@ module brn_top (
       .hdr_parity       (hdr_parity),
       .hdr_record       (hdr_record),
       .hdr_chan_mask    (hdr_chan_mask),
-      .scrub_status     (32'd0),
+      .scrub_status     (scrub_status),
       .rail_en_req      (rail_en_req),
       .chan_en_req      (chan_en_req),
       .rail_delta       (rail_delta),
@@ -536,13 +611,13 @@ module brn_top (
       .m_cnt_data             (cnt_data),
       .m_cnt_last             (cnt_last),
       .m_cnt_invalid          (cnt_invalid),
-      .s_scrub_valid          (1'b0),
-      .s_scrub_ready          (hist_scrub_ready),
-      .s_scrub_addr           (7'd0),
-      .scrub_rsp_valid        (hist_scrub_rsp_valid),
+      .s_scrub_valid          (scrub_req_valid[`BRN_MEM_COUNTERS]),
+      .s_scrub_ready          (scrub_req_ready[`BRN_MEM_COUNTERS]),
+      .s_scrub_addr           (scrub_req_addr[6:0]),
+      .scrub_rsp_valid        (scrub_rsp_valid[`BRN_MEM_COUNTERS]),
       .scrub_rsp_addr         (hist_scrub_rsp_addr),
-      .scrub_rsp_corrected    (hist_scrub_rsp_corrected),
-      .scrub_rsp_uncorrectable(hist_scrub_rsp_uncorrectable),
+      .scrub_rsp_corrected    (scrub_rsp_corrected[`BRN_MEM_COUNTERS]),
+      .scrub_rsp_uncorrectable(scrub_rsp_uncorrectable[`BRN_MEM_COUNTERS]),
       .m_log_valid            (log_valid[`BRN_LOG_SRC_HIST]),
       .m_log_ready            (log_ready[`BRN_LOG_SRC_HIST]),
       .m_log_data             (log_data[`BRN_LOG_SRC_HIST*`BRN_LOG_W_ENTRY+:`BRN_LOG_W_ENTRY]),
