@@ -17,6 +17,7 @@ for one 64 MHz clock on IHP SG13G2.
                  └──────── singles ───────────────────────────────────────────►│
  spi_* ◄──► brn_cfg   boot A, else B, else safe set; banks; configuration write bus to every table
  sense_* ─► brn_sel   four rails: trip, hold-off, repower, permanent off ─► rail_en, chan_en
+           brn_scrub paced pass over every SECDED memory, error counts per memory kind
  s_axil_* ◄─► brn_sys triplicated registers, time and PPS, periods, watchdog, clock gates, activity
 ```
 
@@ -41,6 +42,9 @@ for one 64 MHz clock on IHP SG13G2.
   network word.
 - Latch-up supervisor with expected-step masking of commanded load steps and permanent
   rail-off; all of its state triplicated.
+- Background scrub sequencer over ten memory kinds with paced passes, pass timing, a
+  slow-pass flag and saturating error counts per kind; the ECC RAM wrappers give a
+  waiting scrub access the port after 16 cycles.
 
 The specification is `doc/interface.rst` (it includes the unit sections in `doc/spec/`).
 The design review record is `doc/design_review.rst`. The C register header is
@@ -90,8 +94,19 @@ and branch coverage.
 
 ## Known issues
 
-- The scrub unit (`brn_scrub`) is not built: no background scrub runs, `SCRUB_STATUS`
-  reads 0 and every wrapper's scrub port is tied off. The 50 ms scrub pass is not met.
+- The scrub pass covers only the counter memory. The other nine memory kinds are left
+  out of the pass (`SCRUB_CLIENTS` in `brn_top`) until their units connect their scrub
+  client ports, so the 50 ms scrub of every SRAM is not met, and the 50 ms pass at
+  200,000 and 400,000 events/s is not measured.
+- `SCRUB_PERIOD`, `SCRUB_PASS_TICKS`, `SCRUB_PASSES`, `MEM_ERR0..9` and the `SCRUB_SLOW`
+  status and interrupt bits are not in the register file yet. The scrub runs at the
+  reset period (32 units of 65,536 ticks), and only `SCRUB_STATUS` is readable.
+- `scrub_urgent` of the ECC RAM wrappers is connected by no owner yet. The network
+  memory keeps its own 16-tick rule, but no unit has a scrub client port in use except
+  the histogram unit.
+- `MEM_ERRk` and `SCRUB_STATUS` count detections, not distinct words. A word with a
+  single upset is counted by every functional read that finds it before the scrub
+  writes it back, because the wrappers write back only after a scrub read.
 - Uploads are not built: the page buffer (0x400 to 0x4FF) returns SLVERR, and there are
   no erase, program or stage commands. Staging exists only as REBOOT into the shadow bank.
 - Raw-event and housekeeping packets are not built; RAW_SENT and RAW_DROPPED read 0 and
@@ -117,7 +132,8 @@ and branch coverage.
 - The top-level tests run about 25,000 ticks a second, so each top-level case is short
   (periods are ended by PPS jumps) and `LOCAL_TICK` rollover is reached by writing the
   counter's copies through public signal access.
-- Mutants: the draw gave 20 control and 10 data rows rather than 15 and 15. M016 is
+- Mutants: the table holds 20 control and 16 data rows. The first draw gave 20 control
+  and 10 data rows, and the scrub unit's six rows were drawn from data lines only. M016 is
   waived (a reset value seen only in the first tick after reset). M023, M027 and M030
   were proved equivalent by k-induction on copies of their units outside the repository
   with SymbiYosys rather than eqy or mcy; those proofs are not re-run in CI.
@@ -128,7 +144,8 @@ and branch coverage.
 - An uncorrectable INGRESS or SHAPER table word freezes the channel or flags its lane
   settle until the word is rewritten; nothing requests a reload of the parameter region
   from those units.
-- Corrected ECC errors found by functional reads are corrected but not counted.
+- Corrected ECC errors found by functional reads are corrected but not counted: no unit
+  drives its functional counts (`mem_fn_corrected`, `mem_fn_uncorrectable`) yet.
 - Several drops of event-log entries in one tick count as one in `LOG_DROPPED`. The log
   FIFO is not ready in the first tick after reset, so an entry offered then is counted as
   dropped.
@@ -138,5 +155,5 @@ and branch coverage.
   time-out accounts for it.
 - The configuration engine's state machines are not triplicated, and its region CRC store
   is in plain flops.
-- `brn_cfg.v` (827 lines) and `brn_sys_regs.v` (711 lines) are longer than the team's
-  600-line guide.
+- `brn_cfg.v` (827 lines), `brn_sys_regs.v` (711 lines) and `brn_top.v` (751 lines) are
+  longer than the team's 600-line guide.
