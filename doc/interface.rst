@@ -768,6 +768,7 @@ packets are sent only while ``CTRL.LOG_EN`` is set; entries wait otherwise.
    0x31   CLOSE_FLUSH       [0] half, [23:8] triggers flushed
    0x40   WEIGHT_UE         [8:0] network memory row
    0x41   TABLE_UE          table id
+   0x42   QUEUE_UE          [3:0] classifier queue entry
    0x50   SCRUB_CE          memory id
    0xFF   LOG_OVERFLOW      entries dropped
    ====== ================= ============================================

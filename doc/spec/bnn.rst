@@ -56,7 +56,19 @@ list are marked as added.
    weight_ue_pulse           out 1      an uncorrectable network or table word was read (added)
    network_select            out 1      network memory chip select (``sram_select`` bit 0)
    queue_select              out 1      queue memory chip select (``sram_select`` bit 1)
+   param_ue                  in  2      a parameter word of bank b was found uncorrectable elsewhere (added)
+   s_scrub_valid, _ready     --  3, 3   scrub clients 4, 5 and 6 in bits 0, 1 and 2 (added)
+   s_scrub_addr              in  12     flat word index, shared by the three clients (added)
+   scrub_rsp_valid           out 3      response of client 4, 5 or 6 (added)
+   scrub_rsp_corrected       out 3      (added)
+   scrub_rsp_uncorrectable   out 3      (added)
+   fn_corrected              out 9      3 bits a client, client 4 in bits 2:0 (added)
+   fn_uncorrectable          out 9      (added)
    ========================= === ====== ===============================================================
+
+``param_ue`` is the OR, per bank, of the ``param_ue_valid`` reports of the ingress,
+shaper, coincidence and feature units. The gate request of the unit includes it and
+``s_scrub_valid``.
 
 Event flow
 ~~~~~~~~~~
@@ -81,7 +93,7 @@ The staged event is then handled by the first matching rule below.
    ENABLE = 0                               end as RELOAD without a pass
    CLASSIFIER word uncorrectable            end as RELOAD without a pass, ``TABLE_UE`` 6
    GAIN or THERMO flag of the record set    end as RELOAD without a pass, ``TABLE_UE`` 4 or 5
-   queue feature word uncorrectable         end as RELOAD without a pass, ``TABLE_UE`` 16
+   queue word uncorrectable                 end as RELOAD without a pass, ``QUEUE_UE``
    bank paused for a reload                 wait in the staging registers
    otherwise                                start the pass when no other pass is reading
    ======================================== ================================================
@@ -195,12 +207,12 @@ dropped. Rows 136 to 255 can be written and are never read by a pass.
 Reads of the pass own the memory port. A row write, a scrub read or a scrub
 write-back takes the first tick without a read. When it has waited 15 ticks
 behind reads, the next tick is given to it and the pass stalls for one tick, so a
-write or scrub access waits at most 16 ticks. The scrub port follows the scrub
-rules of the shared ECC wrappers: one access in flight, response two ticks after
-the read with the row's corrected and uncorrectable flags, write-back of a
+write or scrub access waits at most 16 ticks, which is the ``BRN_SCRUB_MAX_WAIT``
+bound of the shared wrappers kept by the unit itself. The scrub port follows the
+scrub rules of the shared ECC wrappers: one access in flight, response two ticks
+after the grant with the row's corrected and uncorrectable flags, write-back of a
 corrected row only when no codeword of the row is uncorrectable and no write to
-that row came after the read. The unit ties the scrub port off until the scrub
-unit is connected.
+that row came after the read.
 
 Queue and tables
 ~~~~~~~~~~~~~~~~
@@ -208,15 +220,54 @@ Queue and tables
 The queue is split into two ECC flop arrays of 16 words, so that each stays below
 4,096 bits. The feature word has 128 data bits (137-bit codeword, 2,192 bits in
 all). The meta word holds the raw record, the tag and the two table flags of the
-feature unit, 144 data bits (153-bit codeword, 2,448 bits). The queue is not
-scrubbed because every word lives only a few microseconds. An uncorrectable
-feature word ends its event as RELOAD. An uncorrectable meta word leaves no
-trustworthy tag, so the event is dropped without a fate and the close time-out of
-the histogram unit accounts for it. Both are logged as ``TABLE_UE`` with the
-argument 16.
+feature unit, 144 data bits (153-bit codeword, 2,448 bits). Beside the arrays, a
+flop array holds the period parity of each entry, written with the arrival.
+
+An event whose feature or meta word reads as uncorrectable ends as RELOAD without a
+pass and is counted, never dropped. Its fate takes the parity from the meta word
+when that word decoded, and from the parity flops otherwise, because the tag itself
+may be in the bad word. ``QUEUE_UE`` is logged with the entry in bits 3:0, and the
+read counts in ``fn_uncorrectable`` of client 6. The bank is not paused, since
+a queue word belongs to no image.
 
 The CLASSIFIER table is a two-word ECC flop array (17 data bits). Word 0 of a
 bank is stored, and words 1 to 3 are accepted and dropped.
+
+Scrub clients
+~~~~~~~~~~~~~
+
+The unit holds three scrub clients, which follow the client rules of the Ingress
+details section with the maps below. Each answers a taken request exactly two ticks
+later. Addresses beyond the last word are taken at once and answered with no flag
+set.
+
+.. table:: Classifier scrub address maps
+
+   ====== ================= ======= ================================================
+   Client Memory            Words   Word at flat address ``a``
+   ====== ================= ======= ================================================
+   4      CLASSIFIER table  2       word of bank ``a[0]``
+   5      network memory    512     memory word ``a[8:0]``, that is row ``{bank, row}``
+   6      event queue       32      feature word (``a[4]`` = 0) or meta word of entry ``a[3:0]``
+   ====== ================= ======= ================================================
+
+The CLASSIFIER table is a two-bank table primitive. The queue arrays take scrub
+accesses on their write port, which is otherwise used only by arrivals, at most one
+per transfer, so a queue scrub access waits one tick at most when the feature unit
+sends one record every 14 ticks or fewer.
+
+A functional read counts a corrected or uncorrectable word once until the word is
+written again, as in the ingress unit. For the network memory the counting is per
+row, so a row read by many events before the scrub repairs it counts once. Queue
+words are written by every arrival, so each read of a queue word counts.
+
+An uncorrectable scrub response acts as a read of the same word by an event: a
+CLASSIFIER word pauses its bank with a request for region 0, and a network row
+``r`` below 136 of bank ``b`` pauses bank ``b`` with a request for region
+``r / 8 + 1``, by the rules below. Rows 136 to 255 belong to no region and are only
+counted. An uncorrectable queue word found by the scrub needs no action: an event in
+that entry meets it when it leaves the queue, and a free entry is rewritten by its
+next arrival.
 
 Uncorrectable words and reloads
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -253,12 +304,25 @@ finds a failed word asks again. ``weight_ue_pulse`` is high for one tick, one ti
 uncorrectable network, CLASSIFIER, GAIN or THERMO word ends an event, whether or
 not its log entry is kept. Queue words raise no pulse.
 
+A ``param_ue`` report, or an uncorrectable CLASSIFIER or network word found by the
+scrub, pauses its bank with a reload request under the same conditions: the bank is
+usable, not marked bad and not already waiting for a reload. A report that meets
+none of these is dropped, and the scrub finds the word again in its next pass. No
+log entry is written for these, because the reporting unit or the scrub logs them.
+Events of a paused bank wait in the staging registers, and an event that was
+already in its pass completes with the words it read, which were good.
+
+The bound checker asserts on the network memory output and the datapath that no
+event is classified with a weight word that failed ECC: a class record is never
+offered for an event for which an uncorrectable row was decoded, and no row flagged
+uncorrectable is accumulated into a layer.
+
 Event log
 ~~~~~~~~~
 
 The unit keeps one entry waiting for the telemetry unit. Of several entries
 raised in one tick the first in the order ``WEIGHT_UE``, ``TABLE_UE``,
-``FSM_RECOVER`` is kept. An entry that finds the register full, or loses in that
+``QUEUE_UE``, ``FSM_RECOVER`` is kept. An entry that finds the register full, or loses in that
 order, is dropped, and ``log_drop_pulse`` is high one tick later (one pulse a tick
 at most).
 
@@ -276,8 +340,8 @@ Activity
 ~~~~~~~~
 
 ``busy`` is high during initialization and whenever the unit holds an event, a
-fate, a class record, a log entry, a pending pulse, a row write or a reload that
-is needed or outstanding. ``network_select`` is high in every tick with a network
+fate, a class record, a log entry, a pending pulse, a row write, a scrub access
+or response still due, or a reload that is needed or outstanding. ``network_select`` is high in every tick with a network
 memory access (initialization, row read, row write, scrub read, write-back).
 ``queue_select`` is high in every tick with a queue access, including its
 initialization.

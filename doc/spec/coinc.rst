@@ -55,6 +55,10 @@ The ports below are those of the module as built. Widths use the include file na
    init_done            out   1      both table memories are initialized
    ==================== ===== ====== ==============================================================
 
+The unit also has the scrub client ports of memory kind 2 and the ``param_ue_valid`` and
+``param_ue_bank`` outputs, with the names, widths and timing of the Ingress details
+section.
+
 The parameter ``INGRESS_LATENCY`` (default 4) is the fixed number of ticks from the time
 of a trigger to the tick in which it is on the trigger link. A trigger with tag time
 ``t`` must be on the link in the tick in which ``local_tick`` is ``t + INGRESS_LATENCY``.
@@ -230,8 +234,23 @@ port A refreshes one word a tick, over the six layers of both banks in turn. A W
 write in tick ``w`` is in the copy by tick ``w + 15`` and in ``Wmax`` by tick ``w + 17``.
 A RULE write in tick ``w`` is used by lookups issued from tick ``w + 1`` on. The
 configuration engine writes only a bank that no event uses, so these delays are not
-visible. The scrub ports of both memories are tied off until the scrub unit is
-connected.
+visible.
+
+Both memories are instances of the two-bank table primitive and follow the scrub client
+rules of the Ingress details section. The client has 24 words, mapped as below.
+
+.. table:: Coincidence scrub address map
+
+   ============= ================================================
+   ``a``         Word
+   ============= ================================================
+   0 to 15       WINDOW word ``a``, that is ``{bank, addr[2:0]}``
+   16 to 23      RULE word ``a - 16``, that is ``{bank, addr[1:0]}``
+   24 and above  none, answered with no flag set
+   ============= ================================================
+
+A functional read counts a corrected or uncorrectable word once, as in the ingress
+unit, for the refresh and the rule lookups alike.
 
 Uncorrectable table words
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -245,6 +264,10 @@ refresh.
 
 An uncorrectable rule word is reported by the lookup of each event that reads it, and
 ``TABLE_UE`` with argument 3 is logged for each such lookup.
+
+The first functional read that finds a word uncorrectable, and every uncorrectable scrub
+response, raise ``param_ue_valid`` with the bank of the word. The classifier pauses that
+bank and requests a reload of region 0, which rewrites both tables of the bank.
 
 Event log
 ~~~~~~~~~
@@ -302,9 +325,10 @@ the input timing.
    random_traffic                 100,000 ticks of particles, double hits, lone AC hits and noise, with bursts and stalls that overflow the slots
    reset_mid_traffic              reset with events held, a trigger and a write in the first tick after it
    cfg_other_bank_during_traffic  bank 1 rewritten during bank 0 traffic, then bank 1 traffic
+   scrub_client                   every address, single and double errors, reports and counts
    ============================== ================================================================
 
-All 18 cases pass with base seeds 1 to 30, about 3 s a run. Twenty-two single-line
+The first 18 cases pass with base seeds 1 to 30, about 3 s a run. Twenty-two single-line
 faults were applied by hand to a copy of the RTL, and each made at least one case fail.
 The lint runs (Verilator ``-Wall`` and slang, checkers included) are clean. Unit-level
 synthesis meets the 15.625 ns clock before repair, with more than 7 ns of slack on the P1

@@ -33,6 +33,10 @@ list are marked as added.
    cfg_wr_*                  --  --     configuration write bus, tables 4 and 5
    ========================= === ====== ==============================================================
 
+The unit also has the scrub client ports of memory kind 3 and the ``param_ue_valid`` and
+``param_ue_bank`` outputs, with the names, widths and timing of the Ingress details
+section.
+
 Processing
 ~~~~~~~~~~
 
@@ -98,8 +102,30 @@ each write takes one tick.
 
 An uncorrectable GAIN or THERMO word read for an event sets the matching bit of
 ``m_feat_table_ue`` with that event's record. The unit has no event log, so the
-classifier ends the event as RELOAD and logs ``TABLE_UE``. The vector and the log
-codes of such an event are not defined.
+classifier ends the event as RELOAD, logs ``TABLE_UE`` and pauses the bank for a reload
+of region 0. The vector and the log codes of such an event are not defined.
+
+Scrub client
+~~~~~~~~~~~~
+
+Both tables are instances of the two-bank table primitive and follow the scrub client
+rules of the Ingress details section. The client has 160 words, mapped as below.
+
+.. table:: Feature scrub address map
+
+   ============== ===================================================
+   ``a``          Word
+   ============== ===================================================
+   0 to 31        GAIN word ``a``, that is ``{bank, c}``
+   32 to 159      THERMO lane ``a[7:4] - 2``, word ``a[3:0]``, that is ``{bank, w / 8}``
+   160 and above  none, answered with no flag set
+   ============== ===================================================
+
+A functional read counts a corrected or uncorrectable word once, as in the ingress unit.
+An uncorrectable scrub response raises ``param_ue_valid`` with the bank of the word, and
+the classifier pauses that bank and requests a reload of region 0. Functional reads
+report through the record flags instead. The gate request of the unit includes
+``s_scrub_valid``, and ``busy`` stays high while a scrub response is due.
 
 Recovery and activity
 ~~~~~~~~~~~~~~~~~~~~~

@@ -40,19 +40,25 @@ ports of their own.
    m_half_parity, m_half_flush       out 1, 1      its parity, closed by the time-out
    m_cnt_valid, _ready, _data        --  1, 1, 32  counters 0 to 63 in order
    m_cnt_last, m_cnt_invalid         out 1, 64     last on counter 63, invalid map
-   s_scrub_valid, _ready, _addr      --  1, 1, 7   scrub request, ``{half, counter}`` (added)
-   scrub_rsp_valid, _addr            out 1, 7      scrub result of the request two ticks before (added)
+   s_scrub_valid, _ready, _addr      --  1, 1, 12  scrub client 7, word ``{half, counter}`` (added)
+   scrub_rsp_valid, _addr            out 1, 12     scrub result of the request two ticks before (added)
    scrub_rsp_corrected               out 1         the scrubbed word had a corrected error (added)
    scrub_rsp_uncorrectable           out 1         the scrubbed word was uncorrectable (added)
    m_log_valid, _ready, _data        --  1, 1, 32  event-log entries of this unit
    log_drop_pulse                    out 1         an entry of this unit was dropped (added)
    sram_select                       out 1         counter memory chip select
+   fn_corrected, fn_uncorrectable    out 3, 3      functional accesses of this tick that found a corrected or uncorrectable word (added)
    ================================= === ========= =========================================================
 
-The scrub port has the timing of the scrub port of the ECC RAM wrappers: a request is
-taken in a tick with ``s_scrub_valid`` and ``s_scrub_ready`` high, and its result comes
-exactly two ticks later. It is tied off (``s_scrub_valid`` low) until the scrub unit
-exists.
+The scrub port is scrub client 7 and has the timing of the scrub port of the ECC RAM
+wrappers: a request is taken in a tick with ``s_scrub_valid`` and ``s_scrub_ready`` high,
+and its result comes exactly two ticks later. Address ``a`` below 128 is counter word
+``{half, counter}``, so the client has 128 words. An address of 128 or above is taken at
+the next grant without a memory access and answered two ticks later with no flag set.
+
+``fn_corrected`` and ``fn_uncorrectable`` are 0 or 1, from the decode stage of a fate,
+pending count, flush or readout access that was not forwarded. Every access writes its
+word back, so an upset is counted once by whichever access reads it first.
 
 Read-modify-write pipeline
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -116,7 +122,8 @@ five requesters (readout, pending counts, coincidence fates, classifier fates, s
 take turns in round-robin order, so each waits for at most four other grants and the
 two accesses of a flush. Each of these holds the port for two ticks after at most four
 ticks of writes already under way, so a waiting requester is granted within
-4 + 2 x 6 = 16 ticks.
+4 + 2 x 6 = 16 ticks. This is the starvation bound ``BRN_SCRUB_MAX_WAIT`` (16) of the
+shared wrappers, kept by the arbiter, so the scrub needs no other priority here.
 
 A fate is held in one register per link. ``s_*_fate_ready`` is low while that register
 is full, so each link takes at most one fate every two ticks.
@@ -221,7 +228,26 @@ gate request of the unit must also include ``boundary_pulse``, ``trig_valid``,
 ``classifier_paused`` are read only while the unit is busy.
 
 The close sequencer recovers from an illegal state to idle in the next tick and logs
-``FSM_RECOVER``; a half that was being closed is then lost. The created and retired
-counts are plain registers: an upset in one of them delays the close of its half until
-the time-out, which the packet reports with its flush flag, and the flush sets the two
-counts equal again.
+``FSM_RECOVER``; a half that was being closed is then lost.
+
+The created and retired counts of both parities are triplicated registers with voters
+(``brn_tmr_reg``). An upset in one copy never changes the voted count and is repaired on
+the next clock edge, so it neither delays a close nor changes a flush amount. The voted
+value is the one compared by the close rule and used for the flush.
+
+Verification
+~~~~~~~~~~~~
+
+The unit testbench checks every counter against a model of the sections above. The cases
+added for memory errors and upsets are listed below.
+
+.. table:: Memory-error test cases of brn_hist
+
+   ============================ ================================================================
+   Case                         Content
+   ============================ ================================================================
+   count_copy_upset             one copy of the created or retired count of either parity
+                                flipped during traffic, the half closes without a flush
+   scrub_client                 every word scrubbed, a single and a double error, addresses past
+                                the last word, functional error counts
+   ============================ ================================================================

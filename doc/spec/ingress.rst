@@ -15,37 +15,47 @@ The ports below are those of the module as built. Widths use the include file na
 
 .. table:: brn_ingress ports
 
-   ================== ===== ====== ================================================================
-   Port               Dir   Width  Function
-   ================== ===== ====== ================================================================
-   clk, rst_n         in    1      clock, synchronous reset
-   adc_data           in    56     four samples, stream ``s`` in bits ``14s+13:14s``
-   adc_frame          in    1      slot 0 marker
-   local_tick         in    32     system bus
-   cur_parity         in    1      system bus
-   cur_bank           in    1      system bus
-   processing_en      in    1      system bus
-   chan_active        in    16     system bus
-   cfg_wr_valid       in    1      configuration write bus
-   cfg_wr_ready       out   1      high for table 0 once the table is initialized
-   cfg_wr_bank        in    1
-   cfg_wr_table       in    4
-   cfg_wr_addr        in    13
-   cfg_wr_data        in    32
-   smp_valid          out   1      sample link to the shaper
-   smp_slot           out   2
-   smp_value          out   60     lane ``l`` in bits ``15l+14:15l``, signed
-   smp_trigger        out   4
-   smp_tag            out   34
-   trig_valid         out   4      trigger link, equal to ``smp_trigger``
-   trig_slot          out   2      equal to ``smp_slot``
-   trig_tag           out   34     equal to ``smp_tag``
-   m_log_valid        out   1      event log entry
-   m_log_ready        in    1
-   m_log_data         out   32
-   log_drop_pulse     out   1      an entry was dropped while one was waiting
-   init_done          out   1      every table memory is initialized
-   ================== ===== ====== ================================================================
+   ======================= ===== ====== ================================================================
+   Port                    Dir   Width  Function
+   ======================= ===== ====== ================================================================
+   clk, rst_n              in    1      clock, synchronous reset
+   adc_data                in    56     four samples, stream ``s`` in bits ``14s+13:14s``
+   adc_frame               in    1      slot 0 marker
+   local_tick              in    32     system bus
+   cur_parity              in    1      system bus
+   cur_bank                in    1      system bus
+   processing_en           in    1      system bus
+   chan_active             in    16     system bus
+   cfg_wr_valid            in    1      configuration write bus
+   cfg_wr_ready            out   1      high for table 0 once the table is initialized
+   cfg_wr_bank             in    1
+   cfg_wr_table            in    4
+   cfg_wr_addr             in    13
+   cfg_wr_data             in    32
+   smp_valid               out   1      sample link to the shaper
+   smp_slot                out   2
+   smp_value               out   60     lane ``l`` in bits ``15l+14:15l``, signed
+   smp_trigger             out   4
+   smp_tag                 out   34
+   trig_valid              out   4      trigger link, equal to ``smp_trigger``
+   trig_slot               out   2      equal to ``smp_slot``
+   trig_tag                out   34     equal to ``smp_tag``
+   m_log_valid             out   1      event log entry
+   m_log_ready             in    1
+   m_log_data              out   32
+   log_drop_pulse          out   1      an entry was dropped while one was waiting
+   init_done               out   1      every table memory is initialized
+   s_scrub_valid           in    1      scrub client of memory kind 0 (INGRESS)
+   s_scrub_ready           out   1
+   s_scrub_addr            in    12     flat word index, see Scrub client
+   scrub_rsp_valid         out   1
+   scrub_rsp_corrected     out   1
+   scrub_rsp_uncorrectable out   1
+   fn_corrected            out   3      functional reads that corrected a word, this tick
+   fn_uncorrectable        out   3      functional reads that found an uncorrectable word, this tick
+   param_ue_valid          out   1      a word of bank ``param_ue_bank`` was found uncorrectable
+   param_ue_bank           out   1
+   ======================= ===== ====== ================================================================
 
 Timing
 ~~~~~~
@@ -85,13 +95,76 @@ The INGRESS table is held in eight two-port ECC memories, one for each lane and 
 (THRESH and REARM in one, BASE_SHIFT, GAP and HOLD in the other). Each memory has eight
 words addressed by ``{bank, slot}``, so one read on port A in tick ``t`` returns the
 parameters of all four channels of the slot, from the bank in ``cur_bank`` of tick ``t``.
-Only the used bits are stored (28 and 24 bits). Port B takes configuration writes; the
-scrub port is present and tied off until the scrub unit is connected.
+Only the used bits are stored (28 and 24 bits). Port B takes configuration writes,
+scrub reads and scrub write-backs.
 
-A write is taken in any tick once ``init_done`` is high, whatever the read port does. A
-word written in tick ``w`` is used for samples on the port from tick ``w + 1`` on. Writes
-to addresses 32 and above are taken and ignored. ``cfg_wr_ready`` is high only while
-``cfg_wr_table`` is 0.
+The memories are built from the two-bank table primitive ``brn_table_2bank``, which the
+shaper uses as well. It holds ``MEMS`` two-port ECC memories of ``DEPTH`` words of
+``DATA_W`` bits, reads all of them at one address on port A, writes one of them on port B,
+and contains the scrub client, the error counts and the reporting of uncorrectable words
+described below. The bank of a word is the most significant bit of its word address. The
+INGRESS table uses eight memories of eight 28-bit words, and the 24-bit timing words are
+stored with four zero bits above them.
+
+A write is taken in any tick once ``init_done`` is high, whatever the read port does,
+except a tick in which the scrub holds the port (see Scrub client). A word written in tick
+``w`` is used for samples on the port from tick ``w + 1`` on. Writes to addresses 32 and
+above are taken and ignored. ``cfg_wr_ready`` is high only while ``cfg_wr_table`` is 0.
+
+Scrub client
+~~~~~~~~~~~~
+
+The unit is scrub client 0. The flat scrub address ``a`` selects memory ``a[5:3]`` and
+word ``a[2:0]`` of it, as listed below, so the client has 64 words.
+
+.. table:: INGRESS scrub address map
+
+   ================== ============================== ==========================
+   ``a``              Memory                         Word
+   ================== ============================== ==========================
+   ``16 l + w``       lane ``l``, THRESH and REARM   ``w = {bank, slot}``
+   ``16 l + 8 + w``   lane ``l``, timing word        ``w = {bank, slot}``
+   64 and above       none                           answered with no flag set
+   ================== ============================== ==========================
+
+A request is taken in a tick in which the addressed memory grants its scrub port, that is
+in a tick without a configuration write to that memory and while no earlier scrub access
+of that memory or its write-back is outstanding. An address of 64 or above is taken at
+once. Every taken request is answered exactly two ticks later on ``scrub_rsp_valid`` with
+the flags of the word. Responses therefore come in request order, one a tick at most. A
+corrected word is written back by the memory in the first tick after the response without
+a configuration write to it, and a configuration write to the word between the scrub read
+and the write-back cancels the write-back, so the configuration data stands.
+
+Configuration writes are the only other users of port B. When a scrub access has waited
+``BRN_SCRUB_MAX_WAIT`` (16) ticks behind them, ``cfg_wr_ready`` is held low for one tick
+and the scrub takes the port, so no scrub access waits longer than 17 ticks. The
+configuration engine writes parameter words far less often than once a tick except while
+it writes the safe set, so the stall is seldom taken.
+
+``fn_corrected`` and ``fn_uncorrectable`` count, in the tick of the read response, the
+memory words of that response that were corrected or uncorrectable, saturated at 7. Because
+every word is read every four ticks, a word counts only once. After a corrected read the
+word is not counted by functional reads again until four ticks after the scrub reports it
+corrected or a configuration write to it is taken. After an uncorrectable read it is not
+counted again until it is rewritten. The scrub counts its own findings, so a single upset
+that a read finds before the scrub reaches the word is counted twice in ``MEM_ERR0``.
+
+Uncorrectable words
+~~~~~~~~~~~~~~~~~~~
+
+When a parameter word of the sample's channel reads as uncorrectable, that sample raises
+no trigger and leaves ``B``, ``armed``, ``h`` and the seed state unchanged. Only the
+difference history moves on. The channel stays frozen in this way until the word is
+rewritten. Its singles and triggers are therefore not counted for that time.
+
+The first uncorrectable read of a word, and every uncorrectable scrub response, raise
+``param_ue_valid`` for one tick with the bank of the word, one tick after the read or scrub
+response. The classifier then pauses that bank and asks the configuration engine to
+reload region 0 of it, which rewrites the word (see the Classifier details section). A
+word of the shadow bank found by the scrub is reported the same way, and the
+configuration engine decides by the bank's use. A report that finds its bank already
+waiting for a reload is not kept, and the scrub reports the word again in its next pass.
 
 Rules not stated in the specification
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -113,11 +186,6 @@ behave as on a disabled channel, and BASE_SHIFT 4 and GAP 1 are used.
 A seed is the baseline update of its sample, so ``v`` of a seeding sample uses ``B`` from
 before the seed. ``B`` and the difference history are 0 after reset, so the first sample
 after reset gives ``v = x`` and ``d = x``.
-
-When a parameter word of the sample's channel reads as uncorrectable, that sample raises
-no trigger and leaves ``B``, ``armed``, ``h`` and the seed state unchanged; only the
-difference history moves on. The channel stays frozen in this way until the word is
-rewritten.
 
 Event log
 ~~~~~~~~~
@@ -145,5 +213,8 @@ and the rules above. Its cases are listed below; all pass.
    tags_of_port_tick            parity and bank changes against the tag of every sample
    cfg_write_shadow_bank        writes into the bank not in force, other tables, bad addresses
    table_word_uncorrectable     two planted words, log entry, drop while waiting, repair
+   scrub_client                 every address read, single and double errors, write-back,
+                                a configuration write between read and write-back, counts
+   scrub_starvation             configuration writes on every tick, scrub taken within 17 ticks
    reset_mid_traffic            reset under traffic, a write in the first tick after reset
    ============================ =================================================================

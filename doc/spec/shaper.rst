@@ -42,6 +42,13 @@ The ports below are those of the module as built.
    init_done          out   1      every settings and delay memory is initialized
    ================== ===== ====== ================================================================
 
+The unit also has the scrub client ports of memory kind 1, with the names, widths and
+timing of the Ingress details section (``s_scrub_valid``, ``s_scrub_ready``,
+``s_scrub_addr``, ``scrub_rsp_valid``, ``scrub_rsp_corrected``,
+``scrub_rsp_uncorrectable``, ``fn_corrected``, ``fn_uncorrectable``, ``param_ue_valid``,
+``param_ue_bank``), and the input ``scrub_pass_pulse``, which is high for one tick when a
+scrub pass starts.
+
 The shaper needs no system bus signal. The bank of its settings is the bank bit of each
 sample's tag, which is ``cur_bank`` of the tick the sample was on the ADC port.
 
@@ -148,8 +155,10 @@ Settings
 ~~~~~~~~
 
 Each lane holds its SHAPER words 0 to 2 in three two-port ECC memories of two words, one
-per bank, and reads all three for every sample on port A. Only the used bits are stored.
-Port B takes configuration writes; address ``4l + w`` is word ``w`` of lane ``l``. Word 3
+per bank, and reads all three for every sample on port A. The memories are one instance
+of the two-bank table primitive of the Ingress details section, with 24-bit words, of
+which only the used bits are written. Port B takes configuration writes, scrub reads and
+write-backs; address ``4l + w`` is word ``w`` of lane ``l``. Word 3
 and addresses 16 and above are taken and ignored. A word written in tick ``w`` applies to
 samples arriving from tick ``w + 1`` on. The clamped values are ``k`` = RISE in 8 to 64,
 ``m`` = FLAT in 4 to 32, ``l = k + m`` and ``P = max(PILEUP_PRE, l)``.
@@ -177,7 +186,27 @@ When a live tap (one that reaches a sample after the filter start) reads an unco
 delay word, the channel restarts with that sample as its first, so its tap values are
 taken as 0. When a settings word reads as uncorrectable, the lane restarts as for a
 change but keeps the settings in force. While the word stays bad every sample restarts
-the lane, so every trigger of that lane is flagged settle until the word is rewritten.
+the lane, so every trigger of that lane is flagged settle and ends as reload pause until
+the word is rewritten. The word is reported to the classifier as in the Ingress details
+section (``param_ue_valid`` with its bank), so region 0 of the bank is reloaded and the
+word is rewritten.
+
+Self-heal
+~~~~~~~~~
+
+The running sums are triplicated, but the pipeline registers that feed them (ticks
+``a+5`` to ``a+10``) are not, and the recursion keeps any error made there. Every channel
+is therefore restarted once per scrub pass while it is quiet. ``scrub_pass_pulse`` sets a
+heal request on all sixteen channels. A channel with a heal request restarts at its first
+sample that finds no capture open on the channel and raises no trigger, and the request
+then clears. If the channel has found no such sample within 256 of its samples after the
+pulse, it restarts at the 256th, and a capture open at that moment ends at once with the
+settle flag. The restart is the filter start of the Restart and settle rules, so a trigger
+on one of the first ``2k + m`` samples after it is flagged settle and ends as reload pause.
+
+An upset in a pipeline register therefore lasts until the first heal of the channel after
+it, which is at most one scrub pass interval (50 ms at most) plus 256 samples (16 us)
+later. The reference model must restart each channel at the same samples.
 
 Capture and pile-up
 ~~~~~~~~~~~~~~~~~~~
@@ -212,8 +241,17 @@ Event log
 The first uncorrectable read of a settings word is logged as TABLE_UE with argument 1. The
 word is not reported again until it has been rewritten. One entry can wait for
 ``m_log_ready``; a report that finds an entry waiting is dropped and signalled on
-``log_drop_pulse``. Uncorrectable delay words are not logged, and corrected words are not
-counted.
+``log_drop_pulse``. Uncorrectable delay words are not logged or counted.
+
+Scrub client
+~~~~~~~~~~~~
+
+The unit is scrub client 1 and follows the client rules of the Ingress details section,
+lane by lane. The flat address ``a = 8 l + 2 w + b`` selects word ``w`` (0 to 2) of bank
+``b`` in lane ``l``, so the client has 32 addresses, of which the eight with ``w`` = 3
+hold no word and are answered with no flag set. The delay lines are not scrubbed, because
+every word is rewritten within 128 samples of its channel. ``fn_corrected`` and
+``fn_uncorrectable`` are the sums over the four lanes, saturated at 7.
 
 Verification
 ~~~~~~~~~~~~
@@ -238,6 +276,9 @@ three taps of the specification. Its cases are listed below; all pass.
    reset_mid_traffic                  reset under traffic, writes in the first tick after reset
    running_sum_upset                  40 single-copy flips of ``p``, ``q``, count and age
    table_word_uncorrectable           double error in a PZ word, log entry, repair
+   scrub_client                       every address of all lanes, single and double errors
+   self_heal                          upset in ``e`` and in the ``q`` read value of one channel,
+                                      repaired at the first heal, heal of a busy channel
    ================================== ===========================================================
 
 The accuracy case sends two pulses on each channel at every RISE and FLAT setting, four
@@ -264,6 +305,7 @@ Limitations
 ~~~~~~~~~~~
 
 A single upset in a pipeline register between the delay memories and the running sums
-(ticks ``a+5`` to ``a+10``, including the values of ``p`` and ``q`` read for the update) lasts
-one sample but offsets that channel's ``p`` or ``q`` until the next restart, because the
-recursion keeps every error. Only the running state is triplicated.
+(ticks ``a+5`` to ``a+10``, including the values of ``p`` and ``q`` read for the update)
+offsets that channel's heights until the next heal, at most one scrub pass interval
+later. The heal itself flags the triggers of its settle time, about 10 us per channel and
+pass at the longest setting.
