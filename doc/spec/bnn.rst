@@ -66,7 +66,7 @@ list are marked as added.
    fn_uncorrectable          out 9      (added)
    ========================= === ====== ===============================================================
 
-``param_ue`` is the OR, per bank, of the ``param_ue_valid`` reports of the ingress,
+``param_ue`` is the OR of the ``param_ue`` reports of the ingress,
 shaper, coincidence and feature units. The gate request of the unit includes it and
 ``s_scrub_valid``.
 

@@ -55,8 +55,7 @@ The ports below are those of the module as built. Widths use the include file na
    init_done            out   1      both table memories are initialized
    ==================== ===== ====== ==============================================================
 
-The unit also has the scrub client ports of memory kind 2 and the ``param_ue_valid`` and
-``param_ue_bank`` outputs, with the names, widths and timing of the Ingress details
+The unit also has the scrub client ports of memory kind 2 and the ``param_ue`` output, with the names, widths and timing of the Ingress details
 section.
 
 The parameter ``INGRESS_LATENCY`` (default 4) is the fixed number of ticks from the time
@@ -266,7 +265,7 @@ An uncorrectable rule word is reported by the lookup of each event that reads it
 ``TABLE_UE`` with argument 3 is logged for each such lookup.
 
 The first functional read that finds a word uncorrectable, and every uncorrectable scrub
-response, raise ``param_ue_valid`` with the bank of the word. The classifier pauses that
+response, raise the bit of ``param_ue`` of the bank of the word. The classifier pauses that
 bank and requests a reload of region 0, which rewrites both tables of the bank.
 
 Event log

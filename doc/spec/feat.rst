@@ -33,8 +33,7 @@ list are marked as added.
    cfg_wr_*                  --  --     configuration write bus, tables 4 and 5
    ========================= === ====== ==============================================================
 
-The unit also has the scrub client ports of memory kind 3 and the ``param_ue_valid`` and
-``param_ue_bank`` outputs, with the names, widths and timing of the Ingress details
+The unit also has the scrub client ports of memory kind 3 and the ``param_ue`` output, with the names, widths and timing of the Ingress details
 section.
 
 Processing
@@ -122,7 +121,7 @@ rules of the Ingress details section. The client has 160 words, mapped as below.
    ============== ===================================================
 
 A functional read counts a corrected or uncorrectable word once, as in the ingress unit.
-An uncorrectable scrub response raises ``param_ue_valid`` with the bank of the word, and
+An uncorrectable scrub response raises the bit of ``param_ue`` of the bank of the word, and
 the classifier pauses that bank and requests a reload of region 0. Functional reads
 report through the record flags instead. The gate request of the unit includes
 ``s_scrub_valid``, and ``busy`` stays high while a scrub response is due.

@@ -54,7 +54,7 @@ The scrub port is scrub client 7 and has the timing of the scrub port of the ECC
 wrappers: a request is taken in a tick with ``s_scrub_valid`` and ``s_scrub_ready`` high,
 and its result comes exactly two ticks later. Address ``a`` below 128 is counter word
 ``{half, counter}``, so the client has 128 words. An address of 128 or above is taken at
-the next grant without a memory access and answered two ticks later with no flag set.
+once, without a memory access, and answered two ticks later with no flag set.
 
 ``fn_corrected`` and ``fn_uncorrectable`` are 0 or 1, from the decode stage of a fate,
 pending count, flush or readout access that was not forwarded. Every access writes its

@@ -53,8 +53,7 @@ The ports below are those of the module as built. Widths use the include file na
    scrub_rsp_uncorrectable out   1
    fn_corrected            out   3      functional reads that corrected a word, this tick
    fn_uncorrectable        out   3      functional reads that found an uncorrectable word, this tick
-   param_ue_valid          out   1      a word of bank ``param_ue_bank`` was found uncorrectable
-   param_ue_bank           out   1
+   param_ue                out   2      bit b: a word of bank b was found uncorrectable
    ======================= ===== ====== ================================================================
 
 Timing
@@ -103,8 +102,8 @@ shaper uses as well. It holds ``MEMS`` two-port ECC memories of ``DEPTH`` words 
 ``DATA_W`` bits, reads all of them at one address on port A, writes one of them on port B,
 and contains the scrub client, the error counts and the reporting of uncorrectable words
 described below. The bank of a word is the most significant bit of its word address. The
-INGRESS table uses eight memories of eight 28-bit words, and the 24-bit timing words are
-stored with four zero bits above them.
+INGRESS table uses two instances, one with the four 28-bit limit memories and one with
+the four 24-bit timing memories, eight words each.
 
 A write is taken in any tick once ``init_done`` is high, whatever the read port does,
 except a tick in which the scrub holds the port (see Scrub client). A word written in tick
@@ -114,16 +113,16 @@ above are taken and ignored. ``cfg_wr_ready`` is high only while ``cfg_wr_table`
 Scrub client
 ~~~~~~~~~~~~
 
-The unit is scrub client 0. The flat scrub address ``a`` selects memory ``a[5:3]`` and
-word ``a[2:0]`` of it, as listed below, so the client has 64 words.
+The unit is scrub client 0. The flat scrub address ``a`` selects the memory and word
+listed below, so the client has 64 words.
 
 .. table:: INGRESS scrub address map
 
    ================== ============================== ==========================
    ``a``              Memory                         Word
    ================== ============================== ==========================
-   ``16 l + w``       lane ``l``, THRESH and REARM   ``w = {bank, slot}``
-   ``16 l + 8 + w``   lane ``l``, timing word        ``w = {bank, slot}``
+   ``8 l + w``        lane ``l``, THRESH and REARM   ``w = {bank, slot}``
+   ``32 + 8 l + w``   lane ``l``, timing word        ``w = {bank, slot}``
    64 and above       none                           answered with no flag set
    ================== ============================== ==========================
 
@@ -138,12 +137,12 @@ and the write-back cancels the write-back, so the configuration data stands.
 
 Configuration writes are the only other users of port B. When a scrub access has waited
 ``BRN_SCRUB_MAX_WAIT`` (16) ticks behind them, ``cfg_wr_ready`` is held low for one tick
-and the scrub takes the port, so no scrub access waits longer than 17 ticks. The
+and the scrub takes the port, so no scrub access waits more than 16 ticks. The
 configuration engine writes parameter words far less often than once a tick except while
 it writes the safe set, so the stall is seldom taken.
 
-``fn_corrected`` and ``fn_uncorrectable`` count, in the tick of the read response, the
-memory words of that response that were corrected or uncorrectable, saturated at 7. Because
+``fn_corrected`` and ``fn_uncorrectable`` count, in the tick after the read response,
+the memory words of that response that were corrected or uncorrectable, saturated at 7. Because
 every word is read every four ticks, a word counts only once. After a corrected read the
 word is not counted by functional reads again until four ticks after the scrub reports it
 corrected or a configuration write to it is taken. After an uncorrectable read it is not
@@ -159,8 +158,8 @@ difference history moves on. The channel stays frozen in this way until the word
 rewritten. Its singles and triggers are therefore not counted for that time.
 
 The first uncorrectable read of a word, and every uncorrectable scrub response, raise
-``param_ue_valid`` for one tick with the bank of the word, one tick after the read or scrub
-response. The classifier then pauses that bank and asks the configuration engine to
+bit b of ``param_ue`` for one tick, where b is the bank of the word, one tick after the
+read or scrub response. The classifier then pauses that bank and asks the configuration engine to
 reload region 0 of it, which rewrites the word (see the Classifier details section). A
 word of the shadow bank found by the scrub is reported the same way, and the
 configuration engine decides by the bank's use. A report that finds its bank already
@@ -215,6 +214,6 @@ and the rules above. Its cases are listed below; all pass.
    table_word_uncorrectable     two planted words, log entry, drop while waiting, repair
    scrub_client                 every address read, single and double errors, write-back,
                                 a configuration write between read and write-back, counts
-   scrub_starvation             configuration writes on every tick, scrub taken within 17 ticks
+   scrub_starvation             configuration writes on every tick, scrub waits at most 16 ticks
    reset_mid_traffic            reset under traffic, a write in the first tick after reset
    ============================ =================================================================

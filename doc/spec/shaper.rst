@@ -45,8 +45,7 @@ The ports below are those of the module as built.
 The unit also has the scrub client ports of memory kind 1, with the names, widths and
 timing of the Ingress details section (``s_scrub_valid``, ``s_scrub_ready``,
 ``s_scrub_addr``, ``scrub_rsp_valid``, ``scrub_rsp_corrected``,
-``scrub_rsp_uncorrectable``, ``fn_corrected``, ``fn_uncorrectable``, ``param_ue_valid``,
-``param_ue_bank``), and the input ``scrub_pass_pulse``, which is high for one tick when a
+``scrub_rsp_uncorrectable``, ``fn_corrected``, ``fn_uncorrectable``, ``param_ue``), and the input ``scrub_pass_pulse``, which is high for one tick when a
 scrub pass starts.
 
 The shaper needs no system bus signal. The bank of its settings is the bank bit of each
@@ -188,7 +187,7 @@ taken as 0. When a settings word reads as uncorrectable, the lane restarts as fo
 change but keeps the settings in force. While the word stays bad every sample restarts
 the lane, so every trigger of that lane is flagged settle and ends as reload pause until
 the word is rewritten. The word is reported to the classifier as in the Ingress details
-section (``param_ue_valid`` with its bank), so region 0 of the bank is reloaded and the
+section (``param_ue``), so region 0 of the bank is reloaded and the
 word is rewritten.
 
 Self-heal

@@ -39,11 +39,13 @@ module brn_hist (
     output wire [`BRN_NUM_COUNTERS-1:0] m_cnt_invalid,
     input  wire                         s_scrub_valid,
     output wire                         s_scrub_ready,
-    input  wire [                  6:0] s_scrub_addr,
+    input  wire [`BRN_SCRUB_ADDR_W-1:0] s_scrub_addr,
     output wire                         scrub_rsp_valid,
-    output wire [                  6:0] scrub_rsp_addr,
+    output wire [`BRN_SCRUB_ADDR_W-1:0] scrub_rsp_addr,
     output wire                         scrub_rsp_corrected,
     output wire                         scrub_rsp_uncorrectable,
+    output wire [ `BRN_ERR_COUNT_W-1:0] fn_corrected,
+    output wire [ `BRN_ERR_COUNT_W-1:0] fn_uncorrectable,
     output wire                         m_log_valid,
     input  wire                         m_log_ready,
     output wire [ `BRN_LOG_W_ENTRY-1:0] m_log_data,
@@ -195,6 +197,31 @@ module brn_hist (
       .busy              (close_busy)
   );
 
+  // ---- Scrub addresses past the last word ----------------------------------------
+
+  localparam SCRUB_ADDR_W = `BRN_SCRUB_ADDR_W;
+
+  wire                    scrub_hole = s_scrub_valid && (s_scrub_addr[SCRUB_ADDR_W-1:7] != 0);
+  reg                     hole_s1_reg;
+  reg                     hole_s2_reg;
+  reg  [SCRUB_ADDR_W-1:0] hole_addr_s1_reg;
+  reg  [SCRUB_ADDR_W-1:0] hole_addr_s2_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hole_s1_reg <= 1'b0;
+      hole_s2_reg <= 1'b0;
+    end else begin
+      hole_s1_reg <= scrub_hole && pipe_init_done;
+      hole_s2_reg <= hole_s1_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    hole_addr_s1_reg <= s_scrub_addr;
+    hole_addr_s2_reg <= hole_addr_s1_reg;
+  end
+
   // ---- Port arbiter ----------------------------------------------------------
 
   // The flush of a timed-out half goes first. The other requesters take turns,
@@ -211,7 +238,7 @@ module brn_hist (
     request[REQ_PENDING] = pick_valid;
     request[REQ_COINC]   = coinc_live;
     request[REQ_BNN]     = bnn_live;
-    request[REQ_SCRUB]   = s_scrub_valid;
+    request[REQ_SCRUB]   = s_scrub_valid && !scrub_hole;
   end
 
   always @* begin
@@ -247,7 +274,7 @@ module brn_hist (
     else last_grant_reg <= last_grant_next;
   end
 
-  assign s_scrub_ready = grant[REQ_SCRUB];
+  assign s_scrub_ready = grant[REQ_SCRUB] || (scrub_hole && pipe_init_done);
 
   // ---- Access selection ------------------------------------------------------
 
@@ -282,7 +309,7 @@ module brn_hist (
       issue_amount = {{(CNT_W - 1) {1'b0}}, 1'b1};
       issue_fate   = (bnn_hold_reg[`BRN_COUNTER_IDX_W-1:0] != NOCOINC);
     end else if (grant[REQ_SCRUB]) begin
-      issue_addr   = s_scrub_addr;
+      issue_addr   = s_scrub_addr[6:0];
       issue_amount = {CNT_W{1'b0}};
       issue_scrub  = 1'b1;
     end
@@ -313,6 +340,10 @@ module brn_hist (
   wire       ue_valid;
   wire [6:0] ue_addr;
   wire       pipe_busy;
+  wire       pipe_scrub_rsp_valid;
+  wire [6:0] pipe_scrub_rsp_addr;
+  wire       pipe_fn_corrected;
+  wire       pipe_fn_uncorrectable;
 
   brn_hist_pipe u_pipe (
       .clk                    (clk),
@@ -331,8 +362,10 @@ module brn_hist (
       .clear_last_retired     (clear_last_retired),
       .ue_valid               (ue_valid),
       .ue_addr                (ue_addr),
-      .scrub_rsp_valid        (scrub_rsp_valid),
-      .scrub_rsp_addr         (scrub_rsp_addr),
+      .scrub_rsp_valid        (pipe_scrub_rsp_valid),
+      .scrub_rsp_addr         (pipe_scrub_rsp_addr),
+      .fn_corrected           (pipe_fn_corrected),
+      .fn_uncorrectable       (pipe_fn_uncorrectable),
       .scrub_rsp_corrected    (scrub_rsp_corrected),
       .scrub_rsp_uncorrectable(scrub_rsp_uncorrectable),
       .map_clear_valid        (map_clear_valid),
@@ -348,6 +381,12 @@ module brn_hist (
   );
 
   assign init_done = pipe_init_done;
+
+  // A hole is taken only in a tick without a grant, so the two never answer together
+  assign scrub_rsp_valid = pipe_scrub_rsp_valid || hole_s2_reg;
+  assign scrub_rsp_addr = hole_s2_reg ? hole_addr_s2_reg : {{(SCRUB_ADDR_W - 7) {1'b0}}, pipe_scrub_rsp_addr};
+  assign fn_corrected = {{(`BRN_ERR_COUNT_W - 1) {1'b0}}, pipe_fn_corrected};
+  assign fn_uncorrectable = {{(`BRN_ERR_COUNT_W - 1) {1'b0}}, pipe_fn_uncorrectable};
 
   // ---- Event log -------------------------------------------------------------
 
@@ -393,7 +432,7 @@ module brn_hist (
 
   // ---- Clock request ---------------------------------------------------------
 
-  assign busy = !pipe_init_done || pipe_busy || close_busy || pick_valid ||
+  assign busy = !pipe_init_done || pipe_busy || close_busy || pick_valid || hole_s1_reg || hole_s2_reg ||
       (|pending_parity) || coinc_hold_valid_reg || bnn_hold_valid_reg || log_valid_reg ||
       log_drop_reg;
 

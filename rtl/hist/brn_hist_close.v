@@ -123,33 +123,48 @@ module brn_hist_close (
 
   // ---- Created and retired triggers ------------------------------------------
 
-  reg [CNT_W-1:0] created_reg[0:1];
-  reg [CNT_W-1:0] retired_reg[0:1];
+  wire [CNT_W-1:0] created_count[0:1];
+  wire [CNT_W-1:0] retired_count[0:1];
 
-  wire [CNT_W-1:0] open_count = created_reg[close_parity_reg] - retired_reg[close_parity_reg];
+  wire [CNT_W-1:0] open_count = created_count[close_parity_reg] - retired_count[close_parity_reg];
   wire             flush_take = (state_reg == ST_DRAIN) && !pending_parity[close_parity_reg] &&
       !inflight_fate[close_parity_reg];
 
+  // Both counts of each parity live as long as a period, so they are triplicated
   generate
     for (parity = 0; parity < 2; parity = parity + 1) begin : g_count
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          created_reg[parity] <= {CNT_W{1'b0}};
-        end else if (created_valid && (created_parity == parity) && accepting[parity]) begin
-          created_reg[parity] <= created_reg[parity] + 1'b1;
-        end
-      end
+      wire created_add = created_valid && (created_parity == parity) && accepting[parity];
+      wire retired_flush = flush_take && (close_parity_reg == parity);
+      wire [CNT_W-1:0] retired_amount = retire_add[CNT_W*parity+:CNT_W];
+
+      // A copy that differs is repaired on the next edge and needs no report
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire created_mismatch;
+      wire retired_mismatch;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      brn_tmr_reg #(
+          .WIDTH(CNT_W)
+      ) u_created (
+          .clk     (clk),
+          .rst_n   (rst_n),
+          .we      (created_add),
+          .wdata   (created_count[parity] + 1'b1),
+          .q       (created_count[parity]),
+          .mismatch(created_mismatch)
+      );
 
       // The flushed triggers count as retired, so both counts agree again
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          retired_reg[parity] <= {CNT_W{1'b0}};
-        end else if (flush_take && (close_parity_reg == parity)) begin
-          retired_reg[parity] <= created_reg[parity];
-        end else begin
-          retired_reg[parity] <= retired_reg[parity] + retire_add[CNT_W*parity+:CNT_W];
-        end
-      end
+      brn_tmr_reg #(
+          .WIDTH(CNT_W)
+      ) u_retired (
+          .clk     (clk),
+          .rst_n   (rst_n),
+          .we      (retired_flush || (retired_amount != {CNT_W{1'b0}})),
+          .wdata   (retired_flush ? created_count[parity] : retired_count[parity] + retired_amount),
+          .q       (retired_count[parity]),
+          .mismatch(retired_mismatch)
+      );
     end
   endgenerate
 

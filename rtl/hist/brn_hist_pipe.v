@@ -23,6 +23,8 @@ module brn_hist_pipe (
     output wire [                  6:0] ue_addr,
     output wire                         scrub_rsp_valid,
     output wire [                  6:0] scrub_rsp_addr,
+    output wire                         fn_corrected,
+    output wire                         fn_uncorrectable,
     output wire                         scrub_rsp_corrected,
     output wire                         scrub_rsp_uncorrectable,
     input  wire                         map_clear_valid,
@@ -67,7 +69,9 @@ module brn_hist_pipe (
   reg  [ CNT_W-1:0] c_amount_reg;
   reg               c_clear_reg;
   reg               c_fate_reg;
+  reg               c_scrub_reg;
   reg  [ CNT_W-1:0] c_data_reg;
+  reg               c_corrected_reg;
   reg               c_uncorrectable_reg;
   reg               c_from_write_reg;
   reg               c_from_written_reg;
@@ -193,7 +197,9 @@ module brn_hist_pipe (
       c_amount_reg        <= r2_amount_reg;
       c_clear_reg         <= r2_clear_reg;
       c_fate_reg          <= r2_fate_reg;
+      c_scrub_reg         <= r2_scrub_reg;
       c_data_reg          <= rsp_uncorrectable ? {CNT_W{1'b0}} : rsp_data;
+      c_corrected_reg     <= rsp_corrected;
       c_uncorrectable_reg <= rsp_uncorrectable;
       c_from_write_reg    <= c_valid_reg && (c_addr_reg == r2_addr_reg);
       c_from_written_reg  <= w_valid_reg && (w_addr_reg == r2_addr_reg);
@@ -263,6 +269,10 @@ module brn_hist_pipe (
 
   assign ue_valid = c_valid_reg && word_lost;
   assign ue_addr = c_addr_reg;
+
+  // The scrub reports its own findings, so only functional accesses count here
+  assign fn_corrected = c_valid_reg && !c_scrub_reg && !forwarded && c_corrected_reg;
+  assign fn_uncorrectable = c_valid_reg && !c_scrub_reg && word_lost;
 
   assign scrub_rsp_valid = r2_valid_reg && r2_scrub_reg;
   assign scrub_rsp_addr = r2_addr_reg;

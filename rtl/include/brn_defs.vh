@@ -166,6 +166,7 @@
 `define BRN_EV_CLOSE_FLUSH       8'h31
 `define BRN_EV_WEIGHT_UE         8'h40
 `define BRN_EV_TABLE_UE          8'h41
+`define BRN_EV_QUEUE_UE          8'h42
 `define BRN_EV_SCRUB_CE          8'h50
 `define BRN_EV_LOG_OVERFLOW      8'hFF
 
@@ -189,6 +190,22 @@
 `define BRN_SELECT_NETWORK       0
 `define BRN_SELECT_QUEUE         1
 `define BRN_SELECT_COUNTERS      2
+
+// ---- Memory kinds and scrub clients -------------------------------------------
+`define BRN_NUM_MEM_KINDS        10
+`define BRN_MEM_INGRESS          0
+`define BRN_MEM_SHAPER           1
+`define BRN_MEM_COINC            2
+`define BRN_MEM_FEAT             3
+`define BRN_MEM_CLASSIFIER       4
+`define BRN_MEM_NETWORK          5
+`define BRN_MEM_QUEUE            6
+`define BRN_MEM_COUNTERS         7
+`define BRN_MEM_PRESCALE         8
+`define BRN_MEM_CFG              9
+`define BRN_SCRUB_ADDR_W         12
+`define BRN_ERR_COUNT_W          3
+`define BRN_SCRUB_MAX_WAIT       16
 
 // ---- SECDED codeword width for up to 247 data bits ------------------------------
 `define BRN_ECC_W(w) ((w) + 1 + (((w) <= 1) ? 2 : ((w) <= 4) ? 3 : ((w) <= 11) ? 4 : ((w) <= 26) ? 5 : ((w) <= 57) ? 6 : ((w) <= 120) ? 7 : 8))

@@ -38,7 +38,17 @@ module brn_ingress (
     input  wire                                        m_log_ready,
     output wire [                `BRN_LOG_W_ENTRY-1:0] m_log_data,
     output wire                                        log_drop_pulse,
-    output wire                                        init_done
+    output wire                                        init_done,
+    // Scrub client and error reports
+    input  wire                                        s_scrub_valid,
+    output wire                                        s_scrub_ready,
+    input  wire [               `BRN_SCRUB_ADDR_W-1:0] s_scrub_addr,
+    output wire                                        scrub_rsp_valid,
+    output wire                                        scrub_rsp_corrected,
+    output wire                                        scrub_rsp_uncorrectable,
+    output wire [                `BRN_ERR_COUNT_W-1:0] fn_corrected,
+    output wire [                `BRN_ERR_COUNT_W-1:0] fn_uncorrectable,
+    output wire [                                 1:0] param_ue
 );
 
   localparam LANES = `BRN_NUM_LANES;
@@ -92,26 +102,35 @@ module brn_ingress (
   wire                      table_ue_report;
 
   brn_ingress_table u_table (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .init_done    (init_done),
-      .rd_en        (1'b1),
-      .rd_bank      (cur_bank),
-      .rd_slot      (slot_now),
-      .rsp_valid    (table_rsp_valid),
-      .rsp_thresh   (table_thresh),
-      .rsp_rearm    (table_rearm),
-      .rsp_shift    (table_shift),
-      .rsp_gap_index(table_gap_index),
-      .rsp_hold     (table_hold),
-      .rsp_ue       (table_ue),
-      .cfg_wr_valid (cfg_wr_valid),
-      .cfg_wr_ready (cfg_wr_ready),
-      .cfg_wr_bank  (cfg_wr_bank),
-      .cfg_wr_table (cfg_wr_table),
-      .cfg_wr_addr  (cfg_wr_addr),
-      .cfg_wr_data  (cfg_wr_data),
-      .ue_report    (table_ue_report)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .init_done              (init_done),
+      .rd_en                  (1'b1),
+      .rd_bank                (cur_bank),
+      .rd_slot                (slot_now),
+      .rsp_valid              (table_rsp_valid),
+      .rsp_thresh             (table_thresh),
+      .rsp_rearm              (table_rearm),
+      .rsp_shift              (table_shift),
+      .rsp_gap_index          (table_gap_index),
+      .rsp_hold               (table_hold),
+      .rsp_ue                 (table_ue),
+      .cfg_wr_valid           (cfg_wr_valid),
+      .cfg_wr_ready           (cfg_wr_ready),
+      .cfg_wr_bank            (cfg_wr_bank),
+      .cfg_wr_table           (cfg_wr_table),
+      .cfg_wr_addr            (cfg_wr_addr),
+      .cfg_wr_data            (cfg_wr_data),
+      .s_scrub_valid          (s_scrub_valid),
+      .s_scrub_ready          (s_scrub_ready),
+      .s_scrub_addr           (s_scrub_addr),
+      .scrub_rsp_valid        (scrub_rsp_valid),
+      .scrub_rsp_corrected    (scrub_rsp_corrected),
+      .scrub_rsp_uncorrectable(scrub_rsp_uncorrectable),
+      .fn_corrected           (fn_corrected),
+      .fn_uncorrectable       (fn_uncorrectable),
+      .param_ue               (param_ue),
+      .ue_report              (table_ue_report)
   );
 
   // ---- Sample pipeline ---------------------------------------------------------

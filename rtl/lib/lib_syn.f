@@ -14,3 +14,4 @@ rtl/lib/macro/brn_clock_gate.v
 rtl/lib/brn_sync.v
 rtl/lib/brn_crc32.v
 rtl/lib/brn_tmr_reg.v
+rtl/lib/brn_table_2bank.v

@@ -5,101 +5,97 @@
 `include "brn_defs.vh"
 
 module brn_top (
-    input  wire                                     clk,
-    input  wire                                     rst_n,
-    input  wire [`BRN_NUM_LANES*`BRN_SAMPLE_W-1:0]  adc_data,
-    input  wire                                     adc_frame,
-    input  wire [              `BRN_SENSE_W-1:0]    sense_data,
-    input  wire [               `BRN_RAIL_W-1:0]    sense_rail,
-    input  wire                                     sense_strobe,
-    input  wire                                     pps,
-    output wire                                     spi_sclk,
-    output wire                                     spi_cs_n,
-    output wire                                     spi_mosi,
-    input  wire                                     spi_miso,
-    input  wire                                     s_axil_awvalid,
-    output wire                                     s_axil_awready,
-    input  wire [                          11:0]    s_axil_awaddr,
-    input  wire                                     s_axil_wvalid,
-    output wire                                     s_axil_wready,
-    input  wire [                          31:0]    s_axil_wdata,
-    input  wire [                           3:0]    s_axil_wstrb,
-    output wire                                     s_axil_bvalid,
-    input  wire                                     s_axil_bready,
-    output wire [                           1:0]    s_axil_bresp,
-    input  wire                                     s_axil_arvalid,
-    output wire                                     s_axil_arready,
-    input  wire [                          11:0]    s_axil_araddr,
-    output wire                                     s_axil_rvalid,
-    input  wire                                     s_axil_rready,
-    output wire [                          31:0]    s_axil_rdata,
-    output wire [                           1:0]    s_axil_rresp,
-    output wire                                     m_axis_tvalid,
-    input  wire                                     m_axis_tready,
-    output wire [                          31:0]    m_axis_tdata,
-    output wire                                     m_axis_tlast,
-    output wire [            `BRN_NUM_RAILS-1:0]    rail_en,
-    output wire [         `BRN_NUM_CHANNELS-1:0]    chan_en,
-    output wire                                     irq
+    input  wire                                    clk,
+    input  wire                                    rst_n,
+    input  wire [`BRN_NUM_LANES*`BRN_SAMPLE_W-1:0] adc_data,
+    input  wire                                    adc_frame,
+    input  wire [                `BRN_SENSE_W-1:0] sense_data,
+    input  wire [                 `BRN_RAIL_W-1:0] sense_rail,
+    input  wire                                    sense_strobe,
+    input  wire                                    pps,
+    output wire                                    spi_sclk,
+    output wire                                    spi_cs_n,
+    output wire                                    spi_mosi,
+    input  wire                                    spi_miso,
+    input  wire                                    s_axil_awvalid,
+    output wire                                    s_axil_awready,
+    input  wire [                            11:0] s_axil_awaddr,
+    input  wire                                    s_axil_wvalid,
+    output wire                                    s_axil_wready,
+    input  wire [                            31:0] s_axil_wdata,
+    input  wire [                             3:0] s_axil_wstrb,
+    output wire                                    s_axil_bvalid,
+    input  wire                                    s_axil_bready,
+    output wire [                             1:0] s_axil_bresp,
+    input  wire                                    s_axil_arvalid,
+    output wire                                    s_axil_arready,
+    input  wire [                            11:0] s_axil_araddr,
+    output wire                                    s_axil_rvalid,
+    input  wire                                    s_axil_rready,
+    output wire [                            31:0] s_axil_rdata,
+    output wire [                             1:0] s_axil_rresp,
+    output wire                                    m_axis_tvalid,
+    input  wire                                    m_axis_tready,
+    output wire [                            31:0] m_axis_tdata,
+    output wire                                    m_axis_tlast,
+    output wire [              `BRN_NUM_RAILS-1:0] rail_en,
+    output wire [           `BRN_NUM_CHANNELS-1:0] chan_en,
+    output wire                                    irq
 );
 
   localparam INGRESS_LATENCY = 4;
 
   // ---- System bus -------------------------------------------------------------
 
-  wire [              `BRN_TICK_W-1:0] local_tick;
-  wire [             `BRN_MTIME_W-1:0] mission_time;
-  wire                                 second_tick;
-  wire                                 cur_parity;
-  wire                                 cur_bank;
-  wire                                 processing_en;
-  wire                                 boundary_pulse;
-  wire [                          1:0] bank_usable;
-  wire [        `BRN_NUM_CHANNELS-1:0] chan_active;
-  wire                                 log_en;
-  wire [           `BRN_NUM_GATES-1:0] gate_request;
-  wire [           `BRN_NUM_GATES-1:0] gclk;
-  wire [         `BRN_NUM_SELECTS-1:0] sram_select;
-  wire [     `BRN_NUM_LOG_SOURCES-1:0] log_drop_pulse;
+  wire [`BRN_TICK_W-1:0] local_tick;
+  wire [`BRN_MTIME_W-1:0] mission_time;
+  wire second_tick;
+  wire cur_parity;
+  wire cur_bank;
+  wire processing_en;
+  wire boundary_pulse;
+  wire [1:0] bank_usable;
+  wire [`BRN_NUM_CHANNELS-1:0] chan_active;
+  wire log_en;
+  wire [`BRN_NUM_GATES-1:0] gate_request;
+  wire [`BRN_NUM_GATES-1:0] gclk;
+  wire [`BRN_NUM_SELECTS-1:0] sram_select;
+  wire [`BRN_NUM_LOG_SOURCES-1:0] log_drop_pulse;
 
-  wire                                 clk_feat = gclk[`BRN_GATE_FEAT];
-  wire                                 clk_bnn = gclk[`BRN_GATE_BNN];
-  wire                                 clk_hist = gclk[`BRN_GATE_HIST];
-  wire                                 clk_tlm = gclk[`BRN_GATE_TLM];
-  wire                                 clk_cfg = gclk[`BRN_GATE_CFG];
+  wire clk_feat = gclk[`BRN_GATE_FEAT];
+  wire clk_bnn = gclk[`BRN_GATE_BNN];
+  wire clk_hist = gclk[`BRN_GATE_HIST];
+  wire clk_tlm = gclk[`BRN_GATE_TLM];
+  wire clk_cfg = gclk[`BRN_GATE_CFG];
 
   // ---- Configuration write bus ------------------------------------------------------
 
-  wire                                 cfg_wr_valid;
-  wire                                 cfg_wr_bank;
-  wire [         `BRN_CFG_TABLE_W-1:0] cfg_wr_table;
-  wire [          `BRN_CFG_ADDR_W-1:0] cfg_wr_addr;
-  wire [          `BRN_CFG_DATA_W-1:0] cfg_wr_data;
-  wire                                 ingress_cfg_ready;
-  wire                                 shaper_cfg_ready;
-  wire                                 coinc_cfg_ready;
-  wire                                 feat_cfg_ready;
-  wire                                 bnn_cfg_ready;
-  wire                                 tlm_cfg_ready;
+  wire cfg_wr_valid;
+  wire cfg_wr_bank;
+  wire [`BRN_CFG_TABLE_W-1:0] cfg_wr_table;
+  wire [`BRN_CFG_ADDR_W-1:0] cfg_wr_addr;
+  wire [`BRN_CFG_DATA_W-1:0] cfg_wr_data;
+  wire ingress_cfg_ready;
+  wire shaper_cfg_ready;
+  wire coinc_cfg_ready;
+  wire feat_cfg_ready;
+  wire bnn_cfg_ready;
+  wire tlm_cfg_ready;
   wire                                 cfg_wr_ready = ingress_cfg_ready | shaper_cfg_ready |
       coinc_cfg_ready | feat_cfg_ready | bnn_cfg_ready | tlm_cfg_ready;
 
   // ---- Event log sources ----------------------------------------------------------
 
-  wire [     `BRN_NUM_LOG_SOURCES-1:0] log_valid;
-  wire [     `BRN_NUM_LOG_SOURCES-1:0] log_ready;
+  wire [`BRN_NUM_LOG_SOURCES-1:0] log_valid;
+  wire [`BRN_NUM_LOG_SOURCES-1:0] log_ready;
   wire [`BRN_NUM_LOG_SOURCES*`BRN_LOG_W_ENTRY-1:0] log_data;
-  wire [     `BRN_NUM_LOG_SOURCES-1:0] unit_drop_pulse;
-  wire                                 tlm_drop_pulse;
+  wire [`BRN_NUM_LOG_SOURCES-1:0] unit_drop_pulse;
+  wire tlm_drop_pulse;
 
   // The scrub unit is not built yet, so its source is idle and its ports go unread
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                                 scrub_log_ready = log_ready[`BRN_LOG_SRC_SCRUB];
-  wire                                 hist_scrub_ready;
-  wire                                 hist_scrub_rsp_valid;
-  wire [                          6:0] hist_scrub_rsp_addr;
-  wire                                 hist_scrub_rsp_corrected;
-  wire                                 hist_scrub_rsp_uncorrectable;
+  wire scrub_log_ready = log_ready[`BRN_LOG_SRC_SCRUB];
+  wire [`BRN_SCRUB_ADDR_W-1:0] hist_scrub_rsp_addr;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign log_valid[`BRN_LOG_SRC_SCRUB] = 1'b0;
@@ -108,133 +104,181 @@ module brn_top (
 
   assign log_drop_pulse = unit_drop_pulse | {{(`BRN_NUM_LOG_SOURCES - 1) {1'b0}}, tlm_drop_pulse};
 
+  // ---- Scrub clients ---------------------------------------------------------------
+
+  wire [`BRN_NUM_MEM_KINDS-1:0] scrub_req_valid;
+  wire [`BRN_NUM_MEM_KINDS-1:0] scrub_req_ready;
+  wire [`BRN_SCRUB_ADDR_W-1:0] scrub_req_addr;
+  wire [`BRN_NUM_MEM_KINDS-1:0] scrub_rsp_valid;
+  wire [`BRN_NUM_MEM_KINDS-1:0] scrub_rsp_corrected;
+  wire [`BRN_NUM_MEM_KINDS-1:0] scrub_rsp_uncorrectable;
+  wire [`BRN_NUM_MEM_KINDS*`BRN_ERR_COUNT_W-1:0] mem_fn_corrected;
+  wire [`BRN_NUM_MEM_KINDS*`BRN_ERR_COUNT_W-1:0] mem_fn_uncorrectable;
+  wire scrub_pass_pulse;
+
+  // Uncorrectable parameter words of each bank, for the reload requests of the classifier
+  wire [1:0] ingress_param_ue;
+  wire [1:0] param_ue = ingress_param_ue;
+
+  // scrub unit connection
+  // Temporary: no scrub unit on this build, so every request is idle and the answers
+  // of the clients and of the two kinds without a client yet go unread.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`BRN_NUM_MEM_KINDS-1:0] unused_scrub_req_ready = scrub_req_ready;
+  wire [`BRN_NUM_MEM_KINDS-1:0] unused_scrub_rsp_valid = scrub_rsp_valid;
+  wire [`BRN_NUM_MEM_KINDS-1:0] unused_scrub_rsp_corrected = scrub_rsp_corrected;
+  wire [`BRN_NUM_MEM_KINDS-1:0] unused_scrub_rsp_uncorrectable = scrub_rsp_uncorrectable;
+  wire [`BRN_NUM_MEM_KINDS*`BRN_ERR_COUNT_W-1:0] unused_mem_fn_corrected = mem_fn_corrected;
+  wire [`BRN_NUM_MEM_KINDS*`BRN_ERR_COUNT_W-1:0] unused_mem_fn_uncorrectable = mem_fn_uncorrectable;
+  wire [`BRN_NUM_MEM_KINDS-1:0] unused_scrub_req_valid = scrub_req_valid;
+  wire unused_scrub_pass_pulse = scrub_pass_pulse;
+  wire [1:0] unused_param_ue = param_ue;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign scrub_req_valid = {`BRN_NUM_MEM_KINDS{1'b0}};
+  assign scrub_req_addr = {`BRN_SCRUB_ADDR_W{1'b0}};
+  assign scrub_pass_pulse = 1'b0;
+  assign scrub_req_ready[`BRN_MEM_QUEUE:`BRN_MEM_SHAPER] = 6'd0;
+  assign scrub_rsp_valid[`BRN_MEM_QUEUE:`BRN_MEM_SHAPER] = 6'd0;
+  assign scrub_rsp_corrected[`BRN_MEM_QUEUE:`BRN_MEM_SHAPER] = 6'd0;
+  assign scrub_rsp_uncorrectable[`BRN_MEM_QUEUE:`BRN_MEM_SHAPER] = 6'd0;
+  assign mem_fn_corrected[`BRN_MEM_QUEUE*`BRN_ERR_COUNT_W+`BRN_ERR_COUNT_W-1:`BRN_ERR_COUNT_W] = 18'd0;
+  assign mem_fn_uncorrectable[`BRN_MEM_QUEUE*`BRN_ERR_COUNT_W+`BRN_ERR_COUNT_W-1:`BRN_ERR_COUNT_W] = 18'd0;
+  assign scrub_req_ready[`BRN_MEM_CFG:`BRN_MEM_PRESCALE] = 2'b00;
+  assign scrub_rsp_valid[`BRN_MEM_CFG:`BRN_MEM_PRESCALE] = 2'b00;
+  assign scrub_rsp_corrected[`BRN_MEM_CFG:`BRN_MEM_PRESCALE] = 2'b00;
+  assign scrub_rsp_uncorrectable[`BRN_MEM_CFG:`BRN_MEM_PRESCALE] = 2'b00;
+  assign mem_fn_corrected[`BRN_MEM_CFG*`BRN_ERR_COUNT_W+:`BRN_ERR_COUNT_W] = {`BRN_ERR_COUNT_W{1'b0}};
+  assign mem_fn_corrected[`BRN_MEM_PRESCALE*`BRN_ERR_COUNT_W+:`BRN_ERR_COUNT_W] = {`BRN_ERR_COUNT_W{1'b0}};
+  assign mem_fn_uncorrectable[`BRN_MEM_CFG*`BRN_ERR_COUNT_W+:`BRN_ERR_COUNT_W] = {`BRN_ERR_COUNT_W{1'b0}};
+  assign mem_fn_uncorrectable[`BRN_MEM_PRESCALE*`BRN_ERR_COUNT_W+:`BRN_ERR_COUNT_W] = {`BRN_ERR_COUNT_W{1'b0}};
+
   // ---- Initialization ---------------------------------------------------------------
 
-  wire                                 ingress_init_done;
-  wire                                 shaper_init_done;
-  wire                                 coinc_init_done;
-  wire                                 feat_init_done;
-  wire                                 bnn_init_done;
-  wire                                 hist_init_done;
-  wire                                 tlm_init_done;
+  wire ingress_init_done;
+  wire shaper_init_done;
+  wire coinc_init_done;
+  wire feat_init_done;
+  wire bnn_init_done;
+  wire hist_init_done;
+  wire tlm_init_done;
   wire                                 init_done = ingress_init_done & shaper_init_done &
       coinc_init_done & feat_init_done & bnn_init_done & hist_init_done & tlm_init_done;
 
   // ---- Event links ------------------------------------------------------------------
 
-  wire                                 smp_valid;
-  wire [              `BRN_LANE_W-1:0] smp_slot;
+  wire smp_valid;
+  wire [`BRN_LANE_W-1:0] smp_slot;
   wire [`BRN_NUM_LANES*(`BRN_SAMPLE_W+1)-1:0] smp_value;
-  wire [           `BRN_NUM_LANES-1:0] smp_trigger;
-  wire [               `BRN_TAG_W-1:0] smp_tag;
-  wire [           `BRN_NUM_LANES-1:0] trig_valid;
-  wire [              `BRN_LANE_W-1:0] trig_slot;
-  wire [               `BRN_TAG_W-1:0] trig_tag;
+  wire [`BRN_NUM_LANES-1:0] smp_trigger;
+  wire [`BRN_TAG_W-1:0] smp_tag;
+  wire [`BRN_NUM_LANES-1:0] trig_valid;
+  wire [`BRN_LANE_W-1:0] trig_slot;
+  wire [`BRN_TAG_W-1:0] trig_tag;
 
-  wire [           `BRN_NUM_LANES-1:0] pk_valid;
+  wire [`BRN_NUM_LANES-1:0] pk_valid;
   wire [`BRN_NUM_LANES*`BRN_CHANNEL_W-1:0] pk_channel;
-  wire [  `BRN_NUM_LANES*`BRN_TAG_W-1:0] pk_tag;
+  wire [`BRN_NUM_LANES*`BRN_TAG_W-1:0] pk_tag;
   wire [`BRN_NUM_LANES*`BRN_HEIGHT_W-1:0] pk_height;
-  wire [           `BRN_NUM_LANES-1:0] pk_pileup;
-  wire [           `BRN_NUM_LANES-1:0] pk_settle;
+  wire [`BRN_NUM_LANES-1:0] pk_pileup;
+  wire [`BRN_NUM_LANES-1:0] pk_settle;
 
-  wire                                 evt_valid;
-  wire                                 evt_ready;
-  wire [             `BRN_EVENT_W-1:0] evt_data;
-  wire                                 coinc_fate_valid;
-  wire                                 coinc_fate_ready;
-  wire [              `BRN_FATE_W-1:0] coinc_fate_data;
-  wire                                 created_valid;
-  wire                                 created_parity;
-  wire                                 created_deadtime;
-  wire [                          1:0] holds_parity;
+  wire evt_valid;
+  wire evt_ready;
+  wire [`BRN_EVENT_W-1:0] evt_data;
+  wire coinc_fate_valid;
+  wire coinc_fate_ready;
+  wire [`BRN_FATE_W-1:0] coinc_fate_data;
+  wire created_valid;
+  wire created_parity;
+  wire created_deadtime;
+  wire [1:0] holds_parity;
 
-  wire                                 feat_valid;
-  wire                                 feat_ready;
-  wire [         `BRN_FEAT_LINK_W-1:0] feat_data;
-  wire [                          1:0] feat_table_ue;
-  wire                                 feat_busy;
+  wire feat_valid;
+  wire feat_ready;
+  wire [`BRN_FEAT_LINK_W-1:0] feat_data;
+  wire [1:0] feat_table_ue;
+  wire feat_busy;
 
-  wire                                 bnn_fate_valid;
-  wire                                 bnn_fate_ready;
-  wire [              `BRN_FATE_W-1:0] bnn_fate_data;
-  wire                                 cls_valid;
-  wire                                 cls_ready;
-  wire [          `BRN_CLS_LINK_W-1:0] cls_data;
-  wire                                 classifier_paused;
-  wire                                 weight_ue_pulse;
-  wire                                 bnn_busy;
+  wire bnn_fate_valid;
+  wire bnn_fate_ready;
+  wire [`BRN_FATE_W-1:0] bnn_fate_data;
+  wire cls_valid;
+  wire cls_ready;
+  wire [`BRN_CLS_LINK_W-1:0] cls_data;
+  wire classifier_paused;
+  wire weight_ue_pulse;
+  wire bnn_busy;
 
   // ---- Histogram and telemetry links ---------------------------------------------
 
-  wire [                          1:0] half_free;
-  wire                                 half_closed_valid;
-  wire                                 half_closed_parity;
-  wire                                 half_valid;
-  wire                                 half_ready;
-  wire                                 half_parity;
-  wire                                 half_flush;
-  wire                                 cnt_valid;
-  wire                                 cnt_ready;
-  wire [           `BRN_COUNTER_W-1:0] cnt_data;
-  wire                                 cnt_last;
-  wire [        `BRN_NUM_COUNTERS-1:0] cnt_invalid;
-  wire                                 hist_busy;
-  wire                                 hdr_parity;
-  wire [     `BRN_PERIOD_RECORD_W-1:0] hdr_record;
-  wire [        `BRN_NUM_CHANNELS-1:0] hdr_chan_mask;
-  wire                                 hist_sent;
-  wire                                 tlm_busy;
+  wire [1:0] half_free;
+  wire half_closed_valid;
+  wire half_closed_parity;
+  wire half_valid;
+  wire half_ready;
+  wire half_parity;
+  wire half_flush;
+  wire cnt_valid;
+  wire cnt_ready;
+  wire [`BRN_COUNTER_W-1:0] cnt_data;
+  wire cnt_last;
+  wire [`BRN_NUM_COUNTERS-1:0] cnt_invalid;
+  wire hist_busy;
+  wire hdr_parity;
+  wire [`BRN_PERIOD_RECORD_W-1:0] hdr_record;
+  wire [`BRN_NUM_CHANNELS-1:0] hdr_chan_mask;
+  wire hist_sent;
+  wire tlm_busy;
 
   // ---- Configuration links ---------------------------------------------------------
 
-  wire                                 rec_wr_valid;
-  wire                                 rec_wr_bank;
-  wire [            `BRN_SOURCE_W-1:0] rec_wr_source;
-  wire [           `BRN_VERSION_W-1:0] rec_wr_version;
-  wire                                 rec_wr_intact;
-  wire                                 rec_wr_bad;
-  wire                                 activate_valid;
-  wire                                 activate_ready;
-  wire                                 activate_bank;
-  wire                                 activate_safe;
-  wire                                 swap_set_valid;
-  wire                                 swap_clear_valid;
-  wire                                 reboot_req;
-  wire                                 cfg_busy;
-  wire                                 cfg_gate_busy;
-  wire [                          9:0] boot_status;
-  wire                                 boot_done_pulse;
-  wire [                          3:0] spi_div;
-  wire [                         15:0] flash_timeout;
-  wire                                 reload_req_valid;
-  wire                                 reload_req_ready;
-  wire                                 reload_req_bank;
-  wire [                          4:0] reload_req_region;
-  wire                                 reload_done_valid;
-  wire                                 reload_done_ok;
+  wire rec_wr_valid;
+  wire rec_wr_bank;
+  wire [`BRN_SOURCE_W-1:0] rec_wr_source;
+  wire [`BRN_VERSION_W-1:0] rec_wr_version;
+  wire rec_wr_intact;
+  wire rec_wr_bad;
+  wire activate_valid;
+  wire activate_ready;
+  wire activate_bank;
+  wire activate_safe;
+  wire swap_set_valid;
+  wire swap_clear_valid;
+  wire reboot_req;
+  wire cfg_busy;
+  wire cfg_gate_busy;
+  wire [9:0] boot_status;
+  wire boot_done_pulse;
+  wire [3:0] spi_div;
+  wire [15:0] flash_timeout;
+  wire reload_req_valid;
+  wire reload_req_ready;
+  wire reload_req_bank;
+  wire [4:0] reload_req_region;
+  wire reload_done_valid;
+  wire reload_done_ok;
 
   // ---- Latch-up supervisor links -----------------------------------------------------
 
-  wire [           `BRN_NUM_RAILS-1:0] rail_en_req;
-  wire [        `BRN_NUM_CHANNELS-1:0] chan_en_req;
-  wire [                         47:0] rail_delta;
-  wire [                         47:0] rail_on_step;
-  wire [                         63:0] rail_chmask;
-  wire [                        191:0] chan_step;
-  wire [                         11:0] rail_tol;
-  wire [                          6:0] rail_holdoff_ms;
-  wire [                         11:0] rail_settle;
-  wire [                         11:0] rail_mask_time;
-  wire [                          7:0] rail_window;
-  wire [                          3:0] rail_base_shift;
-  wire                                 cmd_clear_valid;
-  wire                                 cmd_notice_valid;
-  wire [              `BRN_RAIL_W-1:0] cmd_rail;
-  wire [             `BRN_SENSE_W-1:0] cmd_value;
-  wire [        `BRN_NUM_CHANNELS-1:0] latchup_mask;
-  wire [                         31:0] rail_status;
-  wire                                 rail_dead_pulse;
+  wire [`BRN_NUM_RAILS-1:0] rail_en_req;
+  wire [`BRN_NUM_CHANNELS-1:0] chan_en_req;
+  wire [47:0] rail_delta;
+  wire [47:0] rail_on_step;
+  wire [63:0] rail_chmask;
+  wire [191:0] chan_step;
+  wire [11:0] rail_tol;
+  wire [6:0] rail_holdoff_ms;
+  wire [11:0] rail_settle;
+  wire [11:0] rail_mask_time;
+  wire [7:0] rail_window;
+  wire [3:0] rail_base_shift;
+  wire cmd_clear_valid;
+  wire cmd_notice_valid;
+  wire [`BRN_RAIL_W-1:0] cmd_rail;
+  wire [`BRN_SENSE_W-1:0] cmd_value;
+  wire [`BRN_NUM_CHANNELS-1:0] latchup_mask;
+  wire [31:0] rail_status;
+  wire rail_dead_pulse;
 
   // ---- Clock-gate requests ------------------------------------------------------------
 
@@ -348,34 +392,43 @@ module brn_top (
   assign unit_drop_pulse[`BRN_LOG_SRC_SYS] = 1'b0;
 
   brn_ingress u_ingress (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .adc_data      (adc_data),
-      .adc_frame     (adc_frame),
-      .local_tick    (local_tick),
-      .cur_parity    (cur_parity),
-      .cur_bank      (cur_bank),
-      .processing_en (processing_en),
-      .chan_active   (chan_active),
-      .cfg_wr_valid  (cfg_wr_valid),
-      .cfg_wr_ready  (ingress_cfg_ready),
-      .cfg_wr_bank   (cfg_wr_bank),
-      .cfg_wr_table  (cfg_wr_table),
-      .cfg_wr_addr   (cfg_wr_addr),
-      .cfg_wr_data   (cfg_wr_data),
-      .smp_valid     (smp_valid),
-      .smp_slot      (smp_slot),
-      .smp_value     (smp_value),
-      .smp_trigger   (smp_trigger),
-      .smp_tag       (smp_tag),
-      .trig_valid    (trig_valid),
-      .trig_slot     (trig_slot),
-      .trig_tag      (trig_tag),
-      .m_log_valid   (log_valid[`BRN_LOG_SRC_INGRESS]),
-      .m_log_ready   (log_ready[`BRN_LOG_SRC_INGRESS]),
-      .m_log_data    (log_data[`BRN_LOG_SRC_INGRESS*`BRN_LOG_W_ENTRY+:`BRN_LOG_W_ENTRY]),
+      .clk(clk),
+      .rst_n(rst_n),
+      .adc_data(adc_data),
+      .adc_frame(adc_frame),
+      .local_tick(local_tick),
+      .cur_parity(cur_parity),
+      .cur_bank(cur_bank),
+      .processing_en(processing_en),
+      .chan_active(chan_active),
+      .cfg_wr_valid(cfg_wr_valid),
+      .cfg_wr_ready(ingress_cfg_ready),
+      .cfg_wr_bank(cfg_wr_bank),
+      .cfg_wr_table(cfg_wr_table),
+      .cfg_wr_addr(cfg_wr_addr),
+      .cfg_wr_data(cfg_wr_data),
+      .smp_valid(smp_valid),
+      .smp_slot(smp_slot),
+      .smp_value(smp_value),
+      .smp_trigger(smp_trigger),
+      .smp_tag(smp_tag),
+      .trig_valid(trig_valid),
+      .trig_slot(trig_slot),
+      .trig_tag(trig_tag),
+      .m_log_valid(log_valid[`BRN_LOG_SRC_INGRESS]),
+      .m_log_ready(log_ready[`BRN_LOG_SRC_INGRESS]),
+      .m_log_data(log_data[`BRN_LOG_SRC_INGRESS*`BRN_LOG_W_ENTRY+:`BRN_LOG_W_ENTRY]),
       .log_drop_pulse(unit_drop_pulse[`BRN_LOG_SRC_INGRESS]),
-      .init_done     (ingress_init_done)
+      .init_done(ingress_init_done),
+      .s_scrub_valid(scrub_req_valid[`BRN_MEM_INGRESS]),
+      .s_scrub_ready(scrub_req_ready[`BRN_MEM_INGRESS]),
+      .s_scrub_addr(scrub_req_addr),
+      .scrub_rsp_valid(scrub_rsp_valid[`BRN_MEM_INGRESS]),
+      .scrub_rsp_corrected(scrub_rsp_corrected[`BRN_MEM_INGRESS]),
+      .scrub_rsp_uncorrectable(scrub_rsp_uncorrectable[`BRN_MEM_INGRESS]),
+      .fn_corrected(mem_fn_corrected[`BRN_MEM_INGRESS*`BRN_ERR_COUNT_W+:`BRN_ERR_COUNT_W]),
+      .fn_uncorrectable(mem_fn_uncorrectable[`BRN_MEM_INGRESS*`BRN_ERR_COUNT_W+:`BRN_ERR_COUNT_W]),
+      .param_ue(ingress_param_ue)
   );
 
   brn_shaper u_shaper (
@@ -504,50 +557,52 @@ module brn_top (
   );
 
   brn_hist u_hist (
-      .clk                    (clk_hist),
-      .rst_n                  (rst_n),
-      .init_done              (hist_init_done),
-      .busy                   (hist_busy),
-      .boundary_pulse         (boundary_pulse),
-      .cur_parity             (cur_parity),
-      .trig_valid             (trig_valid),
-      .trig_slot              (trig_slot),
-      .trig_tag               (trig_tag),
-      .created_valid          (created_valid),
-      .created_parity         (created_parity),
-      .created_deadtime       (created_deadtime),
-      .holds_parity           (holds_parity),
-      .s_coinc_fate_valid     (coinc_fate_valid),
-      .s_coinc_fate_ready     (coinc_fate_ready),
-      .s_coinc_fate_data      (coinc_fate_data),
-      .s_bnn_fate_valid       (bnn_fate_valid),
-      .s_bnn_fate_ready       (bnn_fate_ready),
-      .s_bnn_fate_data        (bnn_fate_data),
-      .classifier_paused      (classifier_paused),
-      .half_free              (half_free),
-      .half_closed_valid      (half_closed_valid),
-      .half_closed_parity     (half_closed_parity),
-      .m_half_valid           (half_valid),
-      .m_half_ready           (half_ready),
-      .m_half_parity          (half_parity),
-      .m_half_flush           (half_flush),
-      .m_cnt_valid            (cnt_valid),
-      .m_cnt_ready            (cnt_ready),
-      .m_cnt_data             (cnt_data),
-      .m_cnt_last             (cnt_last),
-      .m_cnt_invalid          (cnt_invalid),
-      .s_scrub_valid          (1'b0),
-      .s_scrub_ready          (hist_scrub_ready),
-      .s_scrub_addr           (7'd0),
-      .scrub_rsp_valid        (hist_scrub_rsp_valid),
-      .scrub_rsp_addr         (hist_scrub_rsp_addr),
-      .scrub_rsp_corrected    (hist_scrub_rsp_corrected),
-      .scrub_rsp_uncorrectable(hist_scrub_rsp_uncorrectable),
-      .m_log_valid            (log_valid[`BRN_LOG_SRC_HIST]),
-      .m_log_ready            (log_ready[`BRN_LOG_SRC_HIST]),
-      .m_log_data             (log_data[`BRN_LOG_SRC_HIST*`BRN_LOG_W_ENTRY+:`BRN_LOG_W_ENTRY]),
-      .log_drop_pulse         (unit_drop_pulse[`BRN_LOG_SRC_HIST]),
-      .sram_select            (sram_select[`BRN_SELECT_COUNTERS])
+      .clk(clk_hist),
+      .rst_n(rst_n),
+      .init_done(hist_init_done),
+      .busy(hist_busy),
+      .boundary_pulse(boundary_pulse),
+      .cur_parity(cur_parity),
+      .trig_valid(trig_valid),
+      .trig_slot(trig_slot),
+      .trig_tag(trig_tag),
+      .created_valid(created_valid),
+      .created_parity(created_parity),
+      .created_deadtime(created_deadtime),
+      .holds_parity(holds_parity),
+      .s_coinc_fate_valid(coinc_fate_valid),
+      .s_coinc_fate_ready(coinc_fate_ready),
+      .s_coinc_fate_data(coinc_fate_data),
+      .s_bnn_fate_valid(bnn_fate_valid),
+      .s_bnn_fate_ready(bnn_fate_ready),
+      .s_bnn_fate_data(bnn_fate_data),
+      .classifier_paused(classifier_paused),
+      .half_free(half_free),
+      .half_closed_valid(half_closed_valid),
+      .half_closed_parity(half_closed_parity),
+      .m_half_valid(half_valid),
+      .m_half_ready(half_ready),
+      .m_half_parity(half_parity),
+      .m_half_flush(half_flush),
+      .m_cnt_valid(cnt_valid),
+      .m_cnt_ready(cnt_ready),
+      .m_cnt_data(cnt_data),
+      .m_cnt_last(cnt_last),
+      .m_cnt_invalid(cnt_invalid),
+      .s_scrub_valid(scrub_req_valid[`BRN_MEM_COUNTERS]),
+      .s_scrub_ready(scrub_req_ready[`BRN_MEM_COUNTERS]),
+      .s_scrub_addr(scrub_req_addr),
+      .scrub_rsp_valid(scrub_rsp_valid[`BRN_MEM_COUNTERS]),
+      .scrub_rsp_addr(hist_scrub_rsp_addr),
+      .scrub_rsp_corrected(scrub_rsp_corrected[`BRN_MEM_COUNTERS]),
+      .scrub_rsp_uncorrectable(scrub_rsp_uncorrectable[`BRN_MEM_COUNTERS]),
+      .fn_corrected(mem_fn_corrected[`BRN_MEM_COUNTERS*`BRN_ERR_COUNT_W+:`BRN_ERR_COUNT_W]),
+      .fn_uncorrectable(mem_fn_uncorrectable[`BRN_MEM_COUNTERS*`BRN_ERR_COUNT_W+:`BRN_ERR_COUNT_W]),
+      .m_log_valid(log_valid[`BRN_LOG_SRC_HIST]),
+      .m_log_ready(log_ready[`BRN_LOG_SRC_HIST]),
+      .m_log_data(log_data[`BRN_LOG_SRC_HIST*`BRN_LOG_W_ENTRY+:`BRN_LOG_W_ENTRY]),
+      .log_drop_pulse(unit_drop_pulse[`BRN_LOG_SRC_HIST]),
+      .sram_select(sram_select[`BRN_SELECT_COUNTERS])
   );
 
   brn_tlm u_tlm (

@@ -140,7 +140,7 @@ class Env {
   Link coinc;
   Link bnn;
   bool scrub_valid = false;
-  uint8_t scrub_addr = 0;
+  uint16_t scrub_addr = 0;
   bool paused = false;
   int withheld = 0;  // fates kept back to force a close time-out
 
@@ -153,6 +153,16 @@ class Env {
   uint64_t log_drops = 0;
   uint64_t scrub_responses = 0;
   uint64_t scrub_errors = 0;
+  struct ScrubEvent {
+    uint64_t tick;
+    int addr;
+    int corrected;
+    int uncorrectable;
+  };
+  std::vector<ScrubEvent> scrub_taken_log;
+  std::vector<ScrubEvent> scrub_rsp_log;
+  uint64_t fn_corrected = 0;
+  uint64_t fn_uncorrectable = 0;
 
   // Pipeline observation
   uint64_t forward_write = 0;
@@ -411,7 +421,7 @@ class Env {
   void drive_scrub() {
     if (!scrub_valid && chance(knobs.scrub_rate)) {
       scrub_valid = true;
-      scrub_addr = static_cast<uint8_t>(below(128));
+      scrub_addr = static_cast<uint16_t>(below(128));
     }
     dut->s_scrub_valid = scrub_valid;
     dut->s_scrub_addr = scrub_addr;
@@ -483,11 +493,19 @@ class Env {
       bnn.queue.pop_front();
       bnn.presented = false;
     }
-    if (scrub_taken) scrub_valid = false;
+    if (scrub_taken) {
+      scrub_valid = false;
+      scrub_taken_log.push_back({now, scrub_addr, 0, 0});
+    }
     if (dut->scrub_rsp_valid) {
       ++scrub_responses;
       if (dut->scrub_rsp_corrected || dut->scrub_rsp_uncorrectable) ++scrub_errors;
+      scrub_rsp_log.push_back({now, dut->scrub_rsp_addr, dut->scrub_rsp_corrected, dut->scrub_rsp_uncorrectable});
+    } else if (dut->scrub_rsp_corrected || dut->scrub_rsp_uncorrectable) {
+      FAIL_CHECK("scrub flag without a response at tick " << now);
     }
+    fn_corrected += dut->fn_corrected;
+    fn_uncorrectable += dut->fn_uncorrectable;
     if (dut->half_closed_valid) closes.push_back({dut->half_closed_parity, now});
     if (dut->log_drop_pulse) ++log_drops;
 
@@ -637,7 +655,7 @@ TEST_CASE(forwarding_same_word) {
   for (int index = 0; index < 8000; ++index) {
     if (!env.scrub_valid && index % 3 == 0) {
       env.scrub_valid = true;
-      env.scrub_addr = static_cast<uint8_t>(env.cur_parity << 6 | kDeadtime);
+      env.scrub_addr = static_cast<uint16_t>(env.cur_parity << 6 | kDeadtime);
     }
     env.step();
   }
@@ -793,7 +811,7 @@ TEST_CASE(uncorrectable_counter) {
 
   // A scrub finds one word, then traffic resumes without touching the pile-up counter
   env.scrub_valid = true;
-  env.scrub_addr = static_cast<uint8_t>(half << 6 | scrubbed);
+  env.scrub_addr = static_cast<uint16_t>(half << 6 | scrubbed);
   env.knobs.single_fate = kAmbiguous;
   env.knobs.deadtime_share = 0.0;
   env.stimulus = true;
@@ -947,3 +965,138 @@ TEST_CASE(fsm_recover) {
 }
 
 int main(int argc, char** argv) { return brn::run(argc, argv); }
+
+// One copy of a created or retired count flipped during traffic: the vote hides it, the
+// copy is repaired on the next edge and every half closes on time without a flush.
+TEST_CASE(count_copy_upset) {
+  Env env;
+  env.knobs.single_rate = 0.2;
+  env.knobs.event_rate = 0.15;
+  env.knobs.period_len = 6000;
+  env.knobs.half_ready_rate = 0.5;
+  env.knobs.cnt_ready_rate = 0.5;
+  start_periods(env);
+  env.run(2000);
+
+  auto* root = env.root;
+  using Copy = uint32_t*;
+  const Copy copies[] = {
+      &root->brn_hist__DOT__u_close__DOT__g_count__BRA__0__KET____DOT__u_created__DOT__copy_a_reg,
+      &root->brn_hist__DOT__u_close__DOT__g_count__BRA__0__KET____DOT__u_created__DOT__copy_b_reg,
+      &root->brn_hist__DOT__u_close__DOT__g_count__BRA__0__KET____DOT__u_created__DOT__copy_c_reg,
+      &root->brn_hist__DOT__u_close__DOT__g_count__BRA__1__KET____DOT__u_created__DOT__copy_a_reg,
+      &root->brn_hist__DOT__u_close__DOT__g_count__BRA__1__KET____DOT__u_created__DOT__copy_b_reg,
+      &root->brn_hist__DOT__u_close__DOT__g_count__BRA__1__KET____DOT__u_created__DOT__copy_c_reg,
+      &root->brn_hist__DOT__u_close__DOT__g_count__BRA__0__KET____DOT__u_retired__DOT__copy_a_reg,
+      &root->brn_hist__DOT__u_close__DOT__g_count__BRA__0__KET____DOT__u_retired__DOT__copy_b_reg,
+      &root->brn_hist__DOT__u_close__DOT__g_count__BRA__0__KET____DOT__u_retired__DOT__copy_c_reg,
+      &root->brn_hist__DOT__u_close__DOT__g_count__BRA__1__KET____DOT__u_retired__DOT__copy_a_reg,
+      &root->brn_hist__DOT__u_close__DOT__g_count__BRA__1__KET____DOT__u_retired__DOT__copy_b_reg,
+      &root->brn_hist__DOT__u_close__DOT__g_count__BRA__1__KET____DOT__u_retired__DOT__copy_c_reg,
+  };
+
+  // Each copy in turn, a different bit each time, some in the low bits that move
+  int flipped = 0;
+  for (int round = 0; round < 2; ++round) {
+    for (int index = 0; index < 12; ++index) {
+      const int bit = (round == 0) ? (3 + index) : (20 + index % 12);
+      Copy copy = copies[index];
+      const uint32_t before = *copy;
+      *copy ^= 1u << bit;
+      ++flipped;
+      CHECK(*copy != before);
+      env.step();
+      const int group = index / 3;
+      CHECK_EQ(*copies[3 * group], *copies[3 * group + 1]);
+      CHECK_EQ(*copies[3 * group + 1], *copies[3 * group + 2]);
+      env.run(100 + env.below(900));
+    }
+  }
+  CHECK_EQ(flipped, 24);
+  env.run(4000);
+  env.drain(1000000);
+  CHECK_GE(env.cur_period, 4);
+  env.compare_packets();
+  for (const Packet& packet : env.packets) CHECK(!packet.flush);
+  CHECK_EQ(env.logs.size(), 0u);
+}
+
+// Every word through the scrub client, addresses past the last word, planted errors,
+// and the functional error counts of increments.
+TEST_CASE(scrub_client) {
+  Env env;
+  env.knobs.single_rate = 0.1;
+  env.knobs.event_rate = 0.05;
+  env.knobs.period_len = 1000000;
+  start_periods(env);
+  env.run(1000);
+
+  env.stimulus = false;
+  brn::Watchdog quiet(20000);
+  while (!env.upstream_idle() || env.dut->busy) {
+    env.step();
+    quiet.tick();
+  }
+  const int half = env.cur_parity;
+  const int period = env.cur_period;
+  const int single = kVeto;
+  const int double_word = kPileup;
+  const int other_half_single = 7;
+  env.memory_word(half << 6 | single) ^= 1ull << 5;
+  env.memory_word(half << 6 | double_word) ^= (1ull << 2) | (1ull << 30);
+  env.memory_word((1 - half) << 6 | other_half_single) ^= 1ull << 38;
+  env.periods[period].expect[double_word] = 0;
+  env.periods[period].invalid = 1ull << double_word;
+
+  std::vector<int> addresses;
+  for (int addr = 0; addr < 128; ++addr) addresses.push_back(addr);
+  addresses.push_back(128);
+  addresses.push_back(0x5A5);
+  addresses.push_back(4095);
+  for (int addr : addresses) {
+    env.scrub_valid = true;
+    env.scrub_addr = static_cast<uint16_t>(addr);
+    brn::Watchdog wait(40);
+    while (env.scrub_valid) {
+      env.step();
+      wait.tick();
+    }
+  }
+  env.run(4);
+  REQUIRE(env.scrub_taken_log.size() == addresses.size());
+  REQUIRE(env.scrub_rsp_log.size() == addresses.size());
+  for (std::size_t index = 0; index < addresses.size(); ++index) {
+    const auto& taken = env.scrub_taken_log[index];
+    const auto& response = env.scrub_rsp_log[index];
+    CHECK_EQ(response.tick, taken.tick + 2);
+    CHECK_EQ(response.addr, addresses[index]);
+    const int addr = addresses[index];
+    const int expect_corrected = (addr == (half << 6 | single)) || (addr == ((1 - half) << 6 | other_half_single));
+    const int expect_ue = addr == (half << 6 | double_word);
+    CHECK_EQ(response.corrected, expect_corrected);
+    CHECK_EQ(response.uncorrectable, expect_ue);
+  }
+  CHECK_EQ(env.fn_corrected, 0u);
+  CHECK_EQ(env.fn_uncorrectable, 0u);
+
+  // Functional accesses: one single and one double error found by increments
+  const int single_fn = kSingles0 + 2;
+  const int double_fn = kSingles0 + 11;
+  env.memory_word(half << 6 | single_fn) ^= 1ull << 9;
+  env.memory_word(half << 6 | double_fn) ^= (1ull << 1) | (1ull << 4);
+  env.periods[period].expect[double_fn] = 0;
+  env.periods[period].invalid |= 1ull << double_fn;
+  // Both are incremented by singles; the double-error counter restarts from them
+  env.knobs.single_rate = 0.3;
+  env.stimulus = true;
+  env.run(3000);
+  env.drain();
+  env.compare_packets();
+  CHECK_EQ(env.fn_corrected, 1u);
+  CHECK_EQ(env.fn_uncorrectable, 1u);
+  std::vector<uint32_t> expected_logs = {kLogCounterUe << 24 | uint32_t(half << 6 | double_word),
+                                         kLogCounterUe << 24 | uint32_t(half << 6 | double_fn)};
+  CHECK_EQ(env.logs.size(), expected_logs.size());
+  for (std::size_t index = 0; index < env.logs.size() && index < expected_logs.size(); ++index)
+    CHECK_EQ(env.logs[index], expected_logs[index]);
+}

@@ -12,6 +12,7 @@
 #include <random>
 #include <sstream>
 #include <string>
+#include <type_traits>
 #include <vector>
 
 #include "Vbrn_ingress.h"
@@ -97,6 +98,20 @@ class Bench {
   uint64_t compared = 0;
   uint64_t triggers = 0;
   uint64_t mismatches = 0;
+  // Scrub client, driven by the tests
+  struct ScrubRecord {
+    uint64_t tick;
+    uint32_t addr;
+    int corrected;
+    int uncorrectable;
+  };
+  bool scrub_valid = false;
+  uint32_t scrub_addr = 0;
+  std::vector<ScrubRecord> scrub_taken;
+  std::vector<ScrubRecord> scrub_responses;
+  uint64_t fn_corrected = 0;
+  uint64_t fn_uncorrectable = 0;
+  int param_ue_pulses[2] = {0, 0};
   std::function<void(const CfgWrite&)> on_write_taken;
   std::function<void(const Output& got)> on_output;
   std::function<void(const PortTick& in, int slot)> on_port;
@@ -162,6 +177,8 @@ class Bench {
     }
     const bool log_ready = std::uniform_real_distribution<double>(0, 1)(rng_) < log_ready_rate;
     dut_->m_log_ready = log_ready;
+    dut_->s_scrub_valid = scrub_valid;
+    dut_->s_scrub_addr = scrub_addr;
 
     dut_->clk = 0;
     dut_->eval();
@@ -171,6 +188,9 @@ class Bench {
       if (dut_->m_log_valid && log_ready) log_entries.push_back(dut_->m_log_data);
       if (dut_->log_drop_pulse) ++log_drops;
       check_outputs();
+      observe_scrub();
+    } else {
+      CHECK(!dut_->s_scrub_ready);
     }
     const bool write_taken = write_valid && dut_->cfg_wr_ready;
     // A write for another table is not taken here; the unit that owns it takes it
@@ -211,6 +231,22 @@ class Bench {
   }
 
  private:
+  void observe_scrub() {
+    if (scrub_valid && dut_->s_scrub_ready) {
+      scrub_taken.push_back({ticks_, scrub_addr, 0, 0});
+      scrub_valid = false;
+    }
+    if (dut_->scrub_rsp_valid) {
+      scrub_responses.push_back({ticks_, 0, dut_->scrub_rsp_corrected, dut_->scrub_rsp_uncorrectable});
+    } else if (dut_->scrub_rsp_corrected || dut_->scrub_rsp_uncorrectable) {
+      FAIL_CHECK("scrub flag without a response at tick " << ticks_);
+    }
+    fn_corrected += dut_->fn_corrected;
+    fn_uncorrectable += dut_->fn_uncorrectable;
+    for (int bank = 0; bank < 2; ++bank)
+      if ((dut_->param_ue >> bank) & 1) ++param_ue_pulses[bank];
+  }
+
   void check_outputs() {
     const bool valid = dut_->smp_valid;
     if (since_reset_ < uint64_t(kLatency)) {
@@ -543,7 +579,7 @@ TEST_CASE(table_word_uncorrectable) {
 
   // Channel 6 is lane 1 slot 2; its THRESH word lives at {bank 0, slot 2}
   bench.log_ready_rate = 0.0;
-  bench.root().brn_ingress__DOT__u_table__DOT__g_mem__BRA__1__KET____DOT__u_limit_ram__DOT__u_ram__DOT__mem[2] ^= 0x11u;
+  bench.root().brn_ingress__DOT__u_table__DOT__u_limits__DOT__g_mem__BRA__1__KET____DOT__u_ram__DOT__u_ram__DOT__mem[2] ^= 0x11u;
   bench.model().mark_ue(0, 12);
   int lane1_slot2 = 0;
   bench.on_output = [&](const Output& got) {
@@ -554,7 +590,7 @@ TEST_CASE(table_word_uncorrectable) {
   CHECK_EQ(bench.dut().m_log_data, kTableUeEntry);
 
   // A second bad word while the first entry waits is dropped and counted
-  bench.root().brn_ingress__DOT__u_table__DOT__g_mem__BRA__3__KET____DOT__u_timing_ram__DOT__u_ram__DOT__mem[1] ^= 0x6u;
+  bench.root().brn_ingress__DOT__u_table__DOT__u_timing__DOT__g_mem__BRA__3__KET____DOT__u_ram__DOT__u_ram__DOT__mem[1] ^= 0x6u;
   bench.model().mark_ue(0, 27);
   bench.run(400);
   CHECK_EQ(bench.log_drops, 1);
@@ -571,6 +607,12 @@ TEST_CASE(table_word_uncorrectable) {
   CHECK_EQ(bench.log_entries.size(), size_t(1));
   if (!bench.log_entries.empty()) CHECK_EQ(bench.log_entries[0], kTableUeEntry);
   CHECK_GT(lane1_slot2, 0);
+
+  // Each bad word asked once for a reload of bank 0 and counted once
+  CHECK_EQ(bench.param_ue_pulses[0], 2);
+  CHECK_EQ(bench.param_ue_pulses[1], 0);
+  CHECK_EQ(bench.fn_uncorrectable, uint64_t(2));
+  CHECK_EQ(bench.fn_corrected, uint64_t(0));
 }
 
 // ---- Reset in mid-traffic -----------------------------------------------------------------------------------
@@ -617,6 +659,171 @@ TEST_CASE(reset_mid_traffic) {
   bench.run(4000);
   finish(bench);
   CHECK_GT(bench.triggers, triggers_before);
+}
+
+// ---- Scrub client -----------------------------------------------------------------------------------------
+
+namespace {
+
+// Memory word behind flat scrub address a: limits of lane a/8 below 32, timing words above
+template <typename Visit>
+void visit_word(Bench& bench, int addr, Visit visit) {
+  auto& root = bench.root();
+  const int word = addr & 7;
+  switch (addr >> 3) {
+    case 0: visit(root.brn_ingress__DOT__u_table__DOT__u_limits__DOT__g_mem__BRA__0__KET____DOT__u_ram__DOT__u_ram__DOT__mem[word]); break;
+    case 1: visit(root.brn_ingress__DOT__u_table__DOT__u_limits__DOT__g_mem__BRA__1__KET____DOT__u_ram__DOT__u_ram__DOT__mem[word]); break;
+    case 2: visit(root.brn_ingress__DOT__u_table__DOT__u_limits__DOT__g_mem__BRA__2__KET____DOT__u_ram__DOT__u_ram__DOT__mem[word]); break;
+    case 3: visit(root.brn_ingress__DOT__u_table__DOT__u_limits__DOT__g_mem__BRA__3__KET____DOT__u_ram__DOT__u_ram__DOT__mem[word]); break;
+    case 4: visit(root.brn_ingress__DOT__u_table__DOT__u_timing__DOT__g_mem__BRA__0__KET____DOT__u_ram__DOT__u_ram__DOT__mem[word]); break;
+    case 5: visit(root.brn_ingress__DOT__u_table__DOT__u_timing__DOT__g_mem__BRA__1__KET____DOT__u_ram__DOT__u_ram__DOT__mem[word]); break;
+    case 6: visit(root.brn_ingress__DOT__u_table__DOT__u_timing__DOT__g_mem__BRA__2__KET____DOT__u_ram__DOT__u_ram__DOT__mem[word]); break;
+    default: visit(root.brn_ingress__DOT__u_table__DOT__u_timing__DOT__g_mem__BRA__3__KET____DOT__u_ram__DOT__u_ram__DOT__mem[word]); break;
+  }
+}
+
+uint64_t word_value(Bench& bench, int addr) {
+  uint64_t value = 0;
+  visit_word(bench, addr, [&](auto& word) { value = word; });
+  return value;
+}
+
+void flip_bits(Bench& bench, int addr, uint64_t mask) {
+  visit_word(bench, addr, [&](auto& word) { word ^= static_cast<std::remove_reference_t<decltype(word)>>(mask); });
+}
+
+// Flat address of a channel word: limits (word 0) or timing (word 1) of {bank, slot}
+int flat_address(int bank, int channel, int word) { return 32 * word + 8 * (channel / 4) + 4 * bank + channel % 4; }
+
+void scrub_one(Bench& bench, uint32_t addr) {
+  bench.scrub_valid = true;
+  bench.scrub_addr = addr;
+  int waited = 0;
+  while (bench.scrub_valid) {
+    bench.step();
+    REQUIRE(++waited < 100);
+  }
+}
+
+}  // namespace
+
+// Every address read by the scrub during traffic, with single and double errors, the
+// write-back, and a configuration write between the scrub read and its write-back.
+TEST_CASE(scrub_client) {
+  Bench bench;
+  start(bench);
+  random_sources(bench, 60000, 0.03);
+  random_table(bench, 0);
+  random_table(bench, 1);
+  bench.finish_writes();
+  bench.port.processing = true;
+  bench.port.active = 0xffff;
+  bench.run(2000);
+
+  // Bank 0 is in force. A single error in a word read by traffic, one in bank 1, and a
+  // double error in bank 1, which only the scrub reads.
+  const int read_single = flat_address(0, 1, 1);
+  const int idle_single = flat_address(1, 10, 0);
+  const int idle_double = flat_address(1, 15, 1);
+  const uint64_t clean_read = word_value(bench, read_single);
+  const uint64_t clean_idle = word_value(bench, idle_single);
+  flip_bits(bench, read_single, uint64_t(1) << 9);
+  flip_bits(bench, idle_single, uint64_t(1) << 30);
+  flip_bits(bench, idle_double, 0x81);
+  bench.model().mark_ue(1, 2 * 15 + 1);
+  bench.run(50);
+  CHECK_EQ(bench.fn_corrected, uint64_t(1));
+
+  std::vector<uint32_t> addresses;
+  for (uint32_t addr = 0; addr < 64; ++addr) addresses.push_back(addr);
+  addresses.push_back(64);
+  addresses.push_back(100);
+  addresses.push_back(4095);
+  auto& rng = bench.rng();
+  for (uint32_t addr : addresses) {
+    // Writes to the other tables and to bank 1 words that hold no planted error
+    if (rng() % 3 == 0) bench.queue_write({1, 0, 2 * int(rng() % 8), limit_word(60, 10)});
+    if (rng() % 4 == 0) bench.queue_write({0, 5, int(rng() % 64), uint32_t(rng())});
+    scrub_one(bench, addr);
+    bench.run(int(rng() % 4));
+  }
+  bench.finish_writes();
+  bench.run(10);
+
+  REQUIRE(bench.scrub_taken.size() == addresses.size());
+  REQUIRE(bench.scrub_responses.size() == addresses.size());
+  for (size_t index = 0; index < addresses.size(); ++index) {
+    const auto& taken = bench.scrub_taken[index];
+    const auto& response = bench.scrub_responses[index];
+    const int addr = int(addresses[index]);
+    CHECK_EQ(response.tick, taken.tick + 2);
+    CHECK_EQ(response.corrected, int(addr == read_single || addr == idle_single));
+    CHECK_EQ(response.uncorrectable, int(addr == idle_double));
+  }
+  CHECK_EQ(word_value(bench, read_single), clean_read);
+  CHECK_EQ(word_value(bench, idle_single), clean_idle);
+  CHECK_EQ(bench.fn_corrected, uint64_t(1));
+  CHECK_EQ(bench.fn_uncorrectable, uint64_t(0));
+  CHECK_EQ(bench.param_ue_pulses[0], 0);
+  CHECK_EQ(bench.param_ue_pulses[1], 1);
+
+  // A configuration write in the tick after the scrub read wins over the write-back
+  const int target = flat_address(1, 5, 0);
+  bench.queue_write({1, 0, 2 * 5, limit_word(111, 22)});
+  bench.finish_writes();
+  bench.run(3);
+  const uint64_t newer = word_value(bench, target);
+  bench.queue_write({1, 0, 2 * 5, limit_word(333, 44)});
+  bench.finish_writes();
+  bench.run(3);
+  flip_bits(bench, target, uint64_t(1) << 4);
+  bench.scrub_valid = true;
+  bench.scrub_addr = uint32_t(target);
+  while (bench.scrub_valid) bench.step();
+  bench.queue_write({1, 0, 2 * 5, limit_word(111, 22)});
+  bench.step();
+  CHECK(!bench.writes_pending());
+  bench.run(6);
+  CHECK(bench.scrub_responses.back().corrected == 1);
+  CHECK_EQ(word_value(bench, target), newer);
+  finish(bench);
+}
+
+// Configuration writes on every tick: a waiting scrub access gets the port within
+// BRN_SCRUB_MAX_WAIT ticks, and the held write is taken afterwards.
+TEST_CASE(scrub_starvation) {
+  Bench bench;
+  start(bench);
+  random_sources(bench, 20000, 0.03);
+  random_table(bench, 0);
+  bench.finish_writes();
+  bench.port.processing = true;
+  bench.port.active = 0xffff;
+  bench.run(500);
+
+  // Every write goes to the memory of the scrubbed word
+  for (int round = 0; round < 6; ++round) {
+    const int channel = 4 * round % 16 + round / 4;
+    const int addr = flat_address(1, channel, 0);
+    for (int index = 0; index < 60; ++index)
+      bench.queue_write({1, 0, 2 * (4 * (channel / 4) + index % 4), limit_word(50 + index, 5)});
+    bench.step();
+    bench.scrub_valid = true;
+    bench.scrub_addr = uint32_t(addr);
+    const uint64_t asked = bench.ticks();
+    int waited = 0;
+    while (bench.scrub_valid) {
+      bench.step();
+      REQUIRE(++waited < 40);
+    }
+    CHECK(bench.writes_pending());
+    CHECK_LE(bench.scrub_taken.back().tick - asked, uint64_t(16));
+    CHECK_GE(bench.scrub_taken.back().tick - asked, uint64_t(16));
+    bench.finish_writes();
+    bench.run(10);
+  }
+  CHECK_EQ(bench.scrub_responses.size(), size_t(6));
+  finish(bench);
 }
 
 int main(int argc, char** argv) { return brn::run(argc, argv); }

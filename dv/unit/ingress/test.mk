@@ -13,11 +13,12 @@ INGRESS_SOURCES  := $(INGRESS_TB)/tb_ingress.cpp $(INGRESS_TB)/ingress_model.h d
 INGRESS_BIN      := $(INGRESS_BUILD)/tb_ingress
 INGRESS_RUNFLAGS := +verilator+rand+reset+2 +verilator+seed+1
 
-# Public signal access is needed for the upset injection cases
+# Public signal access is needed for the upset injection cases. Flattening keeps every
+# table memory reachable from the root, whatever the instance count.
 $(INGRESS_BIN): $(INGRESS_LISTS) $(INGRESS_RTL) $(INGRESS_CHECKERS) $(INGRESS_SOURCES)
 	@mkdir -p $(INGRESS_BUILD)
 	$(or $(VERILATOR),verilator) $(VERILATE_BUILD) --cc --exe --quiet --assert --x-assign unique \
-	  --x-initial unique --public-flat-rw -CFLAGS -O2 -CFLAGS -I$(abspath dv/common) \
+	  --x-initial unique --public-flat-rw --flatten -CFLAGS -O2 -CFLAGS -I$(abspath dv/common) \
 	  -CFLAGS -I$(abspath $(INGRESS_TB)) --top-module brn_ingress --Mdir $(INGRESS_BUILD)/obj \
 	  -o $(abspath $(INGRESS_BIN)) +incdir+$(RTL_ROOT)/include $(INGRESS_RTL) $(INGRESS_CHECKERS) \
 	  $(abspath $(INGRESS_TB)/tb_ingress.cpp)
