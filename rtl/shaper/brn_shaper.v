@@ -32,7 +32,18 @@ module brn_shaper (
     input  wire                                        m_log_ready,
     output wire [                `BRN_LOG_W_ENTRY-1:0] m_log_data,
     output wire                                        log_drop_pulse,
-    output wire                                        init_done
+    output wire                                        init_done,
+    // Scrub client, error reports and the heal request
+    input  wire                                        s_scrub_valid,
+    output wire                                        s_scrub_ready,
+    input  wire [               `BRN_SCRUB_ADDR_W-1:0] s_scrub_addr,
+    output wire                                        scrub_rsp_valid,
+    output wire                                        scrub_rsp_corrected,
+    output wire                                        scrub_rsp_uncorrectable,
+    output wire [                `BRN_ERR_COUNT_W-1:0] fn_corrected,
+    output wire [                `BRN_ERR_COUNT_W-1:0] fn_uncorrectable,
+    output wire [                                 1:0] param_ue,
+    input  wire                                        scrub_pass_pulse
 );
 
   localparam LANES = `BRN_NUM_LANES;
@@ -52,9 +63,42 @@ module brn_shaper (
   wire             write = cfg_wr_valid && table_hit && (cfg_wr_addr < TABLE_ENTRIES);
   wire [LANES-1:0] lane_init;
   wire [LANES-1:0] lane_ue_report;
+  wire [LANES-1:0] lane_wr_ready;
 
-  assign cfg_wr_ready = table_hit && init_done;
+  assign cfg_wr_ready = table_hit && init_done && (&lane_wr_ready);
   assign init_done    = &lane_init;
+
+  // ---- Scrub and error reports of the lanes --------------------------------------------
+
+  localparam COUNT_W = `BRN_ERR_COUNT_W;
+
+  wire [        LANES-1:0] lane_scrub_ready;
+  wire [        LANES-1:0] lane_scrub_rsp_valid;
+  wire [        LANES-1:0] lane_scrub_corrected;
+  wire [        LANES-1:0] lane_scrub_ue;
+  wire [LANES*COUNT_W-1:0] lane_fn_corrected;
+  wire [LANES*COUNT_W-1:0] lane_fn_ue;
+  wire [      2*LANES-1:0] lane_param_ue;
+
+  function [COUNT_W-1:0] saturated_total;
+    input [LANES*COUNT_W-1:0] counts;
+    reg [COUNT_W+1:0] total;
+    integer index;
+    begin
+      total = {(COUNT_W + 2) {1'b0}};
+      for (index = 0; index < LANES; index = index + 1)
+      total = total + {2'b00, counts[index*COUNT_W+:COUNT_W]};
+      saturated_total = (total > {2'b00, {COUNT_W{1'b1}}}) ? {COUNT_W{1'b1}} : total[COUNT_W-1:0];
+    end
+  endfunction
+
+  assign s_scrub_ready = |lane_scrub_ready;
+  assign scrub_rsp_valid = |lane_scrub_rsp_valid;
+  assign scrub_rsp_corrected = |lane_scrub_corrected;
+  assign scrub_rsp_uncorrectable = |lane_scrub_ue;
+  assign fn_corrected = saturated_total(lane_fn_corrected);
+  assign fn_uncorrectable = saturated_total(lane_fn_ue);
+  assign param_ue = lane_param_ue[1:0] | lane_param_ue[3:2] | lane_param_ue[5:4] | lane_param_ue[7:6];
 
   // ---- Lanes -------------------------------------------------------------------------
 
@@ -65,26 +109,39 @@ module brn_shaper (
 
       wire [1:0] result_slot;
 
-      brn_shaper_lane u_lane (
-          .clk       (clk),
-          .rst_n     (rst_n),
-          .init_done (lane_init[lane]),
-          .in_valid  (smp_valid),
-          .in_slot   (smp_slot),
-          .in_value  (smp_value[lane*VALUE_W+:VALUE_W]),
-          .in_trigger(smp_trigger[lane]),
-          .in_tag    (smp_tag),
-          .wr_valid  (write && (cfg_wr_addr[3:2] == LANE_ID)),
-          .wr_bank   (cfg_wr_bank),
-          .wr_word   (cfg_wr_addr[1:0]),
-          .wr_data   (cfg_wr_data),
-          .ue_report (lane_ue_report[lane]),
-          .pk_valid  (pk_valid[lane]),
-          .pk_slot   (result_slot),
-          .pk_tag    (pk_tag[lane*TAG_W+:TAG_W]),
-          .pk_height (pk_height[lane*HEIGHT_W+:HEIGHT_W]),
-          .pk_pileup (pk_pileup[lane]),
-          .pk_settle (pk_settle[lane])
+      brn_shaper_lane #(
+          .LANE(lane)
+      ) u_lane (
+          .clk                    (clk),
+          .rst_n                  (rst_n),
+          .init_done              (lane_init[lane]),
+          .in_valid               (smp_valid),
+          .in_slot                (smp_slot),
+          .in_value               (smp_value[lane*VALUE_W+:VALUE_W]),
+          .in_trigger             (smp_trigger[lane]),
+          .in_tag                 (smp_tag),
+          .wr_valid               (write && (cfg_wr_addr[3:2] == LANE_ID)),
+          .wr_bank                (cfg_wr_bank),
+          .wr_word                (cfg_wr_addr[1:0]),
+          .wr_data                (cfg_wr_data),
+          .wr_ready               (lane_wr_ready[lane]),
+          .ue_report              (lane_ue_report[lane]),
+          .s_scrub_valid          (s_scrub_valid),
+          .s_scrub_ready          (lane_scrub_ready[lane]),
+          .s_scrub_addr           (s_scrub_addr),
+          .scrub_rsp_valid        (lane_scrub_rsp_valid[lane]),
+          .scrub_rsp_corrected    (lane_scrub_corrected[lane]),
+          .scrub_rsp_uncorrectable(lane_scrub_ue[lane]),
+          .fn_corrected           (lane_fn_corrected[lane*COUNT_W+:COUNT_W]),
+          .fn_uncorrectable       (lane_fn_ue[lane*COUNT_W+:COUNT_W]),
+          .param_ue               (lane_param_ue[2*lane+:2]),
+          .scrub_pass_pulse       (scrub_pass_pulse),
+          .pk_valid               (pk_valid[lane]),
+          .pk_slot                (result_slot),
+          .pk_tag                 (pk_tag[lane*TAG_W+:TAG_W]),
+          .pk_height              (pk_height[lane*HEIGHT_W+:HEIGHT_W]),
+          .pk_pileup              (pk_pileup[lane]),
+          .pk_settle              (pk_settle[lane])
       );
 
       assign pk_channel[lane*CHANNEL_W+:CHANNEL_W] = {LANE_ID, result_slot};

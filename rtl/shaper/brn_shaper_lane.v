@@ -4,29 +4,43 @@
 
 `include "brn_defs.vh"
 
-module brn_shaper_lane (
-    input  wire                     clk,
-    input  wire                     rst_n,
-    output wire                     init_done,
+module brn_shaper_lane #(
+    parameter LANE = 0
+) (
+    input  wire                         clk,
+    input  wire                         rst_n,
+    output wire                         init_done,
     // Samples of this lane
-    input  wire                     in_valid,
-    input  wire [              1:0] in_slot,
-    input  wire [             14:0] in_value,
-    input  wire                     in_trigger,
-    input  wire [   `BRN_TAG_W-1:0] in_tag,
+    input  wire                         in_valid,
+    input  wire [                  1:0] in_slot,
+    input  wire [                 14:0] in_value,
+    input  wire                         in_trigger,
+    input  wire [       `BRN_TAG_W-1:0] in_tag,
     // Table writes of this lane
-    input  wire                     wr_valid,
-    input  wire                     wr_bank,
-    input  wire [              1:0] wr_word,
-    input  wire [             31:0] wr_data,
-    output wire                     ue_report,
+    input  wire                         wr_valid,
+    input  wire                         wr_bank,
+    input  wire [                  1:0] wr_word,
+    input  wire [                 31:0] wr_data,
+    output wire                         wr_ready,
+    output wire                         ue_report,
+    // Scrub client of this lane, error reports and the heal request
+    input  wire                         s_scrub_valid,
+    output wire                         s_scrub_ready,
+    input  wire [`BRN_SCRUB_ADDR_W-1:0] s_scrub_addr,
+    output wire                         scrub_rsp_valid,
+    output wire                         scrub_rsp_corrected,
+    output wire                         scrub_rsp_uncorrectable,
+    output wire [ `BRN_ERR_COUNT_W-1:0] fn_corrected,
+    output wire [ `BRN_ERR_COUNT_W-1:0] fn_uncorrectable,
+    output wire [                  1:0] param_ue,
+    input  wire                         scrub_pass_pulse,
     // Results
-    output wire                     pk_valid,
-    output wire [              1:0] pk_slot,
-    output wire [   `BRN_TAG_W-1:0] pk_tag,
-    output wire [`BRN_HEIGHT_W-1:0] pk_height,
-    output wire                     pk_pileup,
-    output wire                     pk_settle
+    output wire                         pk_valid,
+    output wire [                  1:0] pk_slot,
+    output wire [       `BRN_TAG_W-1:0] pk_tag,
+    output wire [    `BRN_HEIGHT_W-1:0] pk_height,
+    output wire                         pk_pileup,
+    output wire                         pk_settle
 );
 
   localparam TAG_W = `BRN_TAG_W;
@@ -54,25 +68,37 @@ module brn_shaper_lane (
   wire [ 5:0] table_shift;
   wire        table_ue;
 
-  brn_shaper_table u_table (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .init_done     (table_init),
-      .rd_en         (in_valid),
-      .rd_bank       (in_tag[`BRN_TAG_BANK]),
-      .rsp_valid     (table_rsp_valid),
-      .rsp_rise      (table_rise),
-      .rsp_flat      (table_flat),
-      .rsp_pileup_pre(table_pileup_pre),
-      .rsp_pz        (table_pz),
-      .rsp_gain      (table_gain),
-      .rsp_shift     (table_shift),
-      .rsp_ue        (table_ue),
-      .wr_valid      (wr_valid),
-      .wr_bank       (wr_bank),
-      .wr_word       (wr_word),
-      .wr_data       (wr_data),
-      .ue_report     (ue_report)
+  brn_shaper_table #(
+      .LANE(LANE)
+  ) u_table (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .init_done              (table_init),
+      .rd_en                  (in_valid),
+      .rd_bank                (in_tag[`BRN_TAG_BANK]),
+      .rsp_valid              (table_rsp_valid),
+      .rsp_rise               (table_rise),
+      .rsp_flat               (table_flat),
+      .rsp_pileup_pre         (table_pileup_pre),
+      .rsp_pz                 (table_pz),
+      .rsp_gain               (table_gain),
+      .rsp_shift              (table_shift),
+      .rsp_ue                 (table_ue),
+      .wr_valid               (wr_valid),
+      .wr_bank                (wr_bank),
+      .wr_word                (wr_word),
+      .wr_data                (wr_data),
+      .wr_ready               (wr_ready),
+      .s_scrub_valid          (s_scrub_valid),
+      .s_scrub_ready          (s_scrub_ready),
+      .s_scrub_addr           (s_scrub_addr),
+      .scrub_rsp_valid        (scrub_rsp_valid),
+      .scrub_rsp_corrected    (scrub_rsp_corrected),
+      .scrub_rsp_uncorrectable(scrub_rsp_uncorrectable),
+      .fn_corrected           (fn_corrected),
+      .fn_uncorrectable       (fn_uncorrectable),
+      .param_ue               (param_ue),
+      .ue_report              (ue_report)
   );
 
   assign init_done = table_init && filter_init;
@@ -173,7 +199,6 @@ module brn_shaper_lane (
   wire [23:0] pz = s3_ue_reg ? lane_pz_reg : s3_pz_reg;
   wire [15:0] gain = s3_ue_reg ? lane_gain_reg : s3_gain_reg;
   wire [5:0] shift = s3_ue_reg ? lane_shift_reg : s3_shift_reg;
-  wire restart_here = s3_run_reg && (pending_reg[s3_slot_reg] || change);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -213,6 +238,54 @@ module brn_shaper_lane (
   wire [5:0] flat = (flat_raw < FLAT_MIN) ? FLAT_MIN : (flat_raw > FLAT_MAX) ? FLAT_MAX : flat_raw;
   wire [6:0] span = rise + {1'b0, flat};
   wire [7:0] pileup_len = (pileup_pre > {1'b0, span}) ? pileup_pre : {1'b0, span};
+
+  // ---- Self-heal ---------------------------------------------------------------------
+
+  // A scrub pass start asks every channel to restart its filter once, which clears an
+  // error that an upset in the unprotected filter stages left in the running sums. The
+  // restart waits for a sample without a trigger more than l + 1 samples after the
+  // channel's last trigger, so no capture is open, and is forced at the 256th sample.
+  localparam [7:0] COUNT_MAX = 8'd255;
+
+  reg [CHANNELS-1:0] heal_pending_reg;
+  reg [CHANNELS-1:0] heal_pending_next;
+  reg [7:0] heal_age_reg[0:CHANNELS-1];
+  reg [7:0] quiet_reg[0:CHANNELS-1];
+  wire [7:0] heal_age = heal_age_reg[s3_slot_reg];
+  wire [7:0] quiet = quiet_reg[s3_slot_reg];
+  wire heal_quiet = !s3_trigger_reg && (quiet > {1'b0, span});
+  wire heal_forced = (heal_age == COUNT_MAX);
+  wire heal_here = s3_run_reg && heal_pending_reg[s3_slot_reg] && (heal_quiet || heal_forced);
+
+  always @* begin
+    heal_pending_next = heal_pending_reg;
+    if (heal_here) heal_pending_next[s3_slot_reg] = 1'b0;
+    if (scrub_pass_pulse) heal_pending_next = {CHANNELS{1'b1}};
+  end
+
+  integer channel;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      heal_pending_reg <= {CHANNELS{1'b0}};
+      for (channel = 0; channel < CHANNELS; channel = channel + 1) begin
+        heal_age_reg[channel] <= 8'd0;
+        quiet_reg[channel]    <= COUNT_MAX;
+      end
+    end else begin
+      heal_pending_reg <= heal_pending_next;
+      if (scrub_pass_pulse) begin
+        for (channel = 0; channel < CHANNELS; channel = channel + 1) heal_age_reg[channel] <= 8'd0;
+      end else if (s3_run_reg && heal_pending_reg[s3_slot_reg] && !heal_forced) begin
+        heal_age_reg[s3_slot_reg] <= heal_age + 8'd1;
+      end
+      if (s3_run_reg) begin
+        if (s3_trigger_reg) quiet_reg[s3_slot_reg] <= 8'd0;
+        else if (quiet != COUNT_MAX) quiet_reg[s3_slot_reg] <= quiet + 8'd1;
+      end
+    end
+  end
+
+  wire restart_here = s3_run_reg && (pending_reg[s3_slot_reg] || change || heal_here);
 
   // ---- Filter ------------------------------------------------------------------------
 

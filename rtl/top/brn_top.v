@@ -118,7 +118,8 @@ module brn_top (
 
   // Uncorrectable parameter words of each bank, for the reload requests of the classifier
   wire [1:0] ingress_param_ue;
-  wire [1:0] param_ue = ingress_param_ue;
+  wire [1:0] shaper_param_ue;
+  wire [1:0] param_ue = ingress_param_ue | shaper_param_ue;
 
   // scrub unit connection
   // Temporary: no scrub unit on this build, so every request is idle and the answers
@@ -131,18 +132,17 @@ module brn_top (
   wire [`BRN_NUM_MEM_KINDS*`BRN_ERR_COUNT_W-1:0] unused_mem_fn_corrected = mem_fn_corrected;
   wire [`BRN_NUM_MEM_KINDS*`BRN_ERR_COUNT_W-1:0] unused_mem_fn_uncorrectable = mem_fn_uncorrectable;
   wire [`BRN_NUM_MEM_KINDS-1:0] unused_scrub_req_valid = scrub_req_valid;
-  wire unused_scrub_pass_pulse = scrub_pass_pulse;
   wire [1:0] unused_param_ue = param_ue;
   /* verilator lint_on UNUSEDSIGNAL */
   assign scrub_req_valid = {`BRN_NUM_MEM_KINDS{1'b0}};
   assign scrub_req_addr = {`BRN_SCRUB_ADDR_W{1'b0}};
   assign scrub_pass_pulse = 1'b0;
-  assign scrub_req_ready[`BRN_MEM_QUEUE:`BRN_MEM_SHAPER] = 6'd0;
-  assign scrub_rsp_valid[`BRN_MEM_QUEUE:`BRN_MEM_SHAPER] = 6'd0;
-  assign scrub_rsp_corrected[`BRN_MEM_QUEUE:`BRN_MEM_SHAPER] = 6'd0;
-  assign scrub_rsp_uncorrectable[`BRN_MEM_QUEUE:`BRN_MEM_SHAPER] = 6'd0;
-  assign mem_fn_corrected[`BRN_MEM_QUEUE*`BRN_ERR_COUNT_W+`BRN_ERR_COUNT_W-1:`BRN_ERR_COUNT_W] = 18'd0;
-  assign mem_fn_uncorrectable[`BRN_MEM_QUEUE*`BRN_ERR_COUNT_W+`BRN_ERR_COUNT_W-1:`BRN_ERR_COUNT_W] = 18'd0;
+  assign scrub_req_ready[`BRN_MEM_QUEUE:`BRN_MEM_COINC] = 5'd0;
+  assign scrub_rsp_valid[`BRN_MEM_QUEUE:`BRN_MEM_COINC] = 5'd0;
+  assign scrub_rsp_corrected[`BRN_MEM_QUEUE:`BRN_MEM_COINC] = 5'd0;
+  assign scrub_rsp_uncorrectable[`BRN_MEM_QUEUE:`BRN_MEM_COINC] = 5'd0;
+  assign mem_fn_corrected[`BRN_MEM_QUEUE*`BRN_ERR_COUNT_W+`BRN_ERR_COUNT_W-1:`BRN_MEM_COINC*`BRN_ERR_COUNT_W] = 15'd0;
+  assign mem_fn_uncorrectable[`BRN_MEM_QUEUE*`BRN_ERR_COUNT_W+`BRN_ERR_COUNT_W-1:`BRN_MEM_COINC*`BRN_ERR_COUNT_W] = 15'd0;
   assign scrub_req_ready[`BRN_MEM_CFG:`BRN_MEM_PRESCALE] = 2'b00;
   assign scrub_rsp_valid[`BRN_MEM_CFG:`BRN_MEM_PRESCALE] = 2'b00;
   assign scrub_rsp_corrected[`BRN_MEM_CFG:`BRN_MEM_PRESCALE] = 2'b00;
@@ -432,30 +432,40 @@ module brn_top (
   );
 
   brn_shaper u_shaper (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .smp_valid     (smp_valid),
-      .smp_slot      (smp_slot),
-      .smp_value     (smp_value),
-      .smp_trigger   (smp_trigger),
-      .smp_tag       (smp_tag),
-      .cfg_wr_valid  (cfg_wr_valid),
-      .cfg_wr_ready  (shaper_cfg_ready),
-      .cfg_wr_bank   (cfg_wr_bank),
-      .cfg_wr_table  (cfg_wr_table),
-      .cfg_wr_addr   (cfg_wr_addr),
-      .cfg_wr_data   (cfg_wr_data),
-      .pk_valid      (pk_valid),
-      .pk_channel    (pk_channel),
-      .pk_tag        (pk_tag),
-      .pk_height     (pk_height),
-      .pk_pileup     (pk_pileup),
-      .pk_settle     (pk_settle),
-      .m_log_valid   (log_valid[`BRN_LOG_SRC_SHAPER]),
-      .m_log_ready   (log_ready[`BRN_LOG_SRC_SHAPER]),
-      .m_log_data    (log_data[`BRN_LOG_SRC_SHAPER*`BRN_LOG_W_ENTRY+:`BRN_LOG_W_ENTRY]),
+      .clk(clk),
+      .rst_n(rst_n),
+      .smp_valid(smp_valid),
+      .smp_slot(smp_slot),
+      .smp_value(smp_value),
+      .smp_trigger(smp_trigger),
+      .smp_tag(smp_tag),
+      .cfg_wr_valid(cfg_wr_valid),
+      .cfg_wr_ready(shaper_cfg_ready),
+      .cfg_wr_bank(cfg_wr_bank),
+      .cfg_wr_table(cfg_wr_table),
+      .cfg_wr_addr(cfg_wr_addr),
+      .cfg_wr_data(cfg_wr_data),
+      .pk_valid(pk_valid),
+      .pk_channel(pk_channel),
+      .pk_tag(pk_tag),
+      .pk_height(pk_height),
+      .pk_pileup(pk_pileup),
+      .pk_settle(pk_settle),
+      .m_log_valid(log_valid[`BRN_LOG_SRC_SHAPER]),
+      .m_log_ready(log_ready[`BRN_LOG_SRC_SHAPER]),
+      .m_log_data(log_data[`BRN_LOG_SRC_SHAPER*`BRN_LOG_W_ENTRY+:`BRN_LOG_W_ENTRY]),
       .log_drop_pulse(unit_drop_pulse[`BRN_LOG_SRC_SHAPER]),
-      .init_done     (shaper_init_done)
+      .init_done(shaper_init_done),
+      .s_scrub_valid(scrub_req_valid[`BRN_MEM_SHAPER]),
+      .s_scrub_ready(scrub_req_ready[`BRN_MEM_SHAPER]),
+      .s_scrub_addr(scrub_req_addr),
+      .scrub_rsp_valid(scrub_rsp_valid[`BRN_MEM_SHAPER]),
+      .scrub_rsp_corrected(scrub_rsp_corrected[`BRN_MEM_SHAPER]),
+      .scrub_rsp_uncorrectable(scrub_rsp_uncorrectable[`BRN_MEM_SHAPER]),
+      .fn_corrected(mem_fn_corrected[`BRN_MEM_SHAPER*`BRN_ERR_COUNT_W+:`BRN_ERR_COUNT_W]),
+      .fn_uncorrectable(mem_fn_uncorrectable[`BRN_MEM_SHAPER*`BRN_ERR_COUNT_W+:`BRN_ERR_COUNT_W]),
+      .param_ue(shaper_param_ue),
+      .scrub_pass_pulse(scrub_pass_pulse)
   );
 
   brn_coinc #(

@@ -143,6 +143,22 @@ class Bench {
   int log_drops = 0;
   double log_ready_rate = 1.0;
   bool table_ue[kLanes] = {false, false, false, false};
+
+  // Scrub client and heal requests, driven by the tests
+  struct ScrubRecord {
+    uint64_t tick;
+    uint32_t addr;
+    int corrected;
+    int uncorrectable;
+  };
+  bool scrub_valid = false;
+  uint32_t scrub_addr = 0;
+  std::vector<ScrubRecord> scrub_taken;
+  std::vector<ScrubRecord> scrub_responses;
+  uint64_t fn_corrected = 0;
+  uint64_t fn_uncorrectable = 0;
+  int param_ue_pulses[2] = {0, 0};
+  std::set<uint64_t> heal_ticks;
   std::function<bool(int lane, int slot)> force_restart;
   std::function<void(int lane, int slot, int64_t index, int value, bool trigger, uint64_t tag)>
       on_sample;
@@ -210,6 +226,9 @@ class Bench {
     }
     const bool log_ready = std::uniform_real_distribution<double>(0, 1)(rng_) < log_ready_rate;
     dut_->m_log_ready = log_ready;
+    dut_->s_scrub_valid = scrub_valid;
+    dut_->s_scrub_addr = scrub_addr;
+    dut_->scrub_pass_pulse = run_reset && heal_ticks.count(ticks_) != 0;
 
     dut_->clk = 0;
     dut_->eval();
@@ -236,6 +255,23 @@ class Bench {
     if (dut_->m_log_valid && log_ready) log_entries.push_back(dut_->m_log_data);
     if (dut_->log_drop_pulse) ++log_drops;
     const bool write_taken = write_valid && dut_->cfg_wr_ready;
+    if (run_reset) {
+      if (scrub_valid && dut_->s_scrub_ready) {
+        scrub_taken.push_back({ticks_, scrub_addr, 0, 0});
+        scrub_valid = false;
+      }
+      if (dut_->scrub_rsp_valid)
+        scrub_responses.push_back({ticks_, 0, dut_->scrub_rsp_corrected, dut_->scrub_rsp_uncorrectable});
+      else if (dut_->scrub_rsp_corrected || dut_->scrub_rsp_uncorrectable)
+        FAIL_CHECK("scrub flag without a response at tick " << ticks_);
+      fn_corrected += dut_->fn_corrected;
+      fn_uncorrectable += dut_->fn_uncorrectable;
+      for (int bank = 0; bank < 2; ++bank)
+        if ((dut_->param_ue >> bank) & 1) ++param_ue_pulses[bank];
+    }
+
+    // A pass start reaches the restart decision of samples that arrived two ticks earlier
+    if (run_reset && heal_ticks.count(ticks_ + 2) != 0) model_.heal_request();
 
     // ---- Model of this tick ----
     if (run_reset && in.valid) {

@@ -140,13 +140,25 @@ class Model {
       change = !settings.same_shape(lane.in_force);
       lane.in_force = settings;
     }
-    const bool restart = lane.pending[slot] || change || force_restart;
-    if (change) lane.pending.fill(true);
-    lane.pending[slot] = false;
-
     Channel& channel = lane.channels[slot];
     const int k = settings.k();
     const int l = settings.l();
+
+    // Self-heal: one restart per scrub pass, on a quiet sample or at the 256th
+    bool heal = false;
+    if (channel.heal_pending) {
+      ++channel.heal_samples;
+      if ((!trigger && channel.quiet > l) || channel.heal_samples == 256) {
+        heal = true;
+        channel.heal_pending = false;
+      }
+    }
+    channel.quiet = trigger ? 0 : std::min(channel.quiet + 1, 255);
+    if (heal) ++heals;
+
+    const bool restart = lane.pending[slot] || change || force_restart || heal;
+    if (change) lane.pending.fill(true);
+    lane.pending[slot] = false;
 
     if (restart) {
       if (channel.open) {
@@ -205,6 +217,17 @@ class Model {
     }
   }
 
+  // A scrub pass starts: every channel restarts once, as the shaper details say
+  void heal_request() {
+    for (auto& lane : lanes_)
+      for (auto& channel : lane.channels) {
+        channel.heal_pending = true;
+        channel.heal_samples = 0;
+      }
+  }
+
+  uint64_t heals = 0;
+
   // Samples of a channel since the current filter start.
   int64_t age(int lane, int slot) const { return lanes_[lane].channels[slot].age; }
   int64_t count(int lane, int slot) const { return lanes_[lane].channels[slot].count; }
@@ -225,6 +248,9 @@ class Model {
     uint64_t tag = 0;
     int64_t gain = 0;
     int shift = 0;
+    bool heal_pending = false;
+    int heal_samples = 0;
+    int quiet = 255;
   };
 
   struct Lane {

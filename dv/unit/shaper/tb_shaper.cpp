@@ -859,7 +859,7 @@ TEST_CASE(table_word_uncorrectable) {
   stream.run(4 * 500);
 
   // Corrupt the PZ word of lane 2 in the bank in force; reads from the next tick see it
-  SHAPER_LANE(bench.root(), 2, u_table__DOT__u_pz_ram__DOT__u_ram__DOT__mem)[0] ^= 0x5u;
+  SHAPER_LANE(bench.root(), 2, u_table__DOT__u_table__DOT__g_mem__BRA__1__KET____DOT__u_ram__DOT__u_ram__DOT__mem)[0] ^= 0x5u;
   bench.table_ue[2] = true;
   const uint64_t planted = bench.ticks();
   stream.run(4 * 600);
@@ -891,7 +891,175 @@ TEST_CASE(table_word_uncorrectable) {
   REQUIRE(bench.log_entries.size() == 1);
   CHECK_EQ(bench.log_entries[0], kTableUeEntry);
   CHECK_EQ(bench.log_drops, 0);
+  CHECK_EQ(bench.param_ue_pulses[0], 1);
+  CHECK_EQ(bench.param_ue_pulses[1], 0);
+  CHECK_EQ(bench.fn_uncorrectable, uint64_t(1));
   bench.compare("settings word upset");
+  check_all_triggers_answered(bench);
+}
+
+// ---- Scrub client -----------------------------------------------------------------
+
+// Every address of the four lanes and past them, a single error in a word read by the
+// samples, and a single and a double error in the bank not in force.
+TEST_CASE(scrub_client) {
+  Bench bench;
+  start(bench);
+  auto& rng = bench.rng();
+  Stream stream(bench);
+  Words words[kLanes];
+  for (int lane = 0; lane < kLanes; ++lane) {
+    int64_t gain;
+    int shift;
+    const int64_t pz = pz_for_tau(30.0);
+    norm_for(10, pz, 2.0, gain, shift);
+    words[lane] = make_words(10, 5, 0, pz, gain, shift);
+  }
+  program(bench, stream, 0, words);
+  program(bench, stream, 1, words);
+  for (int lane = 0; lane < kLanes; ++lane)
+    for (int channel = 0; channel < kChannels; ++channel) {
+      ChannelSource& src = stream.source[lane][channel];
+      src.tau = 30.0;
+      fill_pulses(rng, src, src.index + 5, src.index + 4000, 60.0, 0.0, 0.0);
+    }
+  stream.run(4 * 200);
+
+  // Flat address 8 l + 2 w + b: word w of bank b in lane l
+  auto& top = bench.root();
+  auto& read_word = SHAPER_LANE(top, 0, u_table__DOT__u_table__DOT__g_mem__BRA__2__KET____DOT__u_ram__DOT__u_ram__DOT__mem)[0];
+  auto& idle_word = SHAPER_LANE(top, 1, u_table__DOT__u_table__DOT__g_mem__BRA__1__KET____DOT__u_ram__DOT__u_ram__DOT__mem)[1];
+  auto& bad_word = SHAPER_LANE(top, 3, u_table__DOT__u_table__DOT__g_mem__BRA__0__KET____DOT__u_ram__DOT__u_ram__DOT__mem)[1];
+  const int read_addr = 8 * 0 + 2 * 2 + 0;
+  const int idle_addr = 8 * 1 + 2 * 1 + 1;
+  const int bad_addr = 8 * 3 + 2 * 0 + 1;
+  const auto clean_read = read_word;
+  const auto clean_idle = idle_word;
+  read_word ^= 1u << 3;
+  idle_word ^= 1u << 12;
+  bad_word ^= 0x300u;
+  stream.run(40);
+  CHECK_EQ(bench.fn_corrected, uint64_t(1));
+
+  std::vector<uint32_t> addresses;
+  for (uint32_t addr = 0; addr < 32; ++addr) addresses.push_back(addr);
+  addresses.push_back(32);
+  addresses.push_back(4095);
+  for (uint32_t addr : addresses) {
+    bench.scrub_valid = true;
+    bench.scrub_addr = addr;
+    int waited = 0;
+    while (bench.scrub_valid) {
+      stream.run(1);
+      REQUIRE(++waited < 50);
+    }
+    stream.run(int(rng() % 3));
+  }
+  stream.run(8);
+  REQUIRE(bench.scrub_taken.size() == addresses.size());
+  REQUIRE(bench.scrub_responses.size() == addresses.size());
+  for (size_t index = 0; index < addresses.size(); ++index) {
+    const int addr = int(addresses[index]);
+    CHECK_EQ(bench.scrub_responses[index].tick, bench.scrub_taken[index].tick + 2);
+    CHECK_EQ(bench.scrub_responses[index].corrected, int(addr == read_addr || addr == idle_addr));
+    CHECK_EQ(bench.scrub_responses[index].uncorrectable, int(addr == bad_addr));
+  }
+  CHECK_EQ(read_word, clean_read);
+  CHECK_EQ(idle_word, clean_idle);
+  CHECK_EQ(bench.fn_corrected, uint64_t(1));
+  CHECK_EQ(bench.fn_uncorrectable, uint64_t(0));
+  CHECK_EQ(bench.param_ue_pulses[0], 0);
+  CHECK_EQ(bench.param_ue_pulses[1], 1);
+  for (int l = 0; l < kLanes; ++l)
+    for (int c = 0; c < kChannels; ++c) stream.source[l][c].triggers.clear();
+  flush(stream);
+  bench.compare("scrub during traffic");
+  check_all_triggers_answered(bench);
+}
+
+// ---- Self-heal ------------------------------------------------------------------------
+
+// Pass starts restart every channel once; the model restarts the same samples. An upset in
+// the r value added into q offsets one channel until its heal, and only until then.
+TEST_CASE(self_heal) {
+  Bench bench;
+  start(bench);
+  auto& rng = bench.rng();
+  Stream stream(bench);
+  Words words[kLanes];
+  for (int lane = 0; lane < kLanes; ++lane) {
+    int64_t gain;
+    int shift;
+    const int64_t pz = pz_for_tau(40.0);
+    norm_for(16, pz, 2.0, gain, shift);
+    words[lane] = make_words(16, 8, 0, pz, gain, shift);
+  }
+  program(bench, stream, 0, words);
+  for (int lane = 0; lane < kLanes; ++lane)
+    for (int channel = 0; channel < kChannels; ++channel) {
+      ChannelSource& src = stream.source[lane][channel];
+      src.tau = 40.0;
+      src.noise = 2.0;
+      // Dense pulses on lane 2 so some of its channels reach the forced restart
+      fill_pulses(rng, src, src.index + 5, src.index + 9000, lane == 2 ? 20.0 : 90.0, 0.1, 0.0);
+    }
+  stream.run(4 * 300);
+
+  // Heals in traffic match the model exactly
+  const uint64_t first_pulse = bench.ticks() + 10;
+  bench.heal_ticks.insert(first_pulse);
+  bench.heal_ticks.insert(first_pulse + 4 * 700);
+  stream.run(4 * 1500);
+  CHECK_EQ(bench.model().heals, uint64_t(32));
+
+  // Upset in r of one sample of one channel of lane 1
+  auto& top = bench.root();
+  const uint64_t upset_tick = bench.ticks();
+  int upset_slot = -1;
+  for (int tick = 0; tick < 8 && upset_slot < 0; ++tick) {
+    if (SHAPER_LANE(top, 1, u_filter__DOT__s10_run_reg)) {
+      upset_slot = SHAPER_LANE(top, 1, u_filter__DOT__s10_slot_reg);
+      SHAPER_LANE(top, 1, u_filter__DOT__s10_r_reg) ^= uint64_t(1) << 26;
+    } else {
+      stream.run(1);
+    }
+  }
+  REQUIRE(upset_slot >= 0);
+  stream.run(4 * 800);
+  const uint64_t heal_tick = bench.ticks() + 10;
+  bench.heal_ticks.insert(heal_tick);
+  stream.run(4 * 1200);
+  for (int l = 0; l < kLanes; ++l)
+    for (int c = 0; c < kChannels; ++c) stream.source[l][c].triggers.clear();
+  flush(stream);
+  CHECK_EQ(bench.model().heals, uint64_t(48));
+
+  // Lane 1: wrong heights of the upset channel only between the upset and its heal
+  const uint64_t healed_by = heal_tick + 4 * 256 + 64;
+  int wrong_before = 0;
+  int right_after = 0;
+  for (int lane = 0; lane < kLanes; ++lane) {
+    CHECK_EQ(bench.got[lane].size(), bench.want[lane].size());
+    const size_t count = std::min(bench.got[lane].size(), bench.want[lane].size());
+    for (size_t index = 0; index < count; ++index) {
+      const Result& got = bench.got[lane][index];
+      const Result& want = bench.want[lane][index];
+      const uint64_t time = want.tag & 0xffffffffu;
+      const bool affected = lane == 1 && want.slot == upset_slot && time >= upset_tick && time < healed_by;
+      if (affected) {
+        if (!(got == want)) ++wrong_before;
+        continue;
+      }
+      if (!(got == want)) {
+        FAIL_CHECK("lane " << lane << " result " << index << " got " << Bench::describe(got) << " want "
+                           << Bench::describe(want));
+        break;
+      }
+      if (lane == 1 && want.slot == upset_slot && time >= healed_by && want.height > 0) ++right_after;
+    }
+  }
+  CHECK_GT(wrong_before, 0);
+  CHECK_GT(right_after, 3);
   check_all_triggers_answered(bench);
 }
 
