@@ -221,12 +221,12 @@ The queue is split into two ECC flop arrays of 16 words, so that each stays belo
 4,096 bits. The feature word has 128 data bits (137-bit codeword, 2,192 bits in
 all). The meta word holds the raw record, the tag and the two table flags of the
 feature unit, 144 data bits (153-bit codeword, 2,448 bits). Beside the arrays, a
-flop array holds the period parity of each entry, written with the arrival.
+flop array holds the bank and period parity of each entry, written with the arrival.
 
 An event whose feature or meta word reads as uncorrectable ends as RELOAD without a
-pass and is counted, never dropped. Its fate takes the parity from the meta word
-when that word decoded, and from the parity flops otherwise, because the tag itself
-may be in the bad word. ``QUEUE_UE`` is logged with the entry in bits 3:0, and the
+pass and is counted, never dropped. When the meta word failed, the event takes its
+bank and parity from the flop array, because the tag itself may be in the bad word,
+and its table flags are taken as clear. ``QUEUE_UE`` is logged with the entry in bits 3:0, and the
 read counts in ``fn_uncorrectable`` of client 6. The bank is not paused, since
 a queue word belongs to no image.
 
@@ -313,9 +313,10 @@ Events of a paused bank wait in the staging registers, and an event that was
 already in its pass completes with the words it read, which were good.
 
 The bound checker asserts on the network memory output and the datapath that no
-event is classified with a weight word that failed ECC: a class record is never
-offered for an event for which an uncorrectable row was decoded, and no row flagged
-uncorrectable is accumulated into a layer.
+event is classified with a weight word that failed ECC. The uncorrectable flag of a
+decoded row reaches the datapath with the row, a flagged row never enters the
+popcount, no later row of its event is counted, and no class record is made for the
+event.
 
 Event log
 ~~~~~~~~~

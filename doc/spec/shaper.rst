@@ -196,12 +196,15 @@ Self-heal
 The running sums are triplicated, but the pipeline registers that feed them (ticks
 ``a+5`` to ``a+10``) are not, and the recursion keeps any error made there. Every channel
 is therefore restarted once per scrub pass while it is quiet. ``scrub_pass_pulse`` sets a
-heal request on all sixteen channels. A channel with a heal request restarts at its first
-sample that finds no capture open on the channel and raises no trigger, and the request
-then clears. If the channel has found no such sample within 256 of its samples after the
-pulse, it restarts at the 256th, and a capture open at that moment ends at once with the
-settle flag. The restart is the filter start of the Restart and settle rules, so a trigger
-on one of the first ``2k + m`` samples after it is flagged settle and ends as reload pause.
+heal request on all sixteen channels, which applies to every sample that arrives at the
+lane from two ticks before the pulse on. A channel with a heal request restarts at its
+first such sample that raises no trigger and comes more than ``l + 1`` samples after the
+channel's last trigger, so that no capture is open, and the request then clears. The
+count of samples since the last trigger saturates at 255 and is 255 after reset. If no
+sample of the channel qualifies, the 256th sample after the pulse restarts it, and a
+capture open at that moment ends at once with the settle flag. The restart is the filter
+start of the Restart and settle rules, so a trigger on one of the first ``2k + m``
+samples after it is flagged settle and ends as reload pause.
 
 An upset in a pipeline register therefore lasts until the first heal of the channel after
 it, which is at most one scrub pass interval (50 ms at most) plus 256 samples (16 us)

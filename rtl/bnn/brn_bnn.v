@@ -5,41 +5,51 @@
 `include "brn_defs.vh"
 
 module brn_bnn (
-    input  wire                        clk,
-    input  wire                        rst_n,
-    output wire                        init_done,
-    output wire                        busy,
-    input  wire                        s_feat_valid,
-    output wire                        s_feat_ready,
-    input  wire [`BRN_FEAT_LINK_W-1:0] s_feat_data,
-    input  wire [               2-1:0] s_feat_table_ue,
-    output wire                        m_fate_valid,
-    input  wire                        m_fate_ready,
-    output wire [     `BRN_FATE_W-1:0] m_fate_data,
-    output wire                        m_cls_valid,
-    input  wire                        m_cls_ready,
-    output wire [ `BRN_CLS_LINK_W-1:0] m_cls_data,
-    input  wire                        cfg_wr_valid,
-    output wire                        cfg_wr_ready,
-    input  wire                        cfg_wr_bank,
-    input  wire [`BRN_CFG_TABLE_W-1:0] cfg_wr_table,
-    input  wire [ `BRN_CFG_ADDR_W-1:0] cfg_wr_addr,
-    input  wire [ `BRN_CFG_DATA_W-1:0] cfg_wr_data,
-    input  wire [               2-1:0] bank_usable,
-    output wire                        reload_req_valid,
-    input  wire                        reload_req_ready,
-    output wire                        reload_req_bank,
-    output wire [               5-1:0] reload_req_region,
-    input  wire                        reload_done_valid,
-    input  wire                        reload_done_ok,
-    output wire                        classifier_paused,
-    output wire                        m_log_valid,
-    input  wire                        m_log_ready,
-    output wire [`BRN_LOG_W_ENTRY-1:0] m_log_data,
-    output wire                        log_drop_pulse,
-    output wire                        weight_ue_pulse,
-    output wire                        network_select,
-    output wire                        queue_select
+    input  wire                          clk,
+    input  wire                          rst_n,
+    output wire                          init_done,
+    output wire                          busy,
+    input  wire                          s_feat_valid,
+    output wire                          s_feat_ready,
+    input  wire [  `BRN_FEAT_LINK_W-1:0] s_feat_data,
+    input  wire [                 2-1:0] s_feat_table_ue,
+    output wire                          m_fate_valid,
+    input  wire                          m_fate_ready,
+    output wire [       `BRN_FATE_W-1:0] m_fate_data,
+    output wire                          m_cls_valid,
+    input  wire                          m_cls_ready,
+    output wire [   `BRN_CLS_LINK_W-1:0] m_cls_data,
+    input  wire                          cfg_wr_valid,
+    output wire                          cfg_wr_ready,
+    input  wire                          cfg_wr_bank,
+    input  wire [  `BRN_CFG_TABLE_W-1:0] cfg_wr_table,
+    input  wire [   `BRN_CFG_ADDR_W-1:0] cfg_wr_addr,
+    input  wire [   `BRN_CFG_DATA_W-1:0] cfg_wr_data,
+    input  wire [                 2-1:0] bank_usable,
+    output wire                          reload_req_valid,
+    input  wire                          reload_req_ready,
+    output wire                          reload_req_bank,
+    output wire [                 5-1:0] reload_req_region,
+    input  wire                          reload_done_valid,
+    input  wire                          reload_done_ok,
+    output wire                          classifier_paused,
+    output wire                          m_log_valid,
+    input  wire                          m_log_ready,
+    output wire [  `BRN_LOG_W_ENTRY-1:0] m_log_data,
+    output wire                          log_drop_pulse,
+    output wire                          weight_ue_pulse,
+    output wire                          network_select,
+    output wire                          queue_select,
+    // Parameter words found bad elsewhere, scrub clients 4, 5 and 6 in bits 0, 1 and 2
+    input  wire [                 2-1:0] param_ue,
+    input  wire [                 3-1:0] s_scrub_valid,
+    output wire [                 3-1:0] s_scrub_ready,
+    input  wire [ `BRN_SCRUB_ADDR_W-1:0] s_scrub_addr,
+    output wire [                 3-1:0] scrub_rsp_valid,
+    output wire [                 3-1:0] scrub_rsp_corrected,
+    output wire [                 3-1:0] scrub_rsp_uncorrectable,
+    output wire [3*`BRN_ERR_COUNT_W-1:0] fn_corrected,
+    output wire [3*`BRN_ERR_COUNT_W-1:0] fn_uncorrectable
 );
 
   // ---- Fields ----------------------------------------------------------------
@@ -54,6 +64,9 @@ module brn_bnn (
   localparam [5:0] CNT_DEADTIME = `BRN_CNT_DEADTIME;
   localparam [5:0] CNT_RELOAD = `BRN_CNT_RELOAD;
   localparam [`BRN_LOG_ARG_W-1:0] UNIT_CODE = `BRN_LOG_SRC_BNN;
+  localparam [7:0] LAST_ROW_COUNT = `BRN_NET_ROWS;
+  localparam COUNT_W = `BRN_ERR_COUNT_W;
+  localparam SCRUB_ADDR_W = `BRN_SCRUB_ADDR_W;
 
   wire [TAG_W-1:0] feat_tag = s_feat_data[TAG_W-1:0];
   wire [FEATURE_W-1:0] feat_features = s_feat_data[TAG_W+:FEATURE_W];
@@ -91,6 +104,18 @@ module brn_bnn (
   wire                 table_reload = table_ue_valid && table_ue_config &&
       bank_ok[table_ue_bank] && !bank_paused[table_ue_bank];
 
+  // Words found bad by the scrub or by the parameter tables of other units ask under
+  // the same conditions. A request of the same tick for the same bank from a network
+  // row wins, and the one dropped is found again by the next scrub pass.
+  wire [1:0] param_ue_all;
+  wire [1:0] param_reload = param_ue_all & bank_ok & ~bank_paused;
+  wire net_scrub_ue;
+  wire [ADDR_W-1:0] net_scrub_addr;
+  wire net_scrub_bank = net_scrub_addr[ADDR_W-1];
+  wire [4:0] net_scrub_region = net_scrub_addr[7:3] + 5'd1;
+  wire              net_scrub_reload = net_scrub_ue && (net_scrub_addr[7:0] < LAST_ROW_COUNT) &&
+      bank_ok[net_scrub_bank] && !bank_paused[net_scrub_bank];
+
   // Pause per bank
   assign bank_paused[0] = reload_need_reg[0] || (reload_busy && !request_bank_reg);
   assign bank_paused[1] = reload_need_reg[1] || (reload_busy && request_bank_reg);
@@ -109,6 +134,9 @@ module brn_bnn (
         request_valid_reg          <= 1'b1;
       end
       if (table_reload) reload_need_reg[table_ue_bank] <= 1'b1;
+      if (param_reload[0]) reload_need_reg[0] <= 1'b1;
+      if (param_reload[1]) reload_need_reg[1] <= 1'b1;
+      if (net_scrub_reload) reload_need_reg[net_scrub_bank] <= 1'b1;
       if (weight_ue_valid) reload_need_reg[ue_bank] <= 1'b1;
       if (request_fire) begin
         request_valid_reg <= 1'b0;
@@ -125,8 +153,10 @@ module brn_bnn (
 
   // Regions to reload
   always @(posedge clk) begin
-    if (table_reload && !table_ue_bank) need_region0_reg <= 5'd0;
-    if (table_reload && table_ue_bank) need_region1_reg <= 5'd0;
+    if ((table_reload && !table_ue_bank) || param_reload[0]) need_region0_reg <= 5'd0;
+    if ((table_reload && table_ue_bank) || param_reload[1]) need_region1_reg <= 5'd0;
+    if (net_scrub_reload && !net_scrub_bank) need_region0_reg <= net_scrub_region;
+    if (net_scrub_reload && net_scrub_bank) need_region1_reg <= net_scrub_region;
     if (weight_ue_valid && !ue_bank) need_region0_reg <= ue_region;
     if (weight_ue_valid && ue_bank) need_region1_reg <= ue_region;
     if (request_take) begin
@@ -155,6 +185,7 @@ module brn_bnn (
   wire [    16-1:0] class_rsp_margin;
   wire              class_rsp_enable;
   wire              class_rsp_ue;
+  wire [       1:0] classifier_param_ue;
 
   brn_bnn_tables u_tables (
       .clk                    (clk),
@@ -177,8 +208,19 @@ module brn_bnn (
       .class_rsp_valid        (class_rsp_valid),
       .class_rsp_margin       (class_rsp_margin),
       .class_rsp_enable       (class_rsp_enable),
-      .class_rsp_uncorrectable(class_rsp_ue)
+      .class_rsp_uncorrectable(class_rsp_ue),
+      .s_scrub_valid          (s_scrub_valid[0]),
+      .s_scrub_ready          (s_scrub_ready[0]),
+      .s_scrub_addr           (s_scrub_addr),
+      .scrub_rsp_valid        (scrub_rsp_valid[0]),
+      .scrub_rsp_corrected    (scrub_rsp_corrected[0]),
+      .scrub_rsp_uncorrectable(scrub_rsp_uncorrectable[0]),
+      .fn_corrected           (fn_corrected[0+:COUNT_W]),
+      .fn_uncorrectable       (fn_uncorrectable[0+:COUNT_W]),
+      .param_ue               (classifier_param_ue)
   );
+
+  assign param_ue_all = param_ue | classifier_param_ue;
 
   wire              net_read_valid;
   wire              net_read_ready;
@@ -187,7 +229,18 @@ module brn_bnn (
   wire [    64-1:0] net_thresholds;
   wire              net_uncorrectable;
 
-  // Scrub port stays unused until the scrub unit is connected
+  // Memory word a[8:0] of scrub client 5; 512 and up are answered at once with no flag
+  wire              net_scrub_hole = s_scrub_valid[1] && (s_scrub_addr[SCRUB_ADDR_W-1:ADDR_W] != 0);
+  wire              net_scrub_valid = s_scrub_valid[1] && !net_scrub_hole;
+  wire              net_scrub_ready;
+  wire              net_scrub_rsp_valid;
+  wire              net_scrub_corrected;
+  wire              net_writeback_done;
+  wire              net_read_corrected;
+  reg               net_hole_s1_reg;
+  reg               net_hole_s2_reg;
+
+  // The memory bounds a scrub's wait itself, and its flags carry the response valid
   /* verilator lint_off PINCONNECTEMPTY */
   brn_bnn_netmem #(
       .SCRUB_EN(1)
@@ -201,24 +254,71 @@ module brn_bnn (
       .rsp_valid              (),
       .rsp_weights            (net_weights),
       .rsp_thresholds         (net_thresholds),
-      .rsp_corrected          (),
+      .rsp_corrected          (net_read_corrected),
       .rsp_uncorrectable      (net_uncorrectable),
       .s_write_valid          (row_valid),
       .s_write_ready          (row_ready),
       .s_write_addr           (row_addr),
       .s_write_weights        (row_weights),
       .s_write_thresholds     (row_thresholds),
-      .s_scrub_valid          (1'b0),
-      .s_scrub_ready          (),
-      .s_scrub_addr           ({ADDR_W{1'b0}}),
-      .scrub_rsp_valid        (),
-      .scrub_rsp_addr         (),
-      .scrub_rsp_corrected    (),
-      .scrub_rsp_uncorrectable(),
+      .s_scrub_valid          (net_scrub_valid),
+      .s_scrub_ready          (net_scrub_ready),
+      .s_scrub_addr           (s_scrub_addr[ADDR_W-1:0]),
+      .scrub_rsp_valid        (net_scrub_rsp_valid),
+      .scrub_rsp_addr         (net_scrub_addr),
+      .scrub_rsp_corrected    (net_scrub_corrected),
+      .scrub_rsp_uncorrectable(net_scrub_ue),
       .scrub_waiting          (),
+      .writeback_done         (net_writeback_done),
       .cs_active              (network_select)
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      net_hole_s1_reg <= 1'b0;
+      net_hole_s2_reg <= 1'b0;
+    end else begin
+      net_hole_s1_reg <= net_scrub_hole && network_init_done;
+      net_hole_s2_reg <= net_hole_s1_reg;
+    end
+  end
+
+  assign s_scrub_ready[1] = (net_scrub_valid && net_scrub_ready) || (net_scrub_hole && network_init_done);
+  assign scrub_rsp_valid[1] = net_scrub_rsp_valid || net_hole_s2_reg;
+  assign scrub_rsp_corrected[1] = net_scrub_corrected;
+  assign scrub_rsp_uncorrectable[1] = net_scrub_ue;
+
+  // A corrected row counts once until it is written again, by a row write or the scrub's
+  // write-back, because every event of the bank reads it.
+  reg  [ADDR_W-1:0] net_read_addr_s1_reg;
+  reg  [ADDR_W-1:0] net_read_addr_s2_reg;
+  reg  [   512-1:0] row_counted_reg;
+  reg               net_fn_corrected_reg;
+  reg               net_fn_ue_reg;
+  wire              row_write_fire = row_valid && row_ready;
+
+  always @(posedge clk) begin
+    net_read_addr_s1_reg <= net_read_addr;
+    net_read_addr_s2_reg <= net_read_addr_s1_reg;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      row_counted_reg      <= {512{1'b0}};
+      net_fn_corrected_reg <= 1'b0;
+      net_fn_ue_reg        <= 1'b0;
+    end else begin
+      net_fn_corrected_reg <= net_read_corrected && !row_counted_reg[net_read_addr_s2_reg];
+      net_fn_ue_reg        <= net_uncorrectable;
+      if (net_read_corrected) row_counted_reg[net_read_addr_s2_reg] <= 1'b1;
+      if (net_writeback_done) row_counted_reg[net_scrub_addr] <= 1'b0;
+      if (row_write_fire) row_counted_reg[row_addr] <= 1'b0;
+    end
+  end
+
+  assign fn_corrected[COUNT_W+:COUNT_W] = {{(COUNT_W - 1) {1'b0}}, net_fn_corrected_reg};
+  assign fn_uncorrectable[COUNT_W+:COUNT_W] = {{(COUNT_W - 1) {1'b0}}, net_fn_ue_reg};
 
   assign init_done = tables_init_done && network_init_done && queue_init_done;
 
@@ -233,6 +333,8 @@ module brn_bnn (
   wire [   META_W-1:0] queue_rsp_meta;
   wire                 queue_rsp_features_ue;
   wire                 queue_rsp_meta_ue;
+  wire [        4-1:0] queue_rsp_entry;
+  wire [        2-1:0] queue_rsp_bank_parity;
 
   // A full queue never holds the link, because such an arrival ends at once with a fate
   assign s_feat_ready = init_done && fate_fifo_ready;
@@ -256,6 +358,7 @@ module brn_bnn (
       .push                      (arrival_push),
       .push_features             (feat_features),
       .push_meta                 ({s_feat_table_ue, feat_raw, feat_tag}),
+      .push_bank_parity          ({feat_bank, feat_tag[`BRN_TAG_PARITY]}),
       .pop                       (queue_pop),
       .count                     (),
       .full                      (queue_full),
@@ -265,7 +368,17 @@ module brn_bnn (
       .rsp_meta                  (queue_rsp_meta),
       .rsp_features_uncorrectable(queue_rsp_features_ue),
       .rsp_meta_uncorrectable    (queue_rsp_meta_ue),
-      .cs_active                 (queue_select)
+      .rsp_entry                 (queue_rsp_entry),
+      .rsp_bank_parity           (queue_rsp_bank_parity),
+      .cs_active                 (queue_select),
+      .s_scrub_valid             (s_scrub_valid[2]),
+      .s_scrub_ready             (s_scrub_ready[2]),
+      .s_scrub_addr              (s_scrub_addr),
+      .scrub_rsp_valid           (scrub_rsp_valid[2]),
+      .scrub_rsp_corrected       (scrub_rsp_corrected[2]),
+      .scrub_rsp_uncorrectable   (scrub_rsp_uncorrectable[2]),
+      .fn_corrected              (fn_corrected[2*COUNT_W+:COUNT_W]),
+      .fn_uncorrectable          (fn_uncorrectable[2*COUNT_W+:COUNT_W])
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -300,6 +413,8 @@ module brn_bnn (
   wire [         CLS_W-1:0] done_class_data;
   wire [`BRN_LOG_ARG_W-1:0] table_ue_arg;
   wire                      recover_valid;
+  wire                      queue_ue_valid;
+  wire [             4-1:0] queue_ue_entry;
   wire                      seq_busy;
 
   brn_bnn_seq #(
@@ -314,6 +429,8 @@ module brn_bnn (
       .queue_rsp_meta       (queue_rsp_meta),
       .queue_rsp_features_ue(queue_rsp_features_ue),
       .queue_rsp_meta_ue    (queue_rsp_meta_ue),
+      .queue_rsp_entry      (queue_rsp_entry),
+      .queue_rsp_bank_parity(queue_rsp_bank_parity),
       .class_rd_en          (class_rd_en),
       .class_rd_bank        (class_rd_bank),
       .class_rsp_valid      (class_rsp_valid),
@@ -352,6 +469,8 @@ module brn_bnn (
       .table_ue_arg         (table_ue_arg),
       .table_ue_config      (table_ue_config),
       .table_ue_bank        (table_ue_bank),
+      .queue_ue_valid       (queue_ue_valid),
+      .queue_ue_entry       (queue_ue_entry),
       .recover_valid        (recover_valid),
       .busy                 (seq_busy)
   );
@@ -463,8 +582,9 @@ module brn_bnn (
   reg [`BRN_LOG_W_ENTRY-1:0] log_entry;
   reg log_drop_reg;
 
-  wire [1:0] log_sources = {1'b0, weight_ue_valid} + {1'b0, table_ue_valid} + {1'b0, recover_valid};
-  wire log_new = (log_sources != 2'd0);
+  wire [2:0] log_sources = {2'b00, weight_ue_valid} + {2'b00, table_ue_valid} +
+      {2'b00, queue_ue_valid} + {2'b00, recover_valid};
+  wire log_new = (log_sources != 3'd0);
   wire log_room = !log_valid_reg || m_log_ready;
 
   // Entry priority
@@ -472,6 +592,7 @@ module brn_bnn (
     if (weight_ue_valid)
       log_entry = {`BRN_EV_WEIGHT_UE, {(`BRN_LOG_ARG_W - ADDR_W) {1'b0}}, weight_ue_addr};
     else if (table_ue_valid) log_entry = {`BRN_EV_TABLE_UE, table_ue_arg};
+    else if (queue_ue_valid) log_entry = {`BRN_EV_QUEUE_UE, 20'd0, queue_ue_entry};
     else log_entry = {`BRN_EV_FSM_RECOVER, UNIT_CODE};
   end
 
@@ -482,7 +603,7 @@ module brn_bnn (
     end else begin
       if (log_new && log_room) log_valid_reg <= 1'b1;
       else if (m_log_ready) log_valid_reg <= 1'b0;
-      log_drop_reg <= (log_new && !log_room) || (log_sources > 2'd1);
+      log_drop_reg <= (log_new && !log_room) || (log_sources > 3'd1);
     end
   end
 
@@ -505,7 +626,15 @@ module brn_bnn (
 
   // ---- Activity -------------------------------------------------------------------------------
 
-  assign busy = !init_done || !queue_empty || seq_busy || dp_busy || argmax_busy ||
+  // A scrub access keeps the clock for its response and a write-back behind it
+  reg [2:0] scrub_due_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) scrub_due_reg <= 3'b000;
+    else scrub_due_reg <= {scrub_due_reg[1:0], |(s_scrub_valid & s_scrub_ready)};
+  end
+
+  assign busy = !init_done || !queue_empty || seq_busy || dp_busy || argmax_busy || (|scrub_due_reg) ||
       result_fate_pending_reg || result_class_pending_reg || (fate_count != 3'd0) || row_valid ||
       log_valid_reg || log_drop_reg || ue_pulse_reg || reload_busy || (reload_need_reg != 2'b00);
 

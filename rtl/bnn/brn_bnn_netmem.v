@@ -29,6 +29,7 @@ module brn_bnn_netmem #(
     output wire           scrub_rsp_corrected,
     output wire           scrub_rsp_uncorrectable,
     output wire           scrub_waiting,
+    output wire           writeback_done,
     output wire           cs_active
 );
 
@@ -293,6 +294,7 @@ module brn_bnn_netmem #(
     if (scrub_stage2_reg) writeback_data_reg <= decoded_data;
   end
 
+  assign writeback_done          = writeback_fire;
   assign scrub_rsp_valid         = scrub_stage2_reg;
   assign scrub_rsp_addr          = scrub_addr_reg;
   assign scrub_rsp_corrected     = scrub_stage2_reg && any_corrected;

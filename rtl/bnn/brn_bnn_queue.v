@@ -2,26 +2,40 @@
 // brn_bnn_queue.v : 16-event classifier input queue on ECC flops
 // ============================================================================
 
+`include "brn_defs.vh"
+
 module brn_bnn_queue #(
     parameter FEATURE_W = 128,
     parameter META_W    = 144
 ) (
-    input  wire                 clk,
-    input  wire                 rst_n,
-    output wire                 init_done,
-    input  wire                 push,
-    input  wire [FEATURE_W-1:0] push_features,
-    input  wire [   META_W-1:0] push_meta,
-    input  wire                 pop,
-    output wire [        5-1:0] count,
-    output wire                 full,
-    output wire                 empty,
-    output wire                 rsp_valid,
-    output wire [FEATURE_W-1:0] rsp_features,
-    output wire [   META_W-1:0] rsp_meta,
-    output wire                 rsp_features_uncorrectable,
-    output wire                 rsp_meta_uncorrectable,
-    output wire                 cs_active
+    input  wire                         clk,
+    input  wire                         rst_n,
+    output wire                         init_done,
+    input  wire                         push,
+    input  wire [        FEATURE_W-1:0] push_features,
+    input  wire [           META_W-1:0] push_meta,
+    input  wire [                2-1:0] push_bank_parity,
+    input  wire                         pop,
+    output wire [                5-1:0] count,
+    output wire                         full,
+    output wire                         empty,
+    output wire                         rsp_valid,
+    output wire [        FEATURE_W-1:0] rsp_features,
+    output wire [           META_W-1:0] rsp_meta,
+    output wire                         rsp_features_uncorrectable,
+    output wire                         rsp_meta_uncorrectable,
+    output wire [                4-1:0] rsp_entry,
+    output wire [                2-1:0] rsp_bank_parity,
+    output wire                         cs_active,
+    // Scrub client and functional error counts
+    input  wire                         s_scrub_valid,
+    output wire                         s_scrub_ready,
+    input  wire [`BRN_SCRUB_ADDR_W-1:0] s_scrub_addr,
+    output wire                         scrub_rsp_valid,
+    output wire                         scrub_rsp_corrected,
+    output wire                         scrub_rsp_uncorrectable,
+    output wire [ `BRN_ERR_COUNT_W-1:0] fn_corrected,
+    output wire [ `BRN_ERR_COUNT_W-1:0] fn_uncorrectable
 );
 
   // ---- Geometry ------------------------------------------------------------
@@ -74,12 +88,74 @@ module brn_bnn_queue #(
   wire meta_a_cs;
   wire meta_b_cs;
 
+  // ---- Bank and parity of each entry --------------------------------------------
+
+  // Kept beside the meta word, so an event whose meta word fails still ends in its own half
+  reg [1:0] bank_parity_reg[0:DEPTH-1];
+  reg [PTR_W-1:0] entry_s1_reg;
+  reg [PTR_W-1:0] entry_s2_reg;
+
+  always @(posedge clk) begin
+    if (do_push) bank_parity_reg[write_ptr_reg] <= push_bank_parity;
+  end
+
+  always @(posedge clk) begin
+    entry_s1_reg <= read_ptr_reg;
+    entry_s2_reg <= entry_s1_reg;
+  end
+
+  assign rsp_entry = entry_s2_reg;
+  assign rsp_bank_parity = bank_parity_reg[entry_s2_reg];
+
+  // ---- Scrub client ------------------------------------------------------------------
+
+  // Word a[3:0] of the feature array (a[4] = 0) or of the meta array; 32 and up are holes
+  localparam SCRUB_ADDR_W = `BRN_SCRUB_ADDR_W;
+
+  wire scrub_hole = s_scrub_valid && (s_scrub_addr[SCRUB_ADDR_W-1:5] != 0);
+  wire features_scrub_valid = s_scrub_valid && !scrub_hole && !s_scrub_addr[4];
+  wire meta_scrub_valid = s_scrub_valid && !scrub_hole && s_scrub_addr[4];
+  wire features_scrub_ready;
+  wire meta_scrub_ready;
+  wire features_scrub_rsp_valid;
+  wire meta_scrub_rsp_valid;
+  wire features_scrub_corrected;
+  wire meta_scrub_corrected;
+  wire features_scrub_ue;
+  wire meta_scrub_ue;
+  wire features_corrected;
+  wire meta_corrected;
+  reg  hole_s1_reg;
+  reg  hole_s2_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hole_s1_reg <= 1'b0;
+      hole_s2_reg <= 1'b0;
+    end else begin
+      hole_s1_reg <= scrub_hole && init_done;
+      hole_s2_reg <= hole_s1_reg;
+    end
+  end
+
+  assign s_scrub_ready = (features_scrub_valid && features_scrub_ready) ||
+      (meta_scrub_valid && meta_scrub_ready) || (scrub_hole && init_done);
+  assign scrub_rsp_valid = features_scrub_rsp_valid || meta_scrub_rsp_valid || hole_s2_reg;
+  assign scrub_rsp_corrected = features_scrub_corrected || meta_scrub_corrected;
+  assign scrub_rsp_uncorrectable = features_scrub_ue || meta_scrub_ue;
+
+  // Every read of a queue word counts, since every arrival rewrites its entry
+  assign fn_corrected = {2'b00, features_corrected} + {2'b00, meta_corrected};
+  assign fn_uncorrectable = {2'b00, rsp_features_uncorrectable} + {2'b00, rsp_meta_uncorrectable};
+
+  // ---- Storage arrays ----------------------------------------------------------------
+
   /* verilator lint_off PINCONNECTEMPTY */
   brn_ecc_ram_2p #(
       .DATA_W  (FEATURE_W),
       .DEPTH   (DEPTH),
       .ADDR_W  (PTR_W),
-      .SCRUB_EN(0)
+      .SCRUB_EN(1)
   ) u_features (
       .clk                    (clk),
       .rst_n                  (rst_n),
@@ -88,19 +164,19 @@ module brn_bnn_queue #(
       .a_rd_addr              (read_ptr_reg),
       .a_rsp_valid            (rsp_valid),
       .a_rsp_data             (rsp_features),
-      .a_rsp_corrected        (),
+      .a_rsp_corrected        (features_corrected),
       .a_rsp_uncorrectable    (rsp_features_uncorrectable),
       .s_wr_valid             (do_push),
       .s_wr_ready             (),
       .s_wr_addr              (write_ptr_reg),
       .s_wr_data              (push_features),
-      .s_scrub_valid          (1'b0),
-      .s_scrub_ready          (),
-      .s_scrub_addr           ({PTR_W{1'b0}}),
-      .scrub_rsp_valid        (),
+      .s_scrub_valid          (features_scrub_valid),
+      .s_scrub_ready          (features_scrub_ready),
+      .s_scrub_addr           (s_scrub_addr[PTR_W-1:0]),
+      .scrub_rsp_valid        (features_scrub_rsp_valid),
       .scrub_rsp_addr         (),
-      .scrub_rsp_corrected    (),
-      .scrub_rsp_uncorrectable(),
+      .scrub_rsp_corrected    (features_scrub_corrected),
+      .scrub_rsp_uncorrectable(features_scrub_ue),
       .scrub_waiting          (),
       .a_cs_active            (features_a_cs),
       .b_cs_active            (features_b_cs)
@@ -110,7 +186,7 @@ module brn_bnn_queue #(
       .DATA_W  (META_W),
       .DEPTH   (DEPTH),
       .ADDR_W  (PTR_W),
-      .SCRUB_EN(0)
+      .SCRUB_EN(1)
   ) u_meta (
       .clk                    (clk),
       .rst_n                  (rst_n),
@@ -119,19 +195,19 @@ module brn_bnn_queue #(
       .a_rd_addr              (read_ptr_reg),
       .a_rsp_valid            (),
       .a_rsp_data             (rsp_meta),
-      .a_rsp_corrected        (),
+      .a_rsp_corrected        (meta_corrected),
       .a_rsp_uncorrectable    (rsp_meta_uncorrectable),
       .s_wr_valid             (do_push),
       .s_wr_ready             (),
       .s_wr_addr              (write_ptr_reg),
       .s_wr_data              (push_meta),
-      .s_scrub_valid          (1'b0),
-      .s_scrub_ready          (),
-      .s_scrub_addr           ({PTR_W{1'b0}}),
-      .scrub_rsp_valid        (),
+      .s_scrub_valid          (meta_scrub_valid),
+      .s_scrub_ready          (meta_scrub_ready),
+      .s_scrub_addr           (s_scrub_addr[PTR_W-1:0]),
+      .scrub_rsp_valid        (meta_scrub_rsp_valid),
       .scrub_rsp_addr         (),
-      .scrub_rsp_corrected    (),
-      .scrub_rsp_uncorrectable(),
+      .scrub_rsp_corrected    (meta_scrub_corrected),
+      .scrub_rsp_uncorrectable(meta_scrub_ue),
       .scrub_waiting          (),
       .a_cs_active            (meta_a_cs),
       .b_cs_active            (meta_b_cs)

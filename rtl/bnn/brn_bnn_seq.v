@@ -16,6 +16,8 @@ module brn_bnn_seq #(
     input  wire [             META_W-1:0] queue_rsp_meta,
     input  wire                           queue_rsp_features_ue,
     input  wire                           queue_rsp_meta_ue,
+    input  wire [                  4-1:0] queue_rsp_entry,
+    input  wire [                  2-1:0] queue_rsp_bank_parity,
     output wire                           class_rd_en,
     output wire                           class_rd_bank,
     input  wire                           class_rsp_valid,
@@ -54,6 +56,8 @@ module brn_bnn_seq #(
     output wire [     `BRN_LOG_ARG_W-1:0] table_ue_arg,
     output wire                           table_ue_config,
     output wire                           table_ue_bank,
+    output wire                           queue_ue_valid,
+    output wire [                  4-1:0] queue_ue_entry,
     output wire                           recover_valid,
     output wire                           busy
 );
@@ -72,11 +76,13 @@ module brn_bnn_seq #(
   localparam [`BRN_LOG_ARG_W-1:0] ARG_GAIN = 24'd4;
   localparam [`BRN_LOG_ARG_W-1:0] ARG_THERMO = 24'd5;
   localparam [`BRN_LOG_ARG_W-1:0] ARG_CLASSIFIER = 24'd6;
-  // The event queue has no table id, so TABLE_UE entries name it 16
-  localparam [`BRN_LOG_ARG_W-1:0] ARG_QUEUE = 24'd16;
 
-  // Queue meta word {table_ue[1:0], raw, tag}
-  wire rsp_bank = queue_rsp_meta[`BRN_TAG_BANK];
+  // Queue meta word {table_ue[1:0], raw, tag}. A failed meta word leaves only the bank and
+  // parity kept beside it, and no table flag.
+  wire [TAG_W-1:0] rsp_tag = queue_rsp_meta_ue ?
+      {queue_rsp_bank_parity, queue_rsp_meta[`BRN_TAG_TIME]} : queue_rsp_meta[TAG_W-1:0];
+  wire [1:0] rsp_table_ue = queue_rsp_meta_ue ? 2'b00 : queue_rsp_meta[TAG_W+RAW_W+:2];
+  wire rsp_bank = rsp_tag[`BRN_TAG_BANK];
 
   // ---- Staging -----------------------------------------------------------------
 
@@ -89,7 +95,8 @@ module brn_bnn_seq #(
   reg [1:0] fetch_state_next;
   reg [`BRN_FEATURE_W-1:0] staged_features_reg;
   reg [META_W-1:0] staged_meta_reg;
-  reg staged_features_ue_reg;
+  reg staged_queue_ue_reg;
+  reg [3:0] staged_entry_reg;
   reg [MARGIN_W-1:0] staged_margin_reg;
   reg staged_enable_reg;
   reg staged_class_ue_reg;
@@ -102,21 +109,20 @@ module brn_bnn_seq #(
 
   // Events that cannot run end as reload pause without a pass
   wire staged_reject = !bank_ok[staged_bank] || !staged_enable_reg || staged_class_ue_reg ||
-      (staged_table_ue != 2'b00) || staged_features_ue_reg;
+      (staged_table_ue != 2'b00) || staged_queue_ue_reg;
   wire staged_waits = bank_paused[staged_bank];
-
-  wire meta_lost = (fetch_state_reg == FETCH_QUEUE) && queue_rsp_valid && queue_rsp_meta_ue;
 
   // Queue and table reads
   assign queue_pop     = (fetch_state_reg == FETCH_EMPTY) && !queue_empty;
-  assign class_rd_en   = (fetch_state_reg == FETCH_QUEUE) && queue_rsp_valid && !queue_rsp_meta_ue;
+  assign class_rd_en   = (fetch_state_reg == FETCH_QUEUE) && queue_rsp_valid;
   assign class_rd_bank = rsp_bank;
 
   always @(posedge clk) begin
     if (fetch_state_reg == FETCH_QUEUE && queue_rsp_valid) begin
-      staged_features_reg    <= queue_rsp_features;
-      staged_meta_reg        <= queue_rsp_meta;
-      staged_features_ue_reg <= queue_rsp_features_ue;
+      staged_features_reg <= queue_rsp_features;
+      staged_meta_reg     <= {rsp_table_ue, queue_rsp_meta[TAG_W+:RAW_W], rsp_tag};
+      staged_queue_ue_reg <= queue_rsp_features_ue || queue_rsp_meta_ue;
+      staged_entry_reg    <= queue_rsp_entry;
     end
   end
 
@@ -297,8 +303,7 @@ module brn_bnn_seq #(
     fetch_state_next = fetch_state_reg;
     case (fetch_state_reg)
       FETCH_EMPTY: if (!queue_empty) fetch_state_next = FETCH_QUEUE;
-      FETCH_QUEUE:
-      if (queue_rsp_valid) fetch_state_next = queue_rsp_meta_ue ? FETCH_EMPTY : FETCH_TABLE;
+      FETCH_QUEUE: if (queue_rsp_valid) fetch_state_next = FETCH_TABLE;
       FETCH_TABLE: if (class_rsp_valid) fetch_state_next = FETCH_FULL;
       default: if (start || skip_done) fetch_state_next = FETCH_EMPTY;
     endcase
@@ -314,18 +319,20 @@ module brn_bnn_seq #(
   reg [`BRN_LOG_ARG_W-1:0] skip_arg;
 
   always @* begin
-    if (staged_features_ue_reg) skip_arg = ARG_QUEUE;
-    else if (staged_table_ue[0]) skip_arg = ARG_GAIN;
+    if (staged_table_ue[0]) skip_arg = ARG_GAIN;
     else if (staged_table_ue[1]) skip_arg = ARG_THERMO;
     else skip_arg = ARG_CLASSIFIER;
   end
 
-  wire skip_logs = staged_features_ue_reg || (staged_table_ue != 2'b00) || staged_class_ue_reg;
+  // A failed queue word is logged alone, whatever its garbled table flags say
+  wire skip_logs = (staged_table_ue != 2'b00) || staged_class_ue_reg;
 
-  assign table_ue_valid = meta_lost || (skip_done && skip_logs);
-  assign table_ue_arg = meta_lost ? ARG_QUEUE : skip_arg;
-  assign table_ue_config = !meta_lost && !staged_features_ue_reg;
+  assign table_ue_valid = skip_done && skip_logs && !staged_queue_ue_reg;
+  assign table_ue_arg = skip_arg;
+  assign table_ue_config = !staged_queue_ue_reg;
   assign table_ue_bank = staged_bank;
+  assign queue_ue_valid = skip_done && staged_queue_ue_reg;
+  assign queue_ue_entry = staged_entry_reg;
 
   assign busy = (fetch_state_reg != FETCH_EMPTY) || (seq_state_reg != SEQ_IDLE) || finish_valid_reg;
 

@@ -25,7 +25,17 @@ module brn_bnn_tables (
     output wire                           class_rsp_valid,
     output wire [                 16-1:0] class_rsp_margin,
     output wire                           class_rsp_enable,
-    output wire                           class_rsp_uncorrectable
+    output wire                           class_rsp_uncorrectable,
+    // Scrub client of the CLASSIFIER table and its error reports
+    input  wire                           s_scrub_valid,
+    output wire                           s_scrub_ready,
+    input  wire [  `BRN_SCRUB_ADDR_W-1:0] s_scrub_addr,
+    output wire                           scrub_rsp_valid,
+    output wire                           scrub_rsp_corrected,
+    output wire                           scrub_rsp_uncorrectable,
+    output wire [   `BRN_ERR_COUNT_W-1:0] fn_corrected,
+    output wire [   `BRN_ERR_COUNT_W-1:0] fn_uncorrectable,
+    output wire [                    1:0] param_ue
 );
 
   // ---- Table fields --------------------------------------------------------
@@ -52,7 +62,7 @@ module brn_bnn_tables (
 
   // The buffer is the write data, so no word is taken while a row waits for its port cycle
   wire                network_ready = network_init_done && !row_pending_reg;
-  wire                classifier_ready = classifier_init_done;
+  wire                classifier_ready;
 
   assign cfg_wr_ready = cfg_wr_valid &&
       ((network_table && network_ready) || (classifier_table && classifier_ready));
@@ -91,36 +101,41 @@ module brn_bnn_tables (
   wire               classifier_write = classifier_fire && (cfg_wr_addr == {`BRN_CFG_ADDR_W{1'b0}});
   wire [CLASS_W-1:0] classifier_data;
 
+  // The first read of a bad word asks for the same reload as the event that read it
   /* verilator lint_off PINCONNECTEMPTY */
-  brn_ecc_ram_2p #(
-      .DATA_W  (CLASS_W),
-      .DEPTH   (2),
-      .ADDR_W  (1),
-      .SCRUB_EN(1)
+  brn_table_2bank #(
+      .MEMS       (1),
+      .MEM_W      (1),
+      .DEPTH      (2),
+      .ADDR_W     (1),
+      .DATA_W     (CLASS_W),
+      .SCRUB_BASE (0),
+      .HOLE_OWNER (1),
+      .SCRUB_WORDS(2)
   ) u_classifier (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .init_done              (classifier_init_done),
-      .a_rd_en                (class_rd_en),
-      .a_rd_addr              (class_rd_bank),
-      .a_rsp_valid            (class_rsp_valid),
-      .a_rsp_data             (classifier_data),
-      .a_rsp_corrected        (),
-      .a_rsp_uncorrectable    (class_rsp_uncorrectable),
-      .s_wr_valid             (classifier_write),
-      .s_wr_ready             (),
-      .s_wr_addr              (cfg_wr_bank),
-      .s_wr_data              (cfg_wr_data[CLASS_W-1:0]),
-      .s_scrub_valid          (1'b0),
-      .s_scrub_ready          (),
-      .s_scrub_addr           (1'b0),
-      .scrub_rsp_valid        (),
-      .scrub_rsp_addr         (),
-      .scrub_rsp_corrected    (),
-      .scrub_rsp_uncorrectable(),
-      .scrub_waiting          (),
-      .a_cs_active            (),
-      .b_cs_active            ()
+      .rd_en                  (class_rd_en),
+      .rd_addr                (class_rd_bank),
+      .rsp_valid              (class_rsp_valid),
+      .rsp_data               (classifier_data),
+      .rsp_ue                 (class_rsp_uncorrectable),
+      .wr_valid               (classifier_write),
+      .wr_ready               (classifier_ready),
+      .wr_mem                 (1'b0),
+      .wr_addr                (cfg_wr_bank),
+      .wr_data                (cfg_wr_data[CLASS_W-1:0]),
+      .s_scrub_valid          (s_scrub_valid),
+      .s_scrub_ready          (s_scrub_ready),
+      .s_scrub_addr           (s_scrub_addr),
+      .scrub_rsp_valid        (scrub_rsp_valid),
+      .scrub_rsp_corrected    (scrub_rsp_corrected),
+      .scrub_rsp_uncorrectable(scrub_rsp_uncorrectable),
+      .fn_corrected           (fn_corrected),
+      .fn_uncorrectable       (fn_uncorrectable),
+      .ue_report              (),
+      .param_ue               (param_ue)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 

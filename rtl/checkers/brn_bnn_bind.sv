@@ -42,5 +42,17 @@ bind brn_bnn brn_bnn_checker u_bnn_checker (
     .code_stage_valid (dp_code_stage_valid),
     .row_valid        (row_valid),
     .row_ready        (row_ready),
-    .network_select   (network_select)
+    .network_select   (network_select),
+    .net_uncorrectable(net_uncorrectable),
+    .dec_valid        (u_datapath.dec_valid_reg),
+    .dec_ue           (u_datapath.dec_ue_reg),
+    .dec_event        (u_datapath.dec_event_reg),
+    .count_valid      (u_datapath.count_valid_reg),
+    .count_event      (u_datapath.count_event_reg),
+    .dp_issue         (dp_issue),
+    .dp_issue_row     (dp_issue_row),
+    .dp_issue_event   (dp_issue_event),
+    .done_fire        (done_valid && done_ready),
+    .done_has_class   (done_has_class),
+    .finish_event     (u_seq.finish_event_reg)
 );

@@ -42,7 +42,19 @@ module brn_bnn_checker (
     input logic         code_stage_valid,
     input logic         row_valid,
     input logic         row_ready,
-    input logic         network_select
+    input logic         network_select,
+    input logic         net_uncorrectable,
+    input logic         dec_valid,
+    input logic         dec_ue,
+    input logic         dec_event,
+    input logic         count_valid,
+    input logic         count_event,
+    input logic         dp_issue,
+    input logic [  7:0] dp_issue_row,
+    input logic         dp_issue_event,
+    input logic         done_fire,
+    input logic         done_has_class,
+    input logic         finish_event
 );
 
   logic       net_read_fire;
@@ -176,6 +188,37 @@ module brn_bnn_checker (
   write_waits_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) row_valid |-> ##[0:16] row_ready)
   else $error("brn_bnn: network row write waited more than 16 ticks");
+
+  // ---- Failed weight words ---------------------------------------------------------
+
+  // An event is tainted from the tick its failed row is decoded until a new event with
+  // the same event bit reads its row 0
+  logic [1:0] tainted;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) tainted <= 2'b00;
+    else begin
+      if (dp_issue && dp_issue_row == 8'd0) tainted[dp_issue_event] <= 1'b0;
+      if (dec_valid && dec_ue) tainted[dec_event] <= 1'b1;
+    end
+  end
+
+  ue_flag_reaches_datapath :
+  assert property (@(posedge clk) disable iff (!rst_n) code_stage_valid && net_uncorrectable |=> dec_ue)
+  else $error("brn_bnn: an uncorrectable row reached the datapath unflagged");
+
+  failed_row_not_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_valid && dec_ue |=> !count_valid)
+  else $error("brn_bnn: a row that failed ECC entered the popcount");
+
+  no_rows_after_failed_row :
+  assert property (@(posedge clk) disable iff (!rst_n) count_valid |-> !tainted[count_event])
+  else $error("brn_bnn: a row was counted for an event after one of its rows failed ECC");
+
+  no_class_after_failed_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_fire && done_has_class |-> !tainted[finish_event])
+  else $error("brn_bnn: an event was classified after one of its rows failed ECC");
 
   one_reload_at_a_time :
   assert property (@(posedge clk) disable iff (!rst_n) reload_req_valid |-> !outstanding)

@@ -40,7 +40,17 @@ module brn_coinc #(
     input  wire                                     m_log_ready,
     output wire [             `BRN_LOG_W_ENTRY-1:0] m_log_data,
     output wire                                     log_drop_pulse,
-    output wire                                     init_done
+    output wire                                     init_done,
+    // Scrub client and error reports
+    input  wire                                     s_scrub_valid,
+    output wire                                     s_scrub_ready,
+    input  wire [            `BRN_SCRUB_ADDR_W-1:0] s_scrub_addr,
+    output wire                                     scrub_rsp_valid,
+    output wire                                     scrub_rsp_corrected,
+    output wire                                     scrub_rsp_uncorrectable,
+    output wire [             `BRN_ERR_COUNT_W-1:0] fn_corrected,
+    output wire [             `BRN_ERR_COUNT_W-1:0] fn_uncorrectable,
+    output wire [                              1:0] param_ue
 );
 
   localparam NUM_SLOTS = 16;
@@ -69,25 +79,34 @@ module brn_coinc #(
   wire                 rule_rsp_ue;
 
   brn_coinc_tables u_tables (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .init_done      (init_done),
-      .rule_ready     (rule_ready),
-      .cfg_wr_valid   (cfg_wr_valid),
-      .cfg_wr_ready   (cfg_wr_ready),
-      .cfg_wr_bank    (cfg_wr_bank),
-      .cfg_wr_table   (cfg_wr_table),
-      .cfg_wr_addr    (cfg_wr_addr),
-      .cfg_wr_data    (cfg_wr_data),
-      .window_flat    (window_flat),
-      .wmax_flat      (wmax_flat),
-      .bank_ue        (bank_ue),
-      .window_ue_event(window_ue_event),
-      .rule_rd_en     (rule_rd_en),
-      .rule_rd_addr   (rule_rd_addr),
-      .rule_rsp_valid (rule_rsp_valid),
-      .rule_rsp_data  (rule_rsp_data),
-      .rule_rsp_ue    (rule_rsp_ue)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .init_done              (init_done),
+      .rule_ready             (rule_ready),
+      .cfg_wr_valid           (cfg_wr_valid),
+      .cfg_wr_ready           (cfg_wr_ready),
+      .cfg_wr_bank            (cfg_wr_bank),
+      .cfg_wr_table           (cfg_wr_table),
+      .cfg_wr_addr            (cfg_wr_addr),
+      .cfg_wr_data            (cfg_wr_data),
+      .window_flat            (window_flat),
+      .wmax_flat              (wmax_flat),
+      .bank_ue                (bank_ue),
+      .window_ue_event        (window_ue_event),
+      .rule_rd_en             (rule_rd_en),
+      .rule_rd_addr           (rule_rd_addr),
+      .rule_rsp_valid         (rule_rsp_valid),
+      .rule_rsp_data          (rule_rsp_data),
+      .rule_rsp_ue            (rule_rsp_ue),
+      .s_scrub_valid          (s_scrub_valid),
+      .s_scrub_ready          (s_scrub_ready),
+      .s_scrub_addr           (s_scrub_addr),
+      .scrub_rsp_valid        (scrub_rsp_valid),
+      .scrub_rsp_corrected    (scrub_rsp_corrected),
+      .scrub_rsp_uncorrectable(scrub_rsp_uncorrectable),
+      .fn_corrected           (fn_corrected),
+      .fn_uncorrectable       (fn_uncorrectable),
+      .param_ue               (param_ue)
   );
 
   // ---- Slot state buses ----------------------------------------------------

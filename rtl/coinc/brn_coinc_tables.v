@@ -23,7 +23,17 @@ module brn_coinc_tables (
     input  wire [                     2:0] rule_rd_addr,
     output wire                            rule_rsp_valid,
     output wire [                    31:0] rule_rsp_data,
-    output wire                            rule_rsp_ue
+    output wire                            rule_rsp_ue,
+    // Scrub client and error reports
+    input  wire                            s_scrub_valid,
+    output wire                            s_scrub_ready,
+    input  wire [   `BRN_SCRUB_ADDR_W-1:0] s_scrub_addr,
+    output wire                            scrub_rsp_valid,
+    output wire                            scrub_rsp_corrected,
+    output wire                            scrub_rsp_uncorrectable,
+    output wire [    `BRN_ERR_COUNT_W-1:0] fn_corrected,
+    output wire [    `BRN_ERR_COUNT_W-1:0] fn_uncorrectable,
+    output wire [                     1:0] param_ue
 );
 
   localparam WINDOW_W = 12;
@@ -51,7 +61,6 @@ module brn_coinc_tables (
   wire                window_init_done;
   wire                window_rsp_valid;
   wire [WINDOW_W-1:0] window_rsp_data;
-  wire                unused_window_corrected;
   wire                window_rsp_ue;
   reg  [         2:0] sweep_layer_reg;
   reg                 sweep_bank_reg;
@@ -79,40 +88,56 @@ module brn_coinc_tables (
     sweep_d2_reg <= sweep_d1_reg;
   end
 
-  // Scrub port tied off until the scrub unit is connected
-  wire [3:0] unused_window_scrub_addr;
-  wire [6:0] unused_window_scrub_flags;
+  localparam COUNT_W = `BRN_ERR_COUNT_W;
 
-  brn_ecc_ram_2p #(
-      .DATA_W  (WINDOW_W),
-      .DEPTH   (16),
-      .ADDR_W  (4),
-      .SCRUB_EN(1)
+  wire [        1:0] scrub_ready;
+  wire [        1:0] scrub_valid;
+  wire [        1:0] scrub_corrected;
+  wire [        1:0] scrub_ue;
+  wire [COUNT_W-1:0] window_fn_corrected;
+  wire [COUNT_W-1:0] window_fn_ue;
+  wire [COUNT_W-1:0] rule_fn_corrected;
+  wire [COUNT_W-1:0] rule_fn_ue;
+  wire [        1:0] window_param_ue;
+  wire [        1:0] rule_param_ue;
+
+  // Word a of the client is WINDOW word a below 16 and RULE word a - 16 from 16 to 23
+  /* verilator lint_off PINCONNECTEMPTY */
+  brn_table_2bank #(
+      .MEMS       (1),
+      .MEM_W      (1),
+      .DEPTH      (16),
+      .ADDR_W     (4),
+      .DATA_W     (WINDOW_W),
+      .SCRUB_BASE (0),
+      .HOLE_OWNER (0),
+      .SCRUB_WORDS(24)
   ) u_window_ram (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .init_done              (window_init_done),
-      .a_rd_en                (window_init_done),
-      .a_rd_addr              ({sweep_bank_reg, sweep_layer_reg}),
-      .a_rsp_valid            (window_rsp_valid),
-      .a_rsp_data             (window_rsp_data),
-      .a_rsp_corrected        (unused_window_corrected),
-      .a_rsp_uncorrectable    (window_rsp_ue),
-      .s_wr_valid             (window_wr_valid),
-      .s_wr_ready             (window_wr_ready),
-      .s_wr_addr              ({cfg_wr_bank, cfg_wr_addr[2:0]}),
-      .s_wr_data              (cfg_wr_data[WINDOW_W-1:0]),
-      .s_scrub_valid          (1'b0),
-      .s_scrub_ready          (unused_window_scrub_flags[0]),
-      .s_scrub_addr           (4'd0),
-      .scrub_rsp_valid        (unused_window_scrub_flags[1]),
-      .scrub_rsp_addr         (unused_window_scrub_addr),
-      .scrub_rsp_corrected    (unused_window_scrub_flags[2]),
-      .scrub_rsp_uncorrectable(unused_window_scrub_flags[3]),
-      .scrub_waiting          (unused_window_scrub_flags[4]),
-      .a_cs_active            (unused_window_scrub_flags[5]),
-      .b_cs_active            (unused_window_scrub_flags[6])
+      .rd_en                  (window_init_done),
+      .rd_addr                ({sweep_bank_reg, sweep_layer_reg}),
+      .rsp_valid              (window_rsp_valid),
+      .rsp_data               (window_rsp_data),
+      .rsp_ue                 (window_rsp_ue),
+      .wr_valid               (window_wr_valid),
+      .wr_ready               (window_wr_ready),
+      .wr_mem                 (1'b0),
+      .wr_addr                ({cfg_wr_bank, cfg_wr_addr[2:0]}),
+      .wr_data                (cfg_wr_data[WINDOW_W-1:0]),
+      .s_scrub_valid          (s_scrub_valid),
+      .s_scrub_ready          (scrub_ready[0]),
+      .s_scrub_addr           (s_scrub_addr),
+      .scrub_rsp_valid        (scrub_valid[0]),
+      .scrub_rsp_corrected    (scrub_corrected[0]),
+      .scrub_rsp_uncorrectable(scrub_ue[0]),
+      .fn_corrected           (window_fn_corrected),
+      .fn_uncorrectable       (window_fn_ue),
+      .ue_report              (),
+      .param_ue               (window_param_ue)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // ---- Window copy ---------------------------------------------------------
 
@@ -193,43 +218,55 @@ module brn_coinc_tables (
 
   // ---- Rule memory ---------------------------------------------------------
 
-  wire       rule_init_done;
-  wire       unused_rule_corrected;
-  wire [2:0] unused_rule_scrub_addr;
-  wire [6:0] unused_rule_scrub_flags;
+  wire rule_init_done;
 
-  brn_ecc_ram_2p #(
-      .DATA_W  (`BRN_CFG_DATA_W),
-      .DEPTH   (8),
-      .ADDR_W  (3),
-      .SCRUB_EN(1)
+  /* verilator lint_off PINCONNECTEMPTY */
+  brn_table_2bank #(
+      .MEMS       (1),
+      .MEM_W      (1),
+      .DEPTH      (8),
+      .ADDR_W     (3),
+      .DATA_W     (`BRN_CFG_DATA_W),
+      .SCRUB_BASE (16),
+      .HOLE_OWNER (1),
+      .SCRUB_WORDS(24)
   ) u_rule_ram (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .init_done              (rule_init_done),
-      .a_rd_en                (rule_rd_en),
-      .a_rd_addr              (rule_rd_addr),
-      .a_rsp_valid            (rule_rsp_valid),
-      .a_rsp_data             (rule_rsp_data),
-      .a_rsp_corrected        (unused_rule_corrected),
-      .a_rsp_uncorrectable    (rule_rsp_ue),
-      .s_wr_valid             (rule_wr_valid),
-      .s_wr_ready             (rule_wr_ready),
-      .s_wr_addr              ({cfg_wr_bank, cfg_wr_addr[1:0]}),
-      .s_wr_data              (cfg_wr_data),
-      .s_scrub_valid          (1'b0),
-      .s_scrub_ready          (unused_rule_scrub_flags[0]),
-      .s_scrub_addr           (3'd0),
-      .scrub_rsp_valid        (unused_rule_scrub_flags[1]),
-      .scrub_rsp_addr         (unused_rule_scrub_addr),
-      .scrub_rsp_corrected    (unused_rule_scrub_flags[2]),
-      .scrub_rsp_uncorrectable(unused_rule_scrub_flags[3]),
-      .scrub_waiting          (unused_rule_scrub_flags[4]),
-      .a_cs_active            (unused_rule_scrub_flags[5]),
-      .b_cs_active            (unused_rule_scrub_flags[6])
+      .rd_en                  (rule_rd_en),
+      .rd_addr                (rule_rd_addr),
+      .rsp_valid              (rule_rsp_valid),
+      .rsp_data               (rule_rsp_data),
+      .rsp_ue                 (rule_rsp_ue),
+      .wr_valid               (rule_wr_valid),
+      .wr_ready               (rule_wr_ready),
+      .wr_mem                 (1'b0),
+      .wr_addr                ({cfg_wr_bank, cfg_wr_addr[1:0]}),
+      .wr_data                (cfg_wr_data),
+      .s_scrub_valid          (s_scrub_valid),
+      .s_scrub_ready          (scrub_ready[1]),
+      .s_scrub_addr           (s_scrub_addr),
+      .scrub_rsp_valid        (scrub_valid[1]),
+      .scrub_rsp_corrected    (scrub_corrected[1]),
+      .scrub_rsp_uncorrectable(scrub_ue[1]),
+      .fn_corrected           (rule_fn_corrected),
+      .fn_uncorrectable       (rule_fn_ue),
+      .ue_report              (),
+      .param_ue               (rule_param_ue)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
-  assign rule_ready = rule_init_done;
-  assign init_done  = window_init_done && rule_init_done;
+  // Only one of the two answers a scrub request, and each counts at most one read a tick
+  assign s_scrub_ready           = |scrub_ready;
+  assign scrub_rsp_valid         = |scrub_valid;
+  assign scrub_rsp_corrected     = |scrub_corrected;
+  assign scrub_rsp_uncorrectable = |scrub_ue;
+  assign fn_corrected            = window_fn_corrected + rule_fn_corrected;
+  assign fn_uncorrectable        = window_fn_ue + rule_fn_ue;
+  assign param_ue                = window_param_ue | rule_param_ue;
+
+  assign rule_ready              = rule_init_done;
+  assign init_done               = window_init_done && rule_init_done;
 
 endmodule

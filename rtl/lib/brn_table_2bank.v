@@ -11,6 +11,7 @@ module brn_table_2bank #(
     parameter ADDR_W      = 1,
     parameter DATA_W      = 16,
     parameter SCRUB_BASE  = 0,
+    parameter SCRUB_SPAN  = MEMS << ADDR_W,
     parameter HOLE_OWNER  = 1,
     parameter SCRUB_WORDS = 2
 ) (
@@ -46,9 +47,8 @@ module brn_table_2bank #(
   localparam SCRUB_ADDR_W = `BRN_SCRUB_ADDR_W;
   localparam COUNT_W = `BRN_ERR_COUNT_W;
   localparam SPAN_W = MEM_W + ADDR_W;
-  localparam integer SPAN = 1 << SPAN_W;
   localparam [31:0] BASE_VALUE = SCRUB_BASE;
-  localparam [31:0] SPAN_VALUE = SPAN;
+  localparam [31:0] SPAN_VALUE = SCRUB_SPAN;
   localparam [31:0] END_VALUE = SCRUB_WORDS;
   localparam [31:0] MEMS_VALUE = MEMS;
   localparam [31:0] DEPTH_VALUE = DEPTH;

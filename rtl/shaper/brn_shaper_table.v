@@ -70,6 +70,7 @@ module brn_shaper_table #(
       .ADDR_W     (1),
       .DATA_W     (DATA_W),
       .SCRUB_BASE (LANE_WORDS * LANE),
+      .SCRUB_SPAN (LANE_WORDS),
       .HOLE_OWNER (LANE == 0),
       .SCRUB_WORDS(LANE_WORDS * `BRN_NUM_LANES)
   ) u_table (

@@ -119,7 +119,8 @@ module brn_top (
   // Uncorrectable parameter words of each bank, for the reload requests of the classifier
   wire [1:0] ingress_param_ue;
   wire [1:0] shaper_param_ue;
-  wire [1:0] param_ue = ingress_param_ue | shaper_param_ue;
+  wire [1:0] coinc_param_ue;
+  wire [1:0] param_ue = ingress_param_ue | shaper_param_ue | coinc_param_ue;
 
   // scrub unit connection
   // Temporary: no scrub unit on this build, so every request is idle and the answers
@@ -132,17 +133,16 @@ module brn_top (
   wire [`BRN_NUM_MEM_KINDS*`BRN_ERR_COUNT_W-1:0] unused_mem_fn_corrected = mem_fn_corrected;
   wire [`BRN_NUM_MEM_KINDS*`BRN_ERR_COUNT_W-1:0] unused_mem_fn_uncorrectable = mem_fn_uncorrectable;
   wire [`BRN_NUM_MEM_KINDS-1:0] unused_scrub_req_valid = scrub_req_valid;
-  wire [1:0] unused_param_ue = param_ue;
   /* verilator lint_on UNUSEDSIGNAL */
   assign scrub_req_valid = {`BRN_NUM_MEM_KINDS{1'b0}};
   assign scrub_req_addr = {`BRN_SCRUB_ADDR_W{1'b0}};
   assign scrub_pass_pulse = 1'b0;
-  assign scrub_req_ready[`BRN_MEM_QUEUE:`BRN_MEM_COINC] = 5'd0;
-  assign scrub_rsp_valid[`BRN_MEM_QUEUE:`BRN_MEM_COINC] = 5'd0;
-  assign scrub_rsp_corrected[`BRN_MEM_QUEUE:`BRN_MEM_COINC] = 5'd0;
-  assign scrub_rsp_uncorrectable[`BRN_MEM_QUEUE:`BRN_MEM_COINC] = 5'd0;
-  assign mem_fn_corrected[`BRN_MEM_QUEUE*`BRN_ERR_COUNT_W+`BRN_ERR_COUNT_W-1:`BRN_MEM_COINC*`BRN_ERR_COUNT_W] = 15'd0;
-  assign mem_fn_uncorrectable[`BRN_MEM_QUEUE*`BRN_ERR_COUNT_W+`BRN_ERR_COUNT_W-1:`BRN_MEM_COINC*`BRN_ERR_COUNT_W] = 15'd0;
+  assign scrub_req_ready[`BRN_MEM_FEAT] = 1'b0;
+  assign scrub_rsp_valid[`BRN_MEM_FEAT] = 1'b0;
+  assign scrub_rsp_corrected[`BRN_MEM_FEAT] = 1'b0;
+  assign scrub_rsp_uncorrectable[`BRN_MEM_FEAT] = 1'b0;
+  assign mem_fn_corrected[`BRN_MEM_FEAT*`BRN_ERR_COUNT_W+:`BRN_ERR_COUNT_W] = 3'd0;
+  assign mem_fn_uncorrectable[`BRN_MEM_FEAT*`BRN_ERR_COUNT_W+:`BRN_ERR_COUNT_W] = 3'd0;
   assign scrub_req_ready[`BRN_MEM_CFG:`BRN_MEM_PRESCALE] = 2'b00;
   assign scrub_rsp_valid[`BRN_MEM_CFG:`BRN_MEM_PRESCALE] = 2'b00;
   assign scrub_rsp_corrected[`BRN_MEM_CFG:`BRN_MEM_PRESCALE] = 2'b00;
@@ -292,7 +292,7 @@ module brn_top (
 
   assign gate_request[`BRN_GATE_FEAT] = feat_busy || !feat_init_done || evt_valid || cfg_for_feat;
   assign gate_request[`BRN_GATE_BNN] = bnn_busy || !bnn_init_done || feat_valid || cfg_for_bnn ||
-      reload_done_valid || reload_req_valid;
+      reload_done_valid || reload_req_valid || (|param_ue);
   assign gate_request[`BRN_GATE_HIST] = hist_busy || !hist_init_done || boundary_pulse ||
       (|trig_valid) || created_valid || coinc_fate_valid || bnn_fate_valid;
   assign gate_request[`BRN_GATE_TLM] = tlm_busy || !tlm_init_done || half_valid || cnt_valid ||
@@ -471,40 +471,49 @@ module brn_top (
   brn_coinc #(
       .INGRESS_LATENCY(INGRESS_LATENCY)
   ) u_coinc (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .local_tick      (local_tick),
-      .bank_usable     (bank_usable),
-      .cfg_wr_valid    (cfg_wr_valid),
-      .cfg_wr_ready    (coinc_cfg_ready),
-      .cfg_wr_bank     (cfg_wr_bank),
-      .cfg_wr_table    (cfg_wr_table),
-      .cfg_wr_addr     (cfg_wr_addr),
-      .cfg_wr_data     (cfg_wr_data),
-      .trig_valid      (trig_valid),
-      .trig_slot       (trig_slot),
-      .trig_tag        (trig_tag),
-      .pk_valid        (pk_valid),
-      .pk_channel      (pk_channel),
-      .pk_tag          (pk_tag),
-      .pk_height       (pk_height),
-      .pk_pileup       (pk_pileup),
-      .pk_settle       (pk_settle),
-      .m_evt_valid     (evt_valid),
-      .m_evt_ready     (evt_ready),
-      .m_evt_data      (evt_data),
-      .m_fate_valid    (coinc_fate_valid),
-      .m_fate_ready    (coinc_fate_ready),
-      .m_fate_data     (coinc_fate_data),
-      .created_valid   (created_valid),
-      .created_parity  (created_parity),
+      .clk(clk),
+      .rst_n(rst_n),
+      .local_tick(local_tick),
+      .bank_usable(bank_usable),
+      .cfg_wr_valid(cfg_wr_valid),
+      .cfg_wr_ready(coinc_cfg_ready),
+      .cfg_wr_bank(cfg_wr_bank),
+      .cfg_wr_table(cfg_wr_table),
+      .cfg_wr_addr(cfg_wr_addr),
+      .cfg_wr_data(cfg_wr_data),
+      .trig_valid(trig_valid),
+      .trig_slot(trig_slot),
+      .trig_tag(trig_tag),
+      .pk_valid(pk_valid),
+      .pk_channel(pk_channel),
+      .pk_tag(pk_tag),
+      .pk_height(pk_height),
+      .pk_pileup(pk_pileup),
+      .pk_settle(pk_settle),
+      .m_evt_valid(evt_valid),
+      .m_evt_ready(evt_ready),
+      .m_evt_data(evt_data),
+      .m_fate_valid(coinc_fate_valid),
+      .m_fate_ready(coinc_fate_ready),
+      .m_fate_data(coinc_fate_data),
+      .created_valid(created_valid),
+      .created_parity(created_parity),
       .created_deadtime(created_deadtime),
-      .holds_parity    (holds_parity),
-      .m_log_valid     (log_valid[`BRN_LOG_SRC_COINC]),
-      .m_log_ready     (log_ready[`BRN_LOG_SRC_COINC]),
-      .m_log_data      (log_data[`BRN_LOG_SRC_COINC*`BRN_LOG_W_ENTRY+:`BRN_LOG_W_ENTRY]),
-      .log_drop_pulse  (unit_drop_pulse[`BRN_LOG_SRC_COINC]),
-      .init_done       (coinc_init_done)
+      .holds_parity(holds_parity),
+      .m_log_valid(log_valid[`BRN_LOG_SRC_COINC]),
+      .m_log_ready(log_ready[`BRN_LOG_SRC_COINC]),
+      .m_log_data(log_data[`BRN_LOG_SRC_COINC*`BRN_LOG_W_ENTRY+:`BRN_LOG_W_ENTRY]),
+      .log_drop_pulse(unit_drop_pulse[`BRN_LOG_SRC_COINC]),
+      .init_done(coinc_init_done),
+      .s_scrub_valid(scrub_req_valid[`BRN_MEM_COINC]),
+      .s_scrub_ready(scrub_req_ready[`BRN_MEM_COINC]),
+      .s_scrub_addr(scrub_req_addr),
+      .scrub_rsp_valid(scrub_rsp_valid[`BRN_MEM_COINC]),
+      .scrub_rsp_corrected(scrub_rsp_corrected[`BRN_MEM_COINC]),
+      .scrub_rsp_uncorrectable(scrub_rsp_uncorrectable[`BRN_MEM_COINC]),
+      .fn_corrected(mem_fn_corrected[`BRN_MEM_COINC*`BRN_ERR_COUNT_W+:`BRN_ERR_COUNT_W]),
+      .fn_uncorrectable(mem_fn_uncorrectable[`BRN_MEM_COINC*`BRN_ERR_COUNT_W+:`BRN_ERR_COUNT_W]),
+      .param_ue(coinc_param_ue)
   );
 
   brn_feat u_feat (
@@ -529,41 +538,50 @@ module brn_top (
   );
 
   brn_bnn u_bnn (
-      .clk              (clk_bnn),
-      .rst_n            (rst_n),
-      .init_done        (bnn_init_done),
-      .busy             (bnn_busy),
-      .s_feat_valid     (feat_valid),
-      .s_feat_ready     (feat_ready),
-      .s_feat_data      (feat_data),
-      .s_feat_table_ue  (feat_table_ue),
-      .m_fate_valid     (bnn_fate_valid),
-      .m_fate_ready     (bnn_fate_ready),
-      .m_fate_data      (bnn_fate_data),
-      .m_cls_valid      (cls_valid),
-      .m_cls_ready      (cls_ready),
-      .m_cls_data       (cls_data),
-      .cfg_wr_valid     (cfg_wr_valid),
-      .cfg_wr_ready     (bnn_cfg_ready),
-      .cfg_wr_bank      (cfg_wr_bank),
-      .cfg_wr_table     (cfg_wr_table),
-      .cfg_wr_addr      (cfg_wr_addr),
-      .cfg_wr_data      (cfg_wr_data),
-      .bank_usable      (bank_usable),
-      .reload_req_valid (reload_req_valid),
-      .reload_req_ready (reload_req_ready),
-      .reload_req_bank  (reload_req_bank),
+      .clk(clk_bnn),
+      .rst_n(rst_n),
+      .init_done(bnn_init_done),
+      .busy(bnn_busy),
+      .s_feat_valid(feat_valid),
+      .s_feat_ready(feat_ready),
+      .s_feat_data(feat_data),
+      .s_feat_table_ue(feat_table_ue),
+      .m_fate_valid(bnn_fate_valid),
+      .m_fate_ready(bnn_fate_ready),
+      .m_fate_data(bnn_fate_data),
+      .m_cls_valid(cls_valid),
+      .m_cls_ready(cls_ready),
+      .m_cls_data(cls_data),
+      .cfg_wr_valid(cfg_wr_valid),
+      .cfg_wr_ready(bnn_cfg_ready),
+      .cfg_wr_bank(cfg_wr_bank),
+      .cfg_wr_table(cfg_wr_table),
+      .cfg_wr_addr(cfg_wr_addr),
+      .cfg_wr_data(cfg_wr_data),
+      .bank_usable(bank_usable),
+      .reload_req_valid(reload_req_valid),
+      .reload_req_ready(reload_req_ready),
+      .reload_req_bank(reload_req_bank),
       .reload_req_region(reload_req_region),
       .reload_done_valid(reload_done_valid),
-      .reload_done_ok   (reload_done_ok),
+      .reload_done_ok(reload_done_ok),
       .classifier_paused(classifier_paused),
-      .m_log_valid      (log_valid[`BRN_LOG_SRC_BNN]),
-      .m_log_ready      (log_ready[`BRN_LOG_SRC_BNN]),
-      .m_log_data       (log_data[`BRN_LOG_SRC_BNN*`BRN_LOG_W_ENTRY+:`BRN_LOG_W_ENTRY]),
-      .log_drop_pulse   (unit_drop_pulse[`BRN_LOG_SRC_BNN]),
-      .weight_ue_pulse  (weight_ue_pulse),
-      .network_select   (sram_select[`BRN_SELECT_NETWORK]),
-      .queue_select     (sram_select[`BRN_SELECT_QUEUE])
+      .m_log_valid(log_valid[`BRN_LOG_SRC_BNN]),
+      .m_log_ready(log_ready[`BRN_LOG_SRC_BNN]),
+      .m_log_data(log_data[`BRN_LOG_SRC_BNN*`BRN_LOG_W_ENTRY+:`BRN_LOG_W_ENTRY]),
+      .log_drop_pulse(unit_drop_pulse[`BRN_LOG_SRC_BNN]),
+      .weight_ue_pulse(weight_ue_pulse),
+      .network_select(sram_select[`BRN_SELECT_NETWORK]),
+      .queue_select(sram_select[`BRN_SELECT_QUEUE]),
+      .param_ue(param_ue),
+      .s_scrub_valid(scrub_req_valid[`BRN_MEM_QUEUE:`BRN_MEM_CLASSIFIER]),
+      .s_scrub_ready(scrub_req_ready[`BRN_MEM_QUEUE:`BRN_MEM_CLASSIFIER]),
+      .s_scrub_addr(scrub_req_addr),
+      .scrub_rsp_valid(scrub_rsp_valid[`BRN_MEM_QUEUE:`BRN_MEM_CLASSIFIER]),
+      .scrub_rsp_corrected(scrub_rsp_corrected[`BRN_MEM_QUEUE:`BRN_MEM_CLASSIFIER]),
+      .scrub_rsp_uncorrectable(scrub_rsp_uncorrectable[`BRN_MEM_QUEUE:`BRN_MEM_CLASSIFIER]),
+      .fn_corrected           (mem_fn_corrected[`BRN_MEM_QUEUE*`BRN_ERR_COUNT_W+`BRN_ERR_COUNT_W-1:`BRN_MEM_CLASSIFIER*`BRN_ERR_COUNT_W]),
+      .fn_uncorrectable       (mem_fn_uncorrectable[`BRN_MEM_QUEUE*`BRN_ERR_COUNT_W+`BRN_ERR_COUNT_W-1:`BRN_MEM_CLASSIFIER*`BRN_ERR_COUNT_W])
   );
 
   brn_hist u_hist (

@@ -32,9 +32,9 @@ constexpr int kTableClassifier = 6;
 constexpr int kTableNetwork = 8;
 constexpr int kLogWeightUe = 0x40;
 constexpr int kLogTableUe = 0x41;
+constexpr int kLogQueueUe = 0x42;
 constexpr int kLogFsmRecover = 0x05;
 constexpr int kUnitCode = 4;
-constexpr int kQueueMemoryId = 16;
 constexpr uint64_t kInitBudget = 520;
 constexpr double kTickNs = 15.625;
 
@@ -283,6 +283,10 @@ class Bench {
     top_->reload_done_valid = done_pending_;
     top_->reload_done_ok = done_ok_;
     done_pending_ = false;
+    top_->s_scrub_valid = scrub_client >= 0 ? (1 << scrub_client) : 0;
+    top_->s_scrub_addr = scrub_addr;
+    top_->param_ue = param_ue_next;
+    param_ue_next = 0;
 
     top_->eval();
     observe();
@@ -395,12 +399,44 @@ class Bench {
   }
 
   void flip_classifier_bit(int bank, int bit) {
-    root_->brn_bnn__DOT__u_tables__DOT__u_classifier__DOT__u_ram__DOT__mem[bank] ^= 1u << bit;
+    root_->brn_bnn__DOT__u_tables__DOT__u_classifier__DOT__g_mem__BRA__0__KET____DOT__u_ram__DOT__u_ram__DOT__mem[bank] ^= 1u << bit;
   }
 
   void flip_queue_feature_bit(int slot, int bit) {
     auto& word = root_->brn_bnn__DOT__u_queue__DOT__u_features__DOT__u_ram__DOT__mem[slot];
     word[bit / 32] ^= 1u << (bit % 32);
+  }
+
+  void flip_queue_meta_bit(int slot, int bit) {
+    auto& word = root_->brn_bnn__DOT__u_queue__DOT__u_meta__DOT__u_ram__DOT__mem[slot];
+    word[bit / 32] ^= 1u << (bit % 32);
+  }
+
+  // ---- Scrub clients and parameter reports --------------------------------------------
+  struct ScrubRecord {
+    uint64_t cycle;
+    int client;
+    int addr;
+    int corrected;
+    int uncorrectable;
+  };
+  int scrub_client = -1;
+  int scrub_addr = 0;
+  int param_ue_next = 0;
+  std::vector<ScrubRecord> scrub_taken;
+  std::vector<ScrubRecord> scrub_responses;
+  uint64_t fn_corrected[3] = {0, 0, 0};
+  uint64_t fn_uncorrectable[3] = {0, 0, 0};
+
+  // Offers one scrub request and waits until it is taken
+  void scrub(int client, int addr) {
+    scrub_client = client;
+    scrub_addr = addr;
+    int waited = 0;
+    while (scrub_client >= 0) {
+      cycle();
+      REQUIRE(++waited < 100);
+    }
   }
 
  private:
@@ -456,6 +492,19 @@ class Bench {
     }
 
     if (!cfg_queue.empty() && top_->cfg_wr_ready) cfg_queue.pop_front();
+
+    if (scrub_client >= 0 && ((top_->s_scrub_ready >> scrub_client) & 1)) {
+      scrub_taken.push_back({cycle_, scrub_client, scrub_addr, 0, 0});
+      scrub_client = -1;
+    }
+    if (top_->s_scrub_ready & ~top_->s_scrub_valid) FAIL_CHECK("scrub ready without a request at cycle " << cycle_);
+    for (int client = 0; client < 3; ++client) {
+      if ((top_->scrub_rsp_valid >> client) & 1)
+        scrub_responses.push_back({cycle_, client, 0, int((top_->scrub_rsp_corrected >> client) & 1),
+                                   int((top_->scrub_rsp_uncorrectable >> client) & 1)});
+      fn_corrected[client] += (top_->fn_corrected >> (3 * client)) & 7;
+      fn_uncorrectable[client] += (top_->fn_uncorrectable >> (3 * client)) & 7;
+    }
   }
 
   void check_class_output() {
@@ -1009,7 +1058,9 @@ TEST_CASE(queue_word_ue) {
   bench.finish_cfg();
   bench.reload_done(true);
   bench.drain();
-  CHECK_EQ(bench.count_logs(kLogTableUe, kQueueMemoryId), 3);
+  CHECK_EQ(bench.count_logs(kLogQueueUe), 3);
+  CHECK_EQ(bench.count_logs(kLogTableUe), 0);
+  CHECK_EQ(bench.fn_uncorrectable[2], 3u);
   CHECK_EQ(bench.ue_pulses, 1);
   bench.check_outcomes();
 }
@@ -1121,5 +1172,158 @@ TEST_CASE(reset_mid_traffic) {
 }
 
 }  // namespace
+
+// A queue meta word that fails ECC leaves no tag: the event still ends as reload pause
+// in its own half, from the bank and parity kept beside the queue
+TEST_CASE(queue_meta_ue) {
+  Bench bench;
+  auto& rng = brn::rng();
+  bring_up(bench, rng);
+  bench.restart_budget();
+  bench.drain();
+
+  bench.flip_network_bit(1, 0, 1);
+  bench.flip_network_bit(1, 0, 2);
+  bench.send(bench.make_event(1, rng, Expect::kReload));
+  bench.run(300);
+  REQUIRE(bench.top()->classifier_paused);
+
+  for (int i = 0; i < 6; ++i) {
+    Event ev = bench.make_event(1, rng, Expect::kReload);
+    if (i == 0) ev.expect = Expect::kClassify;
+    bench.send(ev);
+  }
+  bench.run(100);
+  for (int slot = 0; slot < 16; ++slot) {
+    bench.flip_queue_meta_bit(slot, 3);
+    bench.flip_queue_meta_bit(slot, 33);
+  }
+  bench.write_row(1, 0, bench.network(1).rows[0]);
+  bench.finish_cfg();
+  bench.reload_done(true);
+  bench.drain();
+  CHECK_EQ(bench.count_logs(kLogQueueUe), 5);
+  CHECK_EQ(bench.count_logs(kLogTableUe), 0);
+  CHECK_EQ(bench.fn_uncorrectable[2], 5u);
+  CHECK_EQ(bench.count_fates(bnn_model::kCounterReload), 6);
+  bench.check_outcomes();
+}
+
+// A parameter word reported bad by another unit pauses its bank for a reload of region 0
+TEST_CASE(param_ue_reload) {
+  Bench bench;
+  auto& rng = brn::rng();
+  bring_up(bench, rng);
+  bench.restart_budget();
+  bench.drain();
+
+  bench.param_ue_next = 2;
+  bench.run(3);
+  CHECK(bench.top()->classifier_paused);
+  Event waiting = bench.make_event(1, rng);
+  Event other = bench.make_event(0, rng);
+  bench.send(other);
+  bench.send(waiting);
+  bench.run(400);
+  CHECK(bench.events[other.id].classified);
+  CHECK(!bench.events[waiting.id].classified);
+
+  // Both banks reported while bank 1 waits: only bank 0 asks, after bank 1
+  bench.param_ue_next = 3;
+  bench.run(20);
+  // Bank 0 was reported in the second pulse while bank 1 waited: it asks after it
+  REQUIRE(bench.reloads.size() == 1u);
+  CHECK_EQ(bench.reloads[0].bank, 1);
+  CHECK_EQ(bench.reloads[0].region, 0);
+  bench.reload_done(true);
+  bench.run(50);
+  REQUIRE(bench.reloads.size() == 2u);
+  CHECK_EQ(bench.reloads[1].bank, 0);
+  CHECK_EQ(bench.reloads[1].region, 0);
+  bench.reload_done(true);
+  bench.drain();
+  CHECK(!bench.top()->classifier_paused);
+  CHECK(bench.events[waiting.id].classified);
+  CHECK_EQ(bench.logs.size(), 0u);
+  CHECK_EQ(bench.ue_pulses, 0);
+  bench.check_outcomes();
+}
+
+// The three scrub clients: every planted error found, write-backs, holes, a reload from
+// a network row found by the scrub, and rows counted once by the passes
+TEST_CASE(scrub_clients) {
+  Bench bench;
+  auto& rng = brn::rng();
+  bring_up(bench, rng);
+  bench.restart_budget();
+  bench.drain();
+
+  // A single error in row 5 of bank 0 is read by every event and counted once
+  auto& row5 = bench.root()->brn_bnn__DOT__u_netmem__DOT__u_ram__DOT__mem[5];
+  uint32_t clean_row5[20];
+  for (int word = 0; word < 20; ++word) clean_row5[word] = row5[word];
+  bench.flip_network_bit(0, 5, 300);
+  for (int i = 0; i < 5; ++i) bench.send(bench.make_event(0, rng));
+  bench.drain();
+  CHECK_EQ(bench.fn_corrected[1], 1u);
+
+  bench.flip_classifier_bit(1, 4);
+  bench.flip_network_bit(1, 20, 137 + 5);
+  bench.flip_network_bit(1, 20, 137 + 90);
+  bench.flip_network_bit(1, 200, 600);
+  bench.flip_network_bit(1, 200, 610);
+  bench.flip_queue_feature_bit(7, 9);
+  bench.flip_queue_meta_bit(9, 1);
+  bench.flip_queue_meta_bit(9, 70);
+
+  struct Ask {
+    int client;
+    int addr;
+    int corrected;
+    int uncorrectable;
+  };
+  const std::vector<Ask> asks = {
+      {0, 0, 0, 0},       {0, 1, 1, 0},   {0, 2, 0, 0},     {0, 4095, 0, 0},
+      {1, 5, 1, 0},       {1, 6, 0, 0},   {1, 256 + 20, 0, 1}, {1, 256 + 200, 0, 1},
+      {1, 511, 0, 0},     {1, 512, 0, 0}, {1, 3000, 0, 0},  {2, 7, 1, 0},
+      {2, 16 + 9, 0, 1},  {2, 31, 0, 0},  {2, 32, 0, 0},
+  };
+  for (const Ask& ask : asks) {
+    bench.scrub(ask.client, ask.addr);
+    bench.run(rng() % 4);
+  }
+  bench.run(20);
+  REQUIRE(bench.scrub_taken.size() == asks.size());
+  REQUIRE(bench.scrub_responses.size() == asks.size());
+  for (size_t index = 0; index < asks.size(); ++index) {
+    const auto& taken = bench.scrub_taken[index];
+    const auto& response = bench.scrub_responses[index];
+    CHECK_EQ(response.cycle, taken.cycle + 2);
+    CHECK_EQ(response.client, asks[index].client);
+    CHECK_EQ(response.corrected, asks[index].corrected);
+    CHECK_EQ(response.uncorrectable, asks[index].uncorrectable);
+  }
+  for (int word = 0; word < 20; ++word) CHECK_EQ(uint32_t(row5[word]), clean_row5[word]);
+
+  // Row 20 of bank 1 pauses the bank for region 3; row 200 belongs to no region
+  CHECK(bench.top()->classifier_paused);
+  REQUIRE(bench.reloads.size() == 1u);
+  CHECK_EQ(bench.reloads[0].bank, 1);
+  CHECK_EQ(bench.reloads[0].region, 20 / 8 + 1);
+  bench.write_row(1, 20, bench.network(1).rows[20]);
+  bench.finish_cfg();
+  bench.reload_done(true);
+  bench.run(20);
+  CHECK(!bench.top()->classifier_paused);
+
+  // The repaired row is not counted again
+  for (int i = 0; i < 5; ++i) bench.send(bench.make_event(0, rng));
+  for (int i = 0; i < 3; ++i) bench.send(bench.make_event(1, rng));
+  bench.drain();
+  CHECK_EQ(bench.fn_corrected[1], 1u);
+  CHECK_EQ(bench.fn_uncorrectable[1], 0u);
+  CHECK_EQ(bench.logs.size(), 0u);
+  bench.check_outcomes();
+}
 
 int main(int argc, char** argv) { return brn::run(argc, argv); }

@@ -173,12 +173,39 @@ class Bench {
 
   // ---- Clocking --------------------------------------------------------------
 
+  // Scrub client, driven by the tests; responses are {tick, corrected + 2 uncorrectable}
+  bool scrub_valid = false;
+  uint32_t scrub_addr = 0;
+  std::vector<uint64_t> scrub_taken;
+  std::vector<std::pair<uint64_t, int>> scrub_responses;
+  uint64_t fn_corrected = 0;
+  uint64_t fn_uncorrectable = 0;
+  int param_ue_pulses[2] = {0, 0};
+
+  void observe_scrub() {
+    if (scrub_valid && dut->s_scrub_ready) {
+      scrub_taken.push_back(cycle);
+      scrub_valid = false;
+    }
+    if (dut->scrub_rsp_valid)
+      scrub_responses.push_back({cycle, dut->scrub_rsp_corrected + 2 * dut->scrub_rsp_uncorrectable});
+    else if (dut->scrub_rsp_corrected || dut->scrub_rsp_uncorrectable)
+      FAIL_CHECK("scrub flag without a response in cycle " << cycle);
+    fn_corrected += dut->fn_corrected;
+    fn_uncorrectable += dut->fn_uncorrectable;
+    for (int bank = 0; bank < 2; ++bank)
+      if ((dut->param_ue >> bank) & 1) ++param_ue_pulses[bank];
+  }
+
   void step() {
     drive();
+    dut->s_scrub_valid = scrub_valid && !in_reset;
+    dut->s_scrub_addr = scrub_addr;
     dut->clk = 0;
     dut->eval();
     if (!in_reset) select_stage();
     observe();
+    if (!in_reset) observe_scrub();
     dut->clk = 1;
     dut->eval();
     dut->clk = 0;

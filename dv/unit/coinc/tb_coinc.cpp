@@ -534,7 +534,7 @@ TEST_CASE(table_ue) {
   auto* root = bench.dut->rootp;
 
   // Two flipped bits in rule word 0 of bank 0 (patterns 0 to 15)
-  root->brn_coinc__DOT__u_tables__DOT__u_rule_ram__DOT__u_ram__DOT__mem[0] ^= 0x3ull;
+  root->brn_coinc__DOT__u_tables__DOT__u_rule_ram__DOT__g_mem__BRA__0__KET____DOT__u_ram__DOT__u_ram__DOT__mem[0] ^= 0x3ull;
   bench.log_ready = [] { return false; };
   uint32_t time = bench.now() + 20;
   bench.trigger(time, {0, 12});  // pattern 5: word 0
@@ -560,7 +560,7 @@ TEST_CASE(table_ue) {
 
   // A bad window word of bank 1 ends bank 1 events as reload pause
   bench.clear_observations();
-  root->brn_coinc__DOT__u_tables__DOT__u_window_ram__DOT__u_ram__DOT__mem[8 + 2] ^= 0x5u;
+  root->brn_coinc__DOT__u_tables__DOT__u_window_ram__DOT__g_mem__BRA__0__KET____DOT__u_ram__DOT__u_ram__DOT__mem[8 + 2] ^= 0x5u;
   bench.run(40);
   time = bench.now() + 20;
   bench.trigger(time, {0, 12}, 1, 1);
@@ -583,12 +583,78 @@ TEST_CASE(table_ue) {
   bench.configure(1, wide);
   bench.trigger(bench.now() + 10, {0, 12}, 1, 1);
   bench.run(10 + kSelectDelay + 8);
-  root->brn_coinc__DOT__u_tables__DOT__u_window_ram__DOT__u_ram__DOT__mem[8 + 3] ^= 0x6u;
+  root->brn_coinc__DOT__u_tables__DOT__u_window_ram__DOT__g_mem__BRA__0__KET____DOT__u_ram__DOT__u_ram__DOT__mem[8 + 3] ^= 0x6u;
   bench.drain();
   CHECK_EQ(bench.fates[std::make_pair(1, kCntReload)], 1);
   CHECK(bench.events.empty());
   REQUIRE(bench.logs.size() == 1);
   CHECK_EQ(bench.logs[0].argument, uint32_t(kTableWindow));
+
+  // Each bad word asked once for a reload of its bank: rule bank 0, then windows of bank 1
+  CHECK_EQ(bench.param_ue_pulses[0], 1);
+  CHECK_EQ(bench.param_ue_pulses[1], 2);
+}
+
+// Every word of the client, single and double errors, holes, and error counts
+TEST_CASE(scrub_client) {
+  Bench bench;
+  const Tables tables = uniform_tables(10, physics_rule);
+  bench.configure(0, tables);
+  bench.configure(1, tables);
+  auto* root = bench.dut->rootp;
+  auto& window = root->brn_coinc__DOT__u_tables__DOT__u_window_ram__DOT__g_mem__BRA__0__KET____DOT__u_ram__DOT__u_ram__DOT__mem;
+  auto& rule = root->brn_coinc__DOT__u_tables__DOT__u_rule_ram__DOT__g_mem__BRA__0__KET____DOT__u_ram__DOT__u_ram__DOT__mem;
+  bench.run(40);
+
+  // A single error in a window word the refresh reads, a double error in an unused
+  // window word of bank 1, and a single error in a rule word of bank 1
+  const auto clean_window = window[4];
+  const auto clean_rule = rule[4 + 1];
+  window[4] ^= 1u << 7;
+  window[8 + 7] ^= 0x11u;
+  rule[4 + 1] ^= 1ull << 20;
+  bench.run(40);
+  CHECK_EQ(bench.fn_corrected, uint64_t(1));
+  CHECK_EQ(bench.fn_uncorrectable, uint64_t(0));
+
+  std::vector<uint32_t> addresses;
+  for (uint32_t addr = 0; addr < 24; ++addr) addresses.push_back(addr);
+  addresses.push_back(24);
+  addresses.push_back(4095);
+  for (uint32_t addr : addresses) {
+    bench.scrub_valid = true;
+    bench.scrub_addr = addr;
+    int waited = 0;
+    while (bench.scrub_valid) {
+      bench.step();
+      REQUIRE(++waited < 40);
+    }
+    bench.step();
+  }
+  bench.run(40);
+  REQUIRE(bench.scrub_taken.size() == addresses.size());
+  REQUIRE(bench.scrub_responses.size() == addresses.size());
+  for (size_t index = 0; index < addresses.size(); ++index) {
+    const int addr = int(addresses[index]);
+    CHECK_EQ(bench.scrub_responses[index].first, bench.scrub_taken[index] + 2);
+    const int corrected = (addr == 4) || (addr == 16 + 5);
+    const int uncorrectable = (addr == 8 + 7);
+    CHECK_EQ(bench.scrub_responses[index].second, corrected + 2 * uncorrectable);
+  }
+  CHECK(window[4] == clean_window);
+  CHECK(rule[4 + 1] == clean_rule);
+  CHECK_EQ(bench.fn_corrected, uint64_t(1));
+  CHECK_EQ(bench.param_ue_pulses[0], 0);
+  CHECK_EQ(bench.param_ue_pulses[1], 1);
+
+  // Traffic is unaffected
+  bench.new_phase();
+  const uint32_t time = bench.now() + 20;
+  bench.trigger(time, {0, 12});
+  bench.trigger(time + 60, {2, 6}, 1, 1);
+  bench.drain();
+  CHECK_EQ(int(bench.events.size()), 2);
+  bench.compare_model();
 }
 
 TEST_CASE(fsm_recover) {
