@@ -25,7 +25,17 @@ module brn_feat (
     input  wire                         cfg_wr_bank,
     input  wire [ `BRN_CFG_TABLE_W-1:0] cfg_wr_table,
     input  wire [  `BRN_CFG_ADDR_W-1:0] cfg_wr_addr,
-    input  wire [  `BRN_CFG_DATA_W-1:0] cfg_wr_data
+    input  wire [  `BRN_CFG_DATA_W-1:0] cfg_wr_data,
+    // Scrub client and error reports
+    input  wire                         s_scrub_valid,
+    output wire                         s_scrub_ready,
+    input  wire [`BRN_SCRUB_ADDR_W-1:0] s_scrub_addr,
+    output wire                         scrub_rsp_valid,
+    output wire                         scrub_rsp_corrected,
+    output wire                         scrub_rsp_uncorrectable,
+    output wire [ `BRN_ERR_COUNT_W-1:0] fn_corrected,
+    output wire [ `BRN_ERR_COUNT_W-1:0] fn_uncorrectable,
+    output wire [                  1:0] param_ue
 );
 
   // ---- Event fields ------------------------------------------------------------
@@ -50,14 +60,18 @@ module brn_feat (
 
   wire                 gain_init_done;
   wire                 thermo_init_done;
+  wire                 gain_wr_ready;
+  wire                 thermo_wr_ready;
   wire                 gain_table = (cfg_wr_table == `BRN_TABLE_GAIN);
   wire                 thermo_table = (cfg_wr_table == `BRN_TABLE_THERMO);
 
   assign cfg_wr_ready = cfg_wr_valid &&
-      ((gain_table && gain_init_done) || (thermo_table && thermo_init_done));
+      ((gain_table && gain_init_done && gain_wr_ready) ||
+       (thermo_table && thermo_init_done && thermo_wr_ready));
 
   // Words past the end of a table are accepted and dropped
   wire gain_write = cfg_wr_valid && gain_table && gain_init_done && (cfg_wr_addr < GAIN_WORDS);
+
   wire thermo_write = cfg_wr_valid && thermo_table && thermo_init_done &&
       (cfg_wr_addr < THERMO_WORDS);
 
@@ -145,38 +159,78 @@ module brn_feat (
   wire [31:0] gain_rsp_data;
   wire        gain_rsp_ue;
 
+  localparam COUNT_W = `BRN_ERR_COUNT_W;
+
+  wire               gain_scrub_ready;
+  wire               gain_scrub_rsp_valid;
+  wire               gain_scrub_corrected;
+  wire               gain_scrub_ue;
+  wire [COUNT_W-1:0] gain_fn_corrected;
+  wire [COUNT_W-1:0] gain_fn_ue;
+  wire [        1:0] gain_param_ue;
+  wire               thermo_scrub_ready;
+  wire               thermo_scrub_rsp_valid;
+  wire               thermo_scrub_corrected;
+  wire               thermo_scrub_ue;
+  wire [COUNT_W-1:0] thermo_fn_corrected;
+  wire [COUNT_W-1:0] thermo_fn_ue;
+  wire [        1:0] thermo_param_ue;
+
+  // Client words 0 to 31 are GAIN words {bank, c}
   /* verilator lint_off PINCONNECTEMPTY */
-  brn_ecc_ram_2p #(
-      .DATA_W  (32),
-      .DEPTH   (32),
-      .ADDR_W  (5),
-      .SCRUB_EN(1)
+  brn_table_2bank #(
+      .MEMS       (1),
+      .MEM_W      (1),
+      .DEPTH      (32),
+      .ADDR_W     (5),
+      .DATA_W     (32),
+      .SCRUB_BASE (0),
+      .HOLE_OWNER (0),
+      .SCRUB_WORDS(160)
   ) u_gain (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .init_done              (gain_init_done),
-      .a_rd_en                (read_issue),
-      .a_rd_addr              ({tag_reg[`BRN_TAG_BANK], channel}),
-      .a_rsp_valid            (gain_rsp_valid),
-      .a_rsp_data             (gain_rsp_data),
-      .a_rsp_corrected        (),
-      .a_rsp_uncorrectable    (gain_rsp_ue),
-      .s_wr_valid             (gain_write),
-      .s_wr_ready             (),
-      .s_wr_addr              ({cfg_wr_bank, cfg_wr_addr[3:0]}),
-      .s_wr_data              (cfg_wr_data),
-      .s_scrub_valid          (1'b0),
-      .s_scrub_ready          (),
-      .s_scrub_addr           (5'd0),
-      .scrub_rsp_valid        (),
-      .scrub_rsp_addr         (),
-      .scrub_rsp_corrected    (),
-      .scrub_rsp_uncorrectable(),
-      .scrub_waiting          (),
-      .a_cs_active            (),
-      .b_cs_active            ()
+      .rd_en                  (read_issue),
+      .rd_addr                ({tag_reg[`BRN_TAG_BANK], channel}),
+      .rsp_valid              (gain_rsp_valid),
+      .rsp_data               (gain_rsp_data),
+      .rsp_ue                 (gain_rsp_ue),
+      .wr_valid               (gain_write),
+      .wr_ready               (gain_wr_ready),
+      .wr_mem                 (1'b0),
+      .wr_addr                ({cfg_wr_bank, cfg_wr_addr[3:0]}),
+      .wr_data                (cfg_wr_data),
+      .s_scrub_valid          (s_scrub_valid),
+      .s_scrub_ready          (gain_scrub_ready),
+      .s_scrub_addr           (s_scrub_addr),
+      .scrub_rsp_valid        (gain_scrub_rsp_valid),
+      .scrub_rsp_corrected    (gain_scrub_corrected),
+      .scrub_rsp_uncorrectable(gain_scrub_ue),
+      .fn_corrected           (gain_fn_corrected),
+      .fn_uncorrectable       (gain_fn_ue),
+      .ue_report              (),
+      .param_ue               (gain_param_ue)
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  function [COUNT_W-1:0] saturated_sum;
+    input [COUNT_W-1:0] first;
+    input [COUNT_W-1:0] second;
+    reg [COUNT_W:0] sum;
+    begin
+      sum = {1'b0, first} + {1'b0, second};
+      saturated_sum = sum[COUNT_W] ? {COUNT_W{1'b1}} : sum[COUNT_W-1:0];
+    end
+  endfunction
+
+  assign s_scrub_ready           = gain_scrub_ready || thermo_scrub_ready;
+  assign scrub_rsp_valid         = gain_scrub_rsp_valid || thermo_scrub_rsp_valid;
+  assign scrub_rsp_corrected     = gain_scrub_corrected || thermo_scrub_corrected;
+  assign scrub_rsp_uncorrectable = gain_scrub_ue || thermo_scrub_ue;
+  assign fn_corrected            = saturated_sum(gain_fn_corrected, thermo_fn_corrected);
+  assign fn_uncorrectable        = saturated_sum(gain_fn_ue, thermo_fn_ue);
+  assign param_ue                = gain_param_ue | thermo_param_ue;
 
   // ---- Multiplier -----------------------------------------------------------------------
 
@@ -292,30 +346,49 @@ module brn_feat (
   assign handoff   = (loop_state_reg == LOOP_DRAIN) && !pipe_busy && thermo_ready;
 
   brn_feat_thermo u_thermo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .init_done (thermo_init_done),
-      .wr_valid  (thermo_write),
-      .wr_bank   (cfg_wr_bank),
-      .wr_addr   (cfg_wr_addr[5:0]),
-      .wr_data   ({cfg_wr_data[24:16], cfg_wr_data[8:0]}),
-      .s_valid   (handoff),
-      .s_ready   (thermo_ready),
-      .s_energy0 (energy0_reg),
-      .s_energy1 (energy1_reg),
-      .s_energy2 (energy2_reg),
-      .s_energy3 (energy3_reg),
-      .s_hit     (hit_reg),
-      .s_pattern (pattern_reg),
-      .s_tag     (tag_reg),
-      .s_gain_ue (gain_ue_reg),
-      .m_valid   (m_feat_valid),
-      .m_ready   (m_feat_ready),
-      .m_data    (m_feat_data),
-      .m_table_ue(m_feat_table_ue),
-      .busy      (thermo_busy)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .init_done              (thermo_init_done),
+      .wr_valid               (thermo_write),
+      .wr_bank                (cfg_wr_bank),
+      .wr_addr                (cfg_wr_addr[5:0]),
+      .wr_data                ({cfg_wr_data[24:16], cfg_wr_data[8:0]}),
+      .s_valid                (handoff),
+      .s_ready                (thermo_ready),
+      .s_energy0              (energy0_reg),
+      .s_energy1              (energy1_reg),
+      .s_energy2              (energy2_reg),
+      .s_energy3              (energy3_reg),
+      .s_hit                  (hit_reg),
+      .s_pattern              (pattern_reg),
+      .s_tag                  (tag_reg),
+      .s_gain_ue              (gain_ue_reg),
+      .m_valid                (m_feat_valid),
+      .m_ready                (m_feat_ready),
+      .m_data                 (m_feat_data),
+      .m_table_ue             (m_feat_table_ue),
+      .busy                   (thermo_busy),
+      .wr_ready               (thermo_wr_ready),
+      .s_scrub_valid          (s_scrub_valid),
+      .s_scrub_ready          (thermo_scrub_ready),
+      .s_scrub_addr           (s_scrub_addr),
+      .scrub_rsp_valid        (thermo_scrub_rsp_valid),
+      .scrub_rsp_corrected    (thermo_scrub_corrected),
+      .scrub_rsp_uncorrectable(thermo_scrub_ue),
+      .fn_corrected           (thermo_fn_corrected),
+      .fn_uncorrectable       (thermo_fn_ue),
+      .param_ue               (thermo_param_ue)
   );
 
-  assign busy = !init_done || (loop_state_reg != LOOP_IDLE) || pipe_busy || thermo_busy;
+  // A scrub access keeps the clock for its response and a write-back behind it
+  reg [2:0] scrub_due_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) scrub_due_reg <= 3'b000;
+    else scrub_due_reg <= {scrub_due_reg[1:0], s_scrub_valid && s_scrub_ready};
+  end
+
+  assign busy = !init_done || (loop_state_reg != LOOP_IDLE) || pipe_busy || thermo_busy ||
+      (|scrub_due_reg);
 
 endmodule

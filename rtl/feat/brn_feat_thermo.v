@@ -26,7 +26,18 @@ module brn_feat_thermo (
     input  wire                         m_ready,
     output wire [ `BRN_FEAT_LINK_W-1:0] m_data,
     output wire [                2-1:0] m_table_ue,
-    output wire                         busy
+    output wire                         busy,
+    output wire                         wr_ready,
+    // Scrub client and error reports
+    input  wire                         s_scrub_valid,
+    output wire                         s_scrub_ready,
+    input  wire [`BRN_SCRUB_ADDR_W-1:0] s_scrub_addr,
+    output wire                         scrub_rsp_valid,
+    output wire                         scrub_rsp_corrected,
+    output wire                         scrub_rsp_uncorrectable,
+    output wire [ `BRN_ERR_COUNT_W-1:0] fn_corrected,
+    output wire [ `BRN_ERR_COUNT_W-1:0] fn_uncorrectable,
+    output wire [                  1:0] param_ue
 );
 
   // ---- Sizes -----------------------------------------------------------------
@@ -196,32 +207,91 @@ module brn_feat_thermo (
   wire [       LANES-1:0] lane_rsp_valid;
   wire [       LANES-1:0] lane_rsp_ue;
   wire [LANES*LANE_W-1:0] lane_rsp_data;
+  wire [       LANES-1:0] lane_wr_ready;
+  wire [       LANES-1:0] lane_scrub_ready;
+  wire [       LANES-1:0] lane_scrub_rsp_valid;
+  wire [       LANES-1:0] lane_scrub_corrected;
+  wire [       LANES-1:0] lane_scrub_ue;
+  wire [       LANES-1:0] lane_fn_corrected;
+  wire [       LANES-1:0] lane_fn_ue;
+  wire [     2*LANES-1:0] lane_param_ue;
   wire                    read_bank = tag_reg[`BRN_TAG_BANK];
 
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      /* verilator lint_off UNUSEDSIGNAL */
+      // One read a tick per lane, so each count is 0 or 1
+      wire [`BRN_ERR_COUNT_W-1:0] fn_count;
+      wire [`BRN_ERR_COUNT_W-1:0] fn_ue_count;
+      /* verilator lint_on UNUSEDSIGNAL */
+
       brn_feat_thermo_lane #(
           .LANE(lane)
       ) u_lane (
-          .clk              (clk),
-          .rst_n            (rst_n),
-          .init_done        (lane_init_done[lane]),
-          .rd_en            (reading_reg),
-          .rd_bank          (read_bank),
-          .rd_index         (read_index_reg),
-          .rsp_valid        (lane_rsp_valid[lane]),
-          .rsp_data         (lane_rsp_data[lane*LANE_W+:LANE_W]),
-          .rsp_uncorrectable(lane_rsp_ue[lane]),
-          .wr_valid         (wr_valid),
-          .wr_bank          (wr_bank),
-          .wr_addr          (wr_addr),
-          .wr_data          (wr_data)
+          .clk                    (clk),
+          .rst_n                  (rst_n),
+          .init_done              (lane_init_done[lane]),
+          .rd_en                  (reading_reg),
+          .rd_bank                (read_bank),
+          .rd_index               (read_index_reg),
+          .rsp_valid              (lane_rsp_valid[lane]),
+          .rsp_data               (lane_rsp_data[lane*LANE_W+:LANE_W]),
+          .rsp_uncorrectable      (lane_rsp_ue[lane]),
+          .wr_valid               (wr_valid),
+          .wr_bank                (wr_bank),
+          .wr_addr                (wr_addr),
+          .wr_data                (wr_data),
+          .wr_ready               (lane_wr_ready[lane]),
+          .s_scrub_valid          (s_scrub_valid),
+          .s_scrub_ready          (lane_scrub_ready[lane]),
+          .s_scrub_addr           (s_scrub_addr),
+          .scrub_rsp_valid        (lane_scrub_rsp_valid[lane]),
+          .scrub_rsp_corrected    (lane_scrub_corrected[lane]),
+          .scrub_rsp_uncorrectable(lane_scrub_ue[lane]),
+          .fn_corrected           (fn_count),
+          .fn_uncorrectable       (fn_ue_count),
+          .param_ue               (lane_param_ue[2*lane+:2])
       );
+
+      assign lane_fn_corrected[lane] = fn_count[0];
+      assign lane_fn_ue[lane] = fn_ue_count[0];
     end
   endgenerate
 
   assign init_done = &lane_init_done;
+
+  // ---- Scrub and error reports of the lanes ------------------------------------------
+
+  function [`BRN_ERR_COUNT_W-1:0] saturated_count;
+    input [LANES-1:0] flags;
+    reg [`BRN_ERR_COUNT_W:0] total;
+    integer index;
+    begin
+      total = {(`BRN_ERR_COUNT_W + 1) {1'b0}};
+      for (index = 0; index < LANES; index = index + 1) total = total + flags[index];
+      saturated_count = total[`BRN_ERR_COUNT_W] ? {`BRN_ERR_COUNT_W{1'b1}} :
+          total[`BRN_ERR_COUNT_W-1:0];
+    end
+  endfunction
+
+  integer pair;
+  reg [1:0] param_ue_any;
+
+  always @* begin
+    param_ue_any = 2'b00;
+    for (pair = 0; pair < LANES; pair = pair + 1)
+    param_ue_any = param_ue_any | lane_param_ue[2*pair+:2];
+  end
+
+  assign wr_ready                = &lane_wr_ready;
+  assign s_scrub_ready           = |lane_scrub_ready;
+  assign scrub_rsp_valid         = |lane_scrub_rsp_valid;
+  assign scrub_rsp_corrected     = |lane_scrub_corrected;
+  assign scrub_rsp_uncorrectable = |lane_scrub_ue;
+  assign fn_corrected            = saturated_count(lane_fn_corrected);
+  assign fn_uncorrectable        = saturated_count(lane_fn_ue);
+  assign param_ue                = param_ue_any;
 
   // ---- Compares ------------------------------------------------------------------------
 

@@ -120,7 +120,8 @@ module brn_top (
   wire [1:0] ingress_param_ue;
   wire [1:0] shaper_param_ue;
   wire [1:0] coinc_param_ue;
-  wire [1:0] param_ue = ingress_param_ue | shaper_param_ue | coinc_param_ue;
+  wire [1:0] feat_param_ue;
+  wire [1:0] param_ue = ingress_param_ue | shaper_param_ue | coinc_param_ue | feat_param_ue;
 
   // scrub unit connection
   // Temporary: no scrub unit on this build, so every request is idle and the answers
@@ -137,12 +138,6 @@ module brn_top (
   assign scrub_req_valid = {`BRN_NUM_MEM_KINDS{1'b0}};
   assign scrub_req_addr = {`BRN_SCRUB_ADDR_W{1'b0}};
   assign scrub_pass_pulse = 1'b0;
-  assign scrub_req_ready[`BRN_MEM_FEAT] = 1'b0;
-  assign scrub_rsp_valid[`BRN_MEM_FEAT] = 1'b0;
-  assign scrub_rsp_corrected[`BRN_MEM_FEAT] = 1'b0;
-  assign scrub_rsp_uncorrectable[`BRN_MEM_FEAT] = 1'b0;
-  assign mem_fn_corrected[`BRN_MEM_FEAT*`BRN_ERR_COUNT_W+:`BRN_ERR_COUNT_W] = 3'd0;
-  assign mem_fn_uncorrectable[`BRN_MEM_FEAT*`BRN_ERR_COUNT_W+:`BRN_ERR_COUNT_W] = 3'd0;
   assign scrub_req_ready[`BRN_MEM_CFG:`BRN_MEM_PRESCALE] = 2'b00;
   assign scrub_rsp_valid[`BRN_MEM_CFG:`BRN_MEM_PRESCALE] = 2'b00;
   assign scrub_rsp_corrected[`BRN_MEM_CFG:`BRN_MEM_PRESCALE] = 2'b00;
@@ -517,24 +512,33 @@ module brn_top (
   );
 
   brn_feat u_feat (
-      .clk            (clk_feat),
-      .rst_n          (rst_n),
-      .init_done      (feat_init_done),
-      .busy           (feat_busy),
-      .s_evt_valid    (evt_valid),
-      .s_evt_ready    (evt_ready),
-      .s_evt_data     (evt_data),
-      .m_feat_valid   (feat_valid),
-      .m_feat_ready   (feat_ready),
-      .m_feat_data    (feat_data),
+      .clk(clk_feat),
+      .rst_n(rst_n),
+      .init_done(feat_init_done),
+      .busy(feat_busy),
+      .s_evt_valid(evt_valid),
+      .s_evt_ready(evt_ready),
+      .s_evt_data(evt_data),
+      .m_feat_valid(feat_valid),
+      .m_feat_ready(feat_ready),
+      .m_feat_data(feat_data),
       .m_feat_table_ue(feat_table_ue),
-      .chan_active    (chan_active),
-      .cfg_wr_valid   (cfg_wr_valid),
-      .cfg_wr_ready   (feat_cfg_ready),
-      .cfg_wr_bank    (cfg_wr_bank),
-      .cfg_wr_table   (cfg_wr_table),
-      .cfg_wr_addr    (cfg_wr_addr),
-      .cfg_wr_data    (cfg_wr_data)
+      .chan_active(chan_active),
+      .cfg_wr_valid(cfg_wr_valid),
+      .cfg_wr_ready(feat_cfg_ready),
+      .cfg_wr_bank(cfg_wr_bank),
+      .cfg_wr_table(cfg_wr_table),
+      .cfg_wr_addr(cfg_wr_addr),
+      .cfg_wr_data(cfg_wr_data),
+      .s_scrub_valid(scrub_req_valid[`BRN_MEM_FEAT]),
+      .s_scrub_ready(scrub_req_ready[`BRN_MEM_FEAT]),
+      .s_scrub_addr(scrub_req_addr),
+      .scrub_rsp_valid(scrub_rsp_valid[`BRN_MEM_FEAT]),
+      .scrub_rsp_corrected(scrub_rsp_corrected[`BRN_MEM_FEAT]),
+      .scrub_rsp_uncorrectable(scrub_rsp_uncorrectable[`BRN_MEM_FEAT]),
+      .fn_corrected(mem_fn_corrected[`BRN_MEM_FEAT*`BRN_ERR_COUNT_W+:`BRN_ERR_COUNT_W]),
+      .fn_uncorrectable(mem_fn_uncorrectable[`BRN_MEM_FEAT*`BRN_ERR_COUNT_W+:`BRN_ERR_COUNT_W]),
+      .param_ue(feat_param_ue)
   );
 
   brn_bnn u_bnn (

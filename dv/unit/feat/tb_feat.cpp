@@ -237,6 +237,30 @@ class Bench {
 
   void send(const Event& ev) { send_queue.push_back(ev); }
 
+  // Scrub client, driven by the tests; responses are {cycle, corrected + 2 uncorrectable}
+  bool scrub_valid = false;
+  uint32_t scrub_addr = 0;
+  std::vector<uint64_t> scrub_taken;
+  std::vector<std::pair<uint64_t, int>> scrub_responses;
+  uint64_t fn_corrected = 0;
+  uint64_t fn_uncorrectable = 0;
+  int param_ue_pulses[2] = {0, 0};
+
+  void observe_scrub() {
+    if (scrub_valid && top_->s_scrub_ready) {
+      scrub_taken.push_back(cycle_);
+      scrub_valid = false;
+    }
+    if (top_->scrub_rsp_valid)
+      scrub_responses.push_back({cycle_, top_->scrub_rsp_corrected + 2 * top_->scrub_rsp_uncorrectable});
+    else if (top_->scrub_rsp_corrected || top_->scrub_rsp_uncorrectable)
+      FAIL_CHECK("scrub flag without a response near cycle " << cycle_);
+    fn_corrected += top_->fn_corrected;
+    fn_uncorrectable += top_->fn_uncorrectable;
+    for (int bank = 0; bank < 2; ++bank)
+      if ((top_->param_ue >> bank) & 1) ++param_ue_pulses[bank];
+  }
+
   void cycle() {
     std::uniform_real_distribution<double> unit(0.0, 1.0);
     auto& rng = brn::rng();
@@ -254,6 +278,9 @@ class Bench {
     }
     top_->s_evt_valid = presenting_;
 
+    top_->s_scrub_valid = scrub_valid;
+    top_->s_scrub_addr = scrub_addr;
+
     if (!cfg_queue.empty()) {
       top_->cfg_wr_valid = 1;
       top_->cfg_wr_bank = cfg_queue.front().bank;
@@ -266,6 +293,7 @@ class Bench {
 
     top_->eval();
     if (top_->rst_n) observe();
+    if (top_->rst_n) observe_scrub();
 
     top_->clk = 1;
     top_->eval();
@@ -597,7 +625,7 @@ TEST_CASE(table_errors) {
 
   // One bit per word is corrected and changes nothing
   for (int word = 0; word < 32; ++word)
-    bench.root()->brn_feat__DOT__u_gain__DOT__u_ram__DOT__mem[word] ^= uint64_t{1} << (word % 39);
+    bench.root()->brn_feat__DOT__u_gain__DOT__g_mem__BRA__0__KET____DOT__u_ram__DOT__u_ram__DOT__mem[word] ^= uint64_t{1} << (word % 39);
   for (int i = 0; i < 50; ++i) bench.send(random_event(rng, 1 + i));
   bench.drain();
   CHECK_EQ(bench.mismatches, 0);
@@ -608,7 +636,7 @@ TEST_CASE(table_errors) {
   bench.finish_cfg();
 
   // GAIN of channel 3 in bank 1: only events that use channel 3 see it
-  bench.root()->brn_feat__DOT__u_gain__DOT__u_ram__DOT__mem[16 + 3] ^= 0x30;
+  bench.root()->brn_feat__DOT__u_gain__DOT__g_mem__BRA__0__KET____DOT__u_ram__DOT__u_ram__DOT__mem[16 + 3] ^= 0x30;
   uint32_t time = 100;
   for (int i = 0; i < 6; ++i) {
     Event ev = random_event(rng, time++);
@@ -621,7 +649,7 @@ TEST_CASE(table_errors) {
   bench.ue_expect[1] = 0;
 
   // A THERMO word of bank 0, lane 2 address 1 (table word 10), fails for every event of bank 0
-  bench.root()->brn_feat__DOT__u_thermo__DOT__g_lane__BRA__2__KET____DOT__u_lane__DOT__u_ram__DOT__u_ram__DOT__mem[1] ^= 0x41;
+  bench.root()->brn_feat__DOT__u_thermo__DOT__g_lane__BRA__2__KET____DOT__u_lane__DOT__u_ram__DOT__g_mem__BRA__0__KET____DOT__u_ram__DOT__u_ram__DOT__mem[1] ^= 0x41;
   bench.ue_expect[0] = 2;
   for (int i = 0; i < 4; ++i) {
     Event ev = random_event(rng, time++);
@@ -637,7 +665,7 @@ TEST_CASE(table_errors) {
   Tables fixed = bench.tables[0];
   bench.load_tables(0, fixed);
   bench.finish_cfg();
-  bench.root()->brn_feat__DOT__u_thermo__DOT__g_lane__BRA__5__KET____DOT__u_lane__DOT__u_ram__DOT__u_ram__DOT__mem[7] ^= 0x3;
+  bench.root()->brn_feat__DOT__u_thermo__DOT__g_lane__BRA__5__KET____DOT__u_lane__DOT__u_ram__DOT__g_mem__BRA__0__KET____DOT__u_ram__DOT__u_ram__DOT__mem[7] ^= 0x3;
   for (int i = 0; i < 4; ++i) {
     Event ev = random_event(rng, time++);
     ev.bank = 0;
@@ -645,6 +673,69 @@ TEST_CASE(table_errors) {
   }
   bench.drain();
   CHECK_EQ(bench.outputs, 64);
+  CHECK_EQ(bench.mismatches, 0);
+}
+
+// Every word of the client: GAIN words, the eight THERMO lanes and the holes past them
+TEST_CASE(scrub_client) {
+  Bench bench;
+  auto& rng = brn::rng();
+  bring_up(bench, rng);
+  bench.restart_budget();
+  auto* root = bench.root();
+  auto& gain = root->brn_feat__DOT__u_gain__DOT__g_mem__BRA__0__KET____DOT__u_ram__DOT__u_ram__DOT__mem;
+  auto& lane3 = root->brn_feat__DOT__u_thermo__DOT__g_lane__BRA__3__KET____DOT__u_lane__DOT__u_ram__DOT__g_mem__BRA__0__KET____DOT__u_ram__DOT__u_ram__DOT__mem;
+  auto& lane7 = root->brn_feat__DOT__u_thermo__DOT__g_lane__BRA__7__KET____DOT__u_lane__DOT__u_ram__DOT__g_mem__BRA__0__KET____DOT__u_ram__DOT__u_ram__DOT__mem;
+
+  // Single errors in GAIN {0, 2} and THERMO lane 3 word 9, a double error in lane 7 word 12
+  const auto clean_gain = gain[2];
+  const auto clean_thermo = lane3[9];
+  gain[2] ^= uint64_t{1} << 11;
+  lane3[9] ^= 1u << 4;
+  lane7[12] ^= 0x5u;
+
+  // Events of bank 0 that use channel 2 read the GAIN word: counted once
+  for (int i = 0; i < 4; ++i) {
+    Event ev = random_event(rng, 10 + i);
+    ev.bank = 0;
+    ev.hit = 0x0004;
+    bench.send(ev);
+  }
+  bench.drain();
+  CHECK_EQ(bench.fn_corrected, 1u);
+
+  std::vector<uint32_t> addresses;
+  for (uint32_t addr = 0; addr < 160; ++addr) addresses.push_back(addr);
+  addresses.push_back(160);
+  addresses.push_back(4095);
+  for (uint32_t addr : addresses) {
+    bench.scrub_valid = true;
+    bench.scrub_addr = addr;
+    int waited = 0;
+    while (bench.scrub_valid) {
+      bench.cycle();
+      REQUIRE(++waited < 40);
+    }
+    bench.cycle();
+  }
+  bench.run(10);
+  REQUIRE(bench.scrub_taken.size() == addresses.size());
+  REQUIRE(bench.scrub_responses.size() == addresses.size());
+  const uint32_t gain_addr = 2;
+  const uint32_t thermo_addr = 32 + 16 * 3 + 9;
+  const uint32_t bad_addr = 32 + 16 * 7 + 12;
+  for (size_t index = 0; index < addresses.size(); ++index) {
+    const uint32_t addr = addresses[index];
+    CHECK_EQ(bench.scrub_responses[index].first, bench.scrub_taken[index] + 2);
+    const int expect = (addr == gain_addr || addr == thermo_addr) ? 1 : (addr == bad_addr) ? 2 : 0;
+    CHECK_EQ(bench.scrub_responses[index].second, expect);
+  }
+  CHECK(gain[2] == clean_gain);
+  CHECK(lane3[9] == clean_thermo);
+  CHECK_EQ(bench.param_ue_pulses[0], 0);
+  CHECK_EQ(bench.param_ue_pulses[1], 1);
+  CHECK_EQ(bench.fn_corrected, 1u);
+  CHECK_EQ(bench.fn_uncorrectable, 0u);
   CHECK_EQ(bench.mismatches, 0);
 }
 
