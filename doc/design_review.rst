@@ -159,3 +159,31 @@ for the plan.
      - medium
      - While its window is open, the tracker takes every trigger that joins no open slot, even when a slot has become free.
      - test-coinc: split_particle
+
+Code review
+===========
+
+The first review of the RTL found two upsets that the plan did not cover. They are
+listed below.
+
+.. list-table:: Code review findings
+   :header-rows: 1
+   :widths: 5 35 8 32 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+
+   * - C1
+     - One upset in the created or retired trigger count of a half, both plain registers in the histogram unit, keeps that half from closing until the close time-out and changes the flush amount, a telemetered count.
+     - high
+     - Both counts of each parity are triplicated registers with voters, repaired on the next clock edge. The close rule and the flush use the voted value.
+     - test-hist: count_copy_upset (each copy of both counts of both parities); top level: not run
+
+   * - C2
+     - One upset in a shaper pipeline register between the delay memories and the running sums offsets that channel's heights until its next filter restart, which may be months away.
+     - medium
+     - Every channel restarts its filter once per scrub pass, at a quiet sample or at the 256th sample after the pass start, so an offset lasts at most one pass interval plus 256 samples.
+     - test-shaper: self_heal

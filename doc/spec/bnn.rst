@@ -256,10 +256,14 @@ accesses on their write port, which is otherwise used only by arrivals, at most 
 per transfer, so a queue scrub access waits one tick at most when the feature unit
 sends one record every 14 ticks or fewer.
 
-A functional read counts a corrected or uncorrectable word once until the word is
-written again, as in the ingress unit. For the network memory the counting is per
-row, so a row read by many events before the scrub repairs it counts once. Queue
-words are written by every arrival, so each read of a queue word counts.
+A functional read of the CLASSIFIER table counts a corrected or uncorrectable word
+once until the word is written again, as in the ingress unit. A network row read with
+a corrected codeword counts once until the row is written again by a row write or by
+the scrub's write-back, so a row read by many events before the scrub repairs it
+counts once. An uncorrectable row counts at every read, since the event that reads
+it pauses its bank until the row is rewritten. Queue words are written by every
+arrival, so each read of a queue word counts. The counts of clients 4 and 5 come one
+tick after the read response, those of client 6 in the tick of the response.
 
 An uncorrectable scrub response acts as a read of the same word by an event: a
 CLASSIFIER word pauses its bank with a request for region 0, and a network row

@@ -121,10 +121,12 @@ rules of the Ingress details section. The client has 160 words, mapped as below.
    ============== ===================================================
 
 A functional read counts a corrected or uncorrectable word once, as in the ingress unit.
-An uncorrectable scrub response raises the bit of ``param_ue`` of the bank of the word, and
-the classifier pauses that bank and requests a reload of region 0. Functional reads
-report through the record flags instead. The gate request of the unit includes
-``s_scrub_valid``, and ``busy`` stays high while a scrub response is due.
+The first functional read of a bad word and every uncorrectable scrub response raise the
+bit of ``param_ue`` of the bank of the word, and the classifier pauses that bank and
+requests a reload of region 0. The event that read the word is also flagged in its
+record, as above. The gate request of the unit must include ``s_scrub_valid``, and
+``busy`` stays high for three ticks after a scrub request is taken, which covers the
+response and the write-back.
 
 Recovery and activity
 ~~~~~~~~~~~~~~~~~~~~~

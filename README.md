@@ -123,19 +123,20 @@ and branch coverage.
   with SymbiYosys rather than eqy or mcy; those proofs are not re-run in CI.
 - CI takes longer than the ten-minute aim (mainly the shaper accuracy test and the
   mutant builds).
-- A single upset in a shaper pipeline register between the delay memories and the
-  running sums offsets that channel's heights until its next filter restart.
-- An uncorrectable INGRESS or SHAPER table word freezes the channel or flags its lane
-  settle until the word is rewritten; nothing requests a reload of the parameter region
-  from those units.
-- Corrected ECC errors found by functional reads are corrected but not counted.
 - Several drops of event-log entries in one tick count as one in `LOG_DROPPED`. The log
   FIFO is not ready in the first tick after reset, so an entry offered then is counted as
   dropped.
-- The created and retired trigger counts of the histogram unit are not triplicated; an
-  upset there delays that half's close until the close time-out, which the packet flags.
-- An uncorrectable queue word that holds an event's tag drops the event; the close
-  time-out accounts for it.
+- The shaper's self-heal restarts every channel once per scrub pass, so the triggers of
+  each channel's settle time after a pass start (up to 2k + m samples, 10 us at the
+  longest setting) end as reload pause.
+- A single upset that a functional read finds before the scrub reaches the word is
+  counted twice in the memory error counts, once by the read and once by the scrub.
+- A parameter word reported uncorrectable while its bank already waits for a reload is
+  not kept; the next scrub pass reports it again, and until its reload an ingress
+  channel with a bad word raises no trigger.
+- The unit tests cover every scrub client, the uncorrectable-word actions, the trigger
+  count copies and the shaper self-heal, but no top-level test injects memory errors or
+  count-copy upsets yet.
 - The configuration engine's state machines are not triplicated, and its region CRC store
   is in plain flops.
 - `brn_cfg.v` (827 lines) and `brn_sys_regs.v` (711 lines) are longer than the team's
