@@ -34,7 +34,7 @@ module brn_scrub_checker #(
       `BRN_MEM_SHAPER:   return `BRN_SCRUB_WORDS_SHAPER;
       `BRN_MEM_COINC:    return `BRN_SCRUB_WORDS_COINC;
       `BRN_MEM_FEAT:     return `BRN_SCRUB_WORDS_FEAT;
-      `BRN_MEM_CLASS:    return `BRN_SCRUB_WORDS_CLASS;
+      `BRN_MEM_CLASSIFIER:    return `BRN_SCRUB_WORDS_CLASSIFIER;
       `BRN_MEM_NETWORK:  return `BRN_SCRUB_WORDS_NETWORK;
       `BRN_MEM_QUEUE:    return `BRN_SCRUB_WORDS_QUEUE;
       `BRN_MEM_COUNTERS: return `BRN_SCRUB_WORDS_COUNTERS;

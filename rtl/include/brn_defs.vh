@@ -166,6 +166,7 @@
 `define BRN_EV_CLOSE_FLUSH       8'h31
 `define BRN_EV_WEIGHT_UE         8'h40
 `define BRN_EV_TABLE_UE          8'h41
+`define BRN_EV_QUEUE_UE          8'h42
 `define BRN_EV_SCRUB_CE          8'h50
 `define BRN_EV_SCRUB_UE          8'h51
 `define BRN_EV_SCRUB_SLOW        8'h52
@@ -192,14 +193,14 @@
 `define BRN_SELECT_QUEUE         1
 `define BRN_SELECT_COUNTERS      2
 
-// ---- Memory kinds and scrub ------------------------------------------------
+// ---- Memory kinds and scrub clients -------------------------------------------
 `define BRN_NUM_MEM_KINDS        10
 `define BRN_MEM_KIND_W           4
 `define BRN_MEM_INGRESS          0
 `define BRN_MEM_SHAPER           1
 `define BRN_MEM_COINC            2
 `define BRN_MEM_FEAT             3
-`define BRN_MEM_CLASS            4
+`define BRN_MEM_CLASSIFIER       4
 `define BRN_MEM_NETWORK          5
 `define BRN_MEM_QUEUE            6
 `define BRN_MEM_COUNTERS         7
@@ -212,7 +213,7 @@
 `define BRN_SCRUB_WORDS_SHAPER   24
 `define BRN_SCRUB_WORDS_COINC    24
 `define BRN_SCRUB_WORDS_FEAT     160
-`define BRN_SCRUB_WORDS_CLASS    2
+`define BRN_SCRUB_WORDS_CLASSIFIER 2
 `define BRN_SCRUB_WORDS_NETWORK  512
 `define BRN_SCRUB_WORDS_QUEUE    32
 `define BRN_SCRUB_WORDS_COUNTERS 128

@@ -64,7 +64,7 @@ module brn_scrub_seq #(
   assign last_word[`BRN_MEM_SHAPER]   = `BRN_SCRUB_WORDS_SHAPER - 1;
   assign last_word[`BRN_MEM_COINC]    = `BRN_SCRUB_WORDS_COINC - 1;
   assign last_word[`BRN_MEM_FEAT]     = `BRN_SCRUB_WORDS_FEAT - 1;
-  assign last_word[`BRN_MEM_CLASS]    = `BRN_SCRUB_WORDS_CLASS - 1;
+  assign last_word[`BRN_MEM_CLASSIFIER]    = `BRN_SCRUB_WORDS_CLASSIFIER - 1;
   assign last_word[`BRN_MEM_NETWORK]  = `BRN_SCRUB_WORDS_NETWORK - 1;
   assign last_word[`BRN_MEM_QUEUE]    = `BRN_SCRUB_WORDS_QUEUE - 1;
   assign last_word[`BRN_MEM_COUNTERS] = `BRN_SCRUB_WORDS_COUNTERS - 1;
