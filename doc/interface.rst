@@ -258,11 +258,14 @@ voters and self-correction.
    0x0FC   RAIL_MASK_TIME    RW     500           [11:0] mask window after a commanded step in us, 1 to 4095
    0x100   RAIL_WINDOW       RW     60            [7:0] three-trip window in seconds, 1 to 255
    0x104   RAIL_BASE_SHIFT   RW     4             [3:0] baseline filter shift, 1 to 8
+   0x140   FLASH_CRC         RO     0             CRC-32 of the range of the last good FLASH_CRC command
+   0x144   UPLOAD_STATUS     RO     0             [2:0] command, [3] busy, [6:4] result, [31:16] value
+   0x400   PAGE_BUFFER       RW     0             64 words at 0x400 + 4i, one flash page, byte 0 in bits 7:0 of word 0
    ======= ================= ====== ============= ===========================================================
 
 ``RAIL_CHMASK`` resets to ``0x003F``, ``0x0FC0``, ``0x3000`` and ``0xC000`` for rails 0
-to 3. Offsets 0x400 to 0x4FF are reserved for the upload page buffer and return SLVERR
-until uploads are built.
+to 3. The page buffer and the upload fields are specified with the configuration
+engine. A page-buffer access is held on the bus until the engine takes it.
 
 .. table:: STATUS fields
 
@@ -272,13 +275,14 @@ until uploads are built.
    0     INIT_DONE     memory initialization finished
    1     ACTIVE        an image or the safe set has been activated
    2     SAFE_MODE     both images failed, the safe set is active
-   3     CFG_BUSY      the configuration engine runs a flash sequence
+   3     CFG_BUSY      the engine runs, waits for or has queued a sequence or command
    5:4   SOURCE        source of the bank in force (0 none, 1 A, 2 B, 3 safe set)
    6     PAUSED        the classifier is paused
    7     PARITY        current period parity
    8     BANK          bank in force
    9     SWAP_PENDING  a verified staged image waits for the next boundary
    10    DEFERRED      a scheduled boundary is being deferred
+   12    UPLOAD_BUSY   an erase, program, stage or CRC command runs
    ===== ============= ==========================================================
 
 .. table:: IRQ_STATUS fields
@@ -294,6 +298,7 @@ until uploads are built.
    5     PPS_JUMP     a PPS jump is recognized
    6     WEIGHT_UE    an uncorrectable network or table word is read
    7     HIST_READY   a histogram packet has been sent
+   9     UPLOAD_DONE  an erase, program, stage or CRC command ends
    ===== ============ ===========================================
 
 ``irq`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set.
@@ -306,6 +311,10 @@ until uploads are built.
    0x01   REBOOT       --           boot A, else B, into the shadow bank for the next boundary; refused while CFG_BUSY
    0x10   RAIL_CLEAR   rail 0 to 3  re-arm a rail turned off for good; refused if the rail is not off for good
    0x11   RAIL_NOTICE  rail 0 to 3  announce a signed load step of ``value[11:0]`` codes on the rail (mask window starts)
+   0x20   ERASE        --           erase sector ``value`` (0 to 15) of slot A; refused while CFG_BUSY
+   0x21   PROGRAM      --           program page ``value`` (0 to 255) of slot A from the page buffer; refused while CFG_BUSY
+   0x22   STAGE        --           load A into the shadow bank for the next boundary (``value`` 0); refused while CFG_BUSY
+   0x23   FLASH_CRC    --           CRC-32 of ``value[15:8]`` + 1 pages of slot A from page ``value[7:0]``; refused while CFG_BUSY
    ====== ============ ============ ==================================================================
 
 Any other opcode, or an argument out of range, is refused.
@@ -327,7 +336,7 @@ The outcomes below hold where a software access and a hardware update meet in on
    ACT_CLEAR write and an active tick               the counters read 0 after the write; that tick is not counted
    RAIL_EN write and a trip of that rail            the trip wins; the write takes effect when the rail is back on
    RAIL_CLEAR and a new trip in the same tick       cannot happen: the rail is off for good and cannot trip
-   REBOOT while a boot, stage or reload runs        refused with SLVERR
+   REBOOT or upload command while CFG_BUSY          refused with SLVERR
    WDOG_KICK in the tick the watchdog expires       the expiry is taken; the kick restarts the count afterwards
    LOG_DROPPED write and a drop in one tick         the counter reads 1 afterwards
    ================================================ ===============================================================
@@ -647,6 +656,13 @@ not in force) once that bank has been released, and set the pending swap for the
 scheduled boundary. Starting such a sequence clears any pending swap; only a sequence
 that ends with a good image sets it.
 
+Uploads rewrite image A's slot one 256-byte page at a time through the page buffer,
+with the ERASE, PROGRAM and FLASH_CRC commands, and STAGE then loads A into the shadow
+bank with every check. A good stage sets the pending swap, and the first histogram
+packet after the next scheduled boundary names A and its new version. A bad stage
+logs IMAGE_BAD, leaves the shadow bank's record not intact, and the image in force
+runs on untouched. The engine never erases or programs B's slot.
+
 Latch-up supervisor
 ===================
 
@@ -759,6 +775,8 @@ packets are sent only while ``CTRL.LOG_EN`` is set; entries wait otherwise.
    0x12   SAFE_MODE         --
    0x13   FLASH_TIMEOUT     --
    0x14   ACTIVATE          [0] bank, [2:1] source
+   0x15   SWAP_CANCELLED    [0] bank
+   0x16   UPLOAD_DONE       [15:0] value, [18:16] result, [21:19] command
    0x20   RAIL_TRIP         [1:0] rail, [23:12] sample
    0x21   RAIL_REPOWER      rail
    0x22   RAIL_PERM_OFF     rail

@@ -12,8 +12,10 @@ below.
    ================ ===============================================================
    Module           Function
    ================ ===============================================================
-   brn_cfg          boot, staging and region reload sequences, records, logs
-   brn_cfg_seq      status polling with time-out, 03h read command, read-data FIFO
+   brn_cfg          sub-block wiring, long-lived state, log and register outputs
+   brn_cfg_jobs     boot, stage and region reload sequences
+   brn_cfg_upload   page buffer, erase, program and CRC commands
+   brn_cfg_seq      status polling with time-out, read and write commands
    brn_cfg_spi      SPI mode 0 byte engine with chip-select timing
    brn_cfg_parse    image parser, table writes, region and image CRCs
    brn_cfg_safe     constant table of the safe set
@@ -32,6 +34,8 @@ meaning there; the others are described here.
    Port                                  Dir    Width  Function
    ===================================== ====== ====== =================================================
    clk, rst_n                            in     1      gated configuration clock, synchronous reset
+   clk_free                              in     1      free-running clock of the triplicated state
+   tick_en                               in     1      the configuration gate request, high when ``clk`` ticks
    init_done                             in     1      all ECC memories initialized, starts the boot
    busy                                  out    1      gate request, high while any work is held
    cfg_busy                              out    1      STATUS.CFG_BUSY, see below
@@ -62,15 +66,22 @@ meaning there; the others are described here.
    m_log_valid, m_log_data               out    1, 32  event log entries
    m_log_ready                           in     1
    log_drop_pulse                        out    1      a log entry was dropped
+   upl_cmd_*, pb_req_*, pb_rsp_*         --     --     upload links, see the unit interfaces
+   upload_status, flash_crc              out    32, 32 UPLOAD_STATUS and FLASH_CRC values
+   upload_busy, upload_done_pulse        out    1      STATUS.UPLOAD_BUSY, IRQ_STATUS.UPLOAD_DONE
+   s_scrub_*, scrub_rsp_*, fn_*          --     --     scrub client of memory kind 9
    ===================================== ====== ====== =================================================
 
-The engine has no ECC memory and gives no ``init_done`` of its own. The 18 region
-CRCs of an image are kept in a flop array for the length of one read. An upset
-there can only make a good image look bad, which falls back to the next image.
+The page buffer is the engine's only ECC memory. Its zero pass takes 64 ticks after
+reset and keeps ``busy`` high meanwhile. The region CRCs computed during a read are
+kept as SECDED codewords in a 32-entry flop array, indexed by the 5-bit region number,
+so no address can fall outside it. They live for one read (5.3 ms at the default
+divider), which is far shorter than the scrub pass, so they are corrected at the
+compare and are not a scrub client.
 
-``brn_top`` must include ``boundary_pulse`` and ``half_closed_valid`` in the gate
-request of the configuration clock, because the release tracking counts both
-events while the engine is idle. ``busy`` is also low while a stage waits for the
+``brn_top`` must include ``boundary_pulse``, ``half_closed_valid``, ``upl_cmd_valid``,
+``pb_req_valid`` and the scrub request of kind 9 in the gate request of the
+configuration clock. ``busy`` is also low while a stage waits for the
 shadow bank to be released, since only a close, a boundary or a reload request can
 end that wait.
 
@@ -111,10 +122,26 @@ read once ``FLASH_TIMEOUT`` x 65,536 ticks have passed, ends the sequence with
 result 5. A read that the parser stops early (bad header or bad CRC) ends after
 the byte in flight, and chip select rises.
 
-The sequencer is a command engine of opcode, address and data phases, so the
-upload commands (06h write enable, 20h sector erase, 02h page program) are added as
-further sequences that send instead of receive in the data phase. They are not
-built yet.
+A write sequence (sector erase or page program) runs the steps below. Every poll
+phase has its own time-out of ``FLASH_TIMEOUT`` x 65,536 ticks from its first poll.
+
+.. table:: Steps of a write sequence
+
+   ===== ==========================================================================
+   Step  Action
+   ===== ==========================================================================
+   1     poll 05h until bit 0 is 0; a time-out ends the sequence with result 5 and
+         nothing is written
+   2     06h alone (write enable), then chip select high
+   3     20h and the 24-bit sector address, or 02h, the 24-bit page address and
+         256 data bytes, then chip select high
+   4     poll 05h until bit 0 is 0; a time-out ends the sequence with result 5
+   ===== ==========================================================================
+
+Every write address lies in slot A, because the command values are limited to
+sectors 0 to 15 and pages 0 to 255 of the slot. A page program always starts at
+byte 0 of the page and sends exactly 256 bytes, so the part never wraps inside the
+page. The engine never sends D8h.
 
 At ``SPI_DIV`` = 1 the boot of a good image takes 336,994 ticks (5.27 ms) from
 ``init_done`` to the activation request, measured in the unit testbench.
@@ -181,7 +208,8 @@ Staging into the shadow bank
 
 A ``reboot_req`` pulse queues a stage of A, else B, into the shadow bank
 (``~cur_bank``). A pulse that arrives while a sequence runs is kept and served
-afterwards. The stage runs as listed below.
+afterwards. The STAGE command queues a stage of A alone, in which a bad A ends the
+stage at step 5 with result B left at 0. The stage runs as listed below.
 
 .. table:: Stage steps
 
@@ -233,6 +261,127 @@ unless a staged image for the other bank already waits. A good attempt pulses
 ``reload_done_valid`` with ``reload_done_ok`` high. Reload requests are taken only
 after the boot, while the engine is idle or waiting for a release.
 
+A reload request for a released bank (not ``cur_bank`` and used by no open period,
+usually the shadow bank holding a staged image) reads nothing. The bank's record is
+rewritten with intact low and ``bad`` set, a pending swap to it is cancelled with
+``swap_clear_valid``, SWAP_CANCELLED is logged if a swap was pending, and
+``reload_done_valid`` pulses with ``reload_done_ok`` low. No stage of B is queued,
+because the image in force is not affected. Region 0 is reloaded the same way as the
+network regions when a parameter table reports an uncorrectable word.
+
+Uploads
+~~~~~~~
+
+Software writes a new image A into slot A one page at a time. It fills the page
+buffer (``PAGE_BUFFER``, 64 words at 0x400 to 0x4FF, byte 0 of the page in bits 7:0
+of word 0), erases each 4 KiB sector with ERASE, programs each page with PROGRAM,
+may check the result with FLASH_CRC, and then issues STAGE. A good stage sets the
+pending swap, and the image swaps in at the next scheduled boundary. The first
+histogram packet of that period names source A and the new version. The commands
+are listed below. ``value`` is COMMAND bits 31:16, and the argument field is
+ignored.
+
+.. table:: Upload commands
+
+   ====== ========== ============================= ===========================================
+   Opcode Name       Value                         Action
+   ====== ========== ============================= ===========================================
+   0x20   ERASE      sector 0 to 15                erase slot A bytes 4096 ``value`` to 4096 ``value`` + 4095
+   0x21   PROGRAM    page 0 to 255                 program slot A page ``value`` (address 256 ``value``) from the page buffer
+   0x22   STAGE      0                             load slot A into the shadow bank with every check
+   0x23   FLASH_CRC  [7:0] first page, [15:8]      CRC-32 of ``(value[15:8] + 1)`` pages from page ``value[7:0]``
+                     page count minus 1
+   ====== ========== ============================= ===========================================
+
+A command is refused (``upl_cmd_accept`` low, SLVERR, nothing changes) while
+``cfg_busy`` is high, that is until the boot has ended and while a boot, stage,
+reload, REBOOT or upload command runs, waits or is queued. It is also refused when
+``value`` is out of range: ERASE above 15, PROGRAM above 255, STAGE other than 0, and
+FLASH_CRC with ``value[7:0] + value[15:8]`` above 255. Uploads are accepted in safe
+mode. ``upl_cmd_accept`` is combinational from the engine state, ``upl_cmd_op`` and
+``upl_cmd_value``. A command in the tick of a REBOOT or watchdog ``reboot_req`` is
+accepted as well, and runs first.
+
+ERASE and PROGRAM first rewrite the record of every bank whose source is A with
+intact low (source, version and bad unchanged), so no region reload reads the slot
+while it changes. They then run one write sequence. PROGRAM first reads the 64 buffer
+words once to check them, and a word with an uncorrectable error ends the command
+with result 6 before any flash command is sent. FLASH_CRC runs one read sequence of
+256 (``value[15:8]`` + 1) bytes from address 256 ``value[7:0]`` and computes zlib's
+CRC-32 of the bytes. A good result is written to ``FLASH_CRC``, which otherwise keeps
+its value (0 after reset). STAGE runs the stage below with image A alone.
+
+``UPLOAD_STATUS`` holds the state and result of the last upload command. Its fields
+are listed below. It reads 0 after reset.
+
+.. table:: UPLOAD_STATUS fields
+
+   ======= ========= ===================================================================
+   Bits    Name      Meaning
+   ======= ========= ===================================================================
+   2:0     COMMAND   last accepted command: 0 none, 1 ERASE, 2 PROGRAM, 3 STAGE, 4 FLASH_CRC
+   3       BUSY      the command runs (also STATUS bit 12, UPLOAD_BUSY)
+   6:4     RESULT    0 running, 1 good, 2 bad header, 3 bad length, 4 bad CRC,
+                     5 flash time-out, 6 page buffer uncorrectable, 7 aborted
+   15:7    --        0
+   31:16   VALUE     ``value`` of the command
+   ======= ========= ===================================================================
+
+Results 2 to 4 are given by STAGE only, and result 6 by PROGRAM only. Result 7
+follows an illegal state (see Illegal states). When a command ends, ``BUSY``
+clears, ``RESULT`` is written, ``upload_done_pulse`` pulses (IRQ_STATUS bit 9) and a
+log entry is written: UPLOAD_DONE for ERASE, PROGRAM and FLASH_CRC, and BOOT_GOOD or
+IMAGE_BAD for STAGE. A STAGE also pulses ``boot_done_pulse`` and sets
+``BOOT_STATUS`` result A (result B reads 0), as a stage after REBOOT does.
+
+Page buffer
+~~~~~~~~~~~
+
+The page buffer is a one-port SECDED memory of 64 words of 32 bits. The register
+side reaches it through ``pb_req_valid``, ``pb_req_we``, ``pb_req_addr`` (word 0 to
+63), ``pb_req_wdata`` and ``pb_req_ready``. A read returns ``pb_rsp_valid`` and
+``pb_rsp_data`` exactly 2 ticks after the request is taken, with the corrected data.
+A word with an uncorrectable error is returned as decoded and keeps its error until
+software writes it. ``pb_req_ready`` is low during the zero pass after reset and from
+the tick a PROGRAM is accepted until the program has read the last buffer word, so
+the page written to the flash is the buffer content at acceptance.
+
+The buffer is scrub client 9 with 64 words. Scrub word ``w`` (0 to 63) is buffer word
+``w``, and address bits above bit 5 are ignored. A scrub request is taken in a tick
+without a functional request, and its response follows 2 ticks later. A corrected
+word is written back unless a functional write hits it first. ``fn_corrected`` and
+``fn_uncorrectable`` count the register reads and program reads of the tick that
+corrected a bit or found an uncorrectable word (0 or 1 each).
+
+Meetings
+~~~~~~~~
+
+The outcomes below hold where two requests meet in the engine.
+
+.. table:: Meeting requests
+
+   ============================================================ =====================================================================
+   Case                                                         Outcome
+   ============================================================ =====================================================================
+   page-buffer access while a PROGRAM runs                      held (``pb_req_ready`` low) until the last buffer word is read
+   page-buffer access in the first tick after reset             held through the 64-tick zero pass; the buffer then reads 0
+   scrub and register access to the buffer in one tick          the register access is served and the scrub request waits
+   upload command or REBOOT during boot, stage or release wait  refused with SLVERR
+   upload command or REBOOT during reload, erase, program, CRC  refused with SLVERR
+   STAGE while a swap is pending                                accepted; the swap is cleared at the start and set again only by a
+                                                                good stage
+   reload request while a stage loads                           held (``reload_req_ready`` low) until the load ends, then served
+   reload request during the release wait of a stage            the reload is served first, then the stage starts again
+   reload request in the tick an upload command is accepted     both are taken and the reload runs first
+   scheduled boundary in the tick ``swap_set_valid`` pulses     the boundary takes the swap, so the new period runs on the staged bank
+   STAGE and ``reboot_req`` in one tick                         the STAGE runs first, then the REBOOT stages A, else B, once more
+   ERASE or PROGRAM while a bank is sourced from A              that record loses intact at the start; a later reload of the bank
+                                                                fails without a flash read and marks it bad
+   uncorrectable word in a released bank                        no read; the bank is marked bad and a swap to it is cancelled
+   reset during an erase or a program                           the part finishes on its own; the boot polls until it is idle, finds
+                                                                A bad and boots B
+   ============================================================ =====================================================================
+
 Safe set
 ~~~~~~~~
 
@@ -278,13 +427,36 @@ FSM_RECOVER entry that finds an entry waiting is dropped and counted with
    FLASH_TIMEOUT  a status poll times out              0
    SAFE_MODE      the safe set was written             0
    FSM_RECOVER    an illegal state was found           1 (the engine's log source)
+   SWAP_CANCELLED a reload request cancels a swap      [0] bank
+   UPLOAD_DONE    an erase, program or CRC ends        [15:0] value, [18:16] result, [21:19] command
    ============== ==================================== ================================
+
+Long-lived state
+~~~~~~~~~~~~~~~~
+
+State that outlives one sequence is kept in self-correcting triplicated registers
+clocked by ``clk_free``, so every copy is repaired in every tick, whether the
+configuration gate is open or not. These registers are written only in ticks with
+``tick_en`` high, so they change exactly as registers on the gated clock would. They
+hold the bank records, the release tracking and staged flag, ``BOOT_STATUS``, queued
+work (REBOOT, stage of B, reload, upload command), ``UPLOAD_STATUS`` and
+``FLASH_CRC``. The state registers of the sequencing and upload state machines are
+triplicated on the gated clock, which runs whenever those machines are away from
+idle.
 
 Illegal states
 ~~~~~~~~~~~~~~
 
 An illegal state in any of the engine's state machines stops the running sequence.
 The engine waits for a write on the bus to be taken, restarts the byte engine and
-the sequencer (chip select rises at once), logs FSM_RECOVER and returns to idle.
-Work that was queued is not lost. An unfinished boot starts again from image A,
-and an unfinished stage or reload starts again from its first step.
+the sequencer (chip select rises), logs FSM_RECOVER and returns to idle. Work that
+was queued is not lost. An unfinished boot starts again from image A, and an
+unfinished stage or reload starts again from its first step. An unfinished erase,
+program or CRC is not restarted and ends with result 7.
+
+While a 02h or 20h command is on the pins, the restart waits until the byte engine is
+inside a byte, so that chip select rises before the eighth bit and the part discards
+the command. The wait is at most 32 (``SPI_DIV`` + 1) ticks. Past that chip select
+rises where the byte engine stands, which can leave a partly programmed page. A
+command that the part has already taken finishes on its own, and the next sequence
+polls until the part is idle.

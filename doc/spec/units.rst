@@ -157,6 +157,39 @@ Configuration, banks and the classifier
    reload_done_valid, reload_done_ok  1, 1   cfg to bnn: the region was rewritten (ok) or the bank was marked bad
    ================================== ====== ========================================================
 
+Uploads
+-------
+
+``brn_sys`` decodes the upload commands and forwards page-buffer accesses to
+``brn_cfg`` over the links below. The AXI4-Lite slave holds a page-buffer access
+until ``pb_req_ready`` and a read until its response.
+
+.. table:: Upload links
+
+   ================================== ====== ==========================================================
+   Signal                             Width  Meaning
+   ================================== ====== ==========================================================
+   upl_cmd_valid                      1      sys to cfg: pulse in the tick a COMMAND write with opcode 0x20 to 0x23 is accepted
+   upl_cmd_op, upl_cmd_value          8, 16  sys to cfg: opcode and value of that write
+   upl_cmd_accept                     1      cfg to sys: combinational, the command in ``upl_cmd_op`` and ``upl_cmd_value`` is accepted
+   pb_req_valid, pb_req_we            1, 1   sys to cfg: page-buffer access, write when ``pb_req_we``
+   pb_req_addr, pb_req_wdata          6, 32  sys to cfg: word address and write data
+   pb_req_ready                       1      cfg to sys: the access is taken
+   pb_rsp_valid, pb_rsp_data          1, 32  cfg to sys: read data, 2 ticks after a read is taken
+   upload_status, flash_crc           32, 32 cfg to sys: UPLOAD_STATUS and FLASH_CRC values
+   upload_busy                        1      cfg to sys: STATUS bit 12
+   upload_done_pulse                  1      cfg to sys: IRQ_STATUS bit 9
+   ================================== ====== ==========================================================
+
+``sys`` answers OKAY and pulses ``upl_cmd_valid`` only when ``upl_cmd_accept`` is high,
+and SLVERR otherwise. The gate request of the configuration clock includes
+``upl_cmd_valid``, ``pb_req_valid`` and the scrub request of memory kind 9.
+
+The page buffer is scrub client 9 of ``brn_scrub``. The engine connects its
+``s_scrub_valid``, ``s_scrub_ready``, ``s_scrub_addr``, ``scrub_rsp_valid``,
+``scrub_rsp_corrected``, ``scrub_rsp_uncorrectable``, ``fn_corrected`` and
+``fn_uncorrectable`` to bit 9 (or field 9) of the scrub vectors of ``brn_top``.
+
 Latch-up supervisor
 -------------------
 
