@@ -25,11 +25,20 @@ struct FlashCommand {
   bool     busy_seen      = false;  // a status byte with write in progress was sent
 };
 
+struct FlashWrite {
+  uint8_t     opcode  = 0;
+  uint32_t    address = 0;
+  uint64_t    tick    = 0;  // chip select rose
+  std::size_t bytes   = 0;  // data bytes of a program
+  std::string reason;       // why an ignored command was ignored
+};
+
 class SpiFlash {
  public:
   static constexpr uint32_t kSize        = 1u << 20;
   static constexpr uint32_t kSectorBytes = 4096;
   static constexpr uint32_t kPageBytes   = 256;
+  static constexpr uint32_t kBlockBytes  = 65536;
 
   SpiFlash() : memory_(kSize, 0xFF) {}
 
@@ -43,12 +52,18 @@ class SpiFlash {
   void set_busy_until(uint64_t tick) { busy_until_ = tick; }
   bool busy(uint64_t tick) const { return tick < busy_until_; }
   void set_erase_ticks(uint64_t ticks) { erase_ticks_ = ticks; }
+  void set_block_erase_ticks(uint64_t ticks) { block_erase_ticks_ = ticks; }
+  void set_program_ticks(uint64_t ticks) { program_ticks_ = ticks; }
+  bool write_enabled() const { return write_enable_; }
 
   // One call per tick with the pin values of that tick; returns spi_miso for the tick.
   bool step(uint64_t tick, bool cs_n, bool sclk, bool mosi);
 
   const std::vector<FlashCommand>& commands() const { return commands_; }
   const std::vector<std::string>& errors() const { return errors_; }
+  // Erases and programs that the part carried out, and write commands it ignored.
+  const std::vector<FlashWrite>& writes() const { return writes_; }
+  const std::vector<FlashWrite>& ignored() const { return ignored_; }
   void clear_log() { commands_.clear(); }
 
  private:
@@ -63,8 +78,12 @@ class SpiFlash {
   std::vector<uint8_t>      memory_;
   std::vector<FlashCommand> commands_;
   std::vector<std::string>  errors_;
-  uint64_t busy_until_    = 0;
-  uint64_t erase_ticks_   = 200000;
+  std::vector<FlashWrite>   writes_;
+  std::vector<FlashWrite>   ignored_;
+  uint64_t busy_until_        = 0;
+  uint64_t erase_ticks_       = 200000;
+  uint64_t block_erase_ticks_ = 800000;
+  uint64_t program_ticks_     = 20000;
   bool     have_previous_ = false;
   bool     prev_cs_n_     = true;
   bool     prev_sclk_     = false;
@@ -81,7 +100,12 @@ class SpiFlash {
   int      out_bit_       = -1;
   bool     miso_          = true;
   bool     write_enable_  = false;
+  bool     busy_at_start_ = false;
   std::vector<uint8_t> program_data_;
+
+  void ignore(uint64_t tick, const char* reason) {
+    ignored_.push_back({opcode_, address_, tick, program_data_.size(), reason});
+  }
 };
 
 inline bool SpiFlash::step(uint64_t tick, bool cs_n, bool sclk, bool mosi) {
@@ -145,6 +169,7 @@ inline void SpiFlash::start_command(uint64_t tick) {
   opcode_     = 0;
   address_    = 0;
   last_edge_  = 0;
+  busy_at_start_ = busy(tick);
   program_data_.clear();
 }
 
@@ -154,31 +179,71 @@ inline void SpiFlash::end_command(uint64_t tick) {
   if (commands_.empty()) return;
   FlashCommand& command = commands_.back();
   command.end_tick      = tick;
-  if (bit_count_ != 0) errors_.push_back("chip select rose inside a byte at tick " + std::to_string(tick));
+  const bool whole_bytes = bit_count_ == 0;
+  if (!whole_bytes) errors_.push_back("chip select rose inside a byte at tick " + std::to_string(tick));
+  if (byte_count_ == 0) return;
+
+  // As a real part: a write command counts only when chip select rises on a byte
+  // boundary, while the part is idle and after a write enable.
+  const bool write_command = opcode_ == 0x02 || opcode_ == 0x20 || opcode_ == 0xD8;
+  if (opcode_ == 0x06 || opcode_ == 0x04 || write_command) {
+    if (!whole_bytes) {
+      ignore(tick, "chip select rose inside a byte");
+      return;
+    }
+    if (busy_at_start_ || busy(tick)) {
+      ignore(tick, "part busy");
+      return;
+    }
+  }
 
   switch (opcode_) {
     case 0x06:
       if (byte_count_ == 1) write_enable_ = true;
       break;
-    case 0x02:
-      if (write_enable_ && byte_count_ >= 4 && !busy(tick)) {
-        for (std::size_t index = 0; index < program_data_.size(); ++index) {
-          const uint32_t page = address_ & ~(kPageBytes - 1);
-          const uint32_t at   = page | ((address_ + index) & (kPageBytes - 1));
-          memory_[at % kSize] &= program_data_[index];
-        }
-        busy_until_   = tick + 20000;
-        write_enable_ = false;
-      }
+    case 0x04:
+      if (byte_count_ == 1) write_enable_ = false;
       break;
+    case 0x02: {
+      if (!write_enable_) {
+        ignore(tick, "no write enable");
+        break;
+      }
+      if (byte_count_ < 5) {
+        ignore(tick, "no data byte");
+        break;
+      }
+      // Bytes past the end of the page wrap to its start and replace the ones
+      // latched there; the part then programs the latch as an AND.
+      std::vector<uint8_t> latch(kPageBytes, 0xFF);
+      const uint32_t page = address_ % kSize & ~(kPageBytes - 1);
+      for (std::size_t index = 0; index < program_data_.size(); ++index) {
+        latch[(address_ + index) & (kPageBytes - 1)] = program_data_[index];
+      }
+      for (uint32_t offset = 0; offset < kPageBytes; ++offset) memory_[page | offset] &= latch[offset];
+      writes_.push_back({opcode_, address_, tick, program_data_.size(), ""});
+      busy_until_   = tick + program_ticks_;
+      write_enable_ = false;
+      break;
+    }
     case 0x20:
-      if (write_enable_ && byte_count_ == 4 && !busy(tick)) {
-        const uint32_t sector = (address_ % kSize) & ~(kSectorBytes - 1);
-        std::fill(memory_.begin() + sector, memory_.begin() + sector + kSectorBytes, 0xFF);
-        busy_until_   = tick + erase_ticks_;
-        write_enable_ = false;
+    case 0xD8: {
+      if (!write_enable_) {
+        ignore(tick, "no write enable");
+        break;
       }
+      if (byte_count_ != 4) {
+        ignore(tick, "wrong length");
+        break;
+      }
+      const uint32_t size  = opcode_ == 0x20 ? kSectorBytes : kBlockBytes;
+      const uint32_t first = (address_ % kSize) & ~(size - 1);
+      std::fill(memory_.begin() + first, memory_.begin() + first + size, 0xFF);
+      writes_.push_back({opcode_, address_, tick, 0, ""});
+      busy_until_   = tick + (opcode_ == 0x20 ? erase_ticks_ : block_erase_ticks_);
+      write_enable_ = false;
       break;
+    }
     default:
       break;
   }
@@ -190,7 +255,7 @@ inline void SpiFlash::take_byte(uint8_t value) {
     opcode_         = value;
     command.opcode  = value;
     if (value == 0x05) output_ = true;
-  } else if ((opcode_ == 0x03 || opcode_ == 0x02 || opcode_ == 0x20) && byte_count_ <= 3) {
+  } else if ((opcode_ == 0x03 || opcode_ == 0x02 || opcode_ == 0x20 || opcode_ == 0xD8) && byte_count_ <= 3) {
     address_        = address_ << 8 | value;
     command.address = address_;
     if (opcode_ == 0x03 && byte_count_ == 3) output_ = true;

@@ -36,3 +36,20 @@ test-cfg: build-test-cfg
 	exit $$status
 
 UNIT_TESTS += test-cfg
+
+# ---- Flash model rules --------------------------------------------------------
+
+CXX          ?= g++
+
+.PHONY: test-flash
+test-flash:
+	@mkdir -p $(CFG_BUILD) $(BUILD)/test
+	$(CXX) -O2 -std=c++17 -Idv/common -o $(CFG_BUILD)/tb_flash $(CFG_TB)/tb_flash.cpp
+	@status=0; \
+	timeout $(TEST_TIMEOUT) $(CFG_BUILD)/tb_flash > $(CFG_BUILD)/flash.log 2>&1 || status=$$?; \
+	cp $(CFG_BUILD)/flash.log $(BUILD)/test/test-flash.log; \
+	echo $$status > $(BUILD)/test/test-flash.rc; \
+	cat $(CFG_BUILD)/flash.log; \
+	exit $$status
+
+UNIT_TESTS += test-flash
