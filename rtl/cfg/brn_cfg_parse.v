@@ -139,23 +139,48 @@ module brn_cfg_parse (
 
   // ---- Region sums ------------------------------------------------------------
 
-  // Sums of the regions read so far, checked against the region table.
-  reg         sum_store;
-  reg         sum_read;
-  wire [31:0] sum_stored;
+  // Sums of the regions read so far, SECDED-coded and checked against the region
+  // table. Thirty-two entries, so every 5-bit index is inside the array.
+  localparam SUM_CODE_W = `BRN_ECC_W(32);
+
+  reg                   sum_store;
+  reg                   sum_read;
+  wire [SUM_CODE_W-1:0] sum_code_in;
+  wire [SUM_CODE_W-1:0] sum_code_out;
+  wire [          31:0] sum_stored;
+  wire                  unused_sum_corrected;
+  wire                  sum_uncorrectable;
+
+  brn_secded_enc #(
+      .DATA_W(32)
+  ) u_sum_encoder (
+      .data(region_sum),
+      .code(sum_code_in)
+  );
 
   brn_ram_1p #(
-      .WIDTH (32),
-      .DEPTH (`BRN_NUM_REGIONS),
+      .WIDTH (SUM_CODE_W),
+      .DEPTH (32),
       .ADDR_W(5)
   ) u_sums (
       .clk  (clk),
       .cs   (sum_store || sum_read),
       .we   (sum_store),
       .addr (sum_store ? region_reg : index_reg[4:0]),
-      .wdata(region_sum),
-      .rdata(sum_stored)
+      .wdata(sum_code_in),
+      .rdata(sum_code_out)
   );
+
+  brn_secded_dec #(
+      .DATA_W(32)
+  ) u_sum_decoder (
+      .code         (sum_code_out),
+      .data         (sum_stored),
+      .corrected    (unused_sum_corrected),
+      .uncorrectable(sum_uncorrectable)
+  );
+
+  wire                        sum_mismatch = (word_full != sum_stored) || sum_uncorrectable;
 
   // ---- Parameter tables -------------------------------------------------------
 
@@ -327,7 +352,7 @@ module brn_cfg_parse (
 
             SEC_REGIONS: begin
               index_next = index_reg + 1'b1;
-              if (word_full != sum_stored) begin
+              if (sum_mismatch) begin
                 result_next = RESULT_CRC;
                 state_next  = ST_DRAIN;
               end else if (index_reg == REGION_TABLE_LAST) begin

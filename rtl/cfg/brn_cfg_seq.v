@@ -11,9 +11,14 @@ module brn_cfg_seq (
     // Read request
     input  wire        s_req_valid,
     output wire        s_req_ready,
+    input  wire [ 1:0] s_req_op,
     input  wire [23:0] s_req_addr,
-    input  wire [13:0] s_req_count,
+    input  wire [16:0] s_req_count,
     input  wire        abort,
+    // Program data
+    input  wire        s_tx_valid,
+    output wire        s_tx_ready,
+    input  wire [ 7:0] s_tx_data,
     // Read data
     output wire        m_data_valid,
     input  wire        m_data_ready,
@@ -22,6 +27,7 @@ module brn_cfg_seq (
     output wire        done_valid,
     output wire        done_timeout,
     output wire        idle,
+    output wire        writing,
     output wire        recover,
     // Byte engine
     output reg         m_byte_valid,
@@ -36,10 +42,12 @@ module brn_cfg_seq (
     input  wire        engine_paused
 );
 
-  // ---- States -----------------------------------------------------------------
+  // ---- Operations and states ---------------------------------------------------
 
-  // Write enable, page program and sector erase reuse the command and address
-  // states; page program adds a send phase beside ST_DATA.
+  localparam [1:0] OP_READ = 2'd0;
+  localparam [1:0] OP_ERASE = 2'd1;
+  localparam [1:0] OP_PROGRAM = 2'd2;
+
   localparam STATE_W = 4;
   localparam [STATE_W-1:0] ST_IDLE = 4'd0;
   localparam [STATE_W-1:0] ST_POLL_CMD = 4'd1;
@@ -52,6 +60,10 @@ module brn_cfg_seq (
   localparam [STATE_W-1:0] ST_END = 4'd8;
   localparam [STATE_W-1:0] ST_FLUSH = 4'd9;
   localparam [STATE_W-1:0] ST_DONE = 4'd10;
+  localparam [STATE_W-1:0] ST_WREN = 4'd11;
+  localparam [STATE_W-1:0] ST_WREN_END = 4'd12;
+  localparam [STATE_W-1:0] ST_WDATA = 4'd13;
+  localparam [STATE_W-1:0] ST_WEND = 4'd14;
 
   localparam [7:0] DUMMY = 8'h00;
 
@@ -68,8 +80,12 @@ module brn_cfg_seq (
   reg  [STATE_W-1:0] state_next;
   reg  [       23:0] addr_reg;
   reg  [       23:0] addr_next;
-  reg  [       13:0] remain_reg;
-  reg  [       13:0] remain_next;
+  reg  [       16:0] remain_reg;
+  reg  [       16:0] remain_next;
+  reg  [        1:0] op_reg;
+  reg  [        1:0] op_next;
+  reg                written_reg;
+  reg                written_next;
   reg  [        1:0] addr_byte_reg;
   reg  [        1:0] addr_byte_next;
   reg  [        1:0] pending_reg;
@@ -90,6 +106,7 @@ module brn_cfg_seq (
   wire [        1:0] fifo_count;
   wire               flushing = (state_reg == ST_FLUSH);
   wire               req_fire = s_req_valid && (state_reg == ST_IDLE);
+  wire               write_op = (op_reg != OP_READ);
   wire               byte_fire = m_byte_valid && m_byte_ready;
   wire               data_rx = rx_valid && (state_reg != ST_POLL_WAIT);
 
@@ -120,8 +137,26 @@ module brn_cfg_seq (
 
       ST_CMD: begin
         m_byte_valid = !abort_reg;
-        m_byte_data  = `BRN_SPI_READ;
+        case (op_reg)
+          OP_ERASE:   m_byte_data = `BRN_SPI_SECTOR_ERASE;
+          OP_PROGRAM: m_byte_data = `BRN_SPI_PAGE_PROGRAM;
+          default:    m_byte_data = `BRN_SPI_READ;
+        endcase
       end
+
+      ST_WREN: begin
+        m_byte_valid = 1'b1;
+        m_byte_data  = `BRN_SPI_WRITE_ENABLE;
+      end
+
+      ST_WREN_END: m_release_valid = 1'b1;
+
+      ST_WDATA: begin
+        m_byte_valid = s_tx_valid && remain_reg != 17'd0;
+        m_byte_data  = s_tx_data;
+      end
+
+      ST_WEND: m_release_valid = 1'b1;
 
       ST_ADDR: begin
         m_byte_valid = 1'b1;
@@ -133,7 +168,7 @@ module brn_cfg_seq (
       end
 
       ST_DATA: begin
-        m_byte_valid   = !abort_reg && remain_reg != 14'd0 && credit;
+        m_byte_valid   = !abort_reg && remain_reg != 17'd0 && credit;
         m_byte_capture = 1'b1;
       end
 
@@ -154,7 +189,9 @@ module brn_cfg_seq (
     addr_byte_next = addr_byte_reg;
     pending_next   = pending_reg;
     wip_next       = wip_reg;
-    abort_next     = abort_reg || abort;
+    abort_next     = abort_reg || (abort && !write_op);
+    op_next        = op_reg;
+    written_next   = written_reg;
     timeout_next   = timeout_reg;
     done_next      = 1'b0;
     recover_next   = 1'b0;
@@ -166,6 +203,8 @@ module brn_cfg_seq (
         if (s_req_valid) begin
           addr_next    = s_req_addr;
           remain_next  = s_req_count;
+          op_next      = s_req_op;
+          written_next = 1'b0;
           timeout_next = 1'b0;
           state_next   = ST_POLL_CMD;
         end
@@ -191,9 +230,11 @@ module brn_cfg_seq (
         if (m_release_ready) begin
           if (abort_reg) begin
             state_next = ST_FLUSH;
+          end else if (!wip_reg && written_reg) begin
+            state_next = ST_FLUSH;
           end else if (!wip_reg) begin
             addr_byte_next = 2'd0;
-            state_next     = ST_CMD;
+            state_next     = write_op ? ST_WREN : ST_CMD;
           end else if (expired) begin
             timeout_next = 1'b1;
             state_next   = ST_FLUSH;
@@ -208,16 +249,43 @@ module brn_cfg_seq (
         else if (byte_fire) state_next = ST_ADDR;
       end
 
+      ST_WREN: begin
+        if (byte_fire) state_next = ST_WREN_END;
+      end
+
+      ST_WREN_END: begin
+        if (m_release_ready) state_next = ST_CMD;
+      end
+
       ST_ADDR: begin
         if (byte_fire) begin
           addr_byte_next = addr_byte_reg + 1'b1;
-          if (addr_byte_reg == 2'd2) state_next = ST_DATA;
+          if (addr_byte_reg == 2'd2) begin
+            case (op_reg)
+              OP_ERASE:   state_next = ST_WEND;
+              OP_PROGRAM: state_next = ST_WDATA;
+              default:    state_next = ST_DATA;
+            endcase
+          end
         end
       end
 
       ST_DATA: begin
         if (byte_fire) remain_next = remain_reg - 1'b1;
-        if (abort_reg || (remain_reg == 14'd0 && pending_reg == 2'd0)) state_next = ST_END;
+        if (abort_reg || (remain_reg == 17'd0 && pending_reg == 2'd0)) state_next = ST_END;
+      end
+
+      ST_WDATA: begin
+        if (byte_fire) remain_next = remain_reg - 1'b1;
+        if (remain_reg == 17'd0) state_next = ST_WEND;
+      end
+
+      // The part starts its write here; the poll that follows has its own time-out.
+      ST_WEND: begin
+        if (m_release_ready) begin
+          written_next = 1'b1;
+          state_next   = ST_POLL_CMD;
+        end
       end
 
       ST_END: begin
@@ -249,7 +317,9 @@ module brn_cfg_seq (
     if (!rst_n) begin
       state_reg     <= ST_IDLE;
       addr_byte_reg <= 2'd0;
-      remain_reg    <= 14'd0;
+      remain_reg    <= 17'd0;
+      op_reg        <= OP_READ;
+      written_reg   <= 1'b0;
       pending_reg   <= 2'd0;
       wip_reg       <= 1'b0;
       abort_reg     <= 1'b0;
@@ -263,6 +333,8 @@ module brn_cfg_seq (
       state_reg     <= state_next;
       addr_byte_reg <= addr_byte_next;
       remain_reg    <= remain_next;
+      op_reg        <= op_next;
+      written_reg   <= written_next;
       pending_reg   <= pending_next;
       wip_reg       <= wip_next;
       abort_reg     <= abort_next;
@@ -271,10 +343,10 @@ module brn_cfg_seq (
       recover_reg   <= recover_next;
 
       // The time-out runs from the request, FLASH_TIMEOUT units of 65,536 ticks.
-      if (req_fire) begin
+      if (req_fire || (state_reg == ST_WEND && m_release_ready)) begin
         prescale_reg <= 16'd0;
         units_reg    <= 16'd0;
-        limit_reg    <= flash_timeout;
+        if (req_fire) limit_reg <= flash_timeout;
       end else begin
         prescale_reg <= prescale_reg + 1'b1;
         if (prescale_reg == 16'hFFFF && !expired) units_reg <= units_reg + 1'b1;
@@ -308,11 +380,15 @@ module brn_cfg_seq (
 
   // ---- Outputs ----------------------------------------------------------------
 
-  assign s_req_ready  = (state_reg == ST_IDLE);
+  assign s_req_ready = (state_reg == ST_IDLE);
   assign m_data_valid = fifo_out_valid && !flushing && !abort_reg;
-  assign done_valid   = done_reg;
+  assign done_valid = done_reg;
   assign done_timeout = timeout_reg;
-  assign idle         = (state_reg == ST_IDLE);
-  assign recover      = recover_reg;
+  assign idle = (state_reg == ST_IDLE);
+  assign s_tx_ready = (state_reg == ST_WDATA) && m_byte_ready && remain_reg != 17'd0;
+  assign writing      = engine_selected && write_op &&
+      ((state_reg == ST_CMD) || (state_reg == ST_ADDR) || (state_reg == ST_WDATA) ||
+      (state_reg == ST_WEND));
+  assign recover = recover_reg;
 
 endmodule

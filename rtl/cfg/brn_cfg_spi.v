@@ -22,6 +22,7 @@ module brn_cfg_spi (
     // Engine state
     output wire       selected,
     output wire       paused,
+    output wire       inside_byte,
     output wire       recover,
     // Pins
     output wire       spi_sclk,
@@ -214,10 +215,15 @@ module brn_cfg_spi (
   // ---- Outputs ----------------------------------------------------------------
 
   assign rx_valid = rx_valid_reg;
-  assign rx_data  = rx_data_reg;
+  assign rx_data = rx_data_reg;
   assign selected = !cs_n_reg;
-  assign paused   = (state_reg == ST_PAUSE);
-  assign recover  = recover_reg;
+  assign paused = (state_reg == ST_PAUSE);
+
+  // Two ticks after this is seen, chip select still rises between the first and
+  // the eighth rising edge of the byte.
+  assign inside_byte = ((state_reg == ST_LOW) || (state_reg == ST_HIGH)) &&
+      (bit_reg >= 3'd2) && (bit_reg <= 3'd6);
+  assign recover = recover_reg;
   assign spi_sclk = sclk_reg;
   assign spi_cs_n = cs_n_reg;
   assign spi_mosi = mosi_reg;

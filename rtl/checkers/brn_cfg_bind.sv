@@ -6,7 +6,7 @@ bind brn_cfg brn_cfg_checker u_cfg_checker (
     .clk              (clk),
     .rst_n            (rst_n),
     .busy             (busy),
-    .state            (state_reg),
+    .state            (u_jobs.state_reg),
     .cfg_wr_valid     (cfg_wr_valid),
     .cfg_wr_ready     (cfg_wr_ready),
     .cfg_wr_bank      (cfg_wr_bank),
@@ -22,7 +22,7 @@ bind brn_cfg brn_cfg_checker u_cfg_checker (
     .activate_safe    (activate_safe),
     .swap_set_valid   (swap_set_valid),
     .swap_clear_valid (swap_clear_valid),
-    .reload_pending   (reload_pending_reg),
+    .reload_pending   (reload_pending),
     .reload_done_valid(reload_done_valid),
     .boot_done        (boot_status[9]),
     .spi_sclk         (spi_sclk),
@@ -34,5 +34,11 @@ bind brn_cfg brn_cfg_checker u_cfg_checker (
     .seq_fifo_room    (u_seq.fifo_in_ready),
     .parse_byte_valid (data_valid),
     .parse_byte_ready (data_ready),
-    .parse_byte       (data_byte)
+    .parse_byte       (data_byte),
+    .cfg_busy         (cfg_busy),
+    .upl_cmd_accept   (upl_cmd_accept),
+    .upload_busy      (upload_busy),
+    .upload_done_pulse(upload_done_pulse),
+    .pb_hold          (u_upload.hold),
+    .pb_req_ready     (pb_req_ready)
 );

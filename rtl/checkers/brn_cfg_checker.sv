@@ -6,7 +6,7 @@ module brn_cfg_checker (
     input logic        clk,
     input logic        rst_n,
     input logic        busy,
-    input logic [ 4:0] state,
+    input logic [ 3:0] state,
     input logic        cfg_wr_valid,
     input logic        cfg_wr_ready,
     input logic        cfg_wr_bank,
@@ -34,10 +34,17 @@ module brn_cfg_checker (
     input logic        seq_fifo_room,
     input logic        parse_byte_valid,
     input logic        parse_byte_ready,
-    input logic [ 7:0] parse_byte
+    input logic [ 7:0] parse_byte,
+    input logic        cfg_busy,
+    input logic        upl_cmd_accept,
+    input logic        upload_busy,
+    input logic        upload_done_pulse,
+    input logic        pb_hold,
+    input logic        pb_req_ready
 );
 
-  localparam logic [4:0] ST_RESTART = 5'd21;
+  localparam logic [3:0] ST_RESTART = 4'd14;
+  localparam logic [7:0] SLOT_B_HIGH = 8'h01;
 
   // ---- Handshakes ------------------------------------------------------------
 
@@ -123,5 +130,62 @@ module brn_cfg_checker (
       parse_byte
   ))
   else $error("brn_cfg: read byte changed or dropped before the parser took it");
+
+  // ---- Slot B protection ------------------------------------------------------
+
+  // Bytes as the part sees them: MOSI taken at each rising SCLK edge while selected
+  logic [2:0] pin_bit_count;
+  logic [1:0] pin_byte_count;
+  logic [6:0] pin_shift;
+  logic [7:0] pin_opcode;
+  logic       pin_high_done;
+  logic [7:0] pin_high;
+  logic       sclk_prev;
+
+  wire        sclk_rise = spi_sclk && !sclk_prev;
+  wire  [7:0] pin_byte = {pin_shift[6:0], spi_mosi};
+  wire        pin_write = (pin_opcode == 8'h02) || (pin_opcode == 8'h20) || (pin_opcode == 8'hD8);
+
+  always_ff @(posedge clk) begin
+    sclk_prev     <= spi_sclk;
+    pin_high_done <= 1'b0;
+    if (!rst_n || spi_cs_n) begin
+      pin_shift      <= 7'h00;
+      pin_bit_count  <= 3'd0;
+      pin_byte_count <= 2'd0;
+      pin_opcode     <= 8'h00;
+      pin_high       <= 8'h00;
+    end else if (sclk_rise) begin
+      pin_shift     <= pin_byte[6:0];
+      pin_bit_count <= pin_bit_count + 3'd1;
+      if (pin_bit_count == 3'd7) begin
+        if (pin_byte_count == 2'd0) pin_opcode <= pin_byte;
+        if (pin_byte_count == 2'd1) begin
+          pin_high      <= pin_byte;
+          pin_high_done <= 1'b1;
+        end
+        if (pin_byte_count != 2'd3) pin_byte_count <= pin_byte_count + 2'd1;
+      end
+    end
+  end
+
+  slot_b_never_written :
+  assert property (@(posedge clk) disable iff (!rst_n) pin_high_done && pin_write |->
+      pin_high != SLOT_B_HIGH)
+  else $error("brn_cfg: erase or program addressed to image B's slot");
+
+  // ---- Uploads ---------------------------------------------------------------
+
+  upload_refused_when_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) upl_cmd_accept |-> !cfg_busy)
+  else $error("brn_cfg: upload command accepted while the engine is busy");
+
+  upload_done_ends_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) upload_done_pulse |-> !upload_busy)
+  else $error("brn_cfg: upload done with the command still busy");
+
+  page_buffer_held :
+  assert property (@(posedge clk) disable iff (!rst_n) pb_hold |-> !pb_req_ready)
+  else $error("brn_cfg: page buffer access taken while a program reads it");
 
 endmodule

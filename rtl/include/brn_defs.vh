@@ -111,6 +111,10 @@
 `define BRN_SOURCE_B             2'd2
 `define BRN_SOURCE_SAFE          2'd3
 `define BRN_VERSION_W            16
+`define BRN_RECORD_W             (`BRN_SOURCE_W + `BRN_VERSION_W + 2)
+`define BRN_RECORD_VERSION       `BRN_SOURCE_W
+`define BRN_RECORD_INTACT        (`BRN_SOURCE_W + `BRN_VERSION_W)
+`define BRN_RECORD_BAD           (`BRN_SOURCE_W + `BRN_VERSION_W + 1)
 
 // ---- Configuration image ----------------------------------------------------
 `define BRN_IMAGE_MAGIC          32'h4E4E5242
@@ -132,6 +136,36 @@
 `define BRN_SPI_WRITE_ENABLE     8'h06
 `define BRN_SPI_PAGE_PROGRAM     8'h02
 `define BRN_SPI_SECTOR_ERASE     8'h20
+`define BRN_SPI_BLOCK_ERASE      8'hD8
+`define BRN_SPI_SLOT_B_PREFIX    8'h01
+
+// ---- Uploads ------------------------------------------------------------------
+`define BRN_OP_ERASE             8'h20
+`define BRN_OP_PROGRAM           8'h21
+`define BRN_OP_STAGE             8'h22
+`define BRN_OP_FLASH_CRC         8'h23
+`define BRN_UPL_CMD_NONE         3'd0
+`define BRN_UPL_CMD_ERASE        3'd1
+`define BRN_UPL_CMD_PROGRAM      3'd2
+`define BRN_UPL_CMD_STAGE        3'd3
+`define BRN_UPL_CMD_CRC          3'd4
+`define BRN_UPL_RESULT_RUNNING   3'd0
+`define BRN_UPL_RESULT_GOOD      3'd1
+`define BRN_UPL_RESULT_TIMEOUT   3'd5
+`define BRN_UPL_RESULT_PB_UE     3'd6
+`define BRN_UPL_RESULT_ABORTED   3'd7
+`define BRN_PB_WORDS             64
+`define BRN_PB_ADDR_W            6
+`define BRN_SECTORS_A            16
+`define BRN_PAGES_A              256
+
+// ---- Scrub client of the page buffer ------------------------------------------
+`ifndef BRN_MEM_CFG
+`define BRN_NUM_MEM_KINDS        10
+`define BRN_MEM_CFG              9
+`define BRN_SCRUB_ADDR_W         12
+`define BRN_ERR_COUNT_W          3
+`endif
 
 // ---- Event log -------------------------------------------------------------
 `define BRN_LOG_CODE_W           8
@@ -157,6 +191,8 @@
 `define BRN_EV_SAFE_MODE         8'h12
 `define BRN_EV_FLASH_TIMEOUT     8'h13
 `define BRN_EV_ACTIVATE          8'h14
+`define BRN_EV_SWAP_CANCELLED    8'h15
+`define BRN_EV_UPLOAD_DONE       8'h16
 `define BRN_EV_RAIL_TRIP         8'h20
 `define BRN_EV_RAIL_REPOWER      8'h21
 `define BRN_EV_RAIL_PERM_OFF     8'h22

@@ -214,6 +214,68 @@ module brn_top (
   wire                                 reload_done_valid;
   wire                                 reload_done_ok;
 
+  // ---- Upload links -----------------------------------------------------------------
+
+  wire                                 upl_cmd_valid;
+  wire [                          7:0] upl_cmd_op;
+  wire [                         15:0] upl_cmd_value;
+  wire                                 upl_cmd_accept;
+  wire                                 pb_req_valid;
+  wire                                 pb_req_ready;
+  wire                                 pb_req_we;
+  wire [           `BRN_PB_ADDR_W-1:0] pb_req_addr;
+  wire [                         31:0] pb_req_wdata;
+  wire                                 pb_rsp_valid;
+  wire [                         31:0] pb_rsp_data;
+  wire [                         31:0] upload_status;
+  wire [                         31:0] flash_crc;
+  wire                                 upload_busy;
+  wire                                 upload_done_pulse;
+
+  // upload commands from the register file
+  // Idle until the register file decodes the upload commands and forwards
+  // page-buffer accesses; the engine's answers go unread meanwhile.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_upload = ^{upl_cmd_accept, pb_req_ready, pb_rsp_valid, pb_rsp_data, upload_status,
+      flash_crc, upload_busy, upload_done_pulse};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign upl_cmd_valid = 1'b0;
+  assign upl_cmd_op    = 8'd0;
+  assign upl_cmd_value = 16'd0;
+  assign pb_req_valid  = 1'b0;
+  assign pb_req_we     = 1'b0;
+  assign pb_req_addr   = {`BRN_PB_ADDR_W{1'b0}};
+  assign pb_req_wdata  = 32'd0;
+
+  // ---- Scrub vectors (temporary) -----------------------------------------------------
+
+  // Declared here until the scrub unit drives them. Only the page buffer's client
+  // (kind 9) is connected, and every request stays idle.
+  localparam OTHER_KINDS = `BRN_NUM_MEM_KINDS - 1;
+  localparam OTHER_COUNT_W = OTHER_KINDS * `BRN_ERR_COUNT_W;
+  localparam FN_COUNT_W = `BRN_NUM_MEM_KINDS * `BRN_ERR_COUNT_W;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [       `BRN_NUM_MEM_KINDS-1:0] scrub_req_valid;
+  wire [       `BRN_NUM_MEM_KINDS-1:0] scrub_req_ready;
+  wire [        `BRN_SCRUB_ADDR_W-1:0] scrub_req_addr;
+  wire [       `BRN_NUM_MEM_KINDS-1:0] scrub_rsp_valid;
+  wire [       `BRN_NUM_MEM_KINDS-1:0] scrub_rsp_corrected;
+  wire [       `BRN_NUM_MEM_KINDS-1:0] scrub_rsp_uncorrectable;
+  wire [                FN_COUNT_W-1:0] mem_fn_corrected;
+  wire [                FN_COUNT_W-1:0] mem_fn_uncorrectable;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign scrub_req_valid = {`BRN_NUM_MEM_KINDS{1'b0}};
+  assign scrub_req_addr = {`BRN_SCRUB_ADDR_W{1'b0}};
+  assign scrub_req_ready[OTHER_KINDS-1:0] = {OTHER_KINDS{1'b0}};
+  assign scrub_rsp_valid[OTHER_KINDS-1:0] = {OTHER_KINDS{1'b0}};
+  assign scrub_rsp_corrected[OTHER_KINDS-1:0] = {OTHER_KINDS{1'b0}};
+  assign scrub_rsp_uncorrectable[OTHER_KINDS-1:0] = {OTHER_KINDS{1'b0}};
+  assign mem_fn_corrected[OTHER_COUNT_W-1:0] = {OTHER_COUNT_W{1'b0}};
+  assign mem_fn_uncorrectable[OTHER_COUNT_W-1:0] = {OTHER_COUNT_W{1'b0}};
+
   // ---- Latch-up supervisor links -----------------------------------------------------
 
   wire [           `BRN_NUM_RAILS-1:0] rail_en_req;
@@ -254,7 +316,8 @@ module brn_top (
   assign gate_request[`BRN_GATE_TLM] = tlm_busy || !tlm_init_done || half_valid || cnt_valid ||
       cls_valid || (|log_valid) || cfg_for_tlm;
   assign gate_request[`BRN_GATE_CFG] = cfg_gate_busy || reboot_req || reload_req_valid ||
-      activate_ready || half_closed_valid || boundary_pulse;
+      activate_ready || half_closed_valid || boundary_pulse || upl_cmd_valid || pb_req_valid ||
+      scrub_req_valid[`BRN_MEM_CFG];
 
   // ---- Units ------------------------------------------------------------------------
 
@@ -591,6 +654,8 @@ module brn_top (
 
   brn_cfg u_cfg (
       .clk               (clk_cfg),
+      .clk_free          (clk),
+      .tick_en           (gate_request[`BRN_GATE_CFG]),
       .rst_n             (rst_n),
       .init_done         (init_done),
       .busy              (cfg_gate_busy),
@@ -633,6 +698,29 @@ module brn_top (
       .reload_req_region (reload_req_region),
       .reload_done_valid (reload_done_valid),
       .reload_done_ok    (reload_done_ok),
+      .upl_cmd_valid     (upl_cmd_valid),
+      .upl_cmd_op        (upl_cmd_op),
+      .upl_cmd_value     (upl_cmd_value),
+      .upl_cmd_accept    (upl_cmd_accept),
+      .pb_req_valid      (pb_req_valid),
+      .pb_req_ready      (pb_req_ready),
+      .pb_req_we         (pb_req_we),
+      .pb_req_addr       (pb_req_addr),
+      .pb_req_wdata      (pb_req_wdata),
+      .pb_rsp_valid      (pb_rsp_valid),
+      .pb_rsp_data       (pb_rsp_data),
+      .upload_status     (upload_status),
+      .flash_crc         (flash_crc),
+      .upload_busy       (upload_busy),
+      .upload_done_pulse (upload_done_pulse),
+      .s_scrub_valid     (scrub_req_valid[`BRN_MEM_CFG]),
+      .s_scrub_ready     (scrub_req_ready[`BRN_MEM_CFG]),
+      .s_scrub_addr      (scrub_req_addr),
+      .scrub_rsp_valid   (scrub_rsp_valid[`BRN_MEM_CFG]),
+      .scrub_rsp_corrected(scrub_rsp_corrected[`BRN_MEM_CFG]),
+      .scrub_rsp_uncorrectable(scrub_rsp_uncorrectable[`BRN_MEM_CFG]),
+      .fn_corrected      (mem_fn_corrected[`BRN_MEM_CFG*`BRN_ERR_COUNT_W+:`BRN_ERR_COUNT_W]),
+      .fn_uncorrectable  (mem_fn_uncorrectable[`BRN_MEM_CFG*`BRN_ERR_COUNT_W+:`BRN_ERR_COUNT_W]),
       .m_log_valid       (log_valid[`BRN_LOG_SRC_CFG]),
       .m_log_ready       (log_ready[`BRN_LOG_SRC_CFG]),
       .m_log_data        (log_data[`BRN_LOG_SRC_CFG*`BRN_LOG_W_ENTRY+:`BRN_LOG_W_ENTRY]),

@@ -6,6 +6,7 @@
 #define CFG_BENCH_H
 
 #include <cstdint>
+#include <deque>
 #include <functional>
 #include <memory>
 #include <random>
@@ -46,6 +47,23 @@ struct LogEntry {
   uint64_t tick = 0;
   int      code = 0;
   uint32_t arg  = 0;
+};
+
+struct PageRead {
+  uint64_t tick = 0;
+  uint32_t data = 0;
+};
+
+struct UploadEnd {
+  uint64_t tick   = 0;
+  uint32_t status = 0;
+};
+
+struct ScrubAnswer {
+  uint64_t tick          = 0;
+  int      addr          = 0;
+  bool     corrected     = false;
+  bool     uncorrectable = false;
 };
 
 struct Activation {
@@ -177,6 +195,17 @@ class Bench {
     context_ = brn::make_context();
     dut_     = std::make_unique<Vbrn_cfg>(context_.get());
     dut_->clk                = 0;
+    dut_->clk_free           = 0;
+    dut_->tick_en            = 1;
+    dut_->upl_cmd_valid      = 0;
+    dut_->upl_cmd_op         = 0;
+    dut_->upl_cmd_value      = 0;
+    dut_->pb_req_valid       = 0;
+    dut_->pb_req_we          = 0;
+    dut_->pb_req_addr        = 0;
+    dut_->pb_req_wdata       = 0;
+    dut_->s_scrub_valid      = 0;
+    dut_->s_scrub_addr       = 0;
     dut_->rst_n              = 0;
     dut_->init_done          = 0;
     dut_->spi_div            = 1;
@@ -224,6 +253,13 @@ class Bench {
   std::vector<uint64_t>    boot_done_pulses;
   std::vector<bool>        reload_results;
   std::vector<std::string> pin_errors;
+  std::vector<PageRead>    page_reads;
+  std::vector<uint64_t>    page_taken;
+  std::vector<UploadEnd>   upload_ends;
+  std::vector<ScrubAnswer> scrub_answers;
+  std::vector<uint64_t>    scrub_taken;
+  uint64_t                 fn_corrected     = 0;
+  uint64_t                 fn_uncorrectable = 0;
   uint64_t                 log_drops      = 0;
   uint64_t                 init_done_tick = 0;
 
@@ -261,6 +297,41 @@ class Bench {
 
   void request_reboot() { reboot_request_ = true; }
 
+  // ---- Upload commands, as the register file issues them ----
+
+  // Offers the command in the next tick; the result is known after that step.
+  void command(int op, int value) {
+    command_request_ = true;
+    command_op_      = op;
+    command_value_   = value;
+  }
+
+  bool command_now(int op, int value) {
+    command(op, value);
+    step();
+    return last_accept_;
+  }
+
+  bool last_accept() const { return last_accept_; }
+
+  // ---- Page buffer accesses, each held until taken ----
+  void page_write(int addr, uint32_t data) { page_queue_.push_back({true, addr, data}); }
+  void page_read(int addr) { page_queue_.push_back({false, addr, 0}); }
+  bool page_idle() const { return page_queue_.empty(); }
+
+  void fill_page(const std::vector<uint8_t>& bytes) {
+    for (int word = 0; word < 64; ++word) page_write(word, brn::load_le32(&bytes[4 * word]));
+  }
+
+  // ---- Scrub requests ----
+  void scrub(int addr) { scrub_queue_.push_back(addr); }
+  bool scrub_idle() const { return scrub_queue_.empty(); }
+
+  bool wait_upload(uint64_t limit = 8000000) {
+    return run_until([this] { return !(dut_->upload_status >> 3 & 1) && !dut_->cfg_busy && !dut_->busy; },
+                     limit);
+  }
+
   void request_reload(int bank, int region) {
     reload_valid_  = true;
     reload_bank_   = bank;
@@ -293,22 +364,45 @@ class Bench {
     d.reload_req_valid   = reload_valid_;
     d.reload_req_bank    = reload_bank_;
     d.reload_req_region  = reload_region_;
+    d.pb_req_valid       = !in_reset_ && !page_queue_.empty();
+    if (d.pb_req_valid) {
+      d.pb_req_we    = page_queue_.front().write;
+      d.pb_req_addr  = page_queue_.front().addr;
+      d.pb_req_wdata = page_queue_.front().data;
+    }
+    d.s_scrub_valid = !in_reset_ && !scrub_queue_.empty();
+    if (d.s_scrub_valid) d.s_scrub_addr = scrub_queue_.front();
     d.clk                = 0;
+    d.clk_free           = 0;
+    d.upl_cmd_valid      = 0;
+    d.upl_cmd_op         = command_op_;
+    d.upl_cmd_value      = command_value_;
     d.eval();
 
+    // The register file pulses the command only when the engine accepts it.
+    if (command_request_) {
+      last_accept_     = d.upl_cmd_accept;
+      d.upl_cmd_valid  = d.upl_cmd_accept;
+      command_request_ = false;
+      d.eval();
+    }
+
     const bool enabled = in_reset_ || !gate_clock || d.busy || d.reboot_req || d.reload_req_valid ||
-                         d.half_closed_valid || d.boundary_pulse;
+                         d.half_closed_valid || d.boundary_pulse || d.upl_cmd_valid || d.pb_req_valid ||
+                         d.s_scrub_valid;
+    d.tick_en = enabled && !in_reset_;
 
     // Transfers taken at this edge
     if (!in_reset_ && enabled) sample_transfers();
     if (!in_reset_ && !enabled) sample_system();
 
+    d.clk_free = 1;
     if (enabled) {
       d.clk = 1;
-      d.eval();
     } else {
       ++gated_ticks;
     }
+    d.eval();
     ++tick_;
     watchdog_.tick();
 
@@ -370,6 +464,21 @@ class Bench {
     if (d.boot_done_pulse) boot_done_pulses.push_back(tick_);
     if (d.reload_done_valid) reload_results.push_back(d.reload_done_ok != 0);
     if (d.reload_req_valid && d.reload_req_ready) reload_valid_ = false;
+    if (d.pb_rsp_valid) page_reads.push_back({tick_, d.pb_rsp_data});
+    if (d.pb_req_valid && d.pb_req_ready) {
+      page_taken.push_back(tick_);
+      page_queue_.pop_front();
+    }
+    if (d.upload_done_pulse) upload_ends.push_back({tick_, d.upload_status});
+    if (d.scrub_rsp_valid) {
+      scrub_answers.push_back({tick_, 0, d.scrub_rsp_corrected != 0, d.scrub_rsp_uncorrectable != 0});
+    }
+    if (d.s_scrub_valid && d.s_scrub_ready) {
+      scrub_taken.push_back(tick_);
+      scrub_queue_.pop_front();
+    }
+    fn_corrected += d.fn_corrected;
+    fn_uncorrectable += d.fn_uncorrectable;
     sample_system();
   }
 
@@ -416,6 +525,17 @@ class Bench {
   bool                              reload_valid_     = false;
   int                               reload_bank_      = 0;
   int                               reload_region_    = 0;
+  struct PageAccess {
+    bool     write;
+    int      addr;
+    uint32_t data;
+  };
+  std::deque<PageAccess>            page_queue_;
+  std::deque<int>                   scrub_queue_;
+  bool                              command_request_  = false;
+  int                               command_op_       = 0;
+  int                               command_value_    = 0;
+  bool                              last_accept_      = false;
 };
 
 }  // namespace cfgtb

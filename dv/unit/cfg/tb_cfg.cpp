@@ -676,6 +676,14 @@ TEST_CASE(region_reload_flash_timeout) {
 
 // ---- Illegal state ---------------------------------------------------------------------------
 
+// The state registers are triplicated, so an illegal state needs all three copies.
+void plant_jobs_state(Bench& bench, int value) {
+  auto* root = bench.dut().rootp;
+  root->brn_cfg__DOT__u_jobs__DOT__u_state__DOT__copy_a_reg = value;
+  root->brn_cfg__DOT__u_jobs__DOT__u_state__DOT__copy_b_reg = value;
+  root->brn_cfg__DOT__u_jobs__DOT__u_state__DOT__copy_c_reg = value;
+}
+
 TEST_CASE(illegal_state_recovers) {
   Bench bench;
   const auto image_a = make_image(0x0101, 161);
@@ -685,7 +693,7 @@ TEST_CASE(illegal_state_recovers) {
   REQUIRE(bench.run_until([&] { return bench.writes.size() > 300; }, 2000000));
 
   // An upset in the engine state during boot restarts the boot.
-  bench.dut().rootp->brn_cfg__DOT__state_reg = 0x1F;
+  plant_jobs_state(bench, 0xF);
   const std::size_t writes_before = bench.writes.size();
   bench.step();
   REQUIRE(bench.wait_boot());

@@ -1,0 +1,622 @@
+// ============================================================================
+// brn_cfg_jobs.v : boot and stage sequences, job order
+// ============================================================================
+
+`include "brn_defs.vh"
+
+/* verilator lint_off PINCONNECTEMPTY */  // TMR mismatch flags stay open, the voters self-correct
+module brn_cfg_jobs (
+    input  wire                        clk,
+    input  wire                        clk_free,
+    input  wire                        tick_en,
+    input  wire                        rst_n,
+    input  wire                        init_done,
+    output wire                        jobs_busy,
+    output wire                        jobs_cfg_busy,
+    input  wire [                 3:0] spi_div,
+    input  wire                        cur_bank,
+    // Sequencer
+    output reg                         seq_req_valid,
+    output reg  [                23:0] seq_req_addr,
+    output reg  [                16:0] seq_req_count,
+    output reg                         seq_abort,
+    input  wire                        seq_done,
+    input  wire                        seq_timeout,
+    input  wire                        seq_idle,
+    input  wire                        seq_writing,
+    input  wire                        inside_byte,
+    // Parser
+    output reg                         parse_start,
+    output reg  [                 1:0] parse_mode,
+    output reg                         parse_abort,
+    input  wire                        parse_done,
+    input  wire [                 2:0] parse_result,
+    input  wire [  `BRN_VERSION_W-1:0] parse_version,
+    input  wire                        parse_idle,
+    input  wire                        cfg_wr_valid,
+    output wire                        target,
+    // Bank records
+    input  wire                        shadow_released,
+    output wire                        rec_wr_valid,
+    output wire                        rec_wr_bank,
+    output wire [   `BRN_SOURCE_W-1:0] rec_wr_source,
+    output wire [  `BRN_VERSION_W-1:0] rec_wr_version,
+    output wire                        rec_wr_intact,
+    output wire                        rec_wr_bad,
+    output wire                        swap_set_valid,
+    output wire                        swap_clear_valid,
+    // Activation and status
+    output wire                        activate_valid,
+    input  wire                        activate_ready,
+    output wire                        activate_safe,
+    input  wire                        reboot_req,
+    output wire [                 9:0] boot_status,
+    output wire                        boot_done_pulse,
+    // Region reload
+    input  wire                        reload_req_valid,
+    output wire                        reload_req_ready,
+    input  wire                        reload_pending,
+    output reg                         reload_start,
+    input  wire                        reload_finished,
+    input  wire                        reload_stage_b,
+    // Upload commands
+    input  wire                        stage_cmd,
+    output wire                        stage_cmd_done,
+    output wire [                 2:0] stage_cmd_result,
+    input  wire                        upload_waiting,
+    input  wire                        upload_running,
+    output wire                        upload_grant,
+    // Recovery
+    input  wire                        sub_recover,
+    output wire                        restart,
+    // Event log
+    output wire                        m_log_valid,
+    input  wire                        m_log_ready,
+    output wire [`BRN_LOG_W_ENTRY-1:0] m_log_data,
+    output wire                        log_drop_pulse
+);
+
+  // ---- Codes ------------------------------------------------------------------
+
+  localparam [1:0] MODE_IMAGE = 2'd0;
+  localparam [1:0] MODE_SAFE = 2'd2;
+
+  localparam [2:0] RESULT_NONE = 3'd0;
+  localparam [2:0] RESULT_GOOD = 3'd1;
+  localparam [2:0] RESULT_TIMEOUT = 3'd5;
+
+  localparam [1:0] JOB_BOOT = 2'd0;
+  localparam [1:0] JOB_STAGE = 2'd1;
+  localparam [1:0] JOB_RELOAD = 2'd2;
+
+  localparam [16:0] IMAGE_COUNT = `BRN_IMAGE_BYTES;
+  localparam [23:0] LOG_UNIT = `BRN_LOG_SRC_CFG;
+
+  // ---- States -----------------------------------------------------------------
+
+  localparam STATE_W = 4;
+  localparam [STATE_W-1:0] ST_IDLE = 4'd0;
+  localparam [STATE_W-1:0] ST_CLEAR = 4'd1;
+  localparam [STATE_W-1:0] ST_RELEASE = 4'd2;
+  localparam [STATE_W-1:0] ST_LOAD = 4'd3;
+  localparam [STATE_W-1:0] ST_LOAD_RUN = 4'd4;
+  localparam [STATE_W-1:0] ST_LOAD_TIMEOUT = 4'd5;
+  localparam [STATE_W-1:0] ST_LOAD_BAD = 4'd6;
+  localparam [STATE_W-1:0] ST_LOAD_GOOD = 4'd7;
+  localparam [STATE_W-1:0] ST_SAFE = 4'd8;
+  localparam [STATE_W-1:0] ST_SAFE_RUN = 4'd9;
+  localparam [STATE_W-1:0] ST_SAFE_LOG = 4'd10;
+  localparam [STATE_W-1:0] ST_ACTIVATE = 4'd11;
+  localparam [STATE_W-1:0] ST_FINISH = 4'd12;
+  localparam [STATE_W-1:0] ST_RELOAD = 4'd13;
+  localparam [STATE_W-1:0] ST_RESTART = 4'd14;
+
+  wire [STATE_W-1:0] state_reg;
+  reg  [STATE_W-1:0] state_next;
+
+  // ---- Long-lived state ---------------------------------------------------------
+
+  // Queued work and boot results outlive the gated clock, so their copies are
+  // repaired on the free-running clock and written only in gated ticks.
+  localparam PERSIST_W = 11;
+
+  wire [PERSIST_W-1:0] persist_q;
+  wire [PERSIST_W-1:0] persist_next;
+
+  wire boot_done_reg;
+  reg boot_done_next;
+  wire safe_reg;
+  reg safe_next;
+  wire [2:0] result_a_reg;
+  reg [2:0] result_a_next;
+  wire [2:0] result_b_reg;
+  reg [2:0] result_b_next;
+  wire reboot_pending_reg;
+  reg reboot_pending_next;
+  wire stage_b_pending_reg;
+  reg stage_b_pending_next;
+  wire stage_a_pending_reg;
+  reg stage_a_pending_next;
+
+  assign {boot_done_reg, safe_reg, result_a_reg, result_b_reg, reboot_pending_reg,
+          stage_b_pending_reg, stage_a_pending_reg} = persist_q;
+  assign persist_next = {
+    boot_done_next,
+    safe_next,
+    result_a_next,
+    result_b_next,
+    reboot_pending_next,
+    stage_b_pending_next,
+    stage_a_pending_next
+  };
+
+  brn_tmr_reg #(
+      .WIDTH      (PERSIST_W),
+      .RESET_VALUE({PERSIST_W{1'b0}})
+  ) u_persist (
+      .clk     (clk_free),
+      .rst_n   (rst_n),
+      .we      (tick_en),
+      .wdata   (persist_next),
+      .q       (persist_q),
+      .mismatch()
+  );
+
+  brn_tmr_reg #(
+      .WIDTH      (STATE_W),
+      .RESET_VALUE(ST_IDLE)
+  ) u_state (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (state_next),
+      .q       (state_reg),
+      .mismatch()
+  );
+
+  // ---- Control registers ------------------------------------------------------
+
+  reg [1:0] job_reg;
+  reg [1:0] job_next;
+  reg target_reg;
+  reg target_next;
+  reg [`BRN_SOURCE_W-1:0] source_reg;
+  reg [`BRN_SOURCE_W-1:0] source_next;
+  reg b_only_reg;
+  reg b_only_next;
+  reg a_only_reg;
+  reg a_only_next;
+  reg [2:0] result_reg;
+  reg [2:0] result_next;
+  reg parse_seen_reg;
+  reg parse_seen_next;
+  reg seq_seen_reg;
+  reg seq_seen_next;
+  reg timeout_seen_reg;
+  reg timeout_seen_next;
+  reg abort_sent_reg;
+  reg abort_sent_next;
+  reg boot_pulse_reg;
+  reg boot_pulse_next;
+  reg stage_done_reg;
+  reg stage_done_next;
+
+  reg activate_reg;
+  reg activate_next;
+  reg activate_safe_reg;
+  reg activate_safe_next;
+
+  reg rec_valid_reg;
+  reg rec_valid_next;
+  reg rec_bank_reg;
+  reg rec_bank_next;
+  reg [`BRN_SOURCE_W-1:0] rec_source_reg;
+  reg [`BRN_SOURCE_W-1:0] rec_source_next;
+  reg [`BRN_VERSION_W-1:0] rec_version_reg;
+  reg [`BRN_VERSION_W-1:0] rec_version_next;
+  reg rec_intact_reg;
+  reg rec_intact_next;
+  reg rec_bad_reg;
+  reg rec_bad_next;
+  reg swap_set_reg;
+  reg swap_set_next;
+  reg swap_clear_reg;
+  reg swap_clear_next;
+
+  reg log_valid_reg;
+  reg log_valid_next;
+  reg [`BRN_LOG_W_ENTRY-1:0] log_data_reg;
+  reg [`BRN_LOG_W_ENTRY-1:0] log_data_next;
+  reg log_drop_reg;
+  reg log_drop_next;
+  reg restart_reg;
+  reg restart_next;
+  reg [9:0] restart_wait_reg;
+  reg [9:0] restart_wait_next;
+
+  wire log_free = !log_valid_reg;
+  wire reload_accept_state = (state_reg == ST_IDLE) || (state_reg == ST_RELEASE);
+  wire run_idle = seq_idle && parse_idle && !restart_reg;
+  wire shadow = !cur_bank;
+
+
+  // A restart inside a 02h or 20h command waits for the byte engine to be inside
+  // a byte, so that the part discards the command, for at most 32 SCLK halves.
+  wire [4:0] half_ticks = {1'b0, spi_div} + 5'd1;
+  wire [9:0] restart_limit = {half_ticks, 5'd0};
+  wire restart_ready = !cfg_wr_valid &&
+      (!seq_writing || inside_byte || (restart_wait_reg >= restart_limit));
+
+  // ---- Log entries ------------------------------------------------------------
+
+  wire [`BRN_LOG_W_ENTRY-1:0] entry_good = {`BRN_EV_BOOT_GOOD, parse_version, 6'd0, source_reg};
+  wire [`BRN_LOG_W_ENTRY-1:0] entry_bad = {`BRN_EV_IMAGE_BAD, 19'd0, result_reg, source_reg};
+  wire [`BRN_LOG_W_ENTRY-1:0] entry_timeout = {`BRN_EV_FLASH_TIMEOUT, 24'd0};
+  wire [`BRN_LOG_W_ENTRY-1:0] entry_safe = {`BRN_EV_SAFE_MODE, 24'd0};
+  wire [`BRN_LOG_W_ENTRY-1:0] entry_recover = {`BRN_EV_FSM_RECOVER, LOG_UNIT};
+
+  // Images are read from the start of their slot.
+  wire [23:0] slot_base = (source_reg == `BRN_SOURCE_B) ? `BRN_IMAGE_B_ADDR : `BRN_IMAGE_A_ADDR;
+
+  // ---- Next state -------------------------------------------------------------
+
+  always @* begin
+    state_next           = state_reg;
+    job_next             = job_reg;
+    target_next          = target_reg;
+    source_next          = source_reg;
+    b_only_next          = b_only_reg;
+    a_only_next          = a_only_reg;
+    result_next          = result_reg;
+    parse_seen_next      = parse_seen_reg || parse_done;
+    seq_seen_next        = seq_seen_reg || seq_done;
+    timeout_seen_next    = timeout_seen_reg || (seq_done && seq_timeout);
+    abort_sent_next      = abort_sent_reg;
+    boot_done_next       = boot_done_reg;
+    safe_next            = safe_reg;
+    result_a_next        = result_a_reg;
+    result_b_next        = result_b_reg;
+    boot_pulse_next      = 1'b0;
+    reboot_pending_next  = reboot_pending_reg || reboot_req;
+    stage_b_pending_next = stage_b_pending_reg;
+    stage_a_pending_next = stage_a_pending_reg || stage_cmd;
+    stage_done_next      = 1'b0;
+    reload_start         = 1'b0;
+    activate_next        = activate_reg;
+    activate_safe_next   = activate_safe_reg;
+    rec_valid_next       = 1'b0;
+    rec_bank_next        = rec_bank_reg;
+    rec_source_next      = rec_source_reg;
+    rec_version_next     = rec_version_reg;
+    rec_intact_next      = rec_intact_reg;
+    rec_bad_next         = rec_bad_reg;
+    swap_set_next        = 1'b0;
+    swap_clear_next      = 1'b0;
+    log_valid_next       = log_valid_reg && !m_log_ready;
+    log_data_next        = log_data_reg;
+    log_drop_next        = 1'b0;
+    restart_next         = 1'b0;
+    restart_wait_next    = 10'd0;
+    seq_req_valid        = 1'b0;
+    seq_req_addr         = slot_base;
+    seq_req_count        = IMAGE_COUNT;
+    seq_abort            = 1'b0;
+    parse_start          = 1'b0;
+    parse_mode           = MODE_IMAGE;
+    parse_abort          = 1'b0;
+
+    if (reload_stage_b) stage_b_pending_next = 1'b1;
+
+    case (state_reg)
+      ST_IDLE: begin
+        if (!boot_done_reg) begin
+          if (init_done) begin
+            job_next      = JOB_BOOT;
+            target_next   = 1'b0;
+            source_next   = `BRN_SOURCE_A;
+            result_a_next = RESULT_NONE;
+            result_b_next = RESULT_NONE;
+            safe_next     = 1'b0;
+            state_next    = ST_LOAD;
+          end
+        end else if (reload_pending && !restart_reg) begin
+          job_next     = JOB_RELOAD;
+          reload_start = 1'b1;
+          state_next   = ST_RELOAD;
+        end else if (!upload_waiting && !upload_running && !restart_reg &&
+                     (stage_a_pending_reg || stage_b_pending_reg || reboot_pending_reg)) begin
+          job_next = JOB_STAGE;
+          a_only_next = stage_a_pending_reg;
+          b_only_next = !stage_a_pending_reg && !reboot_pending_reg;
+          source_next = (stage_a_pending_reg || reboot_pending_reg) ? `BRN_SOURCE_A : `BRN_SOURCE_B;
+          result_a_next = RESULT_NONE;
+          result_b_next = RESULT_NONE;
+          state_next = ST_CLEAR;
+        end
+      end
+
+      // ---- Staging into the shadow bank ----------------------------------------
+
+      ST_CLEAR: begin
+        swap_clear_next = 1'b1;
+        state_next      = ST_RELEASE;
+      end
+
+      ST_RELEASE: begin
+        if (reload_pending) begin
+          state_next = ST_IDLE;
+        end else if (shadow_released && !reload_req_valid) begin
+          target_next = shadow;
+          state_next  = ST_LOAD;
+        end
+      end
+
+      // ---- Image load -----------------------------------------------------------
+
+      ST_LOAD: begin
+        if (run_idle) begin
+          rec_valid_next    = 1'b1;
+          rec_bank_next     = target_reg;
+          rec_source_next   = `BRN_SOURCE_NONE;
+          rec_version_next  = {`BRN_VERSION_W{1'b0}};
+          rec_intact_next   = 1'b0;
+          rec_bad_next      = 1'b0;
+          seq_req_valid     = 1'b1;
+          parse_start       = 1'b1;
+          parse_mode        = MODE_IMAGE;
+          parse_seen_next   = 1'b0;
+          seq_seen_next     = 1'b0;
+          timeout_seen_next = 1'b0;
+          abort_sent_next   = 1'b0;
+          state_next        = ST_LOAD_RUN;
+        end
+      end
+
+      ST_LOAD_RUN: begin
+        if (parse_done) result_next = parse_result;
+        if (timeout_seen_reg) begin
+          parse_abort = 1'b1;
+          result_next = RESULT_TIMEOUT;
+          state_next  = ST_LOAD_TIMEOUT;
+        end else if (parse_seen_reg && seq_seen_reg) begin
+          state_next = (result_reg == RESULT_GOOD) ? ST_LOAD_GOOD : ST_LOAD_BAD;
+        end else if (parse_seen_reg && result_reg != RESULT_GOOD && !abort_sent_reg) begin
+          seq_abort       = 1'b1;
+          abort_sent_next = 1'b1;
+        end
+      end
+
+      ST_LOAD_TIMEOUT: begin
+        if (log_free) begin
+          log_valid_next = 1'b1;
+          log_data_next  = entry_timeout;
+          state_next     = ST_LOAD_BAD;
+        end
+      end
+
+      ST_LOAD_BAD: begin
+        if (log_free) begin
+          log_valid_next = 1'b1;
+          log_data_next  = entry_bad;
+          if (source_reg == `BRN_SOURCE_A) result_a_next = result_reg;
+          else result_b_next = result_reg;
+          if (source_reg == `BRN_SOURCE_A && !a_only_reg) begin
+            source_next = `BRN_SOURCE_B;
+            state_next  = ST_LOAD;
+          end else if (job_reg == JOB_BOOT) begin
+            state_next = ST_SAFE;
+          end else begin
+            state_next = ST_FINISH;
+          end
+        end
+      end
+
+      ST_LOAD_GOOD: begin
+        if (log_free) begin
+          log_valid_next   = 1'b1;
+          log_data_next    = entry_good;
+          rec_valid_next   = 1'b1;
+          rec_bank_next    = target_reg;
+          rec_source_next  = source_reg;
+          rec_version_next = parse_version;
+          rec_intact_next  = 1'b1;
+          rec_bad_next     = 1'b0;
+          if (source_reg == `BRN_SOURCE_A) result_a_next = RESULT_GOOD;
+          else result_b_next = RESULT_GOOD;
+          if (job_reg == JOB_BOOT) begin
+            activate_next      = 1'b1;
+            activate_safe_next = 1'b0;
+            state_next         = ST_ACTIVATE;
+          end else begin
+            swap_set_next = 1'b1;
+            state_next    = ST_FINISH;
+          end
+        end
+      end
+
+      // ---- Safe set ---------------------------------------------------------------
+
+      ST_SAFE: begin
+        if (parse_idle) begin
+          parse_start     = 1'b1;
+          parse_mode      = MODE_SAFE;
+          parse_seen_next = 1'b0;
+          state_next      = ST_SAFE_RUN;
+        end
+      end
+
+      ST_SAFE_RUN: begin
+        if (parse_seen_reg) state_next = ST_SAFE_LOG;
+      end
+
+      ST_SAFE_LOG: begin
+        if (log_free) begin
+          log_valid_next     = 1'b1;
+          log_data_next      = entry_safe;
+          rec_valid_next     = 1'b1;
+          rec_bank_next      = target_reg;
+          rec_source_next    = `BRN_SOURCE_SAFE;
+          rec_version_next   = {`BRN_VERSION_W{1'b0}};
+          rec_intact_next    = 1'b0;
+          rec_bad_next       = 1'b0;
+          safe_next          = 1'b1;
+          activate_next      = 1'b1;
+          activate_safe_next = 1'b1;
+          state_next         = ST_ACTIVATE;
+        end
+      end
+
+      // ---- Activation and completion ------------------------------------------------
+
+      ST_ACTIVATE: begin
+        if (activate_ready) begin
+          activate_next = 1'b0;
+          state_next    = ST_FINISH;
+        end
+      end
+
+      ST_FINISH: begin
+        boot_pulse_next = 1'b1;
+        if (job_reg == JOB_BOOT) boot_done_next = 1'b1;
+        if (job_reg == JOB_STAGE && b_only_reg) stage_b_pending_next = 1'b0;
+        if (job_reg == JOB_STAGE && a_only_reg) stage_a_pending_next = 1'b0;
+        if (job_reg == JOB_STAGE && !b_only_reg && !a_only_reg) reboot_pending_next = 1'b0;
+        stage_done_next = (job_reg == JOB_STAGE) && a_only_reg;
+        b_only_next     = 1'b0;
+        a_only_next     = 1'b0;
+        state_next      = ST_IDLE;
+      end
+
+      // ---- Region reload ----------------------------------------------------------
+
+      ST_RELOAD: begin
+        if (reload_finished) state_next = ST_IDLE;
+      end
+
+      ST_RESTART: begin
+        restart_wait_next = restart_wait_reg + {9'd0, restart_wait_reg != 10'h3FF};
+        if (restart_ready) begin
+          restart_next = 1'b1;
+          state_next   = ST_IDLE;
+        end
+      end
+
+      default: begin
+        state_next = ST_RESTART;
+      end
+    endcase
+
+    // ---- Recovery -----------------------------------------------------------------
+
+    // An illegal state anywhere stops the sequence; pending work starts again from idle.
+    if (sub_recover || (state_reg > ST_RESTART)) begin
+      restart_wait_next = 10'd0;
+      activate_next = 1'b0;
+      state_next    = ST_RESTART;
+      log_drop_next = !log_free && !m_log_ready;
+      if (!log_drop_next) begin
+        log_valid_next = 1'b1;
+        log_data_next  = entry_recover;
+      end
+    end
+  end
+
+  // ---- Registers --------------------------------------------------------------
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      job_reg           <= JOB_BOOT;
+      target_reg        <= 1'b0;
+      source_reg        <= `BRN_SOURCE_NONE;
+      b_only_reg        <= 1'b0;
+      a_only_reg        <= 1'b0;
+      result_reg        <= RESULT_NONE;
+      parse_seen_reg    <= 1'b0;
+      seq_seen_reg      <= 1'b0;
+      timeout_seen_reg  <= 1'b0;
+      abort_sent_reg    <= 1'b0;
+      boot_pulse_reg    <= 1'b0;
+      stage_done_reg    <= 1'b0;
+      activate_reg      <= 1'b0;
+      activate_safe_reg <= 1'b0;
+      rec_valid_reg     <= 1'b0;
+      rec_bank_reg      <= 1'b0;
+      rec_source_reg    <= `BRN_SOURCE_NONE;
+      rec_version_reg   <= {`BRN_VERSION_W{1'b0}};
+      rec_intact_reg    <= 1'b0;
+      rec_bad_reg       <= 1'b0;
+      swap_set_reg      <= 1'b0;
+      swap_clear_reg    <= 1'b0;
+      log_valid_reg     <= 1'b0;
+      log_data_reg      <= {`BRN_LOG_W_ENTRY{1'b0}};
+      log_drop_reg      <= 1'b0;
+      restart_reg       <= 1'b0;
+      restart_wait_reg  <= 10'd0;
+    end else begin
+      job_reg           <= job_next;
+      target_reg        <= target_next;
+      source_reg        <= source_next;
+      b_only_reg        <= b_only_next;
+      a_only_reg        <= a_only_next;
+      result_reg        <= result_next;
+      parse_seen_reg    <= parse_seen_next;
+      seq_seen_reg      <= seq_seen_next;
+      timeout_seen_reg  <= timeout_seen_next;
+      abort_sent_reg    <= abort_sent_next;
+      boot_pulse_reg    <= boot_pulse_next;
+      stage_done_reg    <= stage_done_next;
+      activate_reg      <= activate_next;
+      activate_safe_reg <= activate_safe_next;
+      rec_valid_reg     <= rec_valid_next;
+      rec_bank_reg      <= rec_bank_next;
+      rec_source_reg    <= rec_source_next;
+      rec_version_reg   <= rec_version_next;
+      rec_intact_reg    <= rec_intact_next;
+      rec_bad_reg       <= rec_bad_next;
+      swap_set_reg      <= swap_set_next;
+      swap_clear_reg    <= swap_clear_next;
+      log_valid_reg     <= log_valid_next;
+      log_data_reg      <= log_data_next;
+      log_drop_reg      <= log_drop_next;
+      restart_reg       <= restart_next;
+      restart_wait_reg  <= restart_wait_next;
+    end
+  end
+
+  // ---- Outputs ----------------------------------------------------------------
+
+  wire jobs_pending = reboot_pending_reg || stage_b_pending_reg || stage_a_pending_reg ||
+      reload_pending;
+
+  // The wait for a release needs no clock, because only a close, a boundary or a
+  // reload request ends it and each of them wakes the gate.
+  wire release_wait = (state_reg == ST_RELEASE) && !shadow_released && !reload_pending;
+
+  assign jobs_cfg_busy = (state_reg != ST_IDLE) || jobs_pending || !boot_done_reg;
+  assign jobs_busy = (jobs_cfg_busy && !release_wait) || log_valid_reg || log_drop_reg ||
+      restart_reg || rec_valid_reg || swap_set_reg || swap_clear_reg || boot_pulse_reg ||
+      stage_done_reg || !parse_idle || !seq_idle || sub_recover;
+  assign target = target_reg;
+  assign rec_wr_valid = rec_valid_reg;
+  assign rec_wr_bank = rec_bank_reg;
+  assign rec_wr_source = rec_source_reg;
+  assign rec_wr_version = rec_version_reg;
+  assign rec_wr_intact = rec_intact_reg;
+  assign rec_wr_bad = rec_bad_reg;
+  assign activate_valid = activate_reg;
+  assign activate_safe = activate_safe_reg;
+  assign swap_set_valid = swap_set_reg;
+  assign swap_clear_valid = swap_clear_reg;
+  assign boot_status = {boot_done_reg, safe_reg, 1'b0, result_b_reg, 1'b0, result_a_reg};
+  assign boot_done_pulse = boot_pulse_reg;
+  assign stage_cmd_done = stage_done_reg;
+  assign stage_cmd_result = result_a_reg;
+  assign reload_req_ready = reload_accept_state && boot_done_reg && !reload_pending &&
+      !upload_running;
+  assign upload_grant = (state_reg == ST_IDLE) && boot_done_reg && !reload_pending && !restart_reg;
+  assign restart = restart_reg;
+  assign m_log_valid = log_valid_reg;
+  assign m_log_data = log_data_reg;
+  assign log_drop_pulse = log_drop_reg;
+
+endmodule
