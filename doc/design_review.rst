@@ -76,7 +76,7 @@ budgets. Its findings are listed below.
      - A reset during a sector erase makes both images read bad.
      - medium
      - Every flash read sequence polls the status until the part is idle, with a time-out.
-     - test-cfg: flash_busy_longer_than_timeout, flash_busy_shorter_than_timeout; test-top: boot_flash_busy
+     - test-cfg: flash_busy_longer_than_timeout, flash_busy_shorter_than_timeout, reset_during_erase_boots_b, reset_during_program_boots_b; test-top: boot_flash_busy
 
    * - R9
      - With all slots held, one proton counts three dead-time fates and a lone anticoincidence hit counts one.
@@ -94,7 +94,7 @@ budgets. Its findings are listed below.
      - A second stage overwrites a staged bank just before the boundary, which then activates a mixed image.
      - high
      - Starting a stage clears the pending swap, only a fully good stage sets it, and the flag is triplicated with bank and parity.
-     - test-cfg: reboot_stages_shadow_bank; test-sys: bank_switch_records; test-top: reboot_flash_timeout; test-top-rails: latchup_during_swap
+     - test-cfg: reboot_stages_shadow_bank, stage_while_swap_pending; test-sys: bank_switch_records; test-top: reboot_flash_timeout; test-top-rails: latchup_during_swap
 
    * - R12
      - Threshold bits carried no check bits.

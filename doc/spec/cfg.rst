@@ -328,7 +328,8 @@ are listed below. It reads 0 after reset.
    ======= ========= ===================================================================
 
 Results 2 to 4 are given by STAGE only, and result 6 by PROGRAM only. Result 7
-follows an illegal state (see Illegal states). When a command ends, ``BUSY``
+follows an illegal state (see Illegal states) and writes no UPLOAD_DONE, because
+FSM_RECOVER is logged for it. When a command ends, ``BUSY``
 clears, ``RESULT`` is written, ``upload_done_pulse`` pulses (IRQ_STATUS bit 9) and a
 log entry is written: UPLOAD_DONE for ERASE, PROGRAM and FLASH_CRC, and BOOT_GOOD or
 IMAGE_BAD for STAGE. A STAGE also pulses ``boot_done_pulse`` and sets
@@ -348,7 +349,9 @@ the page written to the flash is the buffer content at acceptance.
 
 The buffer is scrub client 9 with 64 words. Scrub word ``w`` (0 to 63) is buffer word
 ``w``, and address bits above bit 5 are ignored. A scrub request is taken in a tick
-without a functional request, and its response follows 2 ticks later. A corrected
+without a functional request, and its response follows 2 ticks later. The engine
+reads the buffer at most every other tick and the register side at most once per
+access, so the buffer needs no ``scrub_urgent`` stall. A corrected
 word is written back unless a functional write hits it first. ``fn_corrected`` and
 ``fn_uncorrectable`` count the register reads and program reads of the tick that
 corrected a bit or found an uncorrectable word (0 or 1 each).
@@ -454,9 +457,11 @@ was queued is not lost. An unfinished boot starts again from image A, and an
 unfinished stage or reload starts again from its first step. An unfinished erase,
 program or CRC is not restarted and ends with result 7.
 
-While a 02h or 20h command is on the pins, the restart waits until the byte engine is
+The restart waits until SCLK stays low, so chip select never rises with SCLK high.
+While a 02h or 20h command is on the pins, it also waits until the byte engine is
 inside a byte, so that chip select rises before the eighth bit and the part discards
-the command. The wait is at most 32 (``SPI_DIV`` + 1) ticks. Past that chip select
-rises where the byte engine stands, which can leave a partly programmed page. A
-command that the part has already taken finishes on its own, and the next sequence
-polls until the part is idle.
+the command. If the page data of a program has stopped, the sequencer sends 0xFF
+filler bytes meanwhile, which program nothing. This wait is at most 32
+(``SPI_DIV`` + 1) ticks. Past that chip select rises where the byte engine stands,
+which can leave a partly programmed page. A command that the part has already taken
+finishes on its own, and the next sequence polls until the part is idle.

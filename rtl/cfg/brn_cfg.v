@@ -107,6 +107,8 @@ module brn_cfg (
   wire        engine_selected;
   wire        engine_paused;
   wire        inside_byte;
+  wire        sclk_low_next;
+  wire        restart_wait;
   wire        spi_recover;
 
   wire        seq_req_valid;
@@ -142,6 +144,7 @@ module brn_cfg (
       .selected       (engine_selected),
       .paused         (engine_paused),
       .inside_byte    (inside_byte),
+      .sclk_low_next  (sclk_low_next),
       .recover        (spi_recover),
       .spi_sclk       (spi_sclk),
       .spi_cs_n       (spi_cs_n),
@@ -159,6 +162,7 @@ module brn_cfg (
       .s_req_addr     (seq_req_addr),
       .s_req_count    (seq_req_count),
       .abort          (seq_abort),
+      .fill           (restart_wait),
       .s_tx_valid     (tx_valid),
       .s_tx_ready     (tx_ready),
       .s_tx_data      (tx_data),
@@ -235,7 +239,6 @@ module brn_cfg (
   wire [  `BRN_SOURCE_W-1:0] jobs_rec_source;
   wire [ `BRN_VERSION_W-1:0] jobs_rec_version;
   wire                       jobs_rec_intact;
-  wire                       jobs_rec_bad;
   wire                       reload_rec_valid;
   wire [  `BRN_SOURCE_W-1:0] reload_rec_source;
   wire [ `BRN_VERSION_W-1:0] reload_rec_version;
@@ -268,7 +271,7 @@ module brn_cfg (
   assign rec_wr_version = reload_rec_valid ? reload_rec_version :
       upload_rec_valid ? upload_rec_version : jobs_rec_version;
   assign rec_wr_intact = reload_rec_valid ? reload_rec_intact : !upload_rec_valid && jobs_rec_intact;
-  assign rec_wr_bad = reload_rec_valid || (upload_rec_valid ? upload_rec_bad : jobs_rec_bad);
+  assign rec_wr_bad = reload_rec_valid || (upload_rec_valid && upload_rec_bad);
   assign swap_set_valid = jobs_swap_set;
   assign swap_clear_valid = jobs_swap_clear || reload_swap_clear;
 
@@ -355,6 +358,8 @@ module brn_cfg (
       .seq_idle        (seq_idle),
       .seq_writing     (seq_writing),
       .inside_byte     (inside_byte),
+      .sclk_low_next   (sclk_low_next),
+      .restart_wait    (restart_wait),
       .parse_start     (jobs_parse_start),
       .parse_mode      (jobs_parse_mode),
       .parse_abort     (jobs_parse_abort),
@@ -370,7 +375,6 @@ module brn_cfg (
       .rec_wr_source   (jobs_rec_source),
       .rec_wr_version  (jobs_rec_version),
       .rec_wr_intact   (jobs_rec_intact),
-      .rec_wr_bad      (jobs_rec_bad),
       .swap_set_valid  (jobs_swap_set),
       .swap_clear_valid(jobs_swap_clear),
       .activate_valid  (activate_valid),

@@ -25,6 +25,8 @@ module brn_cfg_jobs (
     input  wire                        seq_idle,
     input  wire                        seq_writing,
     input  wire                        inside_byte,
+    input  wire                        sclk_low_next,
+    output wire                        restart_wait,
     // Parser
     output reg                         parse_start,
     output reg  [                 1:0] parse_mode,
@@ -42,7 +44,6 @@ module brn_cfg_jobs (
     output wire [   `BRN_SOURCE_W-1:0] rec_wr_source,
     output wire [  `BRN_VERSION_W-1:0] rec_wr_version,
     output wire                        rec_wr_intact,
-    output wire                        rec_wr_bad,
     output wire                        swap_set_valid,
     output wire                        swap_clear_valid,
     // Activation and status
@@ -208,16 +209,12 @@ module brn_cfg_jobs (
 
   reg rec_valid_reg;
   reg rec_valid_next;
-  reg rec_bank_reg;
-  reg rec_bank_next;
   reg [`BRN_SOURCE_W-1:0] rec_source_reg;
   reg [`BRN_SOURCE_W-1:0] rec_source_next;
   reg [`BRN_VERSION_W-1:0] rec_version_reg;
   reg [`BRN_VERSION_W-1:0] rec_version_next;
   reg rec_intact_reg;
   reg rec_intact_next;
-  reg rec_bad_reg;
-  reg rec_bad_next;
   reg swap_set_reg;
   reg swap_set_next;
   reg swap_clear_reg;
@@ -239,12 +236,12 @@ module brn_cfg_jobs (
   wire run_idle = seq_idle && parse_idle && !restart_reg;
   wire shadow = !cur_bank;
 
-
-  // A restart inside a 02h or 20h command waits for the byte engine to be inside
-  // a byte, so that the part discards the command, for at most 32 SCLK halves.
+  // A restart waits for SCLK to stay low, and inside a 02h or 20h command also for
+  // the byte engine to be inside a byte, so that the part discards the command.
+  // That second wait lasts at most 32 SCLK halves.
   wire [4:0] half_ticks = {1'b0, spi_div} + 5'd1;
   wire [9:0] restart_limit = {half_ticks, 5'd0};
-  wire restart_ready = !cfg_wr_valid &&
+  wire restart_ready = !cfg_wr_valid && sclk_low_next &&
       (!seq_writing || inside_byte || (restart_wait_reg >= restart_limit));
 
   // ---- Log entries ------------------------------------------------------------
@@ -285,11 +282,9 @@ module brn_cfg_jobs (
     activate_next        = activate_reg;
     activate_safe_next   = activate_safe_reg;
     rec_valid_next       = 1'b0;
-    rec_bank_next        = rec_bank_reg;
     rec_source_next      = rec_source_reg;
     rec_version_next     = rec_version_reg;
     rec_intact_next      = rec_intact_reg;
-    rec_bad_next         = rec_bad_reg;
     swap_set_next        = 1'b0;
     swap_clear_next      = 1'b0;
     log_valid_next       = log_valid_reg && !m_log_ready;
@@ -356,11 +351,9 @@ module brn_cfg_jobs (
       ST_LOAD: begin
         if (run_idle) begin
           rec_valid_next    = 1'b1;
-          rec_bank_next     = target_reg;
           rec_source_next   = `BRN_SOURCE_NONE;
           rec_version_next  = {`BRN_VERSION_W{1'b0}};
           rec_intact_next   = 1'b0;
-          rec_bad_next      = 1'b0;
           seq_req_valid     = 1'b1;
           parse_start       = 1'b1;
           parse_mode        = MODE_IMAGE;
@@ -416,11 +409,9 @@ module brn_cfg_jobs (
           log_valid_next   = 1'b1;
           log_data_next    = entry_good;
           rec_valid_next   = 1'b1;
-          rec_bank_next    = target_reg;
           rec_source_next  = source_reg;
           rec_version_next = parse_version;
           rec_intact_next  = 1'b1;
-          rec_bad_next     = 1'b0;
           if (source_reg == `BRN_SOURCE_A) result_a_next = RESULT_GOOD;
           else result_b_next = RESULT_GOOD;
           if (job_reg == JOB_BOOT) begin
@@ -454,11 +445,9 @@ module brn_cfg_jobs (
           log_valid_next     = 1'b1;
           log_data_next      = entry_safe;
           rec_valid_next     = 1'b1;
-          rec_bank_next      = target_reg;
           rec_source_next    = `BRN_SOURCE_SAFE;
           rec_version_next   = {`BRN_VERSION_W{1'b0}};
           rec_intact_next    = 1'b0;
-          rec_bad_next       = 1'b0;
           safe_next          = 1'b1;
           activate_next      = 1'b1;
           activate_safe_next = 1'b1;
@@ -540,11 +529,9 @@ module brn_cfg_jobs (
       activate_reg      <= 1'b0;
       activate_safe_reg <= 1'b0;
       rec_valid_reg     <= 1'b0;
-      rec_bank_reg      <= 1'b0;
       rec_source_reg    <= `BRN_SOURCE_NONE;
       rec_version_reg   <= {`BRN_VERSION_W{1'b0}};
       rec_intact_reg    <= 1'b0;
-      rec_bad_reg       <= 1'b0;
       swap_set_reg      <= 1'b0;
       swap_clear_reg    <= 1'b0;
       log_valid_reg     <= 1'b0;
@@ -568,11 +555,9 @@ module brn_cfg_jobs (
       activate_reg      <= activate_next;
       activate_safe_reg <= activate_safe_next;
       rec_valid_reg     <= rec_valid_next;
-      rec_bank_reg      <= rec_bank_next;
       rec_source_reg    <= rec_source_next;
       rec_version_reg   <= rec_version_next;
       rec_intact_reg    <= rec_intact_next;
-      rec_bad_reg       <= rec_bad_next;
       swap_set_reg      <= swap_set_next;
       swap_clear_reg    <= swap_clear_next;
       log_valid_reg     <= log_valid_next;
@@ -598,11 +583,10 @@ module brn_cfg_jobs (
       stage_done_reg || !parse_idle || !seq_idle || sub_recover;
   assign target = target_reg;
   assign rec_wr_valid = rec_valid_reg;
-  assign rec_wr_bank = rec_bank_reg;
+  assign rec_wr_bank = target_reg;
   assign rec_wr_source = rec_source_reg;
   assign rec_wr_version = rec_version_reg;
   assign rec_wr_intact = rec_intact_reg;
-  assign rec_wr_bad = rec_bad_reg;
   assign activate_valid = activate_reg;
   assign activate_safe = activate_safe_reg;
   assign swap_set_valid = swap_set_reg;
@@ -615,6 +599,7 @@ module brn_cfg_jobs (
       !upload_running;
   assign upload_grant = (state_reg == ST_IDLE) && boot_done_reg && !reload_pending && !restart_reg;
   assign restart = restart_reg;
+  assign restart_wait = (state_reg == ST_RESTART);
   assign m_log_valid = log_valid_reg;
   assign m_log_data = log_data_reg;
   assign log_drop_pulse = log_drop_reg;

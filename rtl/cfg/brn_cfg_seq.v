@@ -15,6 +15,7 @@ module brn_cfg_seq (
     input  wire [23:0] s_req_addr,
     input  wire [16:0] s_req_count,
     input  wire        abort,
+    input  wire        fill,
     // Program data
     input  wire        s_tx_valid,
     output wire        s_tx_ready,
@@ -151,9 +152,10 @@ module brn_cfg_seq (
 
       ST_WREN_END: m_release_valid = 1'b1;
 
+      // Filler bytes keep SCLK running while a restart waits to cut the command.
       ST_WDATA: begin
-        m_byte_valid = s_tx_valid && remain_reg != 17'd0;
-        m_byte_data  = s_tx_data;
+        m_byte_valid = (s_tx_valid || fill) && remain_reg != 17'd0;
+        m_byte_data  = s_tx_valid ? s_tx_data : 8'hFF;
       end
 
       ST_WEND: m_release_valid = 1'b1;
@@ -385,7 +387,7 @@ module brn_cfg_seq (
   assign done_valid = done_reg;
   assign done_timeout = timeout_reg;
   assign idle = (state_reg == ST_IDLE);
-  assign s_tx_ready = (state_reg == ST_WDATA) && m_byte_ready && remain_reg != 17'd0;
+  assign s_tx_ready = (state_reg == ST_WDATA) && m_byte_ready && remain_reg != 17'd0 && s_tx_valid;
   assign writing      = engine_selected && write_op &&
       ((state_reg == ST_CMD) || (state_reg == ST_ADDR) || (state_reg == ST_WDATA) ||
       (state_reg == ST_WEND));

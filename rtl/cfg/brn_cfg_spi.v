@@ -23,6 +23,7 @@ module brn_cfg_spi (
     output wire       selected,
     output wire       paused,
     output wire       inside_byte,
+    output wire       sclk_low_next,
     output wire       recover,
     // Pins
     output wire       spi_sclk,
@@ -223,6 +224,7 @@ module brn_cfg_spi (
   // the eighth rising edge of the byte.
   assign inside_byte = ((state_reg == ST_LOW) || (state_reg == ST_HIGH)) &&
       (bit_reg >= 3'd2) && (bit_reg <= 3'd6);
+  assign sclk_low_next = !sclk_next;
   assign recover = recover_reg;
   assign spi_sclk = sclk_reg;
   assign spi_cs_n = cs_n_reg;

@@ -410,8 +410,9 @@ module brn_cfg_upload (
         if (bank_index_reg) state_next = is_program ? ST_CHECK : ST_SEQ;
       end
 
+      // Every other tick stays free, so a scrub request waits at most one tick.
       ST_CHECK: begin
-        if (!read_addr_reg[6]) begin
+        if (!read_addr_reg[6] && !engine_read_reg[0]) begin
           engine_read    = 1'b1;
           read_addr_next = read_addr_reg + 1'b1;
         end

@@ -24,7 +24,8 @@ CFG_RUNFLAGS := +verilator+rand+reset+2 +verilator+seed+1
 build-test-cfg:
 	@mkdir -p $(CFG_BUILD)
 	$(VERILATOR) $(CFG_VFLAGS) +incdir+$(RTL_ROOT)/include $(addprefix -f ,$(CFG_LISTS)) \
-	  $(CFG_CHECKERS) $(abspath $(CFG_TB)/tb_cfg.cpp) $(abspath dv/common/brn_image.cpp)
+	  $(CFG_CHECKERS) $(abspath $(CFG_TB)/tb_cfg.cpp) $(abspath $(CFG_TB)/tb_upload.cpp) \
+	  $(abspath dv/common/brn_image.cpp)
 
 test-cfg: build-test-cfg
 	@mkdir -p $(BUILD)/test

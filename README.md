@@ -39,6 +39,8 @@ for one 64 MHz clock on IHP SG13G2.
 - Boot from SPI NOR image A with fallback to image B and a rates-only safe mode; reboot
   into the shadow bank for the next boundary; region reload after an uncorrectable
   network word.
+- Uploads of image A through a SECDED page buffer with sector erase, page program and
+  flash CRC commands, and a stage into the shadow bank that swaps at the next boundary.
 - Latch-up supervisor with expected-step masking of commanded load steps and permanent
   rail-off; all of its state triplicated.
 
@@ -78,6 +80,7 @@ each.
 | Peak height against a floating-point model of the same filter, noiseless pulses, every setting | 0.5 LSB RMS, 2 LSB max | 0.288 LSB RMS, 0.500 LSB max over 1,653 settings | `make shaper-accuracy` |
 | Classifier throughput | about 146 ticks an event | 143 ticks, 447,552 events/s | `make test-bnn` (case throughput) |
 | Boot of a 10,524-byte image at 16 MHz SCLK | about 6 ms | 336,994 ticks (5.27 ms) | `make test-cfg` (case boot_time_div1) |
+| Stage of a 10,524-byte image at 16 MHz SCLK, command to end | none stated | 337,001 ticks (5.27 ms) | `make test-cfg` (case stage_time_div1) |
 | Full-size synthesis, slow corner | 64 MHz | worst slack +0.57 ns at 15.625 ns, 392,699 cells, 61,936 registers, 19 SRAM macros | `make synth` |
 
 The shaper figure compares the design with a double-precision model of the same filter
@@ -92,8 +95,18 @@ and branch coverage.
 
 - The scrub unit (`brn_scrub`) is not built: no background scrub runs, `SCRUB_STATUS`
   reads 0 and every wrapper's scrub port is tied off. The 50 ms scrub pass is not met.
-- Uploads are not built: the page buffer (0x400 to 0x4FF) returns SLVERR, and there are
-  no erase, program or stage commands. Staging exists only as REBOOT into the shadow bank.
+- The register side of uploads is not connected in this tree: `brn_top` ties the upload
+  links idle until the register file decodes opcodes 0x20 to 0x23, forwards page-buffer
+  accesses and shows FLASH_CRC, UPLOAD_STATUS, STATUS bit 12 and IRQ bit 9. The upload
+  path is tested at unit level only; the top-level upload tests are not run.
+- The scrub vectors of memory kind 9 (the page buffer) are declared in `brn_top` with
+  every request idle, so the page buffer is scrubbed only in its unit test.
+- A reload request for the shadow bank that arrives while a stage loads that bank waits
+  for the stage, and is then answered as a released bank: the freshly staged swap is
+  cancelled although the stage has rewritten the word.
+- If a recovery from an illegal state finds the byte engine stopped between bytes of a
+  02h command for 32 SCLK halves, chip select rises at a byte boundary and the part
+  programs a partial page; the command ends with result 7.
 - Raw-event and housekeeping packets are not built; RAW_SENT and RAW_DROPPED read 0 and
   the PRESCALE table is loaded but unused.
 - Coverage, layout (`make pnr`), equivalence of the routed netlist, the netlist
@@ -104,16 +117,11 @@ and branch coverage.
   voters were counted in one synthesized netlist by hand), but no make target counts
   them and no netlist simulation injects upsets.
 - The synthesis self-check reports "simulated", not "proved", for 137 words, 64
-  registers and 24 logic checks; the make gate accepts it. An 18-entry flop array in the
-  configuration parser can be read past its end in the synthesized netlist (warning
-  only; the parser never forms such an address).
+  registers and 24 logic checks; the make gate accepts it.
 - Loss at 200,000 events per second was measured over 11,274 events, so one lost event
   would read 0.009 %. In these runs at most 5 assembly slots were busy and the classifier
   queue never filled, so the reference model's dead-time prediction for full slots and a
   full queue is not exercised at the top level (it is at unit level).
-- The configuration engine's triplicated records are repaired only while its gated
-  clock runs, so two upsets in different copies of one bit between two wake-ups would
-  change the value.
 - The top-level tests run about 25,000 ticks a second, so each top-level case is short
   (periods are ended by PPS jumps) and `LOCAL_TICK` rollover is reached by writing the
   counter's copies through public signal access.
@@ -136,7 +144,4 @@ and branch coverage.
   upset there delays that half's close until the close time-out, which the packet flags.
 - An uncorrectable queue word that holds an event's tag drops the event; the close
   time-out accounts for it.
-- The configuration engine's state machines are not triplicated, and its region CRC store
-  is in plain flops.
-- `brn_cfg.v` (827 lines) and `brn_sys_regs.v` (711 lines) are longer than the team's
-  600-line guide.
+- `brn_sys_regs.v` (711 lines) is longer than the team's 600-line guide.
