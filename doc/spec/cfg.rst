@@ -302,8 +302,8 @@ mode. ``upl_cmd_accept`` is combinational from the engine state, ``upl_cmd_op`` 
 ``upl_cmd_value``. A command in the tick of a REBOOT or watchdog ``reboot_req`` is
 accepted as well, and runs first.
 
-ERASE and PROGRAM first rewrite the record of every bank whose source is A with
-intact low (source, version and bad unchanged), so no region reload reads the slot
+ERASE and PROGRAM first rewrite the record of every bank whose source is A and whose
+intact flag is set, with intact low (source, version and bad unchanged), so no region reload reads the slot
 while it changes. They then run one write sequence. PROGRAM first reads the 64 buffer
 words once to check them, and a word with an uncorrectable error ends the command
 with result 6 before any flash command is sent. FLASH_CRC runs one read sequence of
@@ -343,9 +343,10 @@ side reaches it through ``pb_req_valid``, ``pb_req_we``, ``pb_req_addr`` (word 0
 63), ``pb_req_wdata`` and ``pb_req_ready``. A read returns ``pb_rsp_valid`` and
 ``pb_rsp_data`` exactly 2 ticks after the request is taken, with the corrected data.
 A word with an uncorrectable error is returned as decoded and keeps its error until
-software writes it. ``pb_req_ready`` is low during the zero pass after reset and from
-the tick a PROGRAM is accepted until the program has read the last buffer word, so
-the page written to the flash is the buffer content at acceptance.
+software writes it. ``pb_req_ready`` is low during the zero pass after reset, and from
+the tick after a PROGRAM is accepted until the program has read the last buffer
+word or has ended, so the page written to the flash is the buffer content at
+acceptance.
 
 The buffer is scrub client 9 with 64 words. Scrub word ``w`` (0 to 63) is buffer word
 ``w``, and address bits above bit 5 are ignored. A scrub request is taken in a tick

@@ -61,7 +61,10 @@
 #define BRN_REG_RAIL_WINDOW            0x100u
 #define BRN_REG_RAIL_BASE_SHIFT        0x104u
 
-/* Reserved for the upload page buffer; accesses return SLVERR */
+#define BRN_REG_FLASH_CRC              0x140u
+#define BRN_REG_UPLOAD_STATUS          0x144u
+
+/* Upload page buffer: one flash page, byte 0 in bits 7:0 of word 0 */
 #define BRN_REG_PAGE_BUFFER            0x400u
 #define BRN_PAGE_BUFFER_BYTES          0x100u
 
@@ -134,6 +137,7 @@
 #define BRN_STATUS_BANK                (1u << 8)
 #define BRN_STATUS_SWAP_PENDING        (1u << 9)
 #define BRN_STATUS_DEFERRED            (1u << 10)
+#define BRN_STATUS_UPLOAD_BUSY         (1u << 12)
 
 /* Image source codes, in STATUS.SOURCE and the bank records */
 #define BRN_SOURCE_NONE                0u
@@ -156,6 +160,7 @@
 #define BRN_IRQ_PPS_JUMP               (1u << 5)
 #define BRN_IRQ_WEIGHT_UE              (1u << 6)
 #define BRN_IRQ_HIST_READY             (1u << 7)
+#define BRN_IRQ_UPLOAD_DONE            (1u << 9)
 #define BRN_IRQ_ALL                    0xFFu
 
 /* ---- COMMAND ------------------------------------------------------------------ */
@@ -170,6 +175,36 @@
 #define BRN_CMD_REBOOT                 0x01u
 #define BRN_CMD_RAIL_CLEAR             0x10u
 #define BRN_CMD_RAIL_NOTICE            0x11u
+#define BRN_CMD_ERASE                  0x20u
+#define BRN_CMD_PROGRAM                0x21u
+#define BRN_CMD_STAGE                  0x22u
+#define BRN_CMD_FLASH_CRC              0x23u
+
+/* FLASH_CRC value: first page in bits 7:0, page count minus 1 in bits 15:8 */
+#define BRN_FLASH_CRC_RANGE(first, count) \
+  ((((unsigned)(first)) & 0xFFu) | ((((unsigned)(count) - 1u) & 0xFFu) << 8))
+
+/* ---- UPLOAD_STATUS ------------------------------------------------------------ */
+
+#define BRN_UPLOAD_COMMAND_MASK        0x7u
+#define BRN_UPLOAD_BUSY                (1u << 3)
+#define BRN_UPLOAD_RESULT_SHIFT        4u
+#define BRN_UPLOAD_RESULT_MASK         (0x7u << BRN_UPLOAD_RESULT_SHIFT)
+#define BRN_UPLOAD_VALUE_SHIFT         16u
+#define BRN_UPLOAD_VALUE_MASK          0xFFFF0000u
+#define BRN_UPLOAD_CMD_NONE            0u
+#define BRN_UPLOAD_CMD_ERASE           1u
+#define BRN_UPLOAD_CMD_PROGRAM         2u
+#define BRN_UPLOAD_CMD_STAGE           3u
+#define BRN_UPLOAD_CMD_FLASH_CRC       4u
+#define BRN_UPLOAD_RESULT_RUNNING      0u
+#define BRN_UPLOAD_RESULT_GOOD         1u
+#define BRN_UPLOAD_RESULT_HEADER       2u
+#define BRN_UPLOAD_RESULT_LENGTH       3u
+#define BRN_UPLOAD_RESULT_CRC          4u
+#define BRN_UPLOAD_RESULT_TIMEOUT      5u
+#define BRN_UPLOAD_RESULT_PAGE_UE      6u
+#define BRN_UPLOAD_RESULT_ABORTED      7u
 
 #define BRN_COMMAND(opcode, arg, value)                                                \
   ((((unsigned long)(opcode) << BRN_COMMAND_OPCODE_SHIFT) & BRN_COMMAND_OPCODE_MASK) | \
@@ -255,6 +290,8 @@
 #define BRN_EV_SAFE_MODE               0x12u
 #define BRN_EV_FLASH_TIMEOUT           0x13u
 #define BRN_EV_ACTIVATE                0x14u
+#define BRN_EV_SWAP_CANCELLED          0x15u
+#define BRN_EV_UPLOAD_DONE             0x16u
 #define BRN_EV_RAIL_TRIP               0x20u
 #define BRN_EV_RAIL_REPOWER            0x21u
 #define BRN_EV_RAIL_PERM_OFF           0x22u
