@@ -497,7 +497,7 @@ module brn_cfg_jobs (
 
     // ---- Recovery -----------------------------------------------------------------
 
-    // An illegal state anywhere stops the sequence; pending work starts again from idle.
+    // An illegal state anywhere stops the sequence, and pending work starts again from idle.
     if (sub_recover || (state_reg > ST_RESTART)) begin
       restart_wait_next = 10'd0;
       activate_next = 1'b0;

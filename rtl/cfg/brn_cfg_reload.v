@@ -231,7 +231,7 @@ module brn_cfg_reload (
         else state_next = ST_FAIL;
       end
 
-      // A released bank is not worth a flash read: mark it bad and drop its swap.
+      // A released bank is marked bad without a flash read, and its swap is dropped.
       ST_RELEASED: begin
         if (log_free) begin
           rec_valid_next  = 1'b1;
@@ -329,7 +329,7 @@ module brn_cfg_reload (
       end
     endcase
 
-    // A restart drops the attempt; the request stays queued and starts again.
+    // A restart drops the attempt, and the queued request starts again.
     if (restart) state_next = ST_IDLE;
   end
 
@@ -379,7 +379,7 @@ module brn_cfg_reload (
 
   // ---- Outputs ----------------------------------------------------------------
 
-  // The record keeps source and version; only the flags change.
+  // The record keeps source and version, and only the flags change.
   assign reload_busy = (state_reg != ST_IDLE) || finished_reg || done_reg || rec_valid_reg ||
       swap_clear_reg || recover_reg || log_valid_reg;
   assign finished = finished_reg;

@@ -282,7 +282,7 @@ module brn_cfg_seq (
         if (remain_reg == 17'd0) state_next = ST_WEND;
       end
 
-      // The part starts its write here; the poll that follows has its own time-out.
+      // The part starts its write here, and the poll that follows has its own time-out.
       ST_WEND: begin
         if (m_release_ready) begin
           written_next = 1'b1;

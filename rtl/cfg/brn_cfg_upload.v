@@ -383,7 +383,7 @@ module brn_cfg_upload (
       released_next = 1'b0;
     end
 
-    // A stage is run by the jobs; its end closes the command.
+    // A stage runs in the jobs, and its end closes the command.
     if (stage_cmd_done && busy_reg && command_reg == `BRN_UPL_CMD_STAGE) begin
       busy_next       = 1'b0;
       result_next     = stage_cmd_result;
