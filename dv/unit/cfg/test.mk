@@ -24,7 +24,8 @@ CFG_RUNFLAGS := +verilator+rand+reset+2 +verilator+seed+1
 build-test-cfg:
 	@mkdir -p $(CFG_BUILD)
 	$(VERILATOR) $(CFG_VFLAGS) +incdir+$(RTL_ROOT)/include $(addprefix -f ,$(CFG_LISTS)) \
-	  $(CFG_CHECKERS) $(abspath $(CFG_TB)/tb_cfg.cpp) $(abspath dv/common/brn_image.cpp)
+	  $(CFG_CHECKERS) $(abspath $(CFG_TB)/tb_cfg.cpp) $(abspath $(CFG_TB)/tb_upload.cpp) \
+	  $(abspath dv/common/brn_image.cpp)
 
 test-cfg: build-test-cfg
 	@mkdir -p $(BUILD)/test
@@ -36,3 +37,20 @@ test-cfg: build-test-cfg
 	exit $$status
 
 UNIT_TESTS += test-cfg
+
+# ---- Flash model rules --------------------------------------------------------
+
+CXX          ?= g++
+
+.PHONY: test-flash
+test-flash:
+	@mkdir -p $(CFG_BUILD) $(BUILD)/test
+	$(CXX) -O2 -std=c++17 -Idv/common -o $(CFG_BUILD)/tb_flash $(CFG_TB)/tb_flash.cpp
+	@status=0; \
+	timeout $(TEST_TIMEOUT) $(CFG_BUILD)/tb_flash > $(CFG_BUILD)/flash.log 2>&1 || status=$$?; \
+	cp $(CFG_BUILD)/flash.log $(BUILD)/test/test-flash.log; \
+	echo $$status > $(BUILD)/test/test-flash.rc; \
+	cat $(CFG_BUILD)/flash.log; \
+	exit $$status
+
+UNIT_TESTS += test-flash
