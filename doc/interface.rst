@@ -211,7 +211,7 @@ voters and self-correction.
    0x000   ID                RO     0x42524E4E    ASCII "BRNN"
    0x004   VERSION           RO     0x00010000    format 1.0
    0x008   STATUS            RO     0             see below
-   0x00C   CTRL              RW     0             [0] WDOG_EN, [1] LOG_EN
+   0x00C   CTRL              RW     0             [0] WDOG_EN, [1] LOG_EN, [2] RAW_EN
    0x010   IRQ_STATUS        W1C    0             see below
    0x014   IRQ_ENABLE        RW     0             same bits as IRQ_STATUS
    0x018   COMMAND           WO     --            [7:0] opcode, [15:8] argument, [31:16] value
@@ -258,11 +258,36 @@ voters and self-correction.
    0x0FC   RAIL_MASK_TIME    RW     500           [11:0] mask window after a commanded step in us, 1 to 4095
    0x100   RAIL_WINDOW       RW     60            [7:0] three-trip window in seconds, 1 to 255
    0x104   RAIL_BASE_SHIFT   RW     4             [3:0] baseline filter shift, 1 to 8
+   0x108   SCRUB_PASS_TICKS  RO     0             ticks taken by the last complete scrub pass
+   0x10C   SCRUB_PASSES      RO     0             complete scrub passes since reset
+   0x110   MEM_ERR0..9       RO     0             memory kind k at 0x110 + 4k: [15:0] corrected, [31:16] uncorrectable words, saturating
+   0x138   SCRUB_PERIOD      RW     see scrub     [15:0] scrub pass start interval
+   0x140   FLASH_CRC         RO     0             result of the last FLASH_CRC command
+   0x144   UPLOAD_STATUS     RO     0             state and result of the last upload command
+   0x150   RAW_RATE          RW     10            [15:0] token rate in raw events per second, 0 to 65535
+   0x154   RAW_BURST         RW     16            [7:0] token bucket size in raw events, 1 to 255
+   0x158   HK_PERIOD         RW     0             [7:0] housekeeping period in second ticks, 0 (off) to 255
+   0x15C   RAW_SENT_TOTAL    RO     0             raw events sent since reset, saturating
+   0x160   RAW_DROPPED_TOTAL RO     0             raw events dropped since reset, saturating
+   0x164   HK_SKIPPED        RO     0             housekeeping packets skipped since reset, saturating
+   0x168   HIGH_WATER        RO     0             [4:0] event queue high-water mark, [12:8] assembly slot high-water mark
+   0x400   PAGE_BUFFER       RW     --            64 words of the upload page buffer, byte 0 of the page in bits 7:0 of word 0
    ======= ================= ====== ============= ===========================================================
 
 ``RAIL_CHMASK`` resets to ``0x003F``, ``0x0FC0``, ``0x3000`` and ``0xC000`` for rails 0
-to 3. Offsets 0x400 to 0x4FF are reserved for the upload page buffer and return SLVERR
-until uploads are built.
+to 3. The scrub unit section gives the reset value, unit and range of ``SCRUB_PERIOD``,
+and the configuration engine section the fields of ``FLASH_CRC`` and
+``UPLOAD_STATUS``. Offsets 0x13C, 0x148, 0x14C, 0x16C to 0x3FC and 0x500 to 0xFFC are
+unmapped.
+
+``PAGE_BUFFER`` accesses are passed to the configuration engine. A write completes when
+the engine takes it, and a read returns the word that the engine sends back, so both
+can take longer than a register access (system unit section).
+
+The high-water marks hold the largest occupancy of the classifier queue (0 to 16) and
+of the assembly slots (0 to 16) since the start of the last housekeeping packet, or
+since reset. ``RAW_SENT_TOTAL``, ``RAW_DROPPED_TOTAL`` and ``HK_SKIPPED`` are
+triplicated, so a single upset never changes them.
 
 .. table:: STATUS fields
 
@@ -279,6 +304,8 @@ until uploads are built.
    8     BANK          bank in force
    9     SWAP_PENDING  a verified staged image waits for the next boundary
    10    DEFERRED      a scheduled boundary is being deferred
+   11    SCRUB_SLOW    a scrub pass took more than 50 ms, held until IRQ_STATUS.SCRUB_SLOW is cleared
+   12    UPLOAD_BUSY   an erase, program, CRC or stage command runs
    ===== ============= ==========================================================
 
 .. table:: IRQ_STATUS fields
@@ -294,6 +321,8 @@ until uploads are built.
    5     PPS_JUMP     a PPS jump is recognized
    6     WEIGHT_UE    an uncorrectable network or table word is read
    7     HIST_READY   a histogram packet has been sent
+   8     SCRUB_SLOW   a scrub pass took more than 50 ms
+   9     UPLOAD_DONE  an erase, program, CRC or stage command ended
    ===== ============ ===========================================
 
 ``irq`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set.
@@ -308,6 +337,9 @@ until uploads are built.
    0x11   RAIL_NOTICE  rail 0 to 3  announce a signed load step of ``value[11:0]`` codes on the rail (mask window starts)
    ====== ============ ============ ==================================================================
 
+Opcodes 0x20 (ERASE), 0x21 (PROGRAM), 0x22 (STAGE) and 0x23 (FLASH_CRC) are upload
+commands. The configuration engine section gives their arguments and refusal rules. A
+write of one of them is accepted only when the engine accepts it in the execution tick.
 Any other opcode, or an argument out of range, is refused.
 
 Simultaneous requests on one register
@@ -382,7 +414,7 @@ be 0 and are ignored.
    60-75     GAIN        4            16      channel c: [15:0] GAIN (Q4.12), [31:16] OFFSET (signed)
    76-132    THERMO      5            57      level k = 19j + i of energy j at word k/2, bits [8:0] (k even) or [24:16] (k odd)
    133-136   CLASSIFIER  6            4       word 0: [15:0] MARGIN, [16] ENABLE; 1 to 3 reserved
-   137-153   PRESCALE    7            17      class c at c/2, [15:0] (c even) or [31:16] (c odd); word 16: token bucket
+   137-153   PRESCALE    7            17      class c at c/2, [15:0] (c even) or [31:16] (c odd); word 16: [15:0] ambiguous prescale
    154-159   --          --           6       reserved
    ========= =========== ============ ======= ======================================================
 
@@ -513,8 +545,9 @@ tick the feature unit starts the event, and ``h_c`` the height:
 * Bits 114 to 125 are ``hit`` of channels 0 to 11, bit 126 of channel 14 and bit 127 of
   channel 15.
 
-The raw record is ``t0`` in bits 31:0, ``hit`` in 47:32, the pattern in 53:48 and
-``L(Ej)`` in bits ``54 + 9j + 8 : 54 + 9j``.
+The raw record is ``t0`` in bits 31:0, ``hit`` in 47:32, the pattern in 53:48,
+``L(Ej)`` in bits ``54 + 9j + 8 : 54 + 9j`` and ``h_c`` of every member channel (0 for
+others) in bits ``108 + 16c + 15 : 108 + 16c``.
 
 Classifier
 ----------
@@ -584,8 +617,8 @@ A half holds 64 counters of 32 bits, which wrap.
    37      TRIGGER         triggers created
    38-53   SINGLES0..15    channel triggers of channel 0 to 15
    54      NOCOINC         events whose rule was 0
-   55      RAW_SENT        raw events sent (0 until raw-event packets exist)
-   56      RAW_DROPPED     raw events dropped (0 until raw-event packets exist)
+   55      RAW_SENT        raw events of the half sent
+   56      RAW_DROPPED     raw events of the half dropped
    57      FLUSHED         triggers ended by a close time-out (also counted in RELOAD)
    58-63   --              0
    ======= =============== =================================================
@@ -717,8 +750,8 @@ stream is the words in order, each word least significant byte first.
    Type Name          Payload
    ==== ============= ===============================================================
    1    histogram     74 words, below
-   2    raw event     not yet built
-   3    housekeeping  not yet built
+   2    raw event     19 words, below
+   3    housekeeping  39 words, below
    4    event log     ``K`` entries (1 to 16) of 3 words: {code[31:24], arg[23:0]}, mission time low, high
    ==== ============= ===============================================================
 
@@ -739,10 +772,117 @@ stream is the words in order, each word least significant byte first.
    72, 73  invalid-counter map, bit i for counter i, low word first
    ======= =================================================================================
 
-The histogram packet of a half has priority over an event-log packet. An event-log
-packet carries the entries present when it starts, up to 16. The log FIFO holds 32
-entries; an entry that finds it full is dropped and counted in ``LOG_DROPPED``. Event-log
-packets are sent only while ``CTRL.LOG_EN`` is set; entries wait otherwise.
+A packet starts only when the previous one has been loaded. When several are waiting,
+a histogram packet goes first, then a housekeeping packet, and raw-event and event-log
+packets take turns. At most one packet of another type (53 words, an event-log packet
+of 16 entries, is the longest) is sent ahead of a histogram packet, so with ``tready``
+high its first word is offered within 56 ticks of the half being closed and offered.
+
+Raw events
+----------
+
+Every classified or ambiguous event is offered to the telemetry unit with its raw
+record and is never held up by it. While ``CTRL.RAW_EN`` is 1, an event is selected in
+two steps, and the event's half counts the outcome in ``RAW_SENT`` or ``RAW_DROPPED``.
+
+#. Prescale. The PRESCALE table of the event's bank gives ``N``, the entry of its class,
+   or word 16 for an ambiguous event. The unit keeps 33 prescale counts ``P`` (one per
+   class and one for ambiguous events), all 0 after reset. With ``N = 0`` the event is
+   not selected and ``P`` is unchanged. Otherwise the event is selected when ``P = 0``,
+   and ``P`` becomes ``P + 1``, or 0 when ``P + 1 >= N``. The first event of each class is
+   thus selected, then one in every ``N``.
+#. Token bucket. A selected event with trigger time ``t0`` first adds credit
+   ``d x RAW_RATE`` to the bucket level ``B``, where ``d = (t0 - t_last) mod 2^32``, or
+   ``d = 0`` when that difference is 2^31 or more, and ``t_last`` is the trigger time of
+   the previous selected event. ``t_last`` then takes ``t0`` unless ``d`` was forced to 0.
+   ``B`` is counted in 1/64,000,000 of a token and is capped at
+   ``RAW_BURST x 64,000,000``. The event is sent when ``B >= 64,000,000`` and the raw
+   buffer has room, and ``B`` then loses 64,000,000. Otherwise it is dropped and ``B``
+   keeps its value.
+
+While ``RAW_EN`` is 0 nothing is selected or counted, the prescale counts keep their
+values, and the bucket is held full (``B`` at the cap) with no ``t_last``, so the first
+selected event after ``RAW_EN`` is set gets ``d = 0``. ``RAW_RATE`` and ``RAW_BURST`` are
+read when an event is selected. An uncorrectable PRESCALE word reads as ``N = 0``.
+
+A raw event with trigger time more than 2^31 ticks (33.5 s) after the previous selected
+event gets no credit, so with a low ``RAW_RATE`` and rare events it can be dropped while
+the bucket is below one token.
+
+.. table:: Raw-event payload
+
+   ======= =================================================================================
+   Word    Content
+   ======= =================================================================================
+   0       trigger time ``t0`` (local tick)
+   1, 2    mission time of the trigger, low, high
+   3       [15:0] hit mask, [21:16] layer pattern, [28:24] class, [29] ambiguous, [30] bank,
+           [31] period parity
+   4       winning score, signed, sign-extended
+   5       runner-up score, signed, sign-extended
+   6       margin, winning score minus runner-up score
+   7       [15:0] image version, [17:16] image source, of the event's bank
+   8-15    height of channel ``2i`` in [15:0] and of channel ``2i+1`` in [31:16]
+   16-18   log codes ``L(E2i)`` in [8:0] and ``L(E2i+1)`` in [24:16]
+   ======= =================================================================================
+
+The mission time of the trigger is the mission time of the tick in which the unit takes
+the event, less ``(local tick - t0) mod 2^32`` of that tick, so a time load in between
+shifts it. The image source and version are the bank record of that tick. The payload
+has no pile-up flags because an event with a member flagged pile-up ends as pile-up and
+is never classified.
+
+Housekeeping
+------------
+
+While ``HK_PERIOD`` is not 0, a housekeeping packet is due at every ``HK_PERIOD``-th
+second tick. The second ticks are counted from 0 after reset, the count is held at 0
+while ``HK_PERIOD`` is 0, and it restarts at 0 at every due tick. A due packet waits
+until the stream is free and is sent with the values of the tick in which it starts.
+At most one packet is pending; a packet that becomes due while another is pending and
+does not start in that tick is skipped and counted in ``HK_SKIPPED``.
+
+.. table:: Housekeeping payload
+
+   ======= =================================================================================
+   Word    Content
+   ======= =================================================================================
+   0       period number
+   1       ``BOOT_STATUS``
+   2, 3    ``BANK0_RECORD``, ``BANK1_RECORD``
+   4       ``PPS_STATUS``
+   5       [7:0] watchdog count in second ticks
+   6       ``RAIL_STATUS``
+   7       ``LATCHUP_MASK``
+   8, 9    last current sample of rail ``2i`` in [11:0] and of rail ``2i+1`` in [27:16]
+   10, 11  baseline of rail ``2i`` in [11:0] and of rail ``2i+1`` in [27:16]
+   12      trips of rail r since reset in [8r+7:8r], saturating at 255
+   13      ``SCRUB_STATUS``
+   14-23   ``MEM_ERR0`` to ``MEM_ERR9``
+   24      ``SCRUB_PASSES``
+   25-33   ``ACT_TICKS`` to ``SEL_COUNTERS``
+   34      ``HIGH_WATER``
+   35      ``LOG_DROPPED``
+   36      ``RAW_SENT_TOTAL``
+   37      ``RAW_DROPPED_TOTAL``
+   38      ``HK_SKIPPED``
+   ======= =================================================================================
+
+The high-water marks restart from the current occupancies in the tick after a
+housekeeping packet starts.
+
+Event log
+---------
+
+An event-log packet carries the entries present when it starts, up to 16. The log FIFO
+holds 32 entries. An entry that finds it full is dropped, and every dropped entry is
+counted once in ``LOG_DROPPED``, however many are dropped in one tick. A unit never
+loses an entry because the FIFO is not ready after reset: in the first tick after reset
+no entry is taken and a unit holds its entry until it is taken. Event-log packets are
+sent only while ``CTRL.LOG_EN`` is set; entries wait otherwise.
+
+A reset ends a packet in progress without ``tlast``. The receiver discards the partial
+packet, which fails its CRC check, and the next packet has sequence number 0.
 
 .. table:: Event-log codes
 

@@ -38,12 +38,12 @@ list are marked as added.
    init_done                 out 1      network memory, queue and CLASSIFIER table initialized
    busy                      out 1      the unit holds work (gate request)
    s_feat_valid, _ready      --  1, 1   feature records from ``brn_feat``
-   s_feat_data               in  270    {raw[107:0], features[127:0], tag[33:0]}
+   s_feat_data               in  526    {raw[363:0], features[127:0], tag[33:0]}
    s_feat_table_ue           in  2      with ``s_feat_data``: GAIN (bit 0) or THERMO (bit 1) word failed (added)
    m_fate_valid, _ready      --  1, 1   fates to ``brn_hist``
    m_fate_data               out 7      {parity, counter index}
    m_cls_valid, _ready       --  1, 1   class records to ``brn_tlm``
-   m_cls_data                out 184    {raw, runner-up score, winning score, class, ambiguous, tag}
+   m_cls_data                out 440    {raw, runner-up score, winning score, class, ambiguous, tag}
    cfg_wr_*                  --  --     configuration write bus, tables 6 and 8
    bank_usable               in  2      bank b holds a usable image
    reload_req_valid, _ready  --  1, 1   region reload request to ``brn_cfg``
@@ -57,6 +57,10 @@ list are marked as added.
    network_select            out 1      network memory chip select (``sram_select`` bit 0)
    queue_select              out 1      queue memory chip select (``sram_select`` bit 1)
    ========================= === ====== ===============================================================
+
+``queue_high_water`` (added port, 5 bits) holds the largest queue count (0 to 16) seen
+since reset or since the tick of the last ``hk_snapshot_pulse`` (added input). In the
+tick after that pulse it restarts from the count of that tick.
 
 Event flow
 ~~~~~~~~~~

@@ -60,6 +60,10 @@ of a trigger to the tick in which it is on the trigger link. A trigger with tag 
 ``t`` must be on the link in the tick in which ``local_tick`` is ``t + INGRESS_LATENCY``.
 The bound checker asserts this.
 
+``slot_high_water`` (added port, 5 bits) holds the largest number of busy assembly slots
+(0 to 16) seen since reset or since the tick of the last ``hk_snapshot_pulse`` (added
+input). In the tick after that pulse it restarts from the number of that tick.
+
 Pipeline
 ~~~~~~~~
 

@@ -27,7 +27,7 @@ list are marked as added.
    s_evt_valid, _ready       --  1, 1   events from ``brn_coinc``
    s_evt_data                in  313    event, layout of the unit interfaces
    m_feat_valid, _ready      --  1, 1   feature records to ``brn_bnn``
-   m_feat_data               out 270    {raw[107:0], features[127:0], tag[33:0]}
+   m_feat_data               out 526    {raw[363:0], features[127:0], tag[33:0]}
    m_feat_table_ue           out 2      with ``m_feat_data``: a GAIN (bit 0) or THERMO (bit 1) word read for the event failed (added)
    chan_active               in  16     enabled channels
    cfg_wr_*                  --  --     configuration write bus, tables 4 and 5

@@ -93,7 +93,8 @@ The table below lists what each access adds and what it reports.
    ============== ===================== ========== ====================================================
    fate           the fate's counter    1          retired count of its parity, except for NOCOINC
    pending count  SINGLES, TRIGGER,     the count  retired count of its parity, for DEADTIME only
-                  DEADTIME
+                  DEADTIME, RAW_SENT,
+                  RAW_DROPPED
    flush          RELOAD, then FLUSHED  flushed    --
    scrub          any word              0          scrub result
    readout        counter k of the half --         old value to ``m_cnt``, word written as 0
@@ -124,14 +125,16 @@ is full, so each link takes at most one fate every two ticks.
 Pending counts
 ~~~~~~~~~~~~~~
 
-Singles, created triggers and overflow-tracker dead time are not presented as accesses
-but added to 36 pending counts of 10 bits: for each parity, one per channel, one for
-TRIGGER and one for DEADTIME. Up to four singles, one trigger and one dead time are
-added in a tick. A round-robin pick among the non-zero counts offers one count to the
-arbiter; when it is granted the whole count goes into one access and the count restarts
-from the arrivals of that tick, so nothing is lost or moved between halves. A count is
-picked within 36 pending grants. The next pick is offered in the tick after a grant,
-so the grants are at most 17 ticks apart and a count is picked within 612 ticks. It
+Singles, created triggers, overflow-tracker dead time and the raw-event outcomes of
+the telemetry unit (``raw_cnt_valid``) are not presented as accesses but added to 40
+pending counts of 10 bits: for each parity, one per channel, one for TRIGGER, one for
+DEADTIME, one for RAW_SENT and one for RAW_DROPPED. Up to four singles, one trigger,
+one dead time and one raw outcome are added in a tick. A round-robin pick among the
+non-zero counts offers one count to the arbiter; when it is granted the whole count goes
+into one access and the count restarts from the arrivals of that tick, so nothing is
+lost or moved between halves. A count is picked within 40 pending grants. The next pick
+is offered in the tick after a grant, so the grants are at most 17 ticks apart and a
+count is picked within 680 ticks. It
 gains at most one a tick, so it stays below 1,023. The checker asserts that no count wraps.
 
 Halves
@@ -147,7 +150,7 @@ closed by the time-out.
 
 Half p closes in a tick of the close wait in which all of the following hold:
 
-* ``holds_parity[p]`` is low;
+* ``holds_parity[p]`` and ``raw_holds_parity[p]`` are low;
 * no trigger, created trigger, fate or NOCOINC message of parity p is presented on an
   input or waits in a fate register (a NOCOINC message is no trigger, so it is covered
   only by this rule and by ``holds_parity``);

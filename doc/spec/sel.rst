@@ -44,6 +44,12 @@ channel c) in the lowest bits first.
    log_drop_pulse                     out 1       an entry was dropped (added)
    ================================== === ======= ==========================================================
 
+Three added outputs feed the housekeeping packet: ``rail_current`` (48 bits, the last
+current sample of rail r in bits 12r+11:12r), ``rail_baseline`` (48 bits, the baseline
+of rail r, the filter accumulator's integer part, in the same layout) and ``rail_trips``
+(32 bits, the trips of rail r since reset in bits 8r+7:8r, saturating at 255,
+triplicated).
+
 Timing
 ~~~~~~
 

@@ -3,8 +3,10 @@ System unit details
 
 ``brn_sys`` holds the register file, the AXI4-Lite slave, the timebases, the period
 scheduler with the bank switch, the watchdog, the interrupt logic, the unit clock gates
-and the activity counters. It is built from six modules: ``brn_sys_axil`` (bus
-channels), ``brn_sys_regs`` (register file, commands, interrupts), ``brn_sys_time``
+and the activity counters. It is built from eight modules: ``brn_sys_axil`` (bus
+channels), ``brn_sys_regs`` (address decode, write checks, control registers, commands,
+read path), ``brn_sys_rail_regs`` (latch-up supervisor registers), ``brn_sys_status``
+(interrupts, dropped-entry count, telemetry totals, housekeeping schedule), ``brn_sys_time``
 (local tick, mission time, PPS, flywheel, watchdog), ``brn_sys_period`` (periods, bank
 records, period records), ``brn_sys_log`` (event-log entries) and ``brn_sys_power``
 (clock gates, activity counters). Timing below is given in ticks relative to named
@@ -52,7 +54,29 @@ are marked as added.
    hist_sent_pulse                in  1        a histogram packet was sent (added)
    hdr_parity                     in  1        parity of the record to show
    hdr_record, hdr_chan_mask      out 224, 16  record of the period of parity ``hdr_parity``
-   scrub_status                   in  32       ``SCRUB_STATUS``, tied to 0 until scrubbing exists (added)
+   scrub_status                   in  32       ``SCRUB_STATUS`` (added)
+   mem_err_counts                 in  320      ``MEM_ERRk`` in bits 32k+31:32k (added)
+   scrub_pass_ticks, scrub_passes in  32, 32   ``SCRUB_PASS_TICKS``, ``SCRUB_PASSES`` (added)
+   scrub_slow_pulse               in  1        a scrub pass took more than 50 ms (added)
+   scrub_period                   out 16       ``SCRUB_PERIOD`` (added)
+   upl_cmd_valid                  out 1        an upload command is accepted, in its execution tick (added)
+   upl_cmd_op, upl_cmd_value      out 8, 16    opcode and value of the command (added)
+   upl_cmd_accept                 in  1        the engine accepts ``upl_cmd_op`` with ``upl_cmd_value`` (added)
+   pb_req_valid, _ready           --  1, 1     page buffer access (added)
+   pb_req_we, _addr, _wdata       out 1, 6, 32 write flag, word, write data (added)
+   pb_rsp_valid, pb_rsp_data      in  1, 32    read data of an accepted read (added)
+   upload_status, flash_crc       in  32, 32   ``UPLOAD_STATUS``, ``FLASH_CRC`` (added)
+   upload_busy, upload_done_pulse in  1, 1     ``STATUS.UPLOAD_BUSY``, ``IRQ_STATUS.UPLOAD_DONE`` (added)
+   raw_en, raw_rate, raw_burst    out 1, 16, 8 ``CTRL.RAW_EN``, ``RAW_RATE``, ``RAW_BURST`` (added)
+   bank_records                   out 40       bank record b in bits 20b+19:20b (added)
+   raw_cnt_valid, raw_cnt_sent    in  1, 1     a raw event was sent (1) or dropped (0) (added)
+   hk_due                         out 1        a housekeeping packet is due (added)
+   hk_skip_pulse                  in  1        a housekeeping packet was skipped (added)
+   hk_data                        out 1248     housekeeping payload (added)
+   queue_high_water               in  5        classifier queue high-water mark (added)
+   slot_high_water                in  5        assembly slot high-water mark (added)
+   rail_current, rail_baseline    in  48, 48   rail r in bits 12r+11:12r (added)
+   rail_trips                     in  32       trips of rail r in bits 8r+7:8r (added)
    rail_en_req, chan_en_req       out 4, 16    ``RAIL_EN`` and ``CHAN_EN``
    rail_delta, rail_on_step       out 48, 48   rail r in bits 12r+11:12r
    rail_chmask                    out 64       rail r in bits 16r+15:16r
@@ -101,12 +125,20 @@ in reset and rise in the tick after ``init_done`` is first seen high, after whic
 ``init_done`` is not looked at again.
 
 A write is refused with SLVERR, and changes nothing, when the strobe is not ``4'hF``,
-the address is above 0x104 (the upload page buffer included), the register is
-read-only, or the value is out of range or a refused command. A register with a range
-is checked on the whole 32-bit word, so a value with any bit set outside the field is
-out of range. On a register without a range, bits outside the fields are ignored and
-read as 0. A read above 0x104 returns SLVERR with data 0. Write-only registers read as
-0 with OKAY.
+the address is unmapped, the register is read-only, or the value is out of range or a
+refused command. A register with a range is checked on the whole 32-bit word, so a
+value with any bit set outside the field is out of range. On a register without a
+range, bits outside the fields are ignored and read as 0. A read of an unmapped
+address returns SLVERR with data 0. Write-only registers read as 0 with OKAY.
+
+A ``PAGE_BUFFER`` access stays in its execution state until the configuration engine
+has answered it. With E the execution tick, ``pb_req_valid`` is high from E until the
+tick of ``pb_req_ready``, with ``pb_req_addr`` the word (byte address bits 7:2),
+``pb_req_we`` and ``pb_req_wdata`` held. The write response is offered from the tick
+after that handshake, and a read response from the tick after ``pb_rsp_valid``, with
+``pb_rsp_data`` as read data and OKAY. A page-buffer write with a strobe other than
+``4'hF`` is refused with SLVERR and not forwarded. The engine must take a request and
+answer a read within a bounded time, because the bus waits for it.
 
 Both channel state machines are triplicated. An illegal encoding returns the channel
 to idle in the next tick and writes ``FSM_RECOVER`` with argument bits 7:0 the unit
@@ -131,7 +163,11 @@ With W the execution tick of an accepted write, the effects are as follows.
    MTIME_LO read                            latches mission time bits 63:32 of the execution tick
    ======================================== ===================================================
 
-COMMAND checks ``cfg_busy`` and ``rail_status`` in tick W. REBOOT ignores its argument
+COMMAND checks ``cfg_busy``, ``rail_status`` and ``upl_cmd_accept`` in tick W. An
+upload command (opcode 0x20 to 0x23) drives ``upl_cmd_op`` (bits 7:0) and
+``upl_cmd_value`` (bits 31:16) from tick W. It is answered OKAY with ``upl_cmd_valid``
+high in W when ``upl_cmd_accept`` is high in W, and SLVERR with no pulse otherwise.
+Its argument bits 15:8 are ignored. REBOOT ignores its argument
 and value. RAIL_NOTICE passes value bits 11:0 as ``cmd_value`` and ignores bits 15:12.
 ``cmd_rail`` and ``cmd_value`` keep their values after the pulse.
 
@@ -242,7 +278,28 @@ Each ``IRQ_STATUS`` bit is set by the source below and reads 1 from the tick aft
    5     PPS_JUMP     PPS edge tick of a jump
    6     WEIGHT_UE    ``weight_ue_pulse``
    7     HIST_READY   ``hist_sent_pulse``
+   8     SCRUB_SLOW   ``scrub_slow_pulse``
+   9     UPLOAD_DONE  ``upload_done_pulse``
    ===== ============ =====================================================
+
+``STATUS.SCRUB_SLOW`` reads ``IRQ_STATUS.SCRUB_SLOW``, so it stays set until that bit
+is cleared.
+
+Telemetry registers
+~~~~~~~~~~~~~~~~~~~
+
+``RAW_SENT_TOTAL`` and ``RAW_DROPPED_TOTAL`` add each ``raw_cnt_valid`` and
+``HK_SKIPPED`` each ``hk_skip_pulse``, and read the new value in the next tick. The
+three totals and the housekeeping second count are triplicated.
+
+The housekeeping second count S is 0 after reset and held at 0 while ``HK_PERIOD`` is
+0. At every second tick with ``HK_PERIOD`` not 0, S becomes S + 1, or 0 when
+S + 1 >= ``HK_PERIOD``, and in that case ``hk_due`` is high in the next tick. A write of
+``HK_PERIOD`` does not restart S, so lowering it below S makes the next second tick
+due.
+
+``hk_data`` carries the housekeeping payload words 0 to 38 of the interface section,
+each as its register would read in the same tick.
 
 Event log
 ~~~~~~~~~

@@ -4,8 +4,9 @@ Telemetry details
 ``brn_tlm`` sends one packet at a time on ``m_axis``. A packetizer loads the words of
 the packet, one a tick, into a two-entry output buffer whose head drives the stream,
 and updates the CRC with every word it loads. The unit is built from ``brn_tlm`` (the
-packetizer), ``brn_tlm_log`` (event-log intake and FIFO) and ``brn_tlm_prescale`` (the
-PRESCALE table). A value "in tick n" is the value seen between the clock edge that
+packetizer), ``brn_tlm_log`` (event-log intake and FIFO), ``brn_tlm_prescale`` (the
+PRESCALE table), ``brn_tlm_raw`` (raw-event sampler and raw buffer) and ``brn_tlm_hk``
+(housekeeping request and snapshot). A value "in tick n" is the value seen between the clock edge that
 starts tick n and the edge that ends it.
 
 Ports
@@ -24,6 +25,20 @@ are marked as added. The links from the histogram unit arrive on ``s_`` ports.
    busy                                out 1            the unit holds work (gate request)
    mission_time                        in  64           system bus
    log_en                              in  1            ``CTRL.LOG_EN``
+   local_tick                          in  32           system bus (added)
+   raw_en, raw_rate, raw_burst         in  1, 16, 8     ``CTRL.RAW_EN``, ``RAW_RATE``, ``RAW_BURST`` (added)
+   bank_records                        in  40           bank record b in bits 20b+19:20b (added)
+   raw_cnt_valid                       out 1            a raw event was sent or dropped, always taken (added)
+   raw_cnt_parity, raw_cnt_sent        out 1, 1         its half, and 1 for sent or 0 for dropped (added)
+   raw_holds_parity                    out 2            the sampler holds an event of parity p (added)
+   hk_due                              in  1            a housekeeping packet is due (added)
+   hk_data                             in  1248         housekeeping payload word w in bits 32w+31:32w (added)
+   hk_snapshot_pulse                   out 1            tick after a housekeeping packet starts (added)
+   hk_skip_pulse                       out 1            a housekeeping packet was skipped (added)
+   s_scrub_valid, _ready, _addr        --  1, 1, 12     scrub client of memory kind 8 (added)
+   scrub_rsp_valid                     out 1            scrub result (added)
+   scrub_rsp_corrected, _uncorrectable out 1, 1         (added)
+   fn_corrected, fn_uncorrectable      out 3, 3         functional PRESCALE reads with an error this tick (added)
    m_axis_tvalid, _tready              --  1, 1         packet stream
    m_axis_tdata, m_axis_tlast          out 32, 1        word, last word of a packet
    s_half_valid, _ready                --  1, 1         ``m_half_*`` of ``brn_hist``
@@ -32,7 +47,7 @@ are marked as added. The links from the histogram unit arrive on ``s_`` ports.
    s_cnt_last, s_cnt_invalid           in  1, 64
    hdr_parity                          out 1            parity of the period record to show
    hdr_record, hdr_chan_mask           in  224, 16      period record from ``brn_sys``
-   s_cls_valid, _ready, _data          --  1, 1, 184    ``m_cls_*`` of ``brn_bnn``
+   s_cls_valid, _ready, _data          --  1, 1, 440    ``m_cls_*`` of ``brn_bnn``
    s_log_valid, s_log_ready            --  6, 6         log entries, bit s from log source s
    s_log_data                          in  192          entry of source s in bits 32s+31:32s
    log_drop_pulse                      out 1            a log entry was dropped (added)
@@ -46,12 +61,17 @@ Packet assembly
 ~~~~~~~~~~~~~~~
 
 A packet starts in a tick in which the packetizer is idle and the memory is
-initialized. A histogram half offered on ``s_half_valid`` starts a histogram packet
-(``s_half_ready`` is high in every idle tick). Otherwise, with ``log_en`` high and at
-least one entry in the log FIFO, an event-log packet starts. Raw-event and
-housekeeping packets will take their turn between the two. Word 0 is loaded in the
-tick after the start, and the next packet can start once the CRC word of the current
-one is loaded.
+initialized. The packet type is chosen in that tick by the order below.
+
+#. A histogram half offered on ``s_half_valid`` (``s_half_ready`` is high in every idle
+   tick).
+#. A pending housekeeping packet.
+#. A raw-event packet (the raw buffer holds an event) or an event-log packet
+   (``log_en`` high and at least one entry in the log FIFO). When both wait, the type
+   that was not sent last of the two goes first.
+
+Word 0 is loaded in the tick after the start, and the next packet can start in the tick
+after the CRC word of the current one is loaded.
 
 A word is loaded when the output buffer has room. The buffer holds a word until it is
 taken, so ``m_axis_tdata`` and ``m_axis_tlast`` stay fixed while the stream is stalled.
@@ -94,6 +114,58 @@ advances with the packet stream and a stalled stream never loses a counter.
 ``hist_sent`` is high in the tick after the transfer of the CRC word of a histogram
 packet.
 
+Raw-event sampler
+~~~~~~~~~~~~~~~~~
+
+The sampler handles one event at a time. ``s_cls_ready`` is high in an idle tick once
+the memory is initialized. With ``raw_en`` low an event is taken and discarded and the
+sampler stays idle. With ``raw_en`` high the event of take tick T is handled as listed,
+and ``s_cls_ready`` is low from T + 1 to T + 6. The classifier offers at most one record
+in 146 ticks, so it never waits.
+
+.. table:: Sampler timing, from take tick T
+
+   ====== ===================================================================
+   Tick   Step
+   ====== ===================================================================
+   T      record, ``mission_time`` and ``local_tick`` registered
+   T + 1  PRESCALE read of word ``{bank, c/2}`` (word 16 if ambiguous), trigger
+          mission time formed
+   T + 3  read data, prescale decision, ``d`` formed, ``P`` updated
+   T + 4  credit ``d x raw_rate`` registered
+   T + 5  level plus credit, capped at ``raw_burst x 64,000,000``
+   T + 6  decision, ``raw_cnt_valid`` for a selected event, raw buffer write,
+          ``B`` and ``t_last`` updated
+   ====== ===================================================================
+
+The PRESCALE read has priority over a configuration write in T + 1, so a write waits
+one tick. The prescale count of the event's class is updated in T + 3, so the next
+event sees it. ``raw_en``, ``raw_rate`` and ``raw_burst`` are those of tick T.
+
+``raw_holds_parity[p]`` is high from T + 1 to T + 6 for an event of parity p. The
+histogram unit does not close half p in such a tick, and ``raw_cnt_valid`` of T + 6
+adds to the pending count of ``RAW_SENT`` or ``RAW_DROPPED`` of p, which holds the close
+from T + 7 until the count is written. The classifier must offer an event's record no
+later than the tick in which it offers the event's fate, so the class counter of an
+event never retires before the sampler holds it.
+
+Raw-event packet
+~~~~~~~~~~~~~~~~
+
+The raw buffer holds two events. An event leaves it when the last payload word of its
+packet is loaded, and a buffer entry written in T + 6 can start a packet in T + 7.
+Every raw-event packet carries one event. The payload words are formed from the
+buffer entry as they are loaded.
+
+Housekeeping packet
+~~~~~~~~~~~~~~~~~~~
+
+``hk_due`` sets the pending flag, and the start of a housekeeping packet clears it. When
+``hk_due`` is high while the flag is set and no housekeeping packet starts in that
+tick, ``hk_skip_pulse`` is high in the next tick. In the start tick all 39 words of
+``hk_data`` are registered, and the payload is sent from those registers.
+``hk_snapshot_pulse`` is high in the tick after the start tick.
+
 Event-log packet
 ~~~~~~~~~~~~~~~~
 
@@ -109,33 +181,50 @@ one entry is taken, in this order:
 #. an entry of this unit (``FSM_RECOVER``);
 #. the entry of the lowest source with ``s_log_valid`` high.
 
+No entry is taken in the first tick after reset, while the FIFO is not yet ready, so a
+source holds an entry offered then. From the second tick on, an entry is taken in
+every tick in which one is offered.
+
 An entry is stamped with the mission time of the tick in which it is taken. When the
 FIFO holds 32 entries at the start of the tick, the entry is still taken from its
 source but dropped, the drop count (24 bits, saturating) counts it and
 ``log_drop_pulse`` is high in the next tick. A ``LOG_OVERFLOW`` entry therefore always
 follows the entries kept before the drops and comes before any entry kept after them.
 
-Other inputs
-~~~~~~~~~~~~
-
-Classified events on ``s_cls`` are taken (``s_cls_ready`` high once the memory is
-initialized) and discarded until raw-event packets exist.
+PRESCALE table
+~~~~~~~~~~~~~~
 
 The unit owns the PRESCALE table (id 7). ``cfg_wr_ready`` is high in a tick with
-``cfg_wr_valid``, table id 7 and the memory initialized. Words 0 to 16 of each bank are
+``cfg_wr_valid``, table id 7, the memory initialized and no sampler read. Words 0 to 16 of each bank are
 written into a SECDED memory of 64 words addressed ``{bank, address[4:0]}``; writes to
-higher addresses are taken and ignored. The table is not read until raw-event sampling
-exists, and its scrub port is tied off.
+higher addresses are taken and ignored. The sampler reads it as described above.
+
+The table is scrub client 8, with 64 words: word ``a`` of the client is memory word
+``a`` (bank ``a[5]``, table word ``a[4:0]``), so words 17 to 31 of each bank are scrubbed
+although never written. A scrub request is granted in a tick without a functional
+request and answered two ticks later. ``fn_corrected`` and ``fn_uncorrectable`` count
+the sampler read answered in this tick (0 or 1). An uncorrectable word is neither
+written back nor reloaded by this unit, and it reads as ``N = 0`` until the image is
+loaded again.
 
 Clock request and recovery
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``busy`` is high during memory initialization, while a packet is being loaded, while the
-output buffer holds a word, while the log FIFO holds an entry (also with ``log_en``
+output buffer holds a word, while the sampler holds an event or the raw buffer an entry,
+while a housekeeping packet is pending, while the log FIFO holds an entry (also with ``log_en``
 low, so that setting ``CTRL.LOG_EN`` needs no other wake-up), while a drop count or an
 own entry waits, and in the tick of a ``hist_sent`` or ``log_drop_pulse`` pulse. The
 gate request must also include ``s_half_valid``, ``s_cnt_valid``, ``s_cls_valid``, every
-``s_log_valid`` bit and ``cfg_wr_valid``.
+``s_log_valid`` bit, ``hk_due``, ``s_scrub_valid`` and ``cfg_wr_valid``.
+
+Reset
+~~~~~
+
+Every state of the unit is reset. A packet being sent ends without ``tlast`` and the
+output buffer is emptied, so the stream carries no word of it after the reset. The
+sampler, the raw buffer and a pending housekeeping packet are cleared without a count,
+so an event in the sampler at the reset is counted neither sent nor dropped.
 
 The packetizer recovers from an illegal state to idle in the next tick and logs
 ``FSM_RECOVER`` with argument 6, the unit code of the telemetry unit, which has no log

@@ -79,9 +79,15 @@ Event links
    created_valid, created_parity    1, 1   coinc to hist          a trigger was created (at most one a tick)
    created_deadtime                 1                             that trigger is an overflow-tracker trigger with fate dead time
    holds_parity                     2      coinc to hist          a slot or the tracker holds parity p
-   m_feat_valid/ready/data          270    feat to bnn            {raw[107:0], features[127:0], tag[33:0]}
+   m_feat_valid/ready/data          526    feat to bnn            {raw[363:0], features[127:0], tag[33:0]}
    m_fate_valid/ready/data          7      bnn to hist            fate
-   m_cls_valid/ready/data           184    bnn to tlm             {raw[107:0], runner-up score[17:0], winning score[17:0], class[4:0], ambiguous, tag[33:0]}
+   m_cls_valid/ready/data           440    bnn to tlm             {raw[363:0], runner-up score[17:0], winning score[17:0], class[4:0], ambiguous, tag[33:0]}
+   raw_cnt_valid                    1      tlm to hist            a raw event was sent or dropped, always taken
+   raw_cnt_parity, raw_cnt_sent     1, 1                          its half, sent (1) or dropped (0)
+   raw_holds_parity                 2      tlm to hist            the raw-event sampler holds an event of parity p
+   queue_high_water                 5      bnn to sys             largest queue occupancy since the last snapshot
+   slot_high_water                  5      coinc to sys           largest number of busy slots since the last snapshot
+   hk_snapshot_pulse                1      tlm to bnn, coinc      restart the high-water marks
    ================================ ====== ====================== ==========================================
 
 The event is packed as bits 33:0 tag, 49:34 hit mask, 55:50 pattern, 311:56 heights (channel c at
