@@ -141,12 +141,7 @@ module brn_sys_regs #(
   localparam [7:0] OP_RAIL_NOTICE = 8'h11;
   localparam [2:0] RAIL_STATE_DEAD = 3'd5;
 
-  localparam [63:0] CHMASK_RESET = 64'hC000_3000_0FC0_003F;
-
   localparam NUM_RAILS = `BRN_NUM_RAILS;
-  localparam NUM_STEP_WORDS = `BRN_NUM_CHANNELS / 2;
-  localparam DROPPED_W = 32;
-  localparam [DROPPED_W-1:0] DROPPED_MAX = {DROPPED_W{1'b1}};
 
   function in_range;
     input [31:0] value;
@@ -397,190 +392,48 @@ module brn_sys_regs #(
       .mismatch()
   );
 
-  // ---- Rail supervisor registers -------------------------------------------------------
+  // ---- Rail supervisor registers ---------------------------------------------------------
 
-  genvar index;
-  generate
-    for (index = 0; index < NUM_RAILS; index = index + 1) begin : g_rail
-      localparam [WORD_W-1:0] DELTA_WORD = ADDR_RAIL_DELTA[WORD_W+1:2] + index;
-      localparam [WORD_W-1:0] ON_STEP_WORD = ADDR_RAIL_ON_STEP[WORD_W+1:2] + index;
-      localparam [WORD_W-1:0] CHMASK_WORD = ADDR_RAIL_CHMASK[WORD_W+1:2] + index;
-
-      brn_tmr_reg #(
-          .WIDTH      (12),
-          .RESET_VALUE(200)
-      ) u_delta (
-          .clk     (clk),
-          .rst_n   (rst_n),
-          .we      (wr_hit[DELTA_WORD]),
-          .wdata   (wr_data[11:0]),
-          .q       (rail_delta[12*index+:12]),
-          .mismatch()
-      );
-
-      brn_tmr_reg #(
-          .WIDTH      (12),
-          .RESET_VALUE(0)
-      ) u_on_step (
-          .clk     (clk),
-          .rst_n   (rst_n),
-          .we      (wr_hit[ON_STEP_WORD]),
-          .wdata   (wr_data[11:0]),
-          .q       (rail_on_step[12*index+:12]),
-          .mismatch()
-      );
-
-      brn_tmr_reg #(
-          .WIDTH      (16),
-          .RESET_VALUE(CHMASK_RESET[16*index+:16])
-      ) u_chmask (
-          .clk     (clk),
-          .rst_n   (rst_n),
-          .we      (wr_hit[CHMASK_WORD]),
-          .wdata   (wr_data[15:0]),
-          .q       (rail_chmask[16*index+:16]),
-          .mismatch()
-      );
-    end
-
-    for (index = 0; index < NUM_STEP_WORDS; index = index + 1) begin : g_chan_step
-      localparam [WORD_W-1:0] STEP_WORD = ADDR_CHAN_STEP[WORD_W+1:2] + index;
-
-      brn_tmr_reg #(
-          .WIDTH      (24),
-          .RESET_VALUE(0)
-      ) u_step (
-          .clk     (clk),
-          .rst_n   (rst_n),
-          .we      (wr_hit[STEP_WORD]),
-          .wdata   ({wr_data[27:16], wr_data[11:0]}),
-          .q       (chan_step[24*index+:24]),
-          .mismatch()
-      );
-    end
-  endgenerate
-
-  brn_tmr_reg #(
-      .WIDTH      (12),
-      .RESET_VALUE(32)
-  ) u_rail_tol (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .we      (wr_hit[ADDR_RAIL_TOL[WORD_W+1:2]]),
-      .wdata   (wr_data[11:0]),
-      .q       (rail_tol),
-      .mismatch()
+  brn_sys_rail_regs #(
+      .INDEX_W(INDEX_W)
+  ) u_rail (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .wr_ok          (wr_ok),
+      .wr_index       (wr_index),
+      .wr_data        (wr_data[27:0]),
+      .rail_delta     (rail_delta),
+      .rail_on_step   (rail_on_step),
+      .rail_chmask    (rail_chmask),
+      .chan_step      (chan_step),
+      .rail_tol       (rail_tol),
+      .rail_holdoff_ms(rail_holdoff_ms),
+      .rail_settle    (rail_settle),
+      .rail_mask_time (rail_mask_time),
+      .rail_window    (rail_window),
+      .rail_base_shift(rail_base_shift)
   );
 
-  brn_tmr_reg #(
-      .WIDTH      (7),
-      .RESET_VALUE(10)
-  ) u_rail_holdoff (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .we      (wr_hit[ADDR_RAIL_HOLDOFF[WORD_W+1:2]]),
-      .wdata   (wr_data[6:0]),
-      .q       (rail_holdoff_ms),
-      .mismatch()
-  );
+  // ---- Interrupts and dropped entries ------------------------------------------------------
 
-  brn_tmr_reg #(
-      .WIDTH      (12),
-      .RESET_VALUE(200)
-  ) u_rail_settle (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .we      (wr_hit[ADDR_RAIL_SETTLE[WORD_W+1:2]]),
-      .wdata   (wr_data[11:0]),
-      .q       (rail_settle),
-      .mismatch()
-  );
+  wire [ 7:0] irq_status_q;
+  wire [31:0] dropped_q;
 
-  brn_tmr_reg #(
-      .WIDTH      (12),
-      .RESET_VALUE(500)
-  ) u_rail_mask_time (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .we      (wr_hit[ADDR_RAIL_MASK_TIME[WORD_W+1:2]]),
-      .wdata   (wr_data[11:0]),
-      .q       (rail_mask_time),
-      .mismatch()
-  );
-
-  brn_tmr_reg #(
-      .WIDTH      (8),
-      .RESET_VALUE(60)
-  ) u_rail_window (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .we      (wr_hit[ADDR_RAIL_WINDOW[WORD_W+1:2]]),
-      .wdata   (wr_data[7:0]),
-      .q       (rail_window),
-      .mismatch()
-  );
-
-  brn_tmr_reg #(
-      .WIDTH      (4),
-      .RESET_VALUE(4)
-  ) u_rail_base_shift (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .we      (wr_hit[ADDR_RAIL_BASE_SHIFT[WORD_W+1:2]]),
-      .wdata   (wr_data[3:0]),
-      .q       (rail_base_shift),
-      .mismatch()
-  );
-
-  // ---- Interrupts -------------------------------------------------------------------------
-
-  // A hardware set in the tick of a clearing write keeps the bit set.
-  wire [7:0] irq_status_q;
-  wire [7:0] irq_clear = wr_hit[ADDR_IRQ_STATUS[WORD_W+1:2]] ? wr_data[7:0] : 8'h00;
-
-  brn_tmr_reg #(
-      .WIDTH      (8),
-      .RESET_VALUE(0)
-  ) u_irq_status (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .we      (1'b1),
-      .wdata   ((irq_status_q & ~irq_clear) | irq_set),
-      .q       (irq_status_q),
-      .mismatch()
+  brn_sys_status #(
+      .INDEX_W(INDEX_W)
+  ) u_status (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .wr_ok      (wr_ok),
+      .wr_index   (wr_index),
+      .wr_data    (wr_data[7:0]),
+      .irq_set    (irq_set),
+      .drop_count (drop_count),
+      .irq_status (irq_status_q),
+      .log_dropped(dropped_q)
   );
 
   assign irq = |(irq_status_q & irq_enable_q);
-
-  // ---- Dropped log entries ---------------------------------------------------------------
-
-  // At most 12 entries are added in a tick. The low nibble adds them and the
-  // upper bits take an increment formed ahead on its carry, which keeps the
-  // long carry chain off the path from the drop pulses.
-  localparam DROP_LOW_W = 4;
-  localparam DROP_HIGH_W = DROPPED_W - DROP_LOW_W;
-
-  wire [DROPPED_W-1:0] dropped_q;
-  wire [DROP_LOW_W:0] dropped_low = {1'b0, dropped_q[DROP_LOW_W-1:0]} + {1'b0, drop_count};
-  wire [DROP_HIGH_W-1:0] dropped_high = dropped_q[DROPPED_W-1:DROP_LOW_W];
-  wire [DROP_HIGH_W-1:0] dropped_high_plus = dropped_high + 1'b1;
-  wire dropped_full = (&dropped_high) && dropped_low[DROP_LOW_W];
-  wire [  DROPPED_W-1:0] dropped_sum = dropped_full ? DROPPED_MAX : {
-    dropped_low[DROP_LOW_W] ? dropped_high_plus : dropped_high, dropped_low[DROP_LOW_W-1:0]
-  };
-  wire [DROPPED_W-1:0] dropped_next = wr_hit[ADDR_LOG_DROPPED[WORD_W+1:2]] ? {{DROP_HIGH_W{1'b0}}, drop_count} : dropped_sum;
-
-  brn_tmr_reg #(
-      .WIDTH      (DROPPED_W),
-      .RESET_VALUE(0)
-  ) u_log_dropped (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .we      (1'b1),
-      .wdata   (dropped_next),
-      .q       (dropped_q),
-      .mismatch()
-  );
 
   // ---- Commands -----------------------------------------------------------------------------
 

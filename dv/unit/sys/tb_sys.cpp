@@ -581,7 +581,7 @@ TEST_CASE(log_dropped) {
   CHECK_EQ(bench.read(sysmodel::kIrqStatus) & 0x10u, 0x10u);
 
   // Saturation
-  preload(bench, "u_regs.u_log_dropped", 0xFFFFFFFEu);
+  preload(bench, "u_regs.u_status.u_log_dropped", 0xFFFFFFFEu);
   bench.model().set_log_dropped(0xFFFFFFFEu);
   schedule.at(bench.tick() + 2, [](Bench& b) { b.in().log_drop_pulse = 0x07; });
   schedule.at(bench.tick() + 4, [](Bench& b) { b.in().log_drop_pulse = 0x01; });
