@@ -39,7 +39,9 @@ module brn_bnn (
     output wire                        log_drop_pulse,
     output wire                        weight_ue_pulse,
     output wire                        network_select,
-    output wire                        queue_select
+    output wire                        queue_select,
+    input  wire                        hk_snapshot_pulse,
+    output wire [                 4:0] queue_high_water
 );
 
   // ---- Fields ----------------------------------------------------------------
@@ -245,6 +247,8 @@ module brn_bnn (
     feat_tag[`BRN_TAG_PARITY], arrival_reload ? CNT_RELOAD : CNT_DEADTIME
   };
 
+  wire [4:0] queue_count;
+
   /* verilator lint_off PINCONNECTEMPTY */
   brn_bnn_queue #(
       .FEATURE_W(FEATURE_W),
@@ -257,7 +261,7 @@ module brn_bnn (
       .push_features             (feat_features),
       .push_meta                 ({s_feat_table_ue, feat_raw, feat_tag}),
       .pop                       (queue_pop),
-      .count                     (),
+      .count                     (queue_count),
       .full                      (queue_full),
       .empty                     (queue_empty),
       .rsp_valid                 (queue_rsp_valid),
@@ -508,5 +512,17 @@ module brn_bnn (
   assign busy = !init_done || !queue_empty || seq_busy || dp_busy || argmax_busy ||
       result_fate_pending_reg || result_class_pending_reg || (fate_count != 3'd0) || row_valid ||
       log_valid_reg || log_drop_reg || ue_pulse_reg || reload_busy || (reload_need_reg != 2'b00);
+
+
+  // ---- Queue high-water mark ---------------------------------------------------------------
+
+  reg [4:0] queue_high_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) queue_high_reg <= 5'd0;
+    else if (hk_snapshot_pulse || queue_count > queue_high_reg) queue_high_reg <= queue_count;
+  end
+
+  assign queue_high_water = queue_high_reg;
 
 endmodule

@@ -66,13 +66,23 @@ module brn_bnn_queue #(
 
   // ---- Storage ---------------------------------------------------------------
 
-  // Two instances keep each array under 4,096 bits, so both stay in flops
+  // Three instances keep each array under 4,096 bits and each codeword within
+  // the SECDED width, so all stay in flops. The record with its channel
+  // heights is split in two halves.
+  localparam META_LOW_W = META_W / 2;
+  localparam META_HIGH_W = META_W - META_LOW_W;
+
   wire features_init_done;
-  wire meta_init_done;
+  wire meta_low_init_done;
+  wire meta_high_init_done;
   wire features_a_cs;
   wire features_b_cs;
-  wire meta_a_cs;
-  wire meta_b_cs;
+  wire meta_low_a_cs;
+  wire meta_low_b_cs;
+  wire meta_high_a_cs;
+  wire meta_high_b_cs;
+  wire meta_low_uncorrectable;
+  wire meta_high_uncorrectable;
 
   /* verilator lint_off PINCONNECTEMPTY */
   brn_ecc_ram_2p #(
@@ -107,24 +117,24 @@ module brn_bnn_queue #(
   );
 
   brn_ecc_ram_2p #(
-      .DATA_W  (META_W),
+      .DATA_W  (META_LOW_W),
       .DEPTH   (DEPTH),
       .ADDR_W  (PTR_W),
       .SCRUB_EN(0)
-  ) u_meta (
+  ) u_meta_low (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .init_done              (meta_init_done),
+      .init_done              (meta_low_init_done),
       .a_rd_en                (do_pop),
       .a_rd_addr              (read_ptr_reg),
       .a_rsp_valid            (),
-      .a_rsp_data             (rsp_meta),
+      .a_rsp_data             (rsp_meta[META_LOW_W-1:0]),
       .a_rsp_corrected        (),
-      .a_rsp_uncorrectable    (rsp_meta_uncorrectable),
+      .a_rsp_uncorrectable    (meta_low_uncorrectable),
       .s_wr_valid             (do_push),
       .s_wr_ready             (),
       .s_wr_addr              (write_ptr_reg),
-      .s_wr_data              (push_meta),
+      .s_wr_data              (push_meta[META_LOW_W-1:0]),
       .s_scrub_valid          (1'b0),
       .s_scrub_ready          (),
       .s_scrub_addr           ({PTR_W{1'b0}}),
@@ -133,12 +143,44 @@ module brn_bnn_queue #(
       .scrub_rsp_corrected    (),
       .scrub_rsp_uncorrectable(),
       .scrub_waiting          (),
-      .a_cs_active            (meta_a_cs),
-      .b_cs_active            (meta_b_cs)
+      .a_cs_active            (meta_low_a_cs),
+      .b_cs_active            (meta_low_b_cs)
+  );
+  brn_ecc_ram_2p #(
+      .DATA_W  (META_HIGH_W),
+      .DEPTH   (DEPTH),
+      .ADDR_W  (PTR_W),
+      .SCRUB_EN(0)
+  ) u_meta_high (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .init_done              (meta_high_init_done),
+      .a_rd_en                (do_pop),
+      .a_rd_addr              (read_ptr_reg),
+      .a_rsp_valid            (),
+      .a_rsp_data             (rsp_meta[META_W-1:META_LOW_W]),
+      .a_rsp_corrected        (),
+      .a_rsp_uncorrectable    (meta_high_uncorrectable),
+      .s_wr_valid             (do_push),
+      .s_wr_ready             (),
+      .s_wr_addr              (write_ptr_reg),
+      .s_wr_data              (push_meta[META_W-1:META_LOW_W]),
+      .s_scrub_valid          (1'b0),
+      .s_scrub_ready          (),
+      .s_scrub_addr           ({PTR_W{1'b0}}),
+      .scrub_rsp_valid        (),
+      .scrub_rsp_addr         (),
+      .scrub_rsp_corrected    (),
+      .scrub_rsp_uncorrectable(),
+      .scrub_waiting          (),
+      .a_cs_active            (meta_high_a_cs),
+      .b_cs_active            (meta_high_b_cs)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign init_done = features_init_done && meta_init_done;
-  assign cs_active = features_a_cs || features_b_cs || meta_a_cs || meta_b_cs;
+  assign init_done = features_init_done && meta_low_init_done && meta_high_init_done;
+  assign cs_active = features_a_cs || features_b_cs || meta_low_a_cs || meta_low_b_cs ||
+      meta_high_a_cs || meta_high_b_cs;
+  assign rsp_meta_uncorrectable = meta_low_uncorrectable || meta_high_uncorrectable;
 
 endmodule

@@ -12,7 +12,7 @@ module brn_feat_checker (
     input logic [312:0] s_evt_data,
     input logic         m_feat_valid,
     input logic         m_feat_ready,
-    input logic [269:0] m_feat_data,
+    input logic [525:0] m_feat_data,
     input logic [  1:0] m_feat_table_ue,
     input logic         cfg_wr_valid,
     input logic         cfg_wr_ready,

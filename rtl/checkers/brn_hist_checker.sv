@@ -58,8 +58,8 @@ module brn_hist_checker #(
     input logic                 pick_valid,
     input logic [          5:0] pick_index,
     input logic                 take,
-    input logic [         35:0] arrive,
-    input logic [PENDING_W-1:0] pending_count     [36],
+    input logic [         39:0] arrive,
+    input logic [PENDING_W-1:0] pending_count     [40],
     input logic [          3:0] close_state,
     input logic                 active_valid,
     input logic                 active_parity,
@@ -163,7 +163,7 @@ module brn_hist_checker #(
   // ---- Pending counts ----------------------------------------------------------
 
   generate
-    for (genvar entry = 0; entry < 36; entry++) begin : g_pending
+    for (genvar entry = 0; entry < 40; entry++) begin : g_pending
       pending_never_wraps :
       assert property (@(posedge clk) disable iff (!rst_n)
           arrive[entry] && !(take && pick_index == 6'(entry)) |->
@@ -174,7 +174,7 @@ module brn_hist_checker #(
 
   pick_names_nonzero_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pick_valid |-> pick_index < 6'd36 && pending_count[pick_index] != '0)
+      pick_valid |-> pick_index < 6'd40 && pending_count[pick_index] != '0)
   else $error("brn_hist: pending pick on an empty count");
 
   // ---- Halves ------------------------------------------------------------------

@@ -25,14 +25,14 @@ module brn_tlm_checker #(
     input logic               cfg_wr_valid,
     input logic               cfg_wr_ready,
     input logic [        3:0] cfg_wr_table,
-    input logic [        2:0] state,
+    input logic [        3:0] state,
     input logic [        6:0] index,
     input logic               recover,
     input logic               own_pending
 );
 
-  localparam logic [2:0] ST_IDLE = 3'd0;
-  localparam logic [2:0] ST_COUNTERS = 3'd3;
+  localparam logic [3:0] ST_IDLE = 4'd0;
+  localparam logic [3:0] ST_COUNTERS = 4'd3;
 
   // ---- Stream --------------------------------------------------------------
 
@@ -75,7 +75,7 @@ module brn_tlm_checker #(
   packet_format_one :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axis_tvalid && word_count == 16'd0 |->
-      m_axis_tdata[23:16] == 8'd1 && (m_axis_tdata[31:24] == 8'd1 || m_axis_tdata[31:24] == 8'd4) &&
+      m_axis_tdata[23:16] == 8'd1 && m_axis_tdata[31:24] >= 8'd1 && m_axis_tdata[31:24] <= 8'd4 &&
       !m_axis_tlast)
   else $error("brn_tlm: bad packet type or format in word 0");
 

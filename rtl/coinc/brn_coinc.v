@@ -36,6 +36,8 @@ module brn_coinc #(
     output wire                                     created_parity,
     output wire                                     created_deadtime,
     output wire [                              1:0] holds_parity,
+    input  wire                                     hk_snapshot_pulse,
+    output wire [                              4:0] slot_high_water,
     output wire                                     m_log_valid,
     input  wire                                     m_log_ready,
     output wire [             `BRN_LOG_W_ENTRY-1:0] m_log_data,
@@ -449,5 +451,25 @@ module brn_coinc #(
   assign m_log_valid    = log_valid_reg;
   assign m_log_data     = log_data_reg;
   assign log_drop_pulse = log_drop_reg;
+
+
+  // ---- Slot high-water mark -----------------------------------------------------------
+
+  reg     [4:0] slots_busy;
+  reg     [4:0] slot_high_reg;
+  integer       busy_index;
+
+  always @* begin
+    slots_busy = 5'd0;
+    for (busy_index = 0; busy_index < NUM_SLOTS; busy_index = busy_index + 1)
+    slots_busy = slots_busy + {4'd0, slot_live[busy_index]};
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) slot_high_reg <= 5'd0;
+    else if (hk_snapshot_pulse || slots_busy > slot_high_reg) slot_high_reg <= slots_busy;
+  end
+
+  assign slot_high_water = slot_high_reg;
 
 endmodule

@@ -291,6 +291,17 @@ module brn_feat (
   assign pipe_busy = read_pending || mul_valid_reg || product_valid_reg || scaled_valid_reg;
   assign handoff   = (loop_state_reg == LOOP_DRAIN) && !pipe_busy && thermo_ready;
 
+  // Heights of the channels that left the hit mask read 0 in the raw record
+  wire [CHANNELS*HEIGHT_W-1:0] member_heights;
+
+  genvar member;
+  generate
+    for (member = 0; member < CHANNELS; member = member + 1) begin : g_member
+      assign member_heights[member*HEIGHT_W+:HEIGHT_W] = hit_reg[member] ?
+          heights_reg[member*HEIGHT_W+:HEIGHT_W] : {HEIGHT_W{1'b0}};
+    end
+  endgenerate
+
   brn_feat_thermo u_thermo (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -307,6 +318,7 @@ module brn_feat (
       .s_energy3 (energy3_reg),
       .s_hit     (hit_reg),
       .s_pattern (pattern_reg),
+      .s_heights (member_heights),
       .s_tag     (tag_reg),
       .s_gain_ue (gain_ue_reg),
       .m_valid   (m_feat_valid),

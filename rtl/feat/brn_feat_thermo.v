@@ -5,28 +5,29 @@
 `include "brn_defs.vh"
 
 module brn_feat_thermo (
-    input  wire                         clk,
-    input  wire                         rst_n,
-    output wire                         init_done,
-    input  wire                         wr_valid,
-    input  wire                         wr_bank,
-    input  wire [                6-1:0] wr_addr,
-    input  wire [               18-1:0] wr_data,
-    input  wire                         s_valid,
-    output wire                         s_ready,
-    input  wire [               19-1:0] s_energy0,
-    input  wire [               19-1:0] s_energy1,
-    input  wire [               16-1:0] s_energy2,
-    input  wire [               16-1:0] s_energy3,
-    input  wire [`BRN_NUM_CHANNELS-1:0] s_hit,
-    input  wire [   `BRN_PATTERN_W-1:0] s_pattern,
-    input  wire [       `BRN_TAG_W-1:0] s_tag,
-    input  wire                         s_gain_ue,
-    output wire                         m_valid,
-    input  wire                         m_ready,
-    output wire [ `BRN_FEAT_LINK_W-1:0] m_data,
-    output wire [                2-1:0] m_table_ue,
-    output wire                         busy
+    input  wire                                       clk,
+    input  wire                                       rst_n,
+    output wire                                       init_done,
+    input  wire                                       wr_valid,
+    input  wire                                       wr_bank,
+    input  wire [                              6-1:0] wr_addr,
+    input  wire [                             18-1:0] wr_data,
+    input  wire                                       s_valid,
+    output wire                                       s_ready,
+    input  wire [                             19-1:0] s_energy0,
+    input  wire [                             19-1:0] s_energy1,
+    input  wire [                             16-1:0] s_energy2,
+    input  wire [                             16-1:0] s_energy3,
+    input  wire [              `BRN_NUM_CHANNELS-1:0] s_hit,
+    input  wire [                 `BRN_PATTERN_W-1:0] s_pattern,
+    input  wire [`BRN_NUM_CHANNELS*`BRN_HEIGHT_W-1:0] s_heights,
+    input  wire [                     `BRN_TAG_W-1:0] s_tag,
+    input  wire                                       s_gain_ue,
+    output wire                                       m_valid,
+    input  wire                                       m_ready,
+    output wire [               `BRN_FEAT_LINK_W-1:0] m_data,
+    output wire [                              2-1:0] m_table_ue,
+    output wire                                       busy
 );
 
   // ---- Sizes -----------------------------------------------------------------
@@ -139,19 +140,20 @@ module brn_feat_thermo (
 
   // ---- Energies ------------------------------------------------------------------
 
-  reg [         ENERGY_W-1:0] energy0_reg;
-  reg [         ENERGY_W-1:0] energy1_reg;
-  reg [                 15:0] energy2_reg;
-  reg [                 15:0] energy3_reg;
-  reg [           ENERGY_W:0] front_sum_reg;
-  reg [                 16:0] back_sum_reg;
-  reg [         ENERGY_W-1:0] energy4_reg;
-  reg [         ENERGY_W-1:0] energy5_reg;
-  reg [   ENERGIES*LOG_W-1:0] log_reg;
-  reg [`BRN_NUM_CHANNELS-1:0] hit_reg;
-  reg [   `BRN_PATTERN_W-1:0] pattern_reg;
-  reg [            TAG_W-1:0] tag_reg;
-  reg                         gain_ue_reg;
+  reg [                       ENERGY_W-1:0] energy0_reg;
+  reg [                       ENERGY_W-1:0] energy1_reg;
+  reg [                               15:0] energy2_reg;
+  reg [                               15:0] energy3_reg;
+  reg [                         ENERGY_W:0] front_sum_reg;
+  reg [                               16:0] back_sum_reg;
+  reg [                       ENERGY_W-1:0] energy4_reg;
+  reg [                       ENERGY_W-1:0] energy5_reg;
+  reg [                 ENERGIES*LOG_W-1:0] log_reg;
+  reg [              `BRN_NUM_CHANNELS-1:0] hit_reg;
+  reg [                 `BRN_PATTERN_W-1:0] pattern_reg;
+  reg [`BRN_NUM_CHANNELS*`BRN_HEIGHT_W-1:0] heights_reg;
+  reg [                          TAG_W-1:0] tag_reg;
+  reg                                       gain_ue_reg;
 
   // Event registers
   always @(posedge clk) begin
@@ -162,6 +164,7 @@ module brn_feat_thermo (
       energy3_reg <= s_energy3;
       hit_reg     <= s_hit;
       pattern_reg <= s_pattern;
+      heights_reg <= s_heights;
       tag_reg     <= s_tag;
       gain_ue_reg <= s_gain_ue;
     end
@@ -266,10 +269,10 @@ module brn_feat_thermo (
   // ---- Output ---------------------------------------------------------------------------
 
   // Record
-  wire [       FEATURE_W-1:0] features = {hit_reg[15:14], hit_reg[11:0], thermo_reg};
-  wire [           RAW_W-1:0] raw = {log_reg, pattern_reg, hit_reg, tag_reg[`BRN_TAG_TIME]};
-  reg  [`BRN_FEAT_LINK_W-1:0] out_data_reg;
-  reg  [               2-1:0] out_ue_reg;
+  wire [FEATURE_W-1:0] features = {hit_reg[15:14], hit_reg[11:0], thermo_reg};
+  wire [RAW_W-1:0] raw = {heights_reg, log_reg, pattern_reg, hit_reg, tag_reg[`BRN_TAG_TIME]};
+  reg [`BRN_FEAT_LINK_W-1:0] out_data_reg;
+  reg [2-1:0] out_ue_reg;
 
   always @(posedge clk) begin
     if (!rst_n) out_valid_reg <= 1'b0;

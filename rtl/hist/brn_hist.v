@@ -18,6 +18,10 @@ module brn_hist (
     input  wire                         created_parity,
     input  wire                         created_deadtime,
     input  wire [                  1:0] holds_parity,
+    input  wire                         raw_cnt_valid,
+    input  wire                         raw_cnt_parity,
+    input  wire                         raw_cnt_sent,
+    input  wire [                  1:0] raw_holds_parity,
     input  wire                         s_coinc_fate_valid,
     output wire                         s_coinc_fate_ready,
     input  wire [      `BRN_FATE_W-1:0] s_coinc_fate_data,
@@ -115,6 +119,10 @@ module brn_hist (
       .created_parity  (created_parity),
       .created_deadtime(created_deadtime),
       .created_accept  (accepting[created_parity]),
+      .raw_cnt_valid   (raw_cnt_valid),
+      .raw_cnt_parity  (raw_cnt_parity),
+      .raw_cnt_sent    (raw_cnt_sent),
+      .raw_cnt_accept  (accepting[raw_cnt_parity]),
       .take            (grant[REQ_PENDING]),
       .pick_valid      (pick_valid),
       .pick_parity     (pick_parity),
@@ -152,7 +160,8 @@ module brn_hist (
           (s_coinc_fate_valid && (s_coinc_fate_data[`BRN_FATE_W-1] == parity)) ||
           (s_bnn_fate_valid && (s_bnn_fate_data[`BRN_FATE_W-1] == parity)) ||
           (coinc_hold_valid_reg && (coinc_parity == parity)) ||
-          (bnn_hold_valid_reg && (bnn_parity == parity));
+          (bnn_hold_valid_reg && (bnn_parity == parity)) ||
+          (raw_cnt_valid && (raw_cnt_parity == parity));
     end
   endgenerate
 
@@ -162,7 +171,7 @@ module brn_hist (
       .init_done         (pipe_init_done),
       .boundary_pulse    (boundary_pulse),
       .cur_parity        (cur_parity),
-      .holds_parity      (holds_parity),
+      .holds_parity      (holds_parity | raw_holds_parity),
       .classifier_paused (classifier_paused),
       .arrive_parity     (arrive_parity),
       .pending_parity    (pending_parity),

@@ -17,6 +17,10 @@ module brn_hist_pending #(
     input  wire                          created_parity,
     input  wire                          created_deadtime,
     input  wire                          created_accept,
+    input  wire                          raw_cnt_valid,
+    input  wire                          raw_cnt_parity,
+    input  wire                          raw_cnt_sent,
+    input  wire                          raw_cnt_accept,
     input  wire                          take,
     output wire                          pick_valid,
     output wire                          pick_parity,
@@ -27,14 +31,19 @@ module brn_hist_pending #(
 );
 
   // Entry f holds parity f[0] and kind f[5:1]: 0 to 15 singles of that
-  // channel, 16 triggers created, 17 overflow-tracker dead time.
-  localparam KINDS = 18;
+  // channel, 16 triggers created, 17 overflow-tracker dead time, 18 raw events
+  // sent, 19 raw events dropped.
+  localparam KINDS = 20;
   localparam ENTRIES = 2 * KINDS;
   localparam INDEX_W = 6;
   localparam integer KIND_TRIGGER = 16;
   localparam integer KIND_DEADTIME = 17;
+  localparam integer KIND_RAW_SENT = 18;
+  localparam integer KIND_RAW_DROPPED = 19;
   localparam [4:0] KIND_DEADTIME_CODE = KIND_DEADTIME[4:0];
   localparam [4:0] KIND_TRIGGER_CODE = KIND_TRIGGER[4:0];
+  localparam [4:0] KIND_RAW_SENT_CODE = KIND_RAW_SENT[4:0];
+  localparam [4:0] KIND_RAW_DROPPED_CODE = KIND_RAW_DROPPED[4:0];
 
   reg  [PENDING_W-1:0] count_reg       [0:ENTRIES-1];
   reg  [  INDEX_W-1:0] pick_index_reg;
@@ -61,9 +70,12 @@ module brn_hist_pending #(
             (trig_slot == SLOT[`BRN_LANE_W-1:0]);
       end else if (KIND == KIND_TRIGGER) begin : g_trigger
         assign arrive[entry] = created_valid && created_accept && (created_parity == PARITY[0]);
-      end else begin : g_deadtime
+      end else if (KIND == KIND_DEADTIME) begin : g_deadtime
         assign arrive[entry] = created_valid && created_accept && created_deadtime &&
             (created_parity == PARITY[0]);
+      end else begin : g_raw
+        assign arrive[entry] = raw_cnt_valid && raw_cnt_accept && (raw_cnt_parity == PARITY[0]) &&
+            (raw_cnt_sent == (KIND == KIND_RAW_SENT));
       end
 
       wire taken = take && (pick_index_reg == entry);
@@ -149,6 +161,8 @@ module brn_hist_pending #(
   always @* begin
     if (pick_kind == KIND_TRIGGER_CODE) pick_counter = `BRN_CNT_TRIGGER;
     else if (pick_kind == KIND_DEADTIME_CODE) pick_counter = `BRN_CNT_DEADTIME;
+    else if (pick_kind == KIND_RAW_SENT_CODE) pick_counter = `BRN_CNT_RAW_SENT;
+    else if (pick_kind == KIND_RAW_DROPPED_CODE) pick_counter = `BRN_CNT_RAW_DROPPED;
     else pick_counter = `BRN_CNT_SINGLES0 + {2'b00, pick_kind[3:0]};
   end
 

@@ -44,7 +44,7 @@
 `define BRN_NUM_ENERGIES         6
 `define BRN_THERMO_LEVELS        19
 `define BRN_FEATURE_W            128
-`define BRN_RAW_W                (32 + `BRN_NUM_CHANNELS + `BRN_PATTERN_W + `BRN_NUM_ENERGIES * `BRN_LOG_W)
+`define BRN_RAW_W                (32 + `BRN_NUM_CHANNELS + `BRN_PATTERN_W + `BRN_NUM_ENERGIES * `BRN_LOG_W + `BRN_NUM_CHANNELS * `BRN_HEIGHT_W)
 `define BRN_FEAT_LINK_W          (`BRN_RAW_W + `BRN_FEATURE_W + `BRN_TAG_W)
 `define BRN_CLS_LINK_W           (`BRN_RAW_W + 2 * `BRN_SCORE_W + `BRN_CLASS_W + 1 + `BRN_TAG_W)
 `define BRN_PERIOD_RECORD_W      224
@@ -177,6 +177,44 @@
 `define BRN_PKT_FORMAT           8'd1
 `define BRN_HIST_PAYLOAD_WORDS   16'd74
 `define BRN_HIST_HEADER_WORDS    10
+
+`define BRN_RAW_PAYLOAD_WORDS    16'd19
+`define BRN_HK_PAYLOAD_WORDS     16'd39
+`define BRN_HK_DATA_W            (32 * 39)
+`define BRN_RAW_TOKEN            34'd64000000
+`define BRN_RAW_RATE_RESET       10
+`define BRN_RAW_BURST_RESET      16
+`define BRN_RAW_BUFFER_DEPTH     2
+`define BRN_RAW_DEPTH_W          2
+`define BRN_RAW_HEIGHT_LSB       108
+`define BRN_RAW_ENTRY_W          (`BRN_RAW_W + 2 * `BRN_SCORE_W + `BRN_CLASS_W + 3 + 18 + `BRN_MTIME_W)
+`define BRN_BANK_RECORD_W        20
+
+// ---- Memory kinds and scrub clients -----------------------------------------
+// Guarded, because the scrub unit defines the same names.
+`ifndef BRN_NUM_MEM_KINDS
+`define BRN_NUM_MEM_KINDS        10
+`define BRN_MEM_INGRESS          0
+`define BRN_MEM_SHAPER           1
+`define BRN_MEM_COINC            2
+`define BRN_MEM_FEAT             3
+`define BRN_MEM_CLASSIFIER       4
+`define BRN_MEM_NETWORK          5
+`define BRN_MEM_QUEUE            6
+`define BRN_MEM_COUNTERS         7
+`define BRN_MEM_PRESCALE         8
+`define BRN_MEM_CFG              9
+`define BRN_SCRUB_ADDR_W         12
+`define BRN_ERR_COUNT_W          3
+`endif
+
+// The scrub unit sets the range and reset value of SCRUB_PERIOD; until its
+// definitions are present the register takes any 16-bit value.
+`ifndef BRN_SCRUB_PERIOD_RESET
+`define BRN_SCRUB_PERIOD_RESET   1
+`define BRN_SCRUB_PERIOD_MIN     32'd1
+`define BRN_SCRUB_PERIOD_MAX     32'd65535
+`endif
 
 // ---- Clock-gated units ----------------------------------------------------
 `define BRN_NUM_GATES            5

@@ -42,7 +42,10 @@ module brn_sel (
     output wire                                        m_log_valid,
     input  wire                                        m_log_ready,
     output wire [                `BRN_LOG_W_ENTRY-1:0] m_log_data,
-    output wire                                        log_drop_pulse
+    output wire                                        log_drop_pulse,
+    output wire [     `BRN_NUM_RAILS*`BRN_SENSE_W-1:0] rail_current,
+    output wire [     `BRN_NUM_RAILS*`BRN_SENSE_W-1:0] rail_baseline,
+    output wire [                `BRN_NUM_RAILS*8-1:0] rail_trips
 );
 
   localparam NUM_RAILS = `BRN_NUM_RAILS;
@@ -137,8 +140,35 @@ module brn_sel (
           .perm_off_pulse    (perm_off_pulse[rail]),
           .repower_pulse     (repower_pulse[rail]),
           .cleared_pulse     (cleared_pulse[rail]),
-          .recover_pulse     (recover_pulse[rail])
+          .recover_pulse     (recover_pulse[rail]),
+          .baseline          (rail_baseline[SENSE_W*rail+:SENSE_W])
       );
+
+      // Housekeeping: last sample and trips since reset
+      reg [SENSE_W-1:0] current_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) current_reg <= {SENSE_W{1'b0}};
+        else if (sample_valid_q && (sample_rail_q == rail)) current_reg <= sample_data_q;
+      end
+
+      assign rail_current[SENSE_W*rail+:SENSE_W] = current_reg;
+
+      wire [7:0] trips_q;
+
+      brn_tmr_reg #(
+          .WIDTH      (8),
+          .RESET_VALUE(8'd0)
+      ) u_trips (
+          .clk     (clk),
+          .rst_n   (rst_n),
+          .we      (trip_pulse[rail] && trips_q != 8'hFF),
+          .wdata   (trips_q + 8'd1),
+          .q       (trips_q),
+          .mismatch()
+      );
+
+      assign rail_trips[8*rail+:8] = trips_q;
 
       assign dead[rail] = state == ST_DEAD;
       assign rail_status[4*rail+:4] = {1'b0, state};

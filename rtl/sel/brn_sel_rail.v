@@ -34,7 +34,8 @@ module brn_sel_rail #(
     output reg                     perm_off_pulse,
     output reg                     repower_pulse,
     output reg                     cleared_pulse,
-    output reg                     recover_pulse
+    output reg                     recover_pulse,
+    output wire [`BRN_SENSE_W-1:0] baseline
 );
 
   localparam SENSE_W = `BRN_SENSE_W;
@@ -164,7 +165,7 @@ module brn_sel_rail #(
 
   // ---- Limits ----------------------------------------------------------------
 
-  wire [SENSE_W-1:0] baseline = baseline_acc_q[ACC_W-1:8];
+  assign baseline = baseline_acc_q[ACC_W-1:8];
   wire supervising = (state_q == ST_SETTLE) || (state_q == ST_ACQUIRE) || (state_q == ST_ON);
   wire masked_mode = (state_q == ST_SETTLE) || (state_q == ST_ACQUIRE) ||
       ((state_q == ST_ON) && masked_q);

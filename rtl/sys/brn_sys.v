@@ -5,97 +5,134 @@
 `include "brn_defs.vh"
 
 module brn_sys (
-    input  wire                            clk,
-    input  wire                            rst_n,
-    input  wire                            pps,
-    input  wire                            init_done,
-    output wire                            irq,
+    input  wire                             clk,
+    input  wire                             rst_n,
+    input  wire                             pps,
+    input  wire                             init_done,
+    output wire                             irq,
     // AXI4-Lite slave
-    input  wire                            s_axil_awvalid,
-    output wire                            s_axil_awready,
-    input  wire [                    11:0] s_axil_awaddr,
-    input  wire                            s_axil_wvalid,
-    output wire                            s_axil_wready,
-    input  wire [                    31:0] s_axil_wdata,
-    input  wire [                     3:0] s_axil_wstrb,
-    output wire                            s_axil_bvalid,
-    input  wire                            s_axil_bready,
-    output wire [                     1:0] s_axil_bresp,
-    input  wire                            s_axil_arvalid,
-    output wire                            s_axil_arready,
-    input  wire [                    11:0] s_axil_araddr,
-    output wire                            s_axil_rvalid,
-    input  wire                            s_axil_rready,
-    output wire [                    31:0] s_axil_rdata,
-    output wire [                     1:0] s_axil_rresp,
+    input  wire                             s_axil_awvalid,
+    output wire                             s_axil_awready,
+    input  wire [                     11:0] s_axil_awaddr,
+    input  wire                             s_axil_wvalid,
+    output wire                             s_axil_wready,
+    input  wire [                     31:0] s_axil_wdata,
+    input  wire [                      3:0] s_axil_wstrb,
+    output wire                             s_axil_bvalid,
+    input  wire                             s_axil_bready,
+    output wire [                      1:0] s_axil_bresp,
+    input  wire                             s_axil_arvalid,
+    output wire                             s_axil_arready,
+    input  wire [                     11:0] s_axil_araddr,
+    output wire                             s_axil_rvalid,
+    input  wire                             s_axil_rready,
+    output wire [                     31:0] s_axil_rdata,
+    output wire [                      1:0] s_axil_rresp,
     // System bus
-    output wire [         `BRN_TICK_W-1:0] local_tick,
-    output wire [        `BRN_MTIME_W-1:0] mission_time,
-    output wire                            second_tick,
-    output wire                            cur_parity,
-    output wire                            cur_bank,
-    output wire                            processing_en,
-    output wire                            boundary_pulse,
-    output wire [                     1:0] bank_usable,
-    output wire [   `BRN_NUM_CHANNELS-1:0] chan_active,
-    output wire                            log_en,
+    output wire [          `BRN_TICK_W-1:0] local_tick,
+    output wire [         `BRN_MTIME_W-1:0] mission_time,
+    output wire                             second_tick,
+    output wire                             cur_parity,
+    output wire                             cur_bank,
+    output wire                             processing_en,
+    output wire                             boundary_pulse,
+    output wire [                      1:0] bank_usable,
+    output wire [    `BRN_NUM_CHANNELS-1:0] chan_active,
+    output wire                             log_en,
     // Configuration engine
-    input  wire                            rec_wr_valid,
-    input  wire                            rec_wr_bank,
-    input  wire [       `BRN_SOURCE_W-1:0] rec_wr_source,
-    input  wire [      `BRN_VERSION_W-1:0] rec_wr_version,
-    input  wire                            rec_wr_intact,
-    input  wire                            rec_wr_bad,
-    input  wire                            activate_valid,
-    output wire                            activate_ready,
-    input  wire                            activate_bank,
-    input  wire                            activate_safe,
-    input  wire                            swap_set_valid,
-    input  wire                            swap_clear_valid,
-    output wire                            reboot_req,
-    input  wire                            cfg_busy,
-    input  wire [                     9:0] boot_status,
-    input  wire                            boot_done_pulse,
-    output wire [                     3:0] spi_div,
-    output wire [                    15:0] flash_timeout,
+    input  wire                             rec_wr_valid,
+    input  wire                             rec_wr_bank,
+    input  wire [        `BRN_SOURCE_W-1:0] rec_wr_source,
+    input  wire [       `BRN_VERSION_W-1:0] rec_wr_version,
+    input  wire                             rec_wr_intact,
+    input  wire                             rec_wr_bad,
+    input  wire                             activate_valid,
+    output wire                             activate_ready,
+    input  wire                             activate_bank,
+    input  wire                             activate_safe,
+    input  wire                             swap_set_valid,
+    input  wire                             swap_clear_valid,
+    output wire                             reboot_req,
+    input  wire                             cfg_busy,
+    input  wire [                      9:0] boot_status,
+    input  wire                             boot_done_pulse,
+    output wire [                      3:0] spi_div,
+    output wire [                     15:0] flash_timeout,
     // Histogram, classifier and telemetry
-    input  wire [                     1:0] half_free,
-    input  wire                            classifier_paused,
-    input  wire                            weight_ue_pulse,
-    input  wire                            hist_sent_pulse,
-    input  wire                            hdr_parity,
-    output wire [`BRN_PERIOD_RECORD_W-1:0] hdr_record,
-    output wire [   `BRN_NUM_CHANNELS-1:0] hdr_chan_mask,
-    input  wire [                    31:0] scrub_status,
+    input  wire [                      1:0] half_free,
+    input  wire                             classifier_paused,
+    input  wire                             weight_ue_pulse,
+    input  wire                             hist_sent_pulse,
+    input  wire                             hdr_parity,
+    output wire [ `BRN_PERIOD_RECORD_W-1:0] hdr_record,
+    output wire [    `BRN_NUM_CHANNELS-1:0] hdr_chan_mask,
+    input  wire [                     31:0] scrub_status,
+    // Scrub registers
+    input  wire [32*`BRN_NUM_MEM_KINDS-1:0] mem_err_counts,
+    input  wire [                     31:0] scrub_pass_ticks,
+    input  wire [                     31:0] scrub_passes,
+    input  wire                             scrub_slow_pulse,
+    output wire [                     15:0] scrub_period,
+    // Upload commands and page buffer
+    output wire                             upl_cmd_valid,
+    output wire [                      7:0] upl_cmd_op,
+    output wire [                     15:0] upl_cmd_value,
+    input  wire                             upl_cmd_accept,
+    output wire                             pb_req_valid,
+    input  wire                             pb_req_ready,
+    output wire                             pb_req_we,
+    output wire [                      5:0] pb_req_addr,
+    output wire [                     31:0] pb_req_wdata,
+    input  wire                             pb_rsp_valid,
+    input  wire [                     31:0] pb_rsp_data,
+    input  wire [                     31:0] upload_status,
+    input  wire [                     31:0] flash_crc,
+    input  wire                             upload_busy,
+    input  wire                             upload_done_pulse,
+    // Telemetry
+    output wire                             raw_en,
+    output wire [                     15:0] raw_rate,
+    output wire [                      7:0] raw_burst,
+    output wire [ 2*`BRN_BANK_RECORD_W-1:0] bank_records,
+    input  wire                             raw_cnt_valid,
+    input  wire                             raw_cnt_sent,
+    output wire                             hk_due,
+    input  wire                             hk_skip_pulse,
+    output wire [       `BRN_HK_DATA_W-1:0] hk_data,
+    input  wire [                      4:0] queue_high_water,
+    input  wire [                      4:0] slot_high_water,
+    input  wire [                     47:0] rail_current,
+    input  wire [                     47:0] rail_baseline,
+    input  wire [                     31:0] rail_trips,
     // Latch-up supervisor
-    output wire [      `BRN_NUM_RAILS-1:0] rail_en_req,
-    output wire [   `BRN_NUM_CHANNELS-1:0] chan_en_req,
-    output wire [                    47:0] rail_delta,
-    output wire [                    47:0] rail_on_step,
-    output wire [                    63:0] rail_chmask,
-    output wire [                   191:0] chan_step,
-    output wire [                    11:0] rail_tol,
-    output wire [                     6:0] rail_holdoff_ms,
-    output wire [                    11:0] rail_settle,
-    output wire [                    11:0] rail_mask_time,
-    output wire [                     7:0] rail_window,
-    output wire [                     3:0] rail_base_shift,
-    output wire                            cmd_clear_valid,
-    output wire                            cmd_notice_valid,
-    output wire [         `BRN_RAIL_W-1:0] cmd_rail,
-    output wire [        `BRN_SENSE_W-1:0] cmd_value,
-    input  wire [   `BRN_NUM_CHANNELS-1:0] latchup_mask,
-    input  wire [                    31:0] rail_status,
-    input  wire                            rail_dead_pulse,
+    output wire [       `BRN_NUM_RAILS-1:0] rail_en_req,
+    output wire [    `BRN_NUM_CHANNELS-1:0] chan_en_req,
+    output wire [                     47:0] rail_delta,
+    output wire [                     47:0] rail_on_step,
+    output wire [                     63:0] rail_chmask,
+    output wire [                    191:0] chan_step,
+    output wire [                     11:0] rail_tol,
+    output wire [                      6:0] rail_holdoff_ms,
+    output wire [                     11:0] rail_settle,
+    output wire [                     11:0] rail_mask_time,
+    output wire [                      7:0] rail_window,
+    output wire [                      3:0] rail_base_shift,
+    output wire                             cmd_clear_valid,
+    output wire                             cmd_notice_valid,
+    output wire [          `BRN_RAIL_W-1:0] cmd_rail,
+    output wire [         `BRN_SENSE_W-1:0] cmd_value,
+    input  wire [    `BRN_NUM_CHANNELS-1:0] latchup_mask,
+    input  wire [                     31:0] rail_status,
+    input  wire                             rail_dead_pulse,
     // Event log
-    output wire                            m_log_valid,
-    input  wire                            m_log_ready,
-    output wire [                    31:0] m_log_data,
-    input  wire [`BRN_NUM_LOG_SOURCES-1:0] log_drop_pulse,
+    output wire                             m_log_valid,
+    input  wire                             m_log_ready,
+    output wire [                     31:0] m_log_data,
+    input  wire [ `BRN_NUM_LOG_SOURCES-1:0] log_drop_pulse,
     // Power
-    input  wire [      `BRN_NUM_GATES-1:0] gate_request,
-    output wire [      `BRN_NUM_GATES-1:0] gclk,
-    input  wire [    `BRN_NUM_SELECTS-1:0] sram_select
+    input  wire [       `BRN_NUM_GATES-1:0] gate_request,
+    output wire [       `BRN_NUM_GATES-1:0] gclk,
+    input  wire [     `BRN_NUM_SELECTS-1:0] sram_select
 );
 
   localparam INDEX_W = 10;
@@ -109,6 +146,8 @@ module brn_sys (
   localparam IRQ_PPS_JUMP = 5;
   localparam IRQ_WEIGHT_UE = 6;
   localparam IRQ_HIST_READY = 7;
+  localparam IRQ_SCRUB_SLOW = 8;
+  localparam IRQ_UPLOAD_DONE = 9;
 
   localparam [7:0] UNIT_CODE = `BRN_LOG_SRC_SYS;
 
@@ -124,6 +163,8 @@ module brn_sys (
   wire [INDEX_W-1:0] rd_index;
   wire [       31:0] rd_data;
   wire               rd_error;
+  wire               wr_hold;
+  wire               rd_hold;
   wire [        1:0] fsm_recover;
 
   brn_sys_axil #(
@@ -156,10 +197,12 @@ module brn_sys (
       .wr_data       (wr_data),
       .wr_strb       (wr_strb),
       .wr_error      (wr_error),
+      .wr_hold       (wr_hold),
       .rd_valid      (rd_valid),
       .rd_index      (rd_index),
       .rd_data       (rd_data),
       .rd_error      (rd_error),
+      .rd_hold       (rd_hold),
       .fsm_recover   (fsm_recover)
   );
 
@@ -181,6 +224,11 @@ module brn_sys (
   wire    [   `BRN_LOG_ARG_W-1:0] pps_jump_count;
   wire    [                 16:0] pps_status;
   wire                            wdog_expire;
+  wire    [   `BRN_SECONDS_W-1:0] wdog_count;
+  wire    [                 31:0] log_dropped;
+  wire    [                 31:0] raw_sent_total;
+  wire    [                 31:0] raw_dropped_total;
+  wire    [                 31:0] hk_skipped;
 
   wire    [`BRN_PERIOD_NUM_W-1:0] period_num;
   wire                            swap_pending;
@@ -209,16 +257,18 @@ module brn_sys (
     end
   end
 
-  wire [7:0] irq_set;
+  wire [9:0] irq_set;
 
-  assign irq_set[IRQ_WATCHDOG]   = wdog_expire;
-  assign irq_set[IRQ_BOOT_DONE]  = boot_done_pulse;
-  assign irq_set[IRQ_SAFE_MODE]  = safe_entered;
-  assign irq_set[IRQ_RAIL_OFF]   = rail_dead_pulse;
-  assign irq_set[IRQ_LOG_DROP]   = drop_count != 4'd0;
-  assign irq_set[IRQ_PPS_JUMP]   = pps_jump;
-  assign irq_set[IRQ_WEIGHT_UE]  = weight_ue_pulse;
+  assign irq_set[IRQ_WATCHDOG] = wdog_expire;
+  assign irq_set[IRQ_BOOT_DONE] = boot_done_pulse;
+  assign irq_set[IRQ_SAFE_MODE] = safe_entered;
+  assign irq_set[IRQ_RAIL_OFF] = rail_dead_pulse;
+  assign irq_set[IRQ_LOG_DROP] = drop_count != 4'd0;
+  assign irq_set[IRQ_PPS_JUMP] = pps_jump;
+  assign irq_set[IRQ_WEIGHT_UE] = weight_ue_pulse;
   assign irq_set[IRQ_HIST_READY] = hist_sent_pulse;
+  assign irq_set[IRQ_SCRUB_SLOW] = scrub_slow_pulse;
+  assign irq_set[IRQ_UPLOAD_DONE] = upload_done_pulse;
 
   brn_sys_regs #(
       .INDEX_W(INDEX_W)
@@ -234,6 +284,8 @@ module brn_sys (
       .rd_index         (rd_index),
       .rd_data          (rd_data),
       .rd_error         (rd_error),
+      .wr_hold          (wr_hold),
+      .rd_hold          (rd_hold),
       .init_seen        (init_seen),
       .processing_en    (processing_en),
       .cfg_busy         (cfg_busy),
@@ -255,12 +307,33 @@ module brn_sys (
       .act_ticks        (act_ticks),
       .act_counts       (act_counts),
       .scrub_status     (scrub_status),
+      .mem_err_counts   (mem_err_counts),
+      .scrub_pass_ticks (scrub_pass_ticks),
+      .scrub_passes     (scrub_passes),
+      .upload_status    (upload_status),
+      .flash_crc        (flash_crc),
+      .upload_busy      (upload_busy),
+      .queue_high_water (queue_high_water),
+      .slot_high_water  (slot_high_water),
       .time_loaded      (time_loaded),
       .wdog_expire      (wdog_expire),
       .irq_set          (irq_set),
       .drop_count       (drop_count),
+      .raw_cnt_valid    (raw_cnt_valid),
+      .raw_cnt_sent     (raw_cnt_sent),
+      .hk_skip_pulse    (hk_skip_pulse),
+      .second_tick      (second_tick),
       .wdog_en          (wdog_en),
       .log_en           (log_en),
+      .raw_en           (raw_en),
+      .raw_rate         (raw_rate),
+      .raw_burst        (raw_burst),
+      .scrub_period     (scrub_period),
+      .hk_due           (hk_due),
+      .log_dropped      (log_dropped),
+      .raw_sent_total   (raw_sent_total),
+      .raw_dropped_total(raw_dropped_total),
+      .hk_skipped       (hk_skipped),
       .spi_div          (spi_div),
       .flash_timeout    (flash_timeout),
       .period_len       (period_len),
@@ -289,7 +362,18 @@ module brn_sys (
       .cmd_notice_valid (cmd_notice_valid),
       .cmd_rail         (cmd_rail),
       .cmd_value        (cmd_value),
-      .irq              (irq)
+      .irq              (irq),
+      .upl_cmd_valid    (upl_cmd_valid),
+      .upl_cmd_op       (upl_cmd_op),
+      .upl_cmd_value    (upl_cmd_value),
+      .upl_cmd_accept   (upl_cmd_accept),
+      .pb_req_valid     (pb_req_valid),
+      .pb_req_ready     (pb_req_ready),
+      .pb_req_we        (pb_req_we),
+      .pb_req_addr      (pb_req_addr),
+      .pb_req_wdata     (pb_req_wdata),
+      .pb_rsp_valid     (pb_rsp_valid),
+      .pb_rsp_data      (pb_rsp_data)
   );
 
   assign chan_active = chan_en_req & ~latchup_mask;
@@ -315,7 +399,8 @@ module brn_sys (
       .pps_jump      (pps_jump),
       .pps_jump_count(pps_jump_count),
       .pps_status    (pps_status),
-      .wdog_expire   (wdog_expire)
+      .wdog_expire   (wdog_expire),
+      .wdog_count    (wdog_count)
   );
 
   // ---- Periods ----------------------------------------------------------------------
@@ -384,6 +469,56 @@ module brn_sys (
       .m_log_data     (m_log_data),
       .drop_count     (sys_drop_count)
   );
+
+  // ---- Housekeeping data ------------------------------------------------------------
+
+  wire [31:0] boot_word = {22'd0, boot_status & 10'h377};
+  wire [31:0] bank0_word = {bank0_record[19:4], 12'd0, bank0_record[3:0]};
+  wire [31:0] bank1_word = {bank1_record[19:4], 12'd0, bank1_record[3:0]};
+  wire [31:0] high_water_word = {19'd0, slot_high_water, 3'd0, queue_high_water};
+
+  assign bank_records = {bank1_record, bank0_record};
+
+  assign hk_data = {
+    hk_skipped,
+    raw_dropped_total,
+    raw_sent_total,
+    log_dropped,
+    high_water_word,
+    act_counts,
+    act_ticks,
+    scrub_passes,
+    mem_err_counts,
+    scrub_status,
+    rail_trips,
+    4'd0,
+    rail_baseline[47:36],
+    4'd0,
+    rail_baseline[35:24],
+    4'd0,
+    rail_baseline[23:12],
+    4'd0,
+    rail_baseline[11:0],
+    4'd0,
+    rail_current[47:36],
+    4'd0,
+    rail_current[35:24],
+    4'd0,
+    rail_current[23:12],
+    4'd0,
+    rail_current[11:0],
+    16'd0,
+    latchup_mask,
+    rail_status,
+    24'd0,
+    wdog_count,
+    15'd0,
+    pps_status,
+    bank1_word,
+    bank0_word,
+    boot_word,
+    period_num
+  };
 
   // ---- Power ------------------------------------------------------------------------
 

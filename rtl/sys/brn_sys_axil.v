@@ -35,10 +35,12 @@ module brn_sys_axil #(
     output wire [       31:0] wr_data,
     output wire [        3:0] wr_strb,
     input  wire               wr_error,
+    input  wire               wr_hold,
     output wire               rd_valid,
     output wire [INDEX_W-1:0] rd_index,
     input  wire [       31:0] rd_data,
     input  wire               rd_error,
+    input  wire               rd_hold,
     // Illegal state seen, {read, write}
     output wire [        1:0] fsm_recover
 );
@@ -103,7 +105,7 @@ module brn_sys_axil #(
         if (aw_fire) w_state_next = W_EXEC;
       end
       W_EXEC: begin
-        w_state_next = W_RESP;
+        if (!wr_hold) w_state_next = W_RESP;
       end
       W_RESP: begin
         if (b_fire) w_state_next = W_IDLE;
@@ -175,7 +177,7 @@ module brn_sys_axil #(
         if (ar_fire) r_state_next = R_EXEC;
       end
       R_EXEC: begin
-        r_state_next = R_RESP;
+        if (!rd_hold) r_state_next = R_RESP;
       end
       R_RESP: begin
         if (r_fire) r_state_next = R_IDLE;

@@ -20,6 +20,8 @@ module brn_sys_regs #(
     input  wire [                             INDEX_W-1:0] rd_index,
     output reg  [                                    31:0] rd_data,
     output wire                                            rd_error,
+    output wire                                            wr_hold,
+    output wire                                            rd_hold,
     // Status
     input  wire                                            init_seen,
     input  wire                                            processing_en,
@@ -42,14 +44,35 @@ module brn_sys_regs #(
     input  wire [                                    31:0] act_ticks,
     input  wire [(`BRN_NUM_GATES+`BRN_NUM_SELECTS)*32-1:0] act_counts,
     input  wire [                                    31:0] scrub_status,
+    input  wire [               32*`BRN_NUM_MEM_KINDS-1:0] mem_err_counts,
+    input  wire [                                    31:0] scrub_pass_ticks,
+    input  wire [                                    31:0] scrub_passes,
+    input  wire [                                    31:0] upload_status,
+    input  wire [                                    31:0] flash_crc,
+    input  wire                                            upload_busy,
+    input  wire [                                     4:0] queue_high_water,
+    input  wire [                                     4:0] slot_high_water,
     // Hardware updates
     input  wire                                            time_loaded,
     input  wire                                            wdog_expire,
-    input  wire [                                     7:0] irq_set,
+    input  wire [                                     9:0] irq_set,
     input  wire [                                     3:0] drop_count,
+    input  wire                                            raw_cnt_valid,
+    input  wire                                            raw_cnt_sent,
+    input  wire                                            hk_skip_pulse,
+    input  wire                                            second_tick,
     // Register values
     output wire                                            wdog_en,
     output wire                                            log_en,
+    output wire                                            raw_en,
+    output wire [                                    15:0] raw_rate,
+    output wire [                                     7:0] raw_burst,
+    output wire [                                    15:0] scrub_period,
+    output wire                                            hk_due,
+    output wire [                                    31:0] log_dropped,
+    output wire [                                    31:0] raw_sent_total,
+    output wire [                                    31:0] raw_dropped_total,
+    output wire [                                    31:0] hk_skipped,
     output wire [                                     3:0] spi_div,
     output wire [                                    15:0] flash_timeout,
     output wire [                                     5:0] period_len,
@@ -79,7 +102,19 @@ module brn_sys_regs #(
     output wire                                            cmd_notice_valid,
     output wire [                         `BRN_RAIL_W-1:0] cmd_rail,
     output wire [                        `BRN_SENSE_W-1:0] cmd_value,
-    output wire                                            irq
+    output wire                                            irq,
+    // Upload commands and page buffer
+    output wire                                            upl_cmd_valid,
+    output wire [                                     7:0] upl_cmd_op,
+    output wire [                                    15:0] upl_cmd_value,
+    input  wire                                            upl_cmd_accept,
+    output wire                                            pb_req_valid,
+    input  wire                                            pb_req_ready,
+    output wire                                            pb_req_we,
+    output wire [                                     5:0] pb_req_addr,
+    output wire [                                    31:0] pb_req_wdata,
+    input  wire                                            pb_rsp_valid,
+    input  wire [                                    31:0] pb_rsp_data
 );
 
   // ---- Register map ----------------------------------------------------------------
@@ -131,7 +166,23 @@ module brn_sys_regs #(
   localparam [ADDR_W-1:0] ADDR_RAIL_MASK_TIME = 12'h0FC;
   localparam [ADDR_W-1:0] ADDR_RAIL_WINDOW = 12'h100;
   localparam [ADDR_W-1:0] ADDR_RAIL_BASE_SHIFT = 12'h104;
-  localparam [ADDR_W-1:0] ADDR_LAST = ADDR_RAIL_BASE_SHIFT;
+  localparam [ADDR_W-1:0] ADDR_SCRUB_PASS_TICKS = 12'h108;
+  localparam [ADDR_W-1:0] ADDR_SCRUB_PASSES = 12'h10C;
+  localparam [ADDR_W-1:0] ADDR_MEM_ERR_FIRST = 12'h110;
+  localparam [ADDR_W-1:0] ADDR_MEM_ERR_LAST = 12'h134;
+  localparam [ADDR_W-1:0] ADDR_SCRUB_PERIOD = 12'h138;
+  localparam [ADDR_W-1:0] ADDR_FLASH_CRC = 12'h140;
+  localparam [ADDR_W-1:0] ADDR_UPLOAD_STATUS = 12'h144;
+  localparam [ADDR_W-1:0] ADDR_RAW_RATE = 12'h150;
+  localparam [ADDR_W-1:0] ADDR_RAW_BURST = 12'h154;
+  localparam [ADDR_W-1:0] ADDR_HK_PERIOD = 12'h158;
+  localparam [ADDR_W-1:0] ADDR_RAW_SENT_TOTAL = 12'h15C;
+  localparam [ADDR_W-1:0] ADDR_RAW_DROPPED_TOTAL = 12'h160;
+  localparam [ADDR_W-1:0] ADDR_HK_SKIPPED = 12'h164;
+  localparam [ADDR_W-1:0] ADDR_HIGH_WATER = 12'h168;
+  localparam [ADDR_W-1:0] ADDR_LAST = ADDR_HIGH_WATER;
+  localparam [ADDR_W-1:0] ADDR_PAGE_FIRST = 12'h400;
+  localparam [ADDR_W-1:0] ADDR_PAGE_LAST = 12'h4FC;
 
   localparam [31:0] ID_VALUE = 32'h4252_4E4E;
   localparam [31:0] VERSION_VALUE = 32'h0001_0000;
@@ -139,6 +190,10 @@ module brn_sys_regs #(
   localparam [7:0] OP_REBOOT = 8'h01;
   localparam [7:0] OP_RAIL_CLEAR = 8'h10;
   localparam [7:0] OP_RAIL_NOTICE = 8'h11;
+  localparam [7:0] OP_UPLOAD_FIRST = 8'h20;
+  localparam [7:0] OP_UPLOAD_LAST = 8'h23;
+  localparam [31:0] SCRUB_LOW = `BRN_SCRUB_PERIOD_MIN;
+  localparam [31:0] SCRUB_HIGH = `BRN_SCRUB_PERIOD_MAX;
   localparam [2:0] RAIL_STATE_DEAD = 3'd5;
 
   localparam NUM_RAILS = `BRN_NUM_RAILS;
@@ -149,6 +204,16 @@ module brn_sys_regs #(
     input [31:0] high;
     begin
       in_range = value >= low && value <= high;
+    end
+  endfunction
+
+  function mapped;
+    input [ADDR_W-1:0] addr;
+    begin
+      mapped = addr <= ADDR_RAIL_BASE_SHIFT || (addr >= ADDR_SCRUB_PASS_TICKS &&
+          addr <= ADDR_SCRUB_PERIOD) || addr == ADDR_FLASH_CRC || addr == ADDR_UPLOAD_STATUS ||
+          (addr >= ADDR_RAW_RATE && addr <= ADDR_HIGH_WATER) || (addr >= ADDR_PAGE_FIRST &&
+          addr <= ADDR_PAGE_LAST);
     end
   endfunction
 
@@ -164,6 +229,7 @@ module brn_sys_regs #(
   reg               wr_read_only;
   reg               wr_out_of_range;
   reg               cmd_accepted;
+  wire              cmd_upload = cmd_opcode >= OP_UPLOAD_FIRST && cmd_opcode <= OP_UPLOAD_LAST;
 
   always @* begin
     cmd_accepted = 1'b0;
@@ -171,7 +237,7 @@ module brn_sys_regs #(
       OP_REBOOT:      cmd_accepted = !cfg_busy;
       OP_RAIL_CLEAR:  cmd_accepted = cmd_arg_ok && cmd_rail_state == RAIL_STATE_DEAD;
       OP_RAIL_NOTICE: cmd_accepted = cmd_arg_ok;
-      default:        cmd_accepted = 1'b0;
+      default:        cmd_accepted = cmd_upload && upl_cmd_accept;
     endcase
   end
 
@@ -181,9 +247,13 @@ module brn_sys_regs #(
       ADDR_ID, ADDR_VERSION, ADDR_STATUS, ADDR_PERIOD_NUM, ADDR_MTIME_LO, ADDR_MTIME_HI,
       ADDR_LOCAL_TICK, ADDR_PPS_STATUS, ADDR_RAIL_STATUS, ADDR_LATCHUP_MASK,
       ADDR_BANK0_RECORD, ADDR_BANK1_RECORD, ADDR_BOOT_STATUS, ADDR_ACT_TICKS,
-      ADDR_SCRUB_STATUS:
+      ADDR_SCRUB_STATUS, ADDR_SCRUB_PASS_TICKS, ADDR_SCRUB_PASSES, ADDR_FLASH_CRC,
+      ADDR_UPLOAD_STATUS, ADDR_RAW_SENT_TOTAL, ADDR_RAW_DROPPED_TOTAL, ADDR_HK_SKIPPED,
+      ADDR_HIGH_WATER:
       wr_read_only = 1'b1;
-      default: wr_read_only = wr_addr >= ADDR_ACT_FIRST && wr_addr <= ADDR_ACT_LAST;
+      default:
+      wr_read_only = (wr_addr >= ADDR_ACT_FIRST && wr_addr <= ADDR_ACT_LAST) ||
+          (wr_addr >= ADDR_MEM_ERR_FIRST && wr_addr <= ADDR_MEM_ERR_LAST);
     endcase
   end
 
@@ -200,11 +270,15 @@ module brn_sys_regs #(
       ADDR_RAIL_MASK_TIME:  wr_out_of_range = !in_range(wr_data, 32'd1, 32'd4095);
       ADDR_RAIL_WINDOW:     wr_out_of_range = !in_range(wr_data, 32'd1, 32'd255);
       ADDR_RAIL_BASE_SHIFT: wr_out_of_range = !in_range(wr_data, 32'd1, 32'd8);
+      ADDR_SCRUB_PERIOD:    wr_out_of_range = !in_range(wr_data, SCRUB_LOW, SCRUB_HIGH);
+      ADDR_RAW_RATE:        wr_out_of_range = !in_range(wr_data, 32'd0, 32'd65535);
+      ADDR_RAW_BURST:       wr_out_of_range = !in_range(wr_data, 32'd1, 32'd255);
+      ADDR_HK_PERIOD:       wr_out_of_range = !in_range(wr_data, 32'd0, 32'd255);
       default:              wr_out_of_range = 1'b0;
     endcase
   end
 
-  wire wr_refused = wr_strb != 4'hF || wr_addr > ADDR_LAST || wr_read_only || wr_out_of_range;
+  wire wr_refused = wr_strb != 4'hF || !mapped(wr_addr) || wr_read_only || wr_out_of_range;
   wire wr_ok = wr_valid && !wr_refused;
 
   assign wr_error = wr_valid && wr_refused;
@@ -225,33 +299,34 @@ module brn_sys_regs #(
 
   // ---- Control registers ---------------------------------------------------------------
 
-  wire [1:0] ctrl_q;
+  wire [2:0] ctrl_q;
 
   brn_tmr_reg #(
-      .WIDTH      (2),
+      .WIDTH      (3),
       .RESET_VALUE(0)
   ) u_ctrl (
       .clk     (clk),
       .rst_n   (rst_n),
       .we      (wr_hit[ADDR_CTRL[WORD_W+1:2]]),
-      .wdata   (wr_data[1:0]),
+      .wdata   (wr_data[2:0]),
       .q       (ctrl_q),
       .mismatch()
   );
 
   assign wdog_en = ctrl_q[0];
   assign log_en  = ctrl_q[1];
+  assign raw_en  = ctrl_q[2];
 
-  wire [7:0] irq_enable_q;
+  wire [9:0] irq_enable_q;
 
   brn_tmr_reg #(
-      .WIDTH      (8),
+      .WIDTH      (10),
       .RESET_VALUE(0)
   ) u_irq_enable (
       .clk     (clk),
       .rst_n   (rst_n),
       .we      (wr_hit[ADDR_IRQ_ENABLE[WORD_W+1:2]]),
-      .wdata   (wr_data[7:0]),
+      .wdata   (wr_data[9:0]),
       .q       (irq_enable_q),
       .mismatch()
   );
@@ -342,6 +417,58 @@ module brn_sys_regs #(
       .mismatch()
   );
 
+  // ---- Telemetry and scrub registers -----------------------------------------------------
+
+  wire [7:0] hk_period;
+
+  brn_tmr_reg #(
+      .WIDTH      (16),
+      .RESET_VALUE(`BRN_RAW_RATE_RESET)
+  ) u_raw_rate (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (wr_hit[ADDR_RAW_RATE[WORD_W+1:2]]),
+      .wdata   (wr_data[15:0]),
+      .q       (raw_rate),
+      .mismatch()
+  );
+
+  brn_tmr_reg #(
+      .WIDTH      (8),
+      .RESET_VALUE(`BRN_RAW_BURST_RESET)
+  ) u_raw_burst (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (wr_hit[ADDR_RAW_BURST[WORD_W+1:2]]),
+      .wdata   (wr_data[7:0]),
+      .q       (raw_burst),
+      .mismatch()
+  );
+
+  brn_tmr_reg #(
+      .WIDTH      (8),
+      .RESET_VALUE(0)
+  ) u_hk_period (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (wr_hit[ADDR_HK_PERIOD[WORD_W+1:2]]),
+      .wdata   (wr_data[7:0]),
+      .q       (hk_period),
+      .mismatch()
+  );
+
+  brn_tmr_reg #(
+      .WIDTH      (16),
+      .RESET_VALUE(`BRN_SCRUB_PERIOD_RESET)
+  ) u_scrub_period (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (wr_hit[ADDR_SCRUB_PERIOD[WORD_W+1:2]]),
+      .wdata   (wr_data[15:0]),
+      .q       (scrub_period),
+      .mismatch()
+  );
+
   // ---- Time load ---------------------------------------------------------------------
 
   // The next values go to the time unit, because a load takes the values that
@@ -416,22 +543,33 @@ module brn_sys_regs #(
 
   // ---- Interrupts and dropped entries ------------------------------------------------------
 
-  wire [ 7:0] irq_status_q;
+  wire [ 9:0] irq_status_q;
   wire [31:0] dropped_q;
 
   brn_sys_status #(
       .INDEX_W(INDEX_W)
   ) u_status (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .wr_ok      (wr_ok),
-      .wr_index   (wr_index),
-      .wr_data    (wr_data[7:0]),
-      .irq_set    (irq_set),
-      .drop_count (drop_count),
-      .irq_status (irq_status_q),
-      .log_dropped(dropped_q)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .wr_ok            (wr_ok),
+      .wr_index         (wr_index),
+      .wr_data          (wr_data[9:0]),
+      .irq_set          (irq_set),
+      .drop_count       (drop_count),
+      .raw_cnt_valid    (raw_cnt_valid),
+      .raw_cnt_sent     (raw_cnt_sent),
+      .hk_skip_pulse    (hk_skip_pulse),
+      .second_tick      (second_tick),
+      .hk_period        (hk_period),
+      .irq_status       (irq_status_q),
+      .log_dropped      (dropped_q),
+      .raw_sent_total   (raw_sent_total),
+      .raw_dropped_total(raw_dropped_total),
+      .hk_skipped       (hk_skipped),
+      .hk_due           (hk_due)
   );
+
+  assign log_dropped = dropped_q;
 
   assign irq = |(irq_status_q & irq_enable_q);
 
@@ -468,14 +606,54 @@ module brn_sys_regs #(
 
   assign cmd_rail  = cmd_rail_q;
   assign cmd_value = cmd_value_q;
+
+  // Upload commands go out in the execution tick, because the engine's accept
+  // is judged in that tick.
+  assign upl_cmd_valid = command_ok && cmd_upload;
+  assign upl_cmd_op    = cmd_opcode;
+  assign upl_cmd_value = wr_data[31:16];
   assign wdog_kick = wr_hit[ADDR_WDOG_KICK[WORD_W+1:2]];
   assign act_clear = wr_hit[ADDR_ACT_CLEAR[WORD_W+1:2]];
 
+  // ---- Page buffer -------------------------------------------------------------------------
+
+  // Page buffer accesses stay in their execution tick until the engine answers.
+  // A write goes first when both channels wait, and a read is issued once.
+  wire [ADDR_W-1:0] rd_addr = {rd_index, 2'b00};
+  wire wr_page = wr_addr >= ADDR_PAGE_FIRST && wr_addr <= ADDR_PAGE_LAST;
+  wire rd_page = rd_addr >= ADDR_PAGE_FIRST && rd_addr <= ADDR_PAGE_LAST;
+  wire page_write = wr_valid && wr_page && wr_strb == 4'hF;
+  wire page_read = rd_valid && rd_page;
+  reg read_issued_reg;
+
+  wire page_read_request = page_read && !read_issued_reg && !page_write;
+  wire page_read_taken = page_read_request && pb_req_ready;
+  wire page_read_done = page_read && pb_rsp_valid && (read_issued_reg || page_read_taken);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_issued_reg <= 1'b0;
+    end else if (page_read_done || !page_read) begin
+      read_issued_reg <= 1'b0;
+    end else if (page_read_taken) begin
+      read_issued_reg <= 1'b1;
+    end
+  end
+
+  assign pb_req_valid = page_write || page_read_request;
+  assign pb_req_we    = page_write;
+  assign pb_req_addr  = page_write ? wr_index[5:0] : rd_index[5:0];
+  assign pb_req_wdata = wr_data;
+
+  assign wr_hold      = page_write && !pb_req_ready;
+  assign rd_hold      = page_read && !page_read_done;
+
   // ---- Read path --------------------------------------------------------------------------
 
-  wire [ADDR_W-1:0] rd_addr = {rd_index, 2'b00};
   wire [31:0] status_word = {
-    21'd0,
+    19'd0,
+    upload_busy,
+    irq_status_q[8],
     deferred,
     swap_pending,
     cur_bank,
@@ -502,47 +680,60 @@ module brn_sys_regs #(
   // Both groups span eight words, so the word number is the index modulo 8.
   wire [ 2:0] step_word = rd_index[2:0] - ADDR_CHAN_STEP[4:2];
   wire [ 2:0] act_word = rd_index[2:0] - ADDR_ACT_FIRST[4:2];
+  wire [ 3:0] mem_err_word = rd_index[3:0] - ADDR_MEM_ERR_FIRST[5:2];
   wire [ 1:0] rail_word = rd_addr[3:2];
   wire [23:0] step_pair = chan_step[24*step_word+:24];
 
   always @* begin
     rd_data = 32'd0;
     case (rd_addr)
-      ADDR_ID:              rd_data = ID_VALUE;
-      ADDR_VERSION:         rd_data = VERSION_VALUE;
-      ADDR_STATUS:          rd_data = status_word;
-      ADDR_CTRL:            rd_data = {30'd0, ctrl_q};
-      ADDR_IRQ_STATUS:      rd_data = {24'd0, irq_status_q};
-      ADDR_IRQ_ENABLE:      rd_data = {24'd0, irq_enable_q};
-      ADDR_SPI_DIV:         rd_data = {28'd0, spi_div};
-      ADDR_FLASH_TIMEOUT:   rd_data = {16'd0, flash_timeout};
-      ADDR_PERIOD_LEN:      rd_data = {26'd0, period_len};
-      ADDR_PERIOD_NUM:      rd_data = period_num;
-      ADDR_PPS_TOL:         rd_data = {8'd0, pps_tol};
-      ADDR_TIME_LOAD_LO:    rd_data = time_load_lo_q;
-      ADDR_TIME_LOAD_HI:    rd_data = time_load_hi_q;
-      ADDR_TIME_CTRL:       rd_data = {31'd0, time_arm};
-      ADDR_MTIME_LO:        rd_data = mission_time[31:0];
-      ADDR_MTIME_HI:        rd_data = mtime_hi_reg;
-      ADDR_LOCAL_TICK:      rd_data = local_tick;
-      ADDR_PPS_STATUS:      rd_data = {15'd0, pps_status};
-      ADDR_WDOG_LIMIT:      rd_data = {24'd0, wdog_limit};
-      ADDR_CHAN_EN:         rd_data = {16'd0, chan_en};
-      ADDR_RAIL_EN:         rd_data = {28'd0, rail_en};
-      ADDR_RAIL_STATUS:     rd_data = rail_status;
-      ADDR_LATCHUP_MASK:    rd_data = {16'd0, latchup_mask};
-      ADDR_BANK0_RECORD:    rd_data = {bank0_record[19:4], 12'd0, bank0_record[3:0]};
-      ADDR_BANK1_RECORD:    rd_data = {bank1_record[19:4], 12'd0, bank1_record[3:0]};
-      ADDR_BOOT_STATUS:     rd_data = {22'd0, boot_status & 10'h377};
-      ADDR_LOG_DROPPED:     rd_data = dropped_q;
-      ADDR_ACT_TICKS:       rd_data = act_ticks;
-      ADDR_SCRUB_STATUS:    rd_data = scrub_status;
-      ADDR_RAIL_TOL:        rd_data = {20'd0, rail_tol};
-      ADDR_RAIL_HOLDOFF:    rd_data = {25'd0, rail_holdoff_ms};
-      ADDR_RAIL_SETTLE:     rd_data = {20'd0, rail_settle};
-      ADDR_RAIL_MASK_TIME:  rd_data = {20'd0, rail_mask_time};
-      ADDR_RAIL_WINDOW:     rd_data = {24'd0, rail_window};
-      ADDR_RAIL_BASE_SHIFT: rd_data = {28'd0, rail_base_shift};
+      ADDR_ID:                rd_data = ID_VALUE;
+      ADDR_VERSION:           rd_data = VERSION_VALUE;
+      ADDR_STATUS:            rd_data = status_word;
+      ADDR_CTRL:              rd_data = {29'd0, ctrl_q};
+      ADDR_IRQ_STATUS:        rd_data = {22'd0, irq_status_q};
+      ADDR_IRQ_ENABLE:        rd_data = {22'd0, irq_enable_q};
+      ADDR_SPI_DIV:           rd_data = {28'd0, spi_div};
+      ADDR_FLASH_TIMEOUT:     rd_data = {16'd0, flash_timeout};
+      ADDR_PERIOD_LEN:        rd_data = {26'd0, period_len};
+      ADDR_PERIOD_NUM:        rd_data = period_num;
+      ADDR_PPS_TOL:           rd_data = {8'd0, pps_tol};
+      ADDR_TIME_LOAD_LO:      rd_data = time_load_lo_q;
+      ADDR_TIME_LOAD_HI:      rd_data = time_load_hi_q;
+      ADDR_TIME_CTRL:         rd_data = {31'd0, time_arm};
+      ADDR_MTIME_LO:          rd_data = mission_time[31:0];
+      ADDR_MTIME_HI:          rd_data = mtime_hi_reg;
+      ADDR_LOCAL_TICK:        rd_data = local_tick;
+      ADDR_PPS_STATUS:        rd_data = {15'd0, pps_status};
+      ADDR_WDOG_LIMIT:        rd_data = {24'd0, wdog_limit};
+      ADDR_CHAN_EN:           rd_data = {16'd0, chan_en};
+      ADDR_RAIL_EN:           rd_data = {28'd0, rail_en};
+      ADDR_RAIL_STATUS:       rd_data = rail_status;
+      ADDR_LATCHUP_MASK:      rd_data = {16'd0, latchup_mask};
+      ADDR_BANK0_RECORD:      rd_data = {bank0_record[19:4], 12'd0, bank0_record[3:0]};
+      ADDR_BANK1_RECORD:      rd_data = {bank1_record[19:4], 12'd0, bank1_record[3:0]};
+      ADDR_BOOT_STATUS:       rd_data = {22'd0, boot_status & 10'h377};
+      ADDR_LOG_DROPPED:       rd_data = dropped_q;
+      ADDR_ACT_TICKS:         rd_data = act_ticks;
+      ADDR_SCRUB_STATUS:      rd_data = scrub_status;
+      ADDR_RAIL_TOL:          rd_data = {20'd0, rail_tol};
+      ADDR_RAIL_HOLDOFF:      rd_data = {25'd0, rail_holdoff_ms};
+      ADDR_RAIL_SETTLE:       rd_data = {20'd0, rail_settle};
+      ADDR_RAIL_MASK_TIME:    rd_data = {20'd0, rail_mask_time};
+      ADDR_RAIL_WINDOW:       rd_data = {24'd0, rail_window};
+      ADDR_RAIL_BASE_SHIFT:   rd_data = {28'd0, rail_base_shift};
+      ADDR_SCRUB_PASS_TICKS:  rd_data = scrub_pass_ticks;
+      ADDR_SCRUB_PASSES:      rd_data = scrub_passes;
+      ADDR_SCRUB_PERIOD:      rd_data = {16'd0, scrub_period};
+      ADDR_FLASH_CRC:         rd_data = flash_crc;
+      ADDR_UPLOAD_STATUS:     rd_data = upload_status;
+      ADDR_RAW_RATE:          rd_data = {16'd0, raw_rate};
+      ADDR_RAW_BURST:         rd_data = {24'd0, raw_burst};
+      ADDR_HK_PERIOD:         rd_data = {24'd0, hk_period};
+      ADDR_RAW_SENT_TOTAL:    rd_data = raw_sent_total;
+      ADDR_RAW_DROPPED_TOTAL: rd_data = raw_dropped_total;
+      ADDR_HK_SKIPPED:        rd_data = hk_skipped;
+      ADDR_HIGH_WATER:        rd_data = {19'd0, slot_high_water, 3'd0, queue_high_water};
       default: begin
         if (rd_addr >= ADDR_ACT_FIRST && rd_addr <= ADDR_ACT_LAST) begin
           rd_data = act_counts[32*act_word+:32];
@@ -554,11 +745,15 @@ module brn_sys_regs #(
           rd_data = {16'd0, rail_chmask[16*rail_word+:16]};
         end else if (rd_addr >= ADDR_CHAN_STEP && rd_addr <= ADDR_CHAN_STEP_LAST) begin
           rd_data = {4'd0, step_pair[23:12], 4'd0, step_pair[11:0]};
+        end else if (rd_addr >= ADDR_MEM_ERR_FIRST && rd_addr <= ADDR_MEM_ERR_LAST) begin
+          rd_data = mem_err_counts[32*mem_err_word+:32];
+        end else if (rd_page) begin
+          rd_data = pb_rsp_data;
         end
       end
     endcase
   end
 
-  assign rd_error = rd_addr > ADDR_LAST;
+  assign rd_error = !mapped(rd_addr);
 
 endmodule

@@ -1,20 +1,30 @@
 // ============================================================================
-// brn_sys_status.v : interrupt status and dropped-entry count
+// brn_sys_status.v : interrupt status, telemetry totals, housekeeping schedule
 // ============================================================================
 
 /* verilator lint_off PINCONNECTEMPTY */  // TMR mismatch flags stay open, the voters self-correct
 module brn_sys_status #(
-    parameter INDEX_W = 10
+    parameter INDEX_W = 10,
+    parameter IRQ_W   = 10
 ) (
     input  wire               clk,
     input  wire               rst_n,
     input  wire               wr_ok,
     input  wire [INDEX_W-1:0] wr_index,
-    input  wire [        7:0] wr_data,
-    input  wire [        7:0] irq_set,
+    input  wire [  IRQ_W-1:0] wr_data,
+    input  wire [  IRQ_W-1:0] irq_set,
     input  wire [        3:0] drop_count,
-    output wire [        7:0] irq_status,
-    output wire [       31:0] log_dropped
+    input  wire               raw_cnt_valid,
+    input  wire               raw_cnt_sent,
+    input  wire               hk_skip_pulse,
+    input  wire               second_tick,
+    input  wire [        7:0] hk_period,
+    output wire [  IRQ_W-1:0] irq_status,
+    output wire [       31:0] log_dropped,
+    output wire [       31:0] raw_sent_total,
+    output wire [       31:0] raw_dropped_total,
+    output wire [       31:0] hk_skipped,
+    output wire               hk_due
 );
 
   // ---- Register words --------------------------------------------------------
@@ -33,11 +43,11 @@ module brn_sys_status #(
   // ---- Interrupts -------------------------------------------------------------------------
 
   // A hardware set in the tick of a clearing write keeps the bit set.
-  wire [7:0] irq_status_q;
-  wire [7:0] irq_clear = irq_status_we ? wr_data[7:0] : 8'h00;
+  wire [IRQ_W-1:0] irq_status_q;
+  wire [IRQ_W-1:0] irq_clear = irq_status_we ? wr_data : {IRQ_W{1'b0}};
 
   brn_tmr_reg #(
-      .WIDTH      (8),
+      .WIDTH      (IRQ_W),
       .RESET_VALUE(0)
   ) u_irq_status (
       .clk     (clk),
@@ -81,5 +91,81 @@ module brn_sys_status #(
   );
 
   assign log_dropped = dropped_q;
+
+  // ---- Telemetry totals -------------------------------------------------------------------
+
+  wire [31:0] raw_sent_q;
+  wire [31:0] raw_dropped_q;
+  wire [31:0] hk_skipped_q;
+
+  wire        raw_sent_add = raw_cnt_valid && raw_cnt_sent && raw_sent_q != DROPPED_MAX;
+  wire        raw_dropped_add = raw_cnt_valid && !raw_cnt_sent && raw_dropped_q != DROPPED_MAX;
+  wire        hk_skipped_add = hk_skip_pulse && hk_skipped_q != DROPPED_MAX;
+
+  brn_tmr_reg #(
+      .WIDTH      (32),
+      .RESET_VALUE(0)
+  ) u_raw_sent (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (raw_sent_add),
+      .wdata   (raw_sent_q + 32'd1),
+      .q       (raw_sent_q),
+      .mismatch()
+  );
+
+  brn_tmr_reg #(
+      .WIDTH      (32),
+      .RESET_VALUE(0)
+  ) u_raw_dropped (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (raw_dropped_add),
+      .wdata   (raw_dropped_q + 32'd1),
+      .q       (raw_dropped_q),
+      .mismatch()
+  );
+
+  brn_tmr_reg #(
+      .WIDTH      (32),
+      .RESET_VALUE(0)
+  ) u_hk_skipped (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (hk_skipped_add),
+      .wdata   (hk_skipped_q + 32'd1),
+      .q       (hk_skipped_q),
+      .mismatch()
+  );
+
+  assign raw_sent_total    = raw_sent_q;
+  assign raw_dropped_total = raw_dropped_q;
+  assign hk_skipped        = hk_skipped_q;
+
+  // ---- Housekeeping schedule --------------------------------------------------------------
+
+  wire [7:0] hk_seconds_q;
+  wire [8:0] hk_seconds_plus = {1'b0, hk_seconds_q} + 9'd1;
+  wire       hk_period_on = hk_period != 8'd0;
+  wire       hk_due_now = second_tick && hk_period_on && hk_seconds_plus >= {1'b0, hk_period};
+  reg  [7:0] hk_seconds_next;
+
+  always @* begin
+    hk_seconds_next = hk_seconds_q;
+    if (!hk_period_on || hk_due_now) hk_seconds_next = 8'd0;
+    else if (second_tick) hk_seconds_next = hk_seconds_plus[7:0];
+  end
+
+  brn_tmr_reg #(
+      .WIDTH      (9),
+      .RESET_VALUE(0)
+  ) u_hk_schedule (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   ({hk_due_now, hk_seconds_next}),
+      .q       ({hk_due, hk_seconds_q}),
+      .mismatch()
+  );
 
 endmodule

@@ -27,7 +27,8 @@ module brn_sys_time (
     output wire                      pps_jump,
     output wire [`BRN_LOG_ARG_W-1:0] pps_jump_count,
     output wire [              16:0] pps_status,
-    output wire                      wdog_expire
+    output wire                      wdog_expire,
+    output wire [`BRN_SECONDS_W-1:0] wdog_count
 );
 
   localparam FLY_W = 26;
@@ -237,5 +238,7 @@ module brn_sys_time (
       .q       (wdog_q),
       .mismatch()
   );
+
+  assign wdog_count = wdog_q;
 
 endmodule

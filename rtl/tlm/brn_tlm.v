@@ -11,6 +11,19 @@ module brn_tlm (
     output wire                                             busy,
     input  wire [                         `BRN_MTIME_W-1:0] mission_time,
     input  wire                                             log_en,
+    input  wire [                          `BRN_TICK_W-1:0] local_tick,
+    input  wire                                             raw_en,
+    input  wire [                                     15:0] raw_rate,
+    input  wire [                                      7:0] raw_burst,
+    input  wire [                 2*`BRN_BANK_RECORD_W-1:0] bank_records,
+    output wire                                             raw_cnt_valid,
+    output wire                                             raw_cnt_parity,
+    output wire                                             raw_cnt_sent,
+    output wire [                                      1:0] raw_holds_parity,
+    input  wire                                             hk_due,
+    input  wire [                       `BRN_HK_DATA_W-1:0] hk_data,
+    output wire                                             hk_snapshot_pulse,
+    output wire                                             hk_skip_pulse,
     output wire                                             m_axis_tvalid,
     input  wire                                             m_axis_tready,
     output wire [                                     31:0] m_axis_tdata,
@@ -40,11 +53,23 @@ module brn_tlm (
     input  wire [                     `BRN_CFG_TABLE_W-1:0] cfg_wr_table,
     input  wire [                      `BRN_CFG_ADDR_W-1:0] cfg_wr_addr,
     input  wire [                      `BRN_CFG_DATA_W-1:0] cfg_wr_data,
-    output wire                                             cfg_wr_ready
+    output wire                                             cfg_wr_ready,
+    input  wire                                             s_scrub_valid,
+    output wire                                             s_scrub_ready,
+    input  wire [                    `BRN_SCRUB_ADDR_W-1:0] s_scrub_addr,
+    output wire                                             scrub_rsp_valid,
+    output wire                                             scrub_rsp_corrected,
+    output wire                                             scrub_rsp_uncorrectable,
+    output wire [                     `BRN_ERR_COUNT_W-1:0] fn_corrected,
+    output wire [                     `BRN_ERR_COUNT_W-1:0] fn_uncorrectable
 );
 
   localparam [`BRN_LOG_ARG_W-1:0] UNIT_CODE = `BRN_NUM_LOG_SOURCES;
   localparam [15:0] HIST_LENGTH = `BRN_HIST_PAYLOAD_WORDS;
+  localparam [15:0] RAW_LENGTH = `BRN_RAW_PAYLOAD_WORDS;
+  localparam [15:0] HK_LENGTH = `BRN_HK_PAYLOAD_WORDS;
+  localparam [6:0] LAST_RAW_WORD = 7'd18;
+  localparam [6:0] LAST_HK_WORD = 7'd38;
   localparam [4:0] LOG_PACKET_ENTRIES = 5'd16;
   localparam [6:0] LAST_RECORD_WORD = 7'd7;
   localparam [6:0] LAST_COUNTER_WORD = 7'd63;
@@ -53,21 +78,31 @@ module brn_tlm (
 
   // ---- States ----------------------------------------------------------------
 
-  localparam STATE_W = 3;
-  localparam [STATE_W-1:0] ST_IDLE = 3'd0;
-  localparam [STATE_W-1:0] ST_HEADER = 3'd1;
-  localparam [STATE_W-1:0] ST_RECORD = 3'd2;
-  localparam [STATE_W-1:0] ST_COUNTERS = 3'd3;
-  localparam [STATE_W-1:0] ST_MAP = 3'd4;
-  localparam [STATE_W-1:0] ST_LOG = 3'd5;
-  localparam [STATE_W-1:0] ST_CRC = 3'd6;
+  localparam STATE_W = 4;
+  localparam [STATE_W-1:0] ST_IDLE = 4'd0;
+  localparam [STATE_W-1:0] ST_HEADER = 4'd1;
+  localparam [STATE_W-1:0] ST_RECORD = 4'd2;
+  localparam [STATE_W-1:0] ST_COUNTERS = 4'd3;
+  localparam [STATE_W-1:0] ST_MAP = 4'd4;
+  localparam [STATE_W-1:0] ST_LOG = 4'd5;
+  localparam [STATE_W-1:0] ST_CRC = 4'd6;
+  localparam [STATE_W-1:0] ST_RAW = 4'd7;
+  localparam [STATE_W-1:0] ST_HK = 4'd8;
+
+  localparam KIND_W = 2;
+  localparam [KIND_W-1:0] KIND_HIST = 2'd0;
+  localparam [KIND_W-1:0] KIND_HK = 2'd1;
+  localparam [KIND_W-1:0] KIND_RAW = 2'd2;
+  localparam [KIND_W-1:0] KIND_LOG = 2'd3;
 
   reg  [                      STATE_W-1:0] state_reg;
   reg  [                      STATE_W-1:0] state_next;
   reg  [                              6:0] index_reg;
   reg  [                              6:0] index_next;
-  reg                                      hist_packet_reg;
-  reg                                      hist_packet_next;
+  reg  [                       KIND_W-1:0] kind_reg;
+  reg  [                       KIND_W-1:0] kind_next;
+  reg                                      raw_last_reg;
+  reg                                      raw_last_next;
   reg  [                             15:0] length_reg;
   reg  [                             15:0] length_next;
   reg  [                              4:0] entries_left_reg;
@@ -89,6 +124,12 @@ module brn_tlm (
 
   // ---- Shared pieces ---------------------------------------------------------
 
+  wire                                     table_rd_valid;
+  wire [                              5:0] table_rd_addr;
+  wire                                     table_rsp_valid;
+  wire [              `BRN_CFG_DATA_W-1:0] table_rsp_data;
+  wire                                     table_rsp_uncorrectable;
+  wire                                     scrub_busy;
   wire                                     log_entry_valid;
   wire                                     log_entry_pop;
   wire [`BRN_MTIME_W+`BRN_LOG_W_ENTRY-1:0] log_entry_data;
@@ -114,20 +155,83 @@ module brn_tlm (
   );
 
   brn_tlm_prescale u_prescale (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .init_done   (init_done),
-      .cfg_wr_valid(cfg_wr_valid),
-      .cfg_wr_bank (cfg_wr_bank),
-      .cfg_wr_table(cfg_wr_table),
-      .cfg_wr_addr (cfg_wr_addr),
-      .cfg_wr_data (cfg_wr_data),
-      .cfg_wr_ready(cfg_wr_ready)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .init_done              (init_done),
+      .cfg_wr_valid           (cfg_wr_valid),
+      .cfg_wr_bank            (cfg_wr_bank),
+      .cfg_wr_table           (cfg_wr_table),
+      .cfg_wr_addr            (cfg_wr_addr),
+      .cfg_wr_data            (cfg_wr_data),
+      .cfg_wr_ready           (cfg_wr_ready),
+      .rd_valid               (table_rd_valid),
+      .rd_addr                (table_rd_addr),
+      .rsp_valid              (table_rsp_valid),
+      .rsp_data               (table_rsp_data),
+      .rsp_uncorrectable      (table_rsp_uncorrectable),
+      .s_scrub_valid          (s_scrub_valid),
+      .s_scrub_ready          (s_scrub_ready),
+      .s_scrub_addr           (s_scrub_addr),
+      .scrub_rsp_valid        (scrub_rsp_valid),
+      .scrub_rsp_corrected    (scrub_rsp_corrected),
+      .scrub_rsp_uncorrectable(scrub_rsp_uncorrectable),
+      .fn_corrected           (fn_corrected),
+      .fn_uncorrectable       (fn_uncorrectable),
+      .scrub_busy             (scrub_busy)
   );
 
-  // Classified events are taken and discarded until raw-event packets exist
-  assign s_cls_ready = init_done;
-  wire             unused_cls = s_cls_valid ^ (^s_cls_data);
+  // ---- Raw events and housekeeping ----------------------------------------------
+
+  wire                        raw_valid;
+  wire                        raw_pop;
+  wire [`BRN_RAW_ENTRY_W-1:0] raw_entry;
+  wire                        raw_busy;
+
+  brn_tlm_raw u_raw (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .init_done              (init_done),
+      .mission_time           (mission_time),
+      .local_tick             (local_tick),
+      .raw_en                 (raw_en),
+      .raw_rate               (raw_rate),
+      .raw_burst              (raw_burst),
+      .bank_records           (bank_records),
+      .s_cls_valid            (s_cls_valid),
+      .s_cls_ready            (s_cls_ready),
+      .s_cls_data             (s_cls_data),
+      .table_rd_valid         (table_rd_valid),
+      .table_rd_addr          (table_rd_addr),
+      .table_rsp_valid        (table_rsp_valid),
+      .table_rsp_data         (table_rsp_data),
+      .table_rsp_uncorrectable(table_rsp_uncorrectable),
+      .raw_cnt_valid          (raw_cnt_valid),
+      .raw_cnt_parity         (raw_cnt_parity),
+      .raw_cnt_sent           (raw_cnt_sent),
+      .raw_holds_parity       (raw_holds_parity),
+      .entry_valid            (raw_valid),
+      .entry_pop              (raw_pop),
+      .entry_data             (raw_entry),
+      .busy                   (raw_busy)
+  );
+
+  wire        hk_pending;
+  wire        hk_start;
+  wire [31:0] hk_word;
+
+  brn_tlm_hk u_hk (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .hk_due           (hk_due),
+      .hk_data          (hk_data),
+      .start            (hk_start),
+      .word_index       (index_reg[5:0]),
+      .pending          (hk_pending),
+      .word             (hk_word),
+      .hk_snapshot_pulse(hk_snapshot_pulse),
+      .hk_skip_pulse    (hk_skip_pulse)
+  );
+
   wire             unused_cnt_last = s_cnt_last;
   wire             unused_record_bits = ^hdr_record[`BRN_PERIOD_RECORD_W-1:212];
 
@@ -155,7 +259,7 @@ module brn_tlm (
       .rst_n  (rst_n),
       .s_valid(load),
       .s_ready(out_room),
-      .s_data ({hist_packet_reg, load_first, load_last, load_word}),
+      .s_data ({kind_reg == KIND_HIST, load_first, load_last, load_word}),
       .m_valid(out_valid),
       .m_ready(m_axis_tready),
       .m_data (out_head),
@@ -177,6 +281,55 @@ module brn_tlm (
 
   reg [31:0] record_word;
   reg [31:0] header_word;
+  reg [7:0] packet_type;
+  reg [31:0] raw_word;
+
+  always @* begin
+    case (kind_reg)
+      KIND_HIST: packet_type = `BRN_PKT_HIST;
+      KIND_HK:   packet_type = `BRN_PKT_HOUSEKEEPING;
+      KIND_RAW:  packet_type = `BRN_PKT_RAW;
+      default:   packet_type = `BRN_PKT_LOG;
+    endcase
+  end
+
+  // Raw buffer entry: {raw record, runner-up, winner, class, ambiguous, bank,
+  // parity, version and source, trigger mission time}
+  localparam RAW_LSB = 126;
+  localparam SCORE_W = `BRN_SCORE_W;
+
+  wire [`BRN_RAW_W-1:0] raw_record = raw_entry[RAW_LSB+:`BRN_RAW_W];
+  wire [SCORE_W-1:0] raw_winner = raw_entry[90+:SCORE_W];
+  wire [SCORE_W-1:0] raw_runner = raw_entry[108+:SCORE_W];
+  wire [     SCORE_W:0] raw_margin = {raw_winner[SCORE_W-1], raw_winner} -
+      {raw_runner[SCORE_W-1], raw_runner};
+  wire [31:0] raw_heights = raw_record[`BRN_RAW_HEIGHT_LSB+32*index_reg[2:0]+:32];
+
+  always @* begin
+    case (index_reg[4:0])
+      5'd0: raw_word = raw_record[31:0];
+      5'd1: raw_word = raw_entry[31:0];
+      5'd2: raw_word = raw_entry[63:32];
+      5'd3:
+      raw_word = {
+        raw_entry[82],
+        raw_entry[83],
+        raw_entry[84],
+        raw_entry[89:85],
+        2'd0,
+        raw_record[53:48],
+        raw_record[47:32]
+      };
+      5'd4: raw_word = {{(32 - SCORE_W) {raw_winner[SCORE_W-1]}}, raw_winner};
+      5'd5: raw_word = {{(32 - SCORE_W) {raw_runner[SCORE_W-1]}}, raw_runner};
+      5'd6: raw_word = {{(31 - SCORE_W) {raw_margin[SCORE_W]}}, raw_margin};
+      5'd7: raw_word = {14'd0, raw_entry[65:64], raw_entry[81:66]};
+      5'd16: raw_word = {7'd0, raw_record[71:63], 7'd0, raw_record[62:54]};
+      5'd17: raw_word = {7'd0, raw_record[89:81], 7'd0, raw_record[80:72]};
+      5'd18: raw_word = {7'd0, raw_record[107:99], 7'd0, raw_record[98:90]};
+      default: raw_word = raw_heights;
+    endcase
+  end
 
   always @* begin
     case (index_reg[2:0])
@@ -194,8 +347,7 @@ module brn_tlm (
 
   always @* begin
     case (index_reg[1:0])
-      2'd0:
-      header_word = {hist_packet_reg ? `BRN_PKT_HIST : `BRN_PKT_LOG, `BRN_PKT_FORMAT, length_reg};
+      2'd0: header_word = {packet_type, `BRN_PKT_FORMAT, length_reg};
       2'd1: header_word = sequence_reg;
       2'd2: header_word = time_reg[31:0];
       default: header_word = time_reg[63:32];
@@ -219,6 +371,14 @@ module brn_tlm (
       ST_MAP: begin
         load_ready = 1'b1;
         load_word  = index_reg[0] ? invalid_reg[63:32] : invalid_reg[31:0];
+      end
+      ST_RAW: begin
+        load_ready = 1'b1;
+        load_word  = raw_word;
+      end
+      ST_HK: begin
+        load_ready = 1'b1;
+        load_word  = hk_word;
       end
       ST_LOG: begin
         load_ready = log_entry_valid;
@@ -244,20 +404,32 @@ module brn_tlm (
       .crc_out(crc_update)
   );
 
-  assign s_cnt_ready   = ((state_reg == ST_COUNTERS) && out_room) || (state_reg == ST_IDLE);
+  assign s_cnt_ready = ((state_reg == ST_COUNTERS) && out_room) || (state_reg == ST_IDLE);
   assign log_entry_pop = load && (state_reg == ST_LOG) && (phase_reg == 2'd2);
+  assign raw_pop = load && (state_reg == ST_RAW) && (index_reg == LAST_RAW_WORD);
 
   // ---- Sequencer ---------------------------------------------------------------
 
+  // A histogram half goes first, then housekeeping; raw events and log
+  // entries take turns when both wait.
+  wire idle = state_reg == ST_IDLE;
+  wire raw_waiting = raw_valid;
+  wire log_waiting = log_en && log_entry_valid;
+  wire others_clear = init_done && !s_half_valid && !hk_pending;
   wire start_hist = init_done && s_half_valid;
-  wire start_log = init_done && !s_half_valid && log_en && log_entry_valid;
+  wire start_hk = init_done && !s_half_valid && hk_pending;
+  wire start_raw = others_clear && raw_waiting && (!log_waiting || !raw_last_reg);
+  wire start_log = others_clear && log_waiting && (!raw_waiting || raw_last_reg);
+
+  assign hk_start = idle && start_hk;
 
   assign s_half_ready = (state_reg == ST_IDLE) && init_done;
 
   always @* begin
     state_next        = state_reg;
     index_next        = index_reg;
-    hist_packet_next  = hist_packet_reg;
+    kind_next         = kind_reg;
+    raw_last_next     = raw_last_reg;
     length_next       = length_reg;
     entries_left_next = entries_left_reg;
     phase_next        = phase_reg;
@@ -274,19 +446,28 @@ module brn_tlm (
       ST_IDLE: begin
         crc_next   = CRC_INIT;
         index_next = 7'd0;
-        if (start_hist || start_log) begin
-          state_next       = ST_HEADER;
-          hist_packet_next = start_hist;
-          time_taken_next  = 1'b0;
+        if (start_hist || start_hk || start_raw || start_log) begin
+          state_next      = ST_HEADER;
+          time_taken_next = 1'b0;
         end
         if (start_hist) begin
+          kind_next       = KIND_HIST;
           length_next     = HIST_LENGTH;
           hdr_parity_next = s_half_parity;
           flush_next      = s_half_flush;
+        end else if (start_hk) begin
+          kind_next   = KIND_HK;
+          length_next = HK_LENGTH;
+        end else if (start_raw) begin
+          kind_next     = KIND_RAW;
+          length_next   = RAW_LENGTH;
+          raw_last_next = 1'b1;
         end else if (start_log) begin
+          kind_next         = KIND_LOG;
           length_next       = log_length;
           entries_left_next = log_entries;
           phase_next        = 2'd0;
+          raw_last_next     = 1'b0;
         end
       end
 
@@ -295,7 +476,12 @@ module brn_tlm (
           index_next = index_reg + 1'b1;
           if (index_reg[1:0] == 2'd3) begin
             index_next = 7'd0;
-            state_next = hist_packet_reg ? ST_RECORD : ST_LOG;
+            case (kind_reg)
+              KIND_HIST: state_next = ST_RECORD;
+              KIND_HK:   state_next = ST_HK;
+              KIND_RAW:  state_next = ST_RAW;
+              default:   state_next = ST_LOG;
+            endcase
           end
         end
       end
@@ -324,6 +510,20 @@ module brn_tlm (
         if (load) begin
           index_next = index_reg + 1'b1;
           if (index_reg[0]) state_next = ST_CRC;
+        end
+      end
+
+      ST_RAW: begin
+        if (load) begin
+          index_next = index_reg + 1'b1;
+          if (index_reg == LAST_RAW_WORD) state_next = ST_CRC;
+        end
+      end
+
+      ST_HK: begin
+        if (load) begin
+          index_next = index_reg + 1'b1;
+          if (index_reg == LAST_HK_WORD) state_next = ST_CRC;
         end
       end
 
@@ -356,7 +556,8 @@ module brn_tlm (
     if (!rst_n) begin
       state_reg        <= ST_IDLE;
       index_reg        <= 7'd0;
-      hist_packet_reg  <= 1'b0;
+      kind_reg         <= KIND_HIST;
+      raw_last_reg     <= 1'b0;
       length_reg       <= 16'd0;
       entries_left_reg <= 5'd0;
       phase_reg        <= 2'd0;
@@ -368,7 +569,8 @@ module brn_tlm (
     end else begin
       state_reg        <= state_next;
       index_reg        <= index_next;
-      hist_packet_reg  <= hist_packet_next;
+      kind_reg         <= kind_next;
+      raw_last_reg     <= raw_last_next;
       length_reg       <= length_next;
       entries_left_reg <= entries_left_next;
       phase_reg        <= phase_next;
@@ -401,6 +603,6 @@ module brn_tlm (
   assign hdr_parity = hdr_parity_reg;
 
   assign busy = !init_done || (state_reg != ST_IDLE) || (out_count != 2'd0) || log_busy ||
-      hist_sent_reg;
+      hist_sent_reg || raw_busy || hk_pending || hk_snapshot_pulse || hk_skip_pulse || scrub_busy;
 
 endmodule

@@ -28,6 +28,7 @@ module brn_tlm_log #(
   localparam ARG_W = `BRN_LOG_ARG_W;
   localparam DEPTH = 32;
   localparam COUNT_W = 6;
+  localparam [COUNT_W-1:0] FULL_COUNT = 6'd32;
   localparam [ARG_W-1:0] DROP_MAX = {ARG_W{1'b1}};
 
   // ---- Pending entries of this unit and the drop count -----------------------
@@ -44,8 +45,13 @@ module brn_tlm_log #(
 
   // Every tick takes at most one entry. With room, the overflow report goes
   // first, then this unit's own entry, then the lowest source. When the FIFO
-  // is full the entry is still taken from its source, dropped and counted.
+  // is full the entry is still taken from its source, dropped and counted. In
+  // the first tick after reset the FIFO is not ready but not full, and nothing
+  // is taken, so the sources hold their entries.
   wire                  room;
+  wire    [COUNT_W-1:0] count;
+  wire                  full = count == FULL_COUNT;
+  wire                  take_ok = room || full;
   reg                   push;
   reg     [ENTRY_W-1:0] push_entry;
   reg                   source_found;
@@ -63,7 +69,7 @@ module brn_tlm_log #(
     if (room && (drop_count_reg != {ARG_W{1'b0}})) begin
       push            = 1'b1;
       drop_count_next = {ARG_W{1'b0}};
-    end else if (own_pending_reg) begin
+    end else if (own_pending_reg && take_ok) begin
       own_pending_next = own_valid;
       if (room) begin
         push       = 1'b1;
@@ -71,7 +77,7 @@ module brn_tlm_log #(
       end else begin
         drop_pulse_next = 1'b1;
       end
-    end else begin
+    end else if (take_ok) begin
       for (source = 0; source < SOURCES; source = source + 1) begin
         if (!source_found && s_log_valid[source]) begin
           source_found        = 1'b1;
@@ -105,8 +111,6 @@ module brn_tlm_log #(
   end
 
   // ---- Entry FIFO ------------------------------------------------------------
-
-  wire [COUNT_W-1:0] count;
 
   brn_fifo #(
       .WIDTH  (STAMPED_W),

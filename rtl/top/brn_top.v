@@ -108,6 +108,81 @@ module brn_top (
 
   assign log_drop_pulse = unit_drop_pulse | {{(`BRN_NUM_LOG_SOURCES - 1) {1'b0}}, tlm_drop_pulse};
 
+  // ---- Upload commands --------------------------------------------------------------
+
+  // The configuration engine has no upload side yet: every upload command is
+  // refused and the page buffer reads 0 one tick after the request, so the bus
+  // never waits on it.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                                 upl_cmd_valid;
+  wire [                          7:0] upl_cmd_op;
+  wire [                         15:0] upl_cmd_value;
+  wire                                 pb_req_we;
+  wire [                          5:0] pb_req_addr;
+  wire [                         31:0] pb_req_wdata;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                                 upl_cmd_accept = 1'b0;
+  wire                                 pb_req_valid;
+  wire                                 pb_req_ready = 1'b1;
+  reg                                  pb_rsp_valid;
+  wire [                         31:0] pb_rsp_data = 32'd0;
+  wire [                         31:0] upload_status = 32'd0;
+  wire [                         31:0] flash_crc = 32'd0;
+  wire                                 upload_busy = 1'b0;
+  wire                                 upload_done_pulse = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) pb_rsp_valid <= 1'b0;
+    else pb_rsp_valid <= pb_req_valid && !pb_req_we;
+  end
+
+  // ---- Telemetry extras -------------------------------------------------------------
+
+  wire                                 raw_en;
+  wire [                         15:0] raw_rate;
+  wire [                          7:0] raw_burst;
+  wire [   2*`BRN_BANK_RECORD_W-1:0] bank_records;
+  wire                                 hk_due;
+  wire [           `BRN_HK_DATA_W-1:0] hk_data;
+  wire                                 raw_cnt_valid;
+  wire                                 raw_cnt_parity;
+  wire                                 raw_cnt_sent;
+  wire [                          1:0] raw_holds_parity;
+  wire                                 hk_skip_pulse;
+  wire                                 hk_snapshot_pulse;
+  wire [                          4:0] queue_high_water;
+  wire [                          4:0] slot_high_water;
+  wire [                         47:0] rail_current;
+  wire [                         47:0] rail_baseline;
+  wire [                         31:0] rail_trips;
+
+  // ---- Scrub clients ------------------------------------------------------------------
+
+  // Declared under their shared names until the scrub unit drives the requests
+  // and reads the results; only the PRESCALE client (kind 8) is connected here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [       `BRN_NUM_MEM_KINDS-1:0] scrub_req_valid = {`BRN_NUM_MEM_KINDS{1'b0}};
+  wire [       `BRN_NUM_MEM_KINDS-1:0] scrub_req_ready;
+  wire [        `BRN_SCRUB_ADDR_W-1:0] scrub_req_addr = {`BRN_SCRUB_ADDR_W{1'b0}};
+  wire [       `BRN_NUM_MEM_KINDS-1:0] scrub_rsp_valid;
+  wire [       `BRN_NUM_MEM_KINDS-1:0] scrub_rsp_corrected;
+  wire [       `BRN_NUM_MEM_KINDS-1:0] scrub_rsp_uncorrectable;
+  wire [`BRN_NUM_MEM_KINDS*`BRN_ERR_COUNT_W-1:0] mem_fn_corrected;
+  wire [`BRN_NUM_MEM_KINDS*`BRN_ERR_COUNT_W-1:0] mem_fn_uncorrectable;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ---- Scrub registers --------------------------------------------------------------
+
+  // Tied off until the scrub unit drives them
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [                         15:0] scrub_period;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [                         31:0] scrub_status = 32'd0;
+  wire [   32*`BRN_NUM_MEM_KINDS-1:0] mem_err_counts = {32 * `BRN_NUM_MEM_KINDS{1'b0}};
+  wire [                         31:0] scrub_pass_ticks = 32'd0;
+  wire [                         31:0] scrub_passes = 32'd0;
+  wire                                 scrub_slow_pulse = 1'b0;
+
   // ---- Initialization ---------------------------------------------------------------
 
   wire                                 ingress_init_done;
@@ -248,11 +323,11 @@ module brn_top (
 
   assign gate_request[`BRN_GATE_FEAT] = feat_busy || !feat_init_done || evt_valid || cfg_for_feat;
   assign gate_request[`BRN_GATE_BNN] = bnn_busy || !bnn_init_done || feat_valid || cfg_for_bnn ||
-      reload_done_valid || reload_req_valid;
+      reload_done_valid || reload_req_valid || hk_snapshot_pulse;
   assign gate_request[`BRN_GATE_HIST] = hist_busy || !hist_init_done || boundary_pulse ||
-      (|trig_valid) || created_valid || coinc_fate_valid || bnn_fate_valid;
+      (|trig_valid) || created_valid || coinc_fate_valid || bnn_fate_valid || raw_cnt_valid;
   assign gate_request[`BRN_GATE_TLM] = tlm_busy || !tlm_init_done || half_valid || cnt_valid ||
-      cls_valid || (|log_valid) || cfg_for_tlm;
+      cls_valid || (|log_valid) || cfg_for_tlm || hk_due || scrub_req_valid[`BRN_MEM_PRESCALE];
   assign gate_request[`BRN_GATE_CFG] = cfg_gate_busy || reboot_req || reload_req_valid ||
       activate_ready || half_closed_valid || boundary_pulse;
 
@@ -316,7 +391,41 @@ module brn_top (
       .hdr_parity       (hdr_parity),
       .hdr_record       (hdr_record),
       .hdr_chan_mask    (hdr_chan_mask),
-      .scrub_status     (32'd0),
+      .scrub_status     (scrub_status),
+      .mem_err_counts   (mem_err_counts),
+      .scrub_pass_ticks (scrub_pass_ticks),
+      .scrub_passes     (scrub_passes),
+      .scrub_slow_pulse (scrub_slow_pulse),
+      .scrub_period     (scrub_period),
+      .upl_cmd_valid    (upl_cmd_valid),
+      .upl_cmd_op       (upl_cmd_op),
+      .upl_cmd_value    (upl_cmd_value),
+      .upl_cmd_accept   (upl_cmd_accept),
+      .pb_req_valid     (pb_req_valid),
+      .pb_req_ready     (pb_req_ready),
+      .pb_req_we        (pb_req_we),
+      .pb_req_addr      (pb_req_addr),
+      .pb_req_wdata     (pb_req_wdata),
+      .pb_rsp_valid     (pb_rsp_valid),
+      .pb_rsp_data      (pb_rsp_data),
+      .upload_status    (upload_status),
+      .flash_crc        (flash_crc),
+      .upload_busy      (upload_busy),
+      .upload_done_pulse(upload_done_pulse),
+      .raw_en           (raw_en),
+      .raw_rate         (raw_rate),
+      .raw_burst        (raw_burst),
+      .bank_records     (bank_records),
+      .raw_cnt_valid    (raw_cnt_valid),
+      .raw_cnt_sent     (raw_cnt_sent),
+      .hk_due           (hk_due),
+      .hk_skip_pulse    (hk_skip_pulse),
+      .hk_data          (hk_data),
+      .queue_high_water (queue_high_water),
+      .slot_high_water  (slot_high_water),
+      .rail_current     (rail_current),
+      .rail_baseline    (rail_baseline),
+      .rail_trips       (rail_trips),
       .rail_en_req      (rail_en_req),
       .chan_en_req      (chan_en_req),
       .rail_delta       (rail_delta),
@@ -437,6 +546,8 @@ module brn_top (
       .created_parity  (created_parity),
       .created_deadtime(created_deadtime),
       .holds_parity    (holds_parity),
+      .hk_snapshot_pulse(hk_snapshot_pulse),
+      .slot_high_water (slot_high_water),
       .m_log_valid     (log_valid[`BRN_LOG_SRC_COINC]),
       .m_log_ready     (log_ready[`BRN_LOG_SRC_COINC]),
       .m_log_data      (log_data[`BRN_LOG_SRC_COINC*`BRN_LOG_W_ENTRY+:`BRN_LOG_W_ENTRY]),
@@ -500,7 +611,9 @@ module brn_top (
       .log_drop_pulse   (unit_drop_pulse[`BRN_LOG_SRC_BNN]),
       .weight_ue_pulse  (weight_ue_pulse),
       .network_select   (sram_select[`BRN_SELECT_NETWORK]),
-      .queue_select     (sram_select[`BRN_SELECT_QUEUE])
+      .queue_select     (sram_select[`BRN_SELECT_QUEUE]),
+      .hk_snapshot_pulse(hk_snapshot_pulse),
+      .queue_high_water (queue_high_water)
   );
 
   brn_hist u_hist (
@@ -517,6 +630,10 @@ module brn_top (
       .created_parity         (created_parity),
       .created_deadtime       (created_deadtime),
       .holds_parity           (holds_parity),
+      .raw_cnt_valid          (raw_cnt_valid),
+      .raw_cnt_parity         (raw_cnt_parity),
+      .raw_cnt_sent           (raw_cnt_sent),
+      .raw_holds_parity       (raw_holds_parity),
       .s_coinc_fate_valid     (coinc_fate_valid),
       .s_coinc_fate_ready     (coinc_fate_ready),
       .s_coinc_fate_data      (coinc_fate_data),
@@ -557,6 +674,19 @@ module brn_top (
       .busy          (tlm_busy),
       .mission_time  (mission_time),
       .log_en        (log_en),
+      .local_tick    (local_tick),
+      .raw_en        (raw_en),
+      .raw_rate      (raw_rate),
+      .raw_burst     (raw_burst),
+      .bank_records  (bank_records),
+      .raw_cnt_valid (raw_cnt_valid),
+      .raw_cnt_parity(raw_cnt_parity),
+      .raw_cnt_sent  (raw_cnt_sent),
+      .raw_holds_parity(raw_holds_parity),
+      .hk_due        (hk_due),
+      .hk_data       (hk_data),
+      .hk_snapshot_pulse(hk_snapshot_pulse),
+      .hk_skip_pulse (hk_skip_pulse),
       .m_axis_tvalid (m_axis_tvalid),
       .m_axis_tready (m_axis_tready),
       .m_axis_tdata  (m_axis_tdata),
@@ -586,7 +716,15 @@ module brn_top (
       .cfg_wr_table  (cfg_wr_table),
       .cfg_wr_addr   (cfg_wr_addr),
       .cfg_wr_data   (cfg_wr_data),
-      .cfg_wr_ready  (tlm_cfg_ready)
+      .cfg_wr_ready  (tlm_cfg_ready),
+      .s_scrub_valid (scrub_req_valid[`BRN_MEM_PRESCALE]),
+      .s_scrub_ready (scrub_req_ready[`BRN_MEM_PRESCALE]),
+      .s_scrub_addr  (scrub_req_addr),
+      .scrub_rsp_valid(scrub_rsp_valid[`BRN_MEM_PRESCALE]),
+      .scrub_rsp_corrected(scrub_rsp_corrected[`BRN_MEM_PRESCALE]),
+      .scrub_rsp_uncorrectable(scrub_rsp_uncorrectable[`BRN_MEM_PRESCALE]),
+      .fn_corrected  (mem_fn_corrected[`BRN_ERR_COUNT_W*`BRN_MEM_PRESCALE+:`BRN_ERR_COUNT_W]),
+      .fn_uncorrectable(mem_fn_uncorrectable[`BRN_ERR_COUNT_W*`BRN_MEM_PRESCALE+:`BRN_ERR_COUNT_W])
   );
 
   brn_cfg u_cfg (
@@ -670,7 +808,10 @@ module brn_top (
       .m_log_valid     (log_valid[`BRN_LOG_SRC_SEL]),
       .m_log_ready     (log_ready[`BRN_LOG_SRC_SEL]),
       .m_log_data      (log_data[`BRN_LOG_SRC_SEL*`BRN_LOG_W_ENTRY+:`BRN_LOG_W_ENTRY]),
-      .log_drop_pulse  (unit_drop_pulse[`BRN_LOG_SRC_SEL])
+      .log_drop_pulse  (unit_drop_pulse[`BRN_LOG_SRC_SEL]),
+      .rail_current    (rail_current),
+      .rail_baseline   (rail_baseline),
+      .rail_trips      (rail_trips)
   );
 
 endmodule

@@ -60,13 +60,27 @@
 #define BRN_REG_RAIL_MASK_TIME         0x0FCu
 #define BRN_REG_RAIL_WINDOW            0x100u
 #define BRN_REG_RAIL_BASE_SHIFT        0x104u
+#define BRN_REG_SCRUB_PASS_TICKS       0x108u
+#define BRN_REG_SCRUB_PASSES           0x10Cu
+#define BRN_REG_MEM_ERR(k)             (0x110u + 4u * (unsigned)(k))
+#define BRN_REG_SCRUB_PERIOD           0x138u
+#define BRN_REG_FLASH_CRC              0x140u
+#define BRN_REG_UPLOAD_STATUS          0x144u
+#define BRN_REG_RAW_RATE               0x150u
+#define BRN_REG_RAW_BURST              0x154u
+#define BRN_REG_HK_PERIOD              0x158u
+#define BRN_REG_RAW_SENT_TOTAL         0x15Cu
+#define BRN_REG_RAW_DROPPED_TOTAL      0x160u
+#define BRN_REG_HK_SKIPPED             0x164u
+#define BRN_REG_HIGH_WATER             0x168u
 
-/* Reserved for the upload page buffer; accesses return SLVERR */
+/* Upload page buffer, 64 words; byte 0 of the page in bits 7:0 of word 0 */
 #define BRN_REG_PAGE_BUFFER            0x400u
 #define BRN_PAGE_BUFFER_BYTES          0x100u
 
 #define BRN_NUM_RAILS                  4u
 #define BRN_NUM_CHAN_STEP_REGS         8u
+#define BRN_NUM_MEM_KINDS              10u
 
 /* ---- Bus responses -------------------------------------------------------- */
 
@@ -99,6 +113,9 @@
 #define BRN_RAIL_MASK_TIME_RESET       500u
 #define BRN_RAIL_WINDOW_RESET          60u
 #define BRN_RAIL_BASE_SHIFT_RESET      4u
+#define BRN_RAW_RATE_RESET             10u
+#define BRN_RAW_BURST_RESET            16u
+#define BRN_HK_PERIOD_RESET            0u
 
 /* ---- Value ranges (a write outside the range returns SLVERR) -------------- */
 
@@ -120,6 +137,12 @@
 #define BRN_RAIL_WINDOW_MAX            255u
 #define BRN_RAIL_BASE_SHIFT_MIN        1u
 #define BRN_RAIL_BASE_SHIFT_MAX        8u
+#define BRN_RAW_RATE_MIN               0u
+#define BRN_RAW_RATE_MAX               65535u
+#define BRN_RAW_BURST_MIN              1u
+#define BRN_RAW_BURST_MAX              255u
+#define BRN_HK_PERIOD_MIN              0u
+#define BRN_HK_PERIOD_MAX              255u
 
 /* ---- STATUS --------------------------------------------------------------- */
 
@@ -134,6 +157,8 @@
 #define BRN_STATUS_BANK                (1u << 8)
 #define BRN_STATUS_SWAP_PENDING        (1u << 9)
 #define BRN_STATUS_DEFERRED            (1u << 10)
+#define BRN_STATUS_SCRUB_SLOW          (1u << 11)
+#define BRN_STATUS_UPLOAD_BUSY         (1u << 12)
 
 /* Image source codes, in STATUS.SOURCE and the bank records */
 #define BRN_SOURCE_NONE                0u
@@ -145,6 +170,7 @@
 
 #define BRN_CTRL_WDOG_EN               (1u << 0)
 #define BRN_CTRL_LOG_EN                (1u << 1)
+#define BRN_CTRL_RAW_EN                (1u << 2)
 
 /* ---- IRQ_STATUS and IRQ_ENABLE ------------------------------------------------ */
 
@@ -156,7 +182,9 @@
 #define BRN_IRQ_PPS_JUMP               (1u << 5)
 #define BRN_IRQ_WEIGHT_UE              (1u << 6)
 #define BRN_IRQ_HIST_READY             (1u << 7)
-#define BRN_IRQ_ALL                    0xFFu
+#define BRN_IRQ_SCRUB_SLOW             (1u << 8)
+#define BRN_IRQ_UPLOAD_DONE            (1u << 9)
+#define BRN_IRQ_ALL                    0x3FFu
 
 /* ---- COMMAND ------------------------------------------------------------------ */
 
@@ -170,6 +198,10 @@
 #define BRN_CMD_REBOOT                 0x01u
 #define BRN_CMD_RAIL_CLEAR             0x10u
 #define BRN_CMD_RAIL_NOTICE            0x11u
+#define BRN_CMD_ERASE                  0x20u
+#define BRN_CMD_PROGRAM                0x21u
+#define BRN_CMD_STAGE                  0x22u
+#define BRN_CMD_FLASH_CRC              0x23u
 
 #define BRN_COMMAND(opcode, arg, value)                                                \
   ((((unsigned long)(opcode) << BRN_COMMAND_OPCODE_SHIFT) & BRN_COMMAND_OPCODE_MASK) | \
@@ -228,6 +260,12 @@
 #define BRN_SCRUB_CORRECTED_MASK       0x0000FFFFu
 #define BRN_SCRUB_UNCORRECTABLE_SHIFT  16u
 #define BRN_SCRUB_UNCORRECTABLE_MASK   0xFFFF0000u
+#define BRN_HIGH_WATER_QUEUE_MASK      0x0000001Fu
+#define BRN_HIGH_WATER_SLOT_SHIFT      8u
+#define BRN_HIGH_WATER_SLOT_MASK       0x00001F00u
+#define BRN_RAW_RATE_MASK              0xFFFFu
+#define BRN_RAW_BURST_MASK             0xFFu
+#define BRN_HK_PERIOD_MASK             0xFFu
 
 /* RAIL_*: 12-bit values; CHAN_STEP i holds channel 2i in 11:0 and 2i+1 in 27:16 */
 #define BRN_RAIL_VALUE_MASK            0xFFFu

@@ -41,6 +41,9 @@ module sel_formal (
   logic        m_log_valid;
   logic [31:0] m_log_data;
   logic        log_drop_pulse;
+  logic [47:0] rail_current;
+  logic [47:0] rail_baseline;
+  logic [31:0] rail_trips;
 
   brn_sel u_dut (
       .clk             (clk),
@@ -73,7 +76,10 @@ module sel_formal (
       .m_log_valid     (m_log_valid),
       .m_log_ready     (m_log_ready),
       .m_log_data      (m_log_data),
-      .log_drop_pulse  (log_drop_pulse)
+      .log_drop_pulse  (log_drop_pulse),
+      .rail_current    (rail_current),
+      .rail_baseline   (rail_baseline),
+      .rail_trips      (rail_trips)
   );
 
   // ---- Reset in the first cycle ----------------------------------------------

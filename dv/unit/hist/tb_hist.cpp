@@ -27,6 +27,8 @@ constexpr int kReload = 36;
 constexpr int kTrigger = 37;
 constexpr int kSingles0 = 38;
 constexpr int kNocoinc = 54;
+constexpr int kRawSent = 55;
+constexpr int kRawDropped = 56;
 constexpr int kFlushed = 57;
 constexpr uint64_t kGuardTicks = 4112;
 constexpr uint64_t kCloseTimeout = 1u << 20;
@@ -53,6 +55,7 @@ struct Knobs {
   double log_ready_rate = 0.5;
   double fate_valid_rate = 0.8;  // chance a waiting message is presented
   double paused_rate = 0.0;      // chance classifier_paused toggles in a tick
+  double raw_share = 0.0;        // classified events whose raw outcome is counted
   uint64_t period_len = 9000;
   int single_fate = -1;          // every fate to this counter when >= 0
   bool gated = true;
@@ -182,6 +185,10 @@ class Env {
     dut->created_parity = 0;
     dut->created_deadtime = 0;
     dut->holds_parity = 0;
+    dut->raw_cnt_valid = 0;
+    dut->raw_cnt_parity = 0;
+    dut->raw_cnt_sent = 0;
+    dut->raw_holds_parity = 0;
     dut->s_coinc_fate_valid = 0;
     dut->s_coinc_fate_data = 0;
     dut->s_bnn_fate_valid = 0;
@@ -210,6 +217,8 @@ class Env {
     events.clear();
     creations.clear();
     bnn_jobs.clear();
+    raw_jobs.clear();
+    last_raw_take = 0;
     coinc = Link();
     bnn = Link();
     scrub_valid = false;
@@ -369,8 +378,18 @@ class Env {
           periods[creation.period].flush = true;
           late_fates.push_back({creation.parity, fate});
         } else {
-          bnn_jobs.push_back({now + 1 + below(knobs.bnn_delay_max), {creation.parity, fate}});
+          const uint64_t due = now + 1 + below(knobs.bnn_delay_max);
+          bnn_jobs.push_back({due, {creation.parity, fate}});
           count(creation.period, fate);
+
+          // The telemetry unit takes the class record in the tick the fate is
+          // queued, holds the parity for six ticks and then counts the outcome.
+          if (chance(knobs.raw_share) && due >= last_raw_take + 7) {
+            const bool sent = chance(0.5);
+            raw_jobs.push_back({due, creation.parity, sent});
+            last_raw_take = due;
+            count(creation.period, sent ? kRawSent : kRawDropped);
+          }
         }
       }
     }
@@ -390,6 +409,35 @@ class Env {
   }
 
   std::vector<Message> late_fates;
+
+  struct RawJob {
+    uint64_t take;
+    int parity;
+    bool sent;
+  };
+  std::vector<RawJob> raw_jobs;
+  uint64_t last_raw_take = 0;
+  uint64_t raw_pulses = 0;
+
+  void drive_raw() {
+    uint8_t holds = 0;
+    dut->raw_cnt_valid = 0;
+    for (std::size_t index = 0; index < raw_jobs.size();) {
+      const RawJob& job = raw_jobs[index];
+      if (now > job.take && now <= job.take + 6) holds |= 1 << job.parity;
+      if (now == job.take + 6) {
+        dut->raw_cnt_valid = 1;
+        dut->raw_cnt_parity = job.parity;
+        dut->raw_cnt_sent = job.sent;
+        ++raw_pulses;
+        raw_jobs[index] = raw_jobs.back();
+        raw_jobs.pop_back();
+      } else {
+        ++index;
+      }
+    }
+    dut->raw_holds_parity = holds;
+  }
 
   void drive_bnn() {
     for (std::size_t index = 0; index < bnn_jobs.size();) {
@@ -436,6 +484,7 @@ class Env {
       drive_ingress();
       drive_coinc();
       drive_bnn();
+      drive_raw();
       drive_scrub();
       drive_readout();
     }
@@ -444,7 +493,7 @@ class Env {
 
     // The clock gate of the top level: busy, or any valid arriving at the unit
     bool request = dut->busy || dut->trig_valid || dut->created_valid || dut->s_coinc_fate_valid ||
-                   dut->s_bnn_fate_valid || dut->boundary_pulse || dut->s_scrub_valid;
+                   dut->s_bnn_fate_valid || dut->boundary_pulse || dut->s_scrub_valid || dut->raw_cnt_valid;
     bool edge = in_reset || !knobs.gated || request;
 
     bool coinc_taken = dut->s_coinc_fate_valid && dut->s_coinc_fate_ready;
@@ -530,7 +579,7 @@ class Env {
 
   bool upstream_idle() const {
     return events.empty() && creations.empty() && bnn_jobs.empty() && coinc.queue.empty() &&
-           bnn.queue.empty();
+           bnn.queue.empty() && raw_jobs.empty();
   }
 
   void dump_state() {
@@ -944,6 +993,31 @@ TEST_CASE(fsm_recover) {
   env.compare_packets();
   REQUIRE(env.logs.size() == 1u);
   CHECK_EQ(env.logs[0], kLogFsmRecover << 24 | kHistUnitCode);
+}
+
+// Raw-event outcomes counted into RAW_SENT and RAW_DROPPED of their own half,
+// with the close held while the telemetry unit holds an event of that parity.
+TEST_CASE(raw_counts_close) {
+  Env env;
+  env.knobs.event_rate = 0.2;
+  env.knobs.window_max = 50;
+  // Fates of a half keep arriving up to the end of its guard time, so the close
+  // often waits on a held raw event
+  env.knobs.bnn_delay_max = 4300;
+  env.knobs.coinc_fate_share = 0.1;
+  env.knobs.deadtime_share = 0.0;
+  env.knobs.nocoinc_share = 0.0;
+  env.knobs.fate_valid_rate = 1.0;
+  env.knobs.raw_share = 0.8;
+  env.knobs.period_len = 5000;
+  env.knobs.half_ready_rate = 1.0;
+  env.knobs.cnt_ready_rate = 1.0;
+  start_periods(env);
+  env.run(60000);
+  env.drain();
+  CHECK_GE(env.cur_period, 8);
+  CHECK_GT(env.raw_pulses, 300u);
+  env.compare_packets();
 }
 
 int main(int argc, char** argv) { return brn::run(argc, argv); }

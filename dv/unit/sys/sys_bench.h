@@ -94,6 +94,20 @@ inline Outputs read_outputs(const Vbrn_sys& dut) {
   out.m_log_valid = dut.m_log_valid;
   out.m_log_data = dut.m_log_data;
   out.irq = dut.irq;
+  out.scrub_period = dut.scrub_period;
+  out.upl_cmd_valid = dut.upl_cmd_valid;
+  out.upl_cmd_op = dut.upl_cmd_op;
+  out.upl_cmd_value = dut.upl_cmd_value;
+  out.pb_req_valid = dut.pb_req_valid;
+  out.pb_req_we = dut.pb_req_we;
+  out.pb_req_addr = dut.pb_req_addr;
+  out.pb_req_wdata = dut.pb_req_wdata;
+  out.raw_en = dut.raw_en;
+  out.raw_rate = dut.raw_rate;
+  out.raw_burst = dut.raw_burst;
+  out.bank_records = dut.bank_records;
+  out.hk_due = dut.hk_due;
+  for (int word = 0; word < sysmodel::kHkWords; ++word) out.hk_data[word] = dut.hk_data[word];
   return out;
 }
 
@@ -136,7 +150,69 @@ inline void write_inputs(Vbrn_sys& dut, const Inputs& in) {
   dut.log_drop_pulse = in.log_drop_pulse;
   dut.gate_request = in.gate_request;
   dut.sram_select = in.sram_select;
+  for (int kind = 0; kind < 10; ++kind) dut.mem_err_counts[kind] = in.mem_err_counts[kind];
+  dut.scrub_pass_ticks = in.scrub_pass_ticks;
+  dut.scrub_passes = in.scrub_passes;
+  dut.scrub_slow_pulse = in.scrub_slow_pulse;
+  dut.upl_cmd_accept = in.upl_cmd_accept;
+  dut.pb_req_ready = in.pb_req_ready;
+  dut.pb_rsp_valid = in.pb_rsp_valid;
+  dut.pb_rsp_data = in.pb_rsp_data;
+  dut.upload_status = in.upload_status;
+  dut.flash_crc = in.flash_crc;
+  dut.upload_busy = in.upload_busy;
+  dut.upload_done_pulse = in.upload_done_pulse;
+  dut.raw_cnt_valid = in.raw_cnt_valid;
+  dut.raw_cnt_sent = in.raw_cnt_sent;
+  dut.hk_skip_pulse = in.hk_skip_pulse;
+  dut.queue_high_water = in.queue_high_water;
+  dut.slot_high_water = in.slot_high_water;
+  uint64_t current = 0, baseline = 0;
+  for (int r = 0; r < 4; ++r) {
+    current |= uint64_t{in.rail_current[r] & 0xFFFu} << (12 * r);
+    baseline |= uint64_t{in.rail_baseline[r] & 0xFFFu} << (12 * r);
+  }
+  dut.rail_current = current;
+  dut.rail_baseline = baseline;
+  dut.rail_trips = in.rail_trips;
 }
+
+// ---- Page buffer stand-in ---------------------------------------------------------------
+
+// Takes page-buffer requests with a random ready and answers reads after a
+// random latency, as the configuration engine would.
+class PageBuffer {
+ public:
+  double ready_rate = 1.0;
+  int max_latency = 4;
+  std::array<uint32_t, 64> words{};
+  uint64_t writes = 0, reads = 0;
+
+  void drive(Inputs& in, uint64_t tick) {
+    in.pb_req_ready = std::uniform_real_distribution<double>(0.0, 1.0)(brn::rng()) < ready_rate;
+    in.pb_rsp_valid = !answers_.empty() && answers_.front().first <= tick;
+    in.pb_rsp_data = in.pb_rsp_valid ? answers_.front().second : brn::rng()();
+  }
+
+  void observe(const Inputs& in, const Outputs& got, uint64_t tick) {
+    if (in.pb_rsp_valid) answers_.pop_front();
+    if (!got.pb_req_valid || !in.pb_req_ready) return;
+    if (got.pb_req_we) {
+      words[got.pb_req_addr] = got.pb_req_wdata;
+      ++writes;
+    } else {
+      const uint64_t latency = 1 + brn::rng()() % static_cast<uint64_t>(max_latency);
+      const uint64_t due = std::max(tick + latency, answers_.empty() ? 0 : answers_.back().first + 1);
+      answers_.emplace_back(due, words[got.pb_req_addr]);
+      ++reads;
+    }
+  }
+
+  void clear() { answers_.clear(); }
+
+ private:
+  std::deque<std::pair<uint64_t, uint32_t>> answers_;
+};
 
 // ---- Bus transfers -------------------------------------------------------------------
 
@@ -252,6 +328,8 @@ class Bench {
   double rready_rate = 1.0;
   // Called before each tick to set the environment inputs
   std::function<void(Bench&)> stimulus;
+  PageBuffer page_buffer;
+
   // Called after each tick's outputs are read, before the clock edge
   std::function<void(Bench&, const Outputs&)> monitor;
   // Called after the rising edge of each tick
@@ -274,6 +352,7 @@ class Bench {
       watchdog_.tick();
     }
     model_.reset();
+    page_buffer.clear();
     tick_ = 0;
     init_at_ = init_delay;
   }
@@ -281,12 +360,14 @@ class Bench {
   void step() {
     if (stimulus) stimulus(*this);
     drive_bus();
+    page_buffer.drive(in_, tick_);
     in_.init_done = tick_ >= init_at_;
     write_inputs(*dut_, in_);
     dut_->rst_n = 1;
     dut_->clk = 0;
     dut_->eval();
     const Outputs got = read_outputs(*dut_);
+    page_buffer.observe(in_, got, tick_);
     if (check_model) compare(model_.outputs(in_), got);
     if (monitor) monitor(*this, got);
     observe_bus(got);
@@ -551,6 +632,24 @@ class Bench {
     expect_same("m_log_valid", want.m_log_valid, got.m_log_valid);
     if (want.m_log_valid) expect_same("m_log_data", want.m_log_data, got.m_log_data);
     expect_same("irq", want.irq, got.irq);
+    expect_same("scrub_period", want.scrub_period, got.scrub_period);
+    expect_same("upl_cmd_valid", want.upl_cmd_valid, got.upl_cmd_valid);
+    if (want.upl_cmd_valid) {
+      expect_same("upl_cmd_op", want.upl_cmd_op, got.upl_cmd_op);
+      expect_same("upl_cmd_value", want.upl_cmd_value, got.upl_cmd_value);
+    }
+    expect_same("pb_req_valid", want.pb_req_valid, got.pb_req_valid);
+    if (want.pb_req_valid) {
+      expect_same("pb_req_we", want.pb_req_we, got.pb_req_we);
+      expect_same("pb_req_addr", want.pb_req_addr, got.pb_req_addr);
+      if (want.pb_req_we) expect_same("pb_req_wdata", want.pb_req_wdata, got.pb_req_wdata);
+    }
+    expect_same("raw_en", want.raw_en, got.raw_en);
+    expect_same("raw_rate", want.raw_rate, got.raw_rate);
+    expect_same("raw_burst", want.raw_burst, got.raw_burst);
+    expect_same("bank_records", want.bank_records, got.bank_records);
+    expect_same("hk_due", want.hk_due, got.hk_due);
+    for (int word = 0; word < sysmodel::kHkWords; ++word) expect_same("hk_data", want.hk_data[word], got.hk_data[word]);
   }
 
   std::shared_ptr<VerilatedContext> context_;

@@ -19,7 +19,7 @@ constexpr uint32_t kTicksPerSecond = 64000000u;
 constexpr uint8_t kRespOkay = 0;
 constexpr uint8_t kRespSlverr = 2;
 
-enum class Access { RO, RW, W1C, WO, CLR };
+enum class Access { RO, RW, W1C, WO, CLR, PB };
 
 // One row of the register map, written from the register table.
 struct RegSpec {
@@ -36,10 +36,10 @@ inline const std::vector<RegSpec>& register_map() {
   static const std::vector<RegSpec> map = {
       {0x000, "ID", Access::RO, 0x42524E4Eu, 0xFFFFFFFFu, 0, 0},
       {0x004, "VERSION", Access::RO, 0x00010000u, 0xFFFFFFFFu, 0, 0},
-      {0x008, "STATUS", Access::RO, 0, 0x7FFu, 0, 0},
-      {0x00C, "CTRL", Access::RW, 0, 0x3u, 0, 0},
-      {0x010, "IRQ_STATUS", Access::W1C, 0, 0xFFu, 0, 0},
-      {0x014, "IRQ_ENABLE", Access::RW, 0, 0xFFu, 0, 0},
+      {0x008, "STATUS", Access::RO, 0, 0x1FFFu, 0, 0},
+      {0x00C, "CTRL", Access::RW, 0, 0x7u, 0, 0},
+      {0x010, "IRQ_STATUS", Access::W1C, 0, 0x3FFu, 0, 0},
+      {0x014, "IRQ_ENABLE", Access::RW, 0, 0x3FFu, 0, 0},
       {0x018, "COMMAND", Access::WO, 0, 0, 0, 0},
       {0x01C, "SPI_DIV", Access::RW, 1, 0xFu, 0, 0},
       {0x020, "FLASH_TIMEOUT", Access::RW, 512, 0xFFFFu, 1, 65535},
@@ -100,11 +100,38 @@ inline const std::vector<RegSpec>& register_map() {
       {0x0FC, "RAIL_MASK_TIME", Access::RW, 500, 0xFFFu, 1, 4095},
       {0x100, "RAIL_WINDOW", Access::RW, 60, 0xFFu, 1, 255},
       {0x104, "RAIL_BASE_SHIFT", Access::RW, 4, 0xFu, 1, 8},
+      {0x108, "SCRUB_PASS_TICKS", Access::RO, 0, 0xFFFFFFFFu, 0, 0},
+      {0x10C, "SCRUB_PASSES", Access::RO, 0, 0xFFFFFFFFu, 0, 0},
+      {0x110, "MEM_ERR0", Access::RO, 0, 0xFFFFFFFFu, 0, 0},
+      {0x114, "MEM_ERR1", Access::RO, 0, 0xFFFFFFFFu, 0, 0},
+      {0x118, "MEM_ERR2", Access::RO, 0, 0xFFFFFFFFu, 0, 0},
+      {0x11C, "MEM_ERR3", Access::RO, 0, 0xFFFFFFFFu, 0, 0},
+      {0x120, "MEM_ERR4", Access::RO, 0, 0xFFFFFFFFu, 0, 0},
+      {0x124, "MEM_ERR5", Access::RO, 0, 0xFFFFFFFFu, 0, 0},
+      {0x128, "MEM_ERR6", Access::RO, 0, 0xFFFFFFFFu, 0, 0},
+      {0x12C, "MEM_ERR7", Access::RO, 0, 0xFFFFFFFFu, 0, 0},
+      {0x130, "MEM_ERR8", Access::RO, 0, 0xFFFFFFFFu, 0, 0},
+      {0x134, "MEM_ERR9", Access::RO, 0, 0xFFFFFFFFu, 0, 0},
+      {0x138, "SCRUB_PERIOD", Access::RW, 1, 0xFFFFu, 1, 65535},
+      {0x140, "FLASH_CRC", Access::RO, 0, 0xFFFFFFFFu, 0, 0},
+      {0x144, "UPLOAD_STATUS", Access::RO, 0, 0xFFFFFFFFu, 0, 0},
+      {0x150, "RAW_RATE", Access::RW, 10, 0xFFFFu, 0, 65535},
+      {0x154, "RAW_BURST", Access::RW, 16, 0xFFu, 1, 255},
+      {0x158, "HK_PERIOD", Access::RW, 0, 0xFFu, 0, 255},
+      {0x15C, "RAW_SENT_TOTAL", Access::RO, 0, 0xFFFFFFFFu, 0, 0},
+      {0x160, "RAW_DROPPED_TOTAL", Access::RO, 0, 0xFFFFFFFFu, 0, 0},
+      {0x164, "HK_SKIPPED", Access::RO, 0, 0xFFFFFFFFu, 0, 0},
+      {0x168, "HIGH_WATER", Access::RO, 0, 0x1F1Fu, 0, 0},
   };
   return map;
 }
 
+constexpr uint32_t kPageFirst = 0x400;
+constexpr uint32_t kPageLast = 0x4FC;
+
 inline const RegSpec* find_reg(uint32_t addr) {
+  static const RegSpec page = {kPageFirst, "PAGE_BUFFER", Access::PB, 0, 0xFFFFFFFFu, 0, 0};
+  if (addr >= kPageFirst && addr <= kPageLast) return &page;
   for (const RegSpec& reg : register_map())
     if (reg.addr == (addr & 0xFFCu)) return &reg;
   return nullptr;
@@ -154,6 +181,19 @@ enum : uint32_t {
   kRailMaskTime = 0x0FC,
   kRailWindow = 0x100,
   kRailBaseShift = 0x104,
+  kScrubPassTicks = 0x108,
+  kScrubPasses = 0x10C,
+  kMemErrFirst = 0x110,
+  kScrubPeriod = 0x138,
+  kFlashCrc = 0x140,
+  kUploadStatus = 0x144,
+  kRawRate = 0x150,
+  kRawBurst = 0x154,
+  kHkPeriod = 0x158,
+  kRawSentTotal = 0x15C,
+  kRawDroppedTotal = 0x160,
+  kHkSkipped = 0x164,
+  kHighWater = 0x168,
 };
 
 // Event-log codes and IRQ bits
@@ -174,6 +214,8 @@ enum : unsigned {
   kIrqPpsJump = 5,
   kIrqWeightUe = 6,
   kIrqHistReady = 7,
+  kIrqScrubSlow = 8,
+  kIrqUploadDone = 9,
 };
 
 // ---- Ports ---------------------------------------------------------------------
@@ -220,7 +262,31 @@ struct Inputs {
   uint8_t log_drop_pulse = 0;
   uint8_t gate_request = 0;
   uint8_t sram_select = 0;
+  // scrub unit
+  std::array<uint32_t, 10> mem_err_counts{};
+  uint32_t scrub_pass_ticks = 0;
+  uint32_t scrub_passes = 0;
+  bool scrub_slow_pulse = false;
+  // configuration engine, uploads
+  bool upl_cmd_accept = false;
+  bool pb_req_ready = false;
+  bool pb_rsp_valid = false;
+  uint32_t pb_rsp_data = 0;
+  uint32_t upload_status = 0;
+  uint32_t flash_crc = 0;
+  bool upload_busy = false;
+  bool upload_done_pulse = false;
+  // telemetry
+  bool raw_cnt_valid = false;
+  bool raw_cnt_sent = false;
+  bool hk_skip_pulse = false;
+  uint8_t queue_high_water = 0;
+  uint8_t slot_high_water = 0;
+  std::array<uint16_t, 4> rail_current{}, rail_baseline{};
+  uint32_t rail_trips = 0;
 };
+
+constexpr int kHkWords = 39;
 
 struct Record {
   uint32_t number = 0;
@@ -268,6 +334,19 @@ struct Outputs {
   bool m_log_valid = false;
   uint32_t m_log_data = 0;
   bool irq = false;
+  uint16_t scrub_period = 0;
+  bool upl_cmd_valid = false;
+  uint8_t upl_cmd_op = 0;
+  uint16_t upl_cmd_value = 0;
+  bool pb_req_valid = false, pb_req_we = false;
+  uint8_t pb_req_addr = 0;
+  uint32_t pb_req_wdata = 0;
+  bool raw_en = false;
+  uint16_t raw_rate = 0;
+  uint8_t raw_burst = 0;
+  uint64_t bank_records = 0;
+  bool hk_due = false;
+  std::array<uint32_t, kHkWords> hk_data{};
 };
 
 // ---- Model ------------------------------------------------------------------------
@@ -315,6 +394,10 @@ class SysModel {
     sys_drops_last_ = 0;
     act_ticks_ = 0;
     act_counts_.fill(0);
+    raw_sent_ = raw_dropped_ = hk_skipped_ = 0;
+    hk_seconds_ = 0;
+    hk_due_ = false;
+    read_issued_ = false;
   }
 
   // ---- Register values ---------------------------------------------------------
@@ -322,6 +405,9 @@ class SysModel {
   uint32_t reg(uint32_t addr) const { return regs_[(addr) >> 2]; }
   uint32_t irq_status() const { return irq_status_; }
   uint32_t log_dropped() const { return log_dropped_; }
+  uint32_t raw_sent_total() const { return raw_sent_; }
+  uint32_t raw_dropped_total() const { return raw_dropped_; }
+  uint32_t hk_skipped() const { return hk_skipped_; }
   uint64_t mission_time() const { return mission_time_; }
   uint32_t flywheel() const { return flywheel_; }
   uint32_t period_number() const { return number_; }
@@ -392,6 +478,54 @@ class SysModel {
     out.m_log_valid = out_valid_;
     out.m_log_data = out_data_;
     out.irq = (irq_status_ & regs_[(kIrqEnable) >> 2]) != 0;
+    out.scrub_period = regs_[kScrubPeriod >> 2];
+    out.raw_en = (regs_[(kCtrl) >> 2] >> 2) & 1;
+    out.raw_rate = regs_[kRawRate >> 2];
+    out.raw_burst = regs_[kRawBurst >> 2];
+    out.bank_records = record_bits(0) | (uint64_t{record_bits(1)} << 20);
+    out.hk_due = hk_due_;
+
+    // Upload commands leave in the execution tick
+    const uint8_t opcode = w_data_ & 0xFF;
+    out.upl_cmd_op = opcode;
+    out.upl_cmd_value = w_data_ >> 16;
+    out.upl_cmd_valid = w_state_ == kWExec && (aw_addr_ & 0xFFC) == kCommand && w_strb_ == 0xF &&
+                        opcode >= 0x20 && opcode <= 0x23 && in.upl_cmd_accept;
+
+    // A page-buffer write goes ahead of a read
+    const bool page_write = page_write_now();
+    const bool page_read = page_read_now();
+    out.pb_req_valid = page_write || (page_read && !read_issued_);
+    out.pb_req_we = page_write;
+    out.pb_req_addr = ((page_write ? aw_addr_ : ar_addr_) >> 2) & 0x3F;
+    out.pb_req_wdata = w_data_;
+
+    // Housekeeping payload as the registers read in this tick
+    bool error = false;
+    auto& word = out.hk_data;
+    word[0] = number_;
+    word[1] = in.boot_status & 0x377u;
+    word[2] = read_value(kBank0Record, in, error);
+    word[3] = read_value(kBank1Record, in, error);
+    word[4] = jumps_ | (pps_seen_ ? 0x10000u : 0u);
+    word[5] = wdog_;
+    word[6] = in.rail_status;
+    word[7] = in.latchup_mask;
+    for (int pair = 0; pair < 2; ++pair) {
+      word[8 + pair] = in.rail_current[2 * pair] | (uint32_t{in.rail_current[2 * pair + 1]} << 16);
+      word[10 + pair] = in.rail_baseline[2 * pair] | (uint32_t{in.rail_baseline[2 * pair + 1]} << 16);
+    }
+    word[12] = in.rail_trips;
+    word[13] = in.scrub_status;
+    for (int kind = 0; kind < 10; ++kind) word[14 + kind] = in.mem_err_counts[kind];
+    word[24] = in.scrub_passes;
+    word[25] = act_ticks_;
+    for (int index = 0; index < 8; ++index) word[26 + index] = act_counts_[index];
+    word[34] = in.queue_high_water | (uint32_t{in.slot_high_water} << 8);
+    word[35] = log_dropped_;
+    word[36] = raw_sent_;
+    word[37] = raw_dropped_;
+    word[38] = hk_skipped_;
     return out;
   }
 
@@ -409,10 +543,19 @@ class SysModel {
     const bool ar_fire = in.arvalid && out.arready;
     const bool r_fire = out.rvalid && in.rready;
 
+    // Page-buffer accesses hold their execution state until the engine answers
+    const bool page_write = page_write_now();
+    const bool page_read = page_read_now();
+    const bool read_taken = page_read && !read_issued_ && !page_write && in.pb_req_ready;
+    const bool read_done = page_read && in.pb_rsp_valid && (read_issued_ || read_taken);
+    const bool w_hold = page_write && !in.pb_req_ready;
+    const bool r_hold = page_read && !read_done;
+    read_issued_ = (read_done || !page_read) ? false : (read_issued_ || read_taken);
+
     // A read sees the values before any write of the same tick
     if (r_state_ == kRExec) {
       bool error = false;
-      const uint32_t value = read_value(ar_addr_, in, error);
+      const uint32_t value = page_read ? in.pb_rsp_data : read_value(ar_addr_, in, error);
       rdata_ = error ? 0 : value;
       rresp_ = error ? kRespSlverr : kRespOkay;
       if ((ar_addr_ & 0xFFC) == kMtimeLo) ctx.latch_mtime = true;
@@ -432,7 +575,7 @@ class SysModel {
         if (aw_fire) w_state_ = kWExec;
         break;
       case kWExec:
-        w_state_ = kWResp;
+        if (!w_hold) w_state_ = kWResp;
         break;
       default:
         if (b_fire) w_state_ = kWIdle;
@@ -451,7 +594,7 @@ class SysModel {
         }
         break;
       case kRExec:
-        r_state_ = kRResp;
+        if (!r_hold) r_state_ = kRResp;
         break;
       default:
         if (r_fire) r_state_ = kRIdle;
@@ -596,10 +739,29 @@ class SysModel {
     if (jump) set |= 1u << kIrqPpsJump;
     if (in.weight_ue_pulse) set |= 1u << kIrqWeightUe;
     if (in.hist_sent_pulse) set |= 1u << kIrqHistReady;
+    if (in.scrub_slow_pulse) set |= 1u << kIrqScrubSlow;
+    if (in.upload_done_pulse) set |= 1u << kIrqUploadDone;
     irq_status_ = (irq_status_ & ~ctx.irq_clear) | set;
     const uint64_t dropped = uint64_t{ctx.clear_dropped ? 0u : log_dropped_} + drops;
     log_dropped_ = dropped > 0xFFFFFFFFull ? 0xFFFFFFFFu : static_cast<uint32_t>(dropped);
     if (time_loaded && !ctx.arm_written) next_regs_[kTimeCtrl >> 2] = 0;
+
+    // ---- Telemetry totals and housekeeping schedule ----
+    if (in.raw_cnt_valid && in.raw_cnt_sent && raw_sent_ != 0xFFFFFFFFu) ++raw_sent_;
+    if (in.raw_cnt_valid && !in.raw_cnt_sent && raw_dropped_ != 0xFFFFFFFFu) ++raw_dropped_;
+    if (in.hk_skip_pulse && hk_skipped_ != 0xFFFFFFFFu) ++hk_skipped_;
+    const uint32_t hk_period = regs_[kHkPeriod >> 2];
+    hk_due_ = false;
+    if (hk_period == 0) {
+      hk_seconds_ = 0;
+    } else if (second) {
+      if (hk_seconds_ + 1 >= hk_period) {
+        hk_seconds_ = 0;
+        hk_due_ = true;
+      } else {
+        ++hk_seconds_;
+      }
+    }
     if (ctx.latch_mtime) mtime_hi_latch_ = static_cast<uint32_t>(mission_time_ >> 32);
 
     reboot_ = ctx.reboot || (expire && !in.cfg_busy);
@@ -687,6 +849,8 @@ class SysModel {
     switch (spec->access) {
       case Access::RW:
         return regs_[(addr) >> 2];
+      case Access::PB:
+        return 0;
       case Access::W1C:
         return irq_status_;
       case Access::WO:
@@ -697,6 +861,7 @@ class SysModel {
         break;
     }
     if (addr >= kActFirst && addr < kActClear) return act_counts_[(addr - kActFirst) / 4];
+    if (addr >= kMemErrFirst && addr < kScrubPeriod) return in.mem_err_counts[(addr - kMemErrFirst) / 4];
     switch (addr) {
       case 0x000:
         return 0x42524E4Eu;
@@ -707,7 +872,8 @@ class SysModel {
         return (init_seen_ ? 1u : 0u) | (active_ ? 2u : 0u) | ((active_ && source == 3) ? 4u : 0u) |
                (in.cfg_busy ? 8u : 0u) | (uint32_t{source} << 4) |
                (in.classifier_paused ? 0x40u : 0u) | ((number_ & 1) ? 0x80u : 0u) |
-               (bank_ ? 0x100u : 0u) | (pending_ ? 0x200u : 0u) | (deferred_ ? 0x400u : 0u);
+               (bank_ ? 0x100u : 0u) | (pending_ ? 0x200u : 0u) | (deferred_ ? 0x400u : 0u) |
+               (((irq_status_ >> kIrqScrubSlow) & 1) ? 0x800u : 0u) | (in.upload_busy ? 0x1000u : 0u);
       }
       case kPeriodNum:
         return number_;
@@ -734,6 +900,22 @@ class SysModel {
         return act_ticks_;
       case kScrubStatus:
         return in.scrub_status;
+      case kScrubPassTicks:
+        return in.scrub_pass_ticks;
+      case kScrubPasses:
+        return in.scrub_passes;
+      case kFlashCrc:
+        return in.flash_crc;
+      case kUploadStatus:
+        return in.upload_status;
+      case kRawSentTotal:
+        return raw_sent_;
+      case kRawDroppedTotal:
+        return raw_dropped_;
+      case kHkSkipped:
+        return hk_skipped_;
+      case kHighWater:
+        return in.queue_high_water | (uint32_t{in.slot_high_water} << 8);
       default:
         error = true;
         return 0;
@@ -752,7 +934,9 @@ class SysModel {
         if (addr == kTimeCtrl) ctx.arm_written = true;
         return true;
       case Access::W1C:
-        ctx.irq_clear = data & 0xFF;
+        ctx.irq_clear = data & 0x3FF;
+        return true;
+      case Access::PB:
         return true;
       case Access::CLR:
         ctx.clear_dropped = true;
@@ -780,6 +964,8 @@ class SysModel {
     } else if (opcode == 0x11) {
       if (argument > 3) return false;
       ctx.notice = true;
+    } else if (opcode >= 0x20 && opcode <= 0x23) {
+      return in.upl_cmd_accept;
     } else {
       return false;
     }
@@ -789,7 +975,21 @@ class SysModel {
     return true;
   }
 
-  static constexpr int kWords = 0x108 / 4;
+  bool page_write_now() const {
+    return w_state_ == kWExec && (aw_addr_ & 0xFFC) >= kPageFirst && (aw_addr_ & 0xFFC) <= kPageLast &&
+           w_strb_ == 0xF;
+  }
+
+  bool page_read_now() const {
+    return r_state_ == kRExec && (ar_addr_ & 0xFFC) >= kPageFirst && (ar_addr_ & 0xFFC) <= kPageLast;
+  }
+
+  uint32_t record_bits(int bank) const {
+    const BankRecord& rec = bank_records_[bank];
+    return rec.source | (rec.intact ? 4u : 0u) | (rec.bad ? 8u : 0u) | (uint32_t{rec.version} << 4);
+  }
+
+  static constexpr int kWords = 0x170 / 4;
   std::array<uint32_t, kWords> regs_{};
   std::array<uint32_t, kWords> next_regs_{};
   bool init_seen_;
@@ -823,6 +1023,10 @@ class SysModel {
   unsigned sys_drops_last_ = 0;
   uint32_t act_ticks_;
   std::array<uint32_t, 8> act_counts_;
+  uint32_t raw_sent_, raw_dropped_, hk_skipped_;
+  uint32_t hk_seconds_;
+  bool hk_due_;
+  bool read_issued_;
 };
 
 }  // namespace sysmodel

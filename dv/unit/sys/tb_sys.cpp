@@ -125,6 +125,25 @@ struct RandomEnv {
     in.log_drop_pulse = chance(0.001) ? random_below(64) : 0;
     in.gate_request = random_below(32);
     in.sram_select = random_below(8);
+
+    // Scrub, upload and telemetry ports
+    if (chance(0.0005)) in.mem_err_counts[random_below(10)] = random_word();
+    if (chance(0.0005)) in.scrub_pass_ticks = random_word();
+    if (chance(0.0005)) in.scrub_passes = random_word();
+    in.scrub_slow_pulse = chance(0.0005);
+    in.upl_cmd_accept = chance(0.5);
+    if (chance(0.0005)) in.upload_status = random_word();
+    if (chance(0.0005)) in.flash_crc = random_word();
+    if (chance(0.001)) in.upload_busy = !in.upload_busy;
+    in.upload_done_pulse = chance(0.0005);
+    in.raw_cnt_valid = chance(0.01);
+    in.raw_cnt_sent = chance(0.5);
+    in.hk_skip_pulse = chance(0.001);
+    if (chance(0.001)) in.queue_high_water = random_below(17);
+    if (chance(0.001)) in.slot_high_water = random_below(17);
+    if (chance(0.001)) in.rail_current[random_below(4)] = random_below(4096);
+    if (chance(0.001)) in.rail_baseline[random_below(4)] = random_below(4096);
+    if (chance(0.0005)) in.rail_trips = random_word();
   }
 };
 
@@ -144,8 +163,8 @@ struct RandomTraffic {
       if (reg.addr == sysmodel::kPpsTol && chance(0.8)) data = 1 + random_below(200);
       if (reg.addr == sysmodel::kWdogLimit && chance(0.8)) data = 1 + random_below(4);
       if (reg.addr == sysmodel::kCommand) {
-        static const uint8_t opcodes[] = {0x01, 0x10, 0x11, 0x00, 0x12};
-        data = opcodes[random_below(5)] | (random_below(6) << 8) | (random_word() & 0xFFFF0000u);
+        static const uint8_t opcodes[] = {0x01, 0x10, 0x11, 0x00, 0x12, 0x20, 0x21, 0x22, 0x23, 0x24};
+        data = opcodes[random_below(10)] | (random_below(6) << 8) | (random_word() & 0xFFFF0000u);
       }
       const uint8_t strb = chance(0.95) ? 0xF : random_below(16);
       bench.queue_write(addr, data, strb);
@@ -261,9 +280,12 @@ TEST_CASE(register_access) {
   CHECK_EQ(bench.read(0x000), 0x42524E4Eu);
   CHECK_EQ(bench.read(0x004), 0x00010000u);
 
-  // Unmapped addresses, the upload page buffer included
-  std::vector<uint32_t> unmapped = {0x108, 0x10C, 0x3FC, 0x400, 0x480, 0x4FC, 0x500, 0xFFC};
-  for (int index = 0; index < 48; ++index) unmapped.push_back(0x108 + 4 * random_below((0x1000 - 0x108) / 4));
+  // Unmapped addresses
+  std::vector<uint32_t> unmapped = {0x13C, 0x148, 0x14C, 0x16C, 0x170, 0x3FC, 0x500, 0xFFC};
+  while (unmapped.size() < 56) {
+    const uint32_t addr = 0x108 + 4 * random_below((0x1000 - 0x108) / 4);
+    if (!sysmodel::find_reg(addr)) unmapped.push_back(addr);
+  }
   for (uint32_t addr : unmapped) {
     uint8_t resp = 0xFF;
     CHECK_EQ(bench.read(addr, &resp), 0u);
@@ -1121,8 +1143,8 @@ TEST_CASE(tmr_upsets) {
   bench.run(20);
 
   const std::vector<sysbench::PublicVar> copies = bench.tmr_copies();
-  // 56 triplicated registers in the unit, so the walk must find 168 copies
-  CHECK_EQ(copies.size(), size_t{168});
+  // 64 triplicated registers in the unit, so the walk must find 192 copies
+  CHECK_EQ(copies.size(), size_t{192});
   std::set<std::string> instances;
   for (const auto& copy : copies) instances.insert(copy.scope);
 
@@ -1299,6 +1321,8 @@ TEST_CASE(random_lockstep) {
   Trace trace;
   traffic.rate = 0.4;
   env.activate_rate = 1.0 / 5000.0;
+  bench.page_buffer.ready_rate = 0.5;
+  bench.page_buffer.max_latency = 6;
   bench.stimulus = [&](Bench& b) {
     env.drive(b);
     traffic.drive(b);
@@ -1329,6 +1353,238 @@ TEST_CASE(random_lockstep) {
   CHECK_GT(trace.log.entries.size(), size_t{100});
   CHECK_GT(transfers, uint64_t{10000});
   CHECK_GT(slverr, uint64_t{500});
+  CHECK_EQ(bench.mismatches(), uint64_t{0});
+}
+
+// ---- Upload commands, page buffer, scrub and telemetry registers ---------------------
+
+TEST_CASE(upload_commands) {
+  Bench bench;
+  bench.reset();
+  bench.run(12);
+
+  // Each upload opcode is forwarded in its execution tick only when accepted
+  std::vector<std::pair<uint64_t, uint32_t>> pulses;
+  bench.monitor = [&](Bench& b, const Outputs& got) {
+    if (got.upl_cmd_valid) pulses.emplace_back(b.tick(), got.upl_cmd_op | (uint32_t{got.upl_cmd_value} << 16));
+  };
+  for (uint8_t opcode = 0x1F; opcode <= 0x24; ++opcode) {
+    for (int accept = 0; accept < 2; ++accept) {
+      pulses.clear();
+      bench.in().upl_cmd_accept = accept != 0;
+      const uint32_t data = opcode | (random_below(256) << 8) | (random_word() & 0xFFFF0000u);
+      auto op = bench.queue_write(sysmodel::kCommand, data);
+      bench.wait(op);
+      bench.run(3);
+      const bool upload = opcode >= 0x20 && opcode <= 0x23;
+      CHECK_EQ(op->resp, (upload && accept) ? kOkay : kSlverr);
+      if (upload && accept) {
+        CHECK_EQ(pulses.size(), size_t{1});
+        if (pulses.size() == 1) {
+          CHECK_EQ(pulses[0].first, op->exec_tick());
+          CHECK_EQ(pulses[0].second, (data & 0xFFFF00FFu));
+        }
+      } else {
+        CHECK(pulses.empty());
+      }
+    }
+  }
+
+  // REBOOT keeps its own path while upload commands are accepted
+  bench.in().upl_cmd_accept = true;
+  bench.in().cfg_busy = true;
+  CHECK_EQ(bench.write(sysmodel::kCommand, 0x01), kSlverr);
+  bench.in().cfg_busy = false;
+
+  // UPLOAD_BUSY, UPLOAD_DONE, FLASH_CRC and UPLOAD_STATUS
+  bench.in().upload_busy = true;
+  bench.in().flash_crc = 0xCBF43926u;
+  bench.in().upload_status = 0x00010203u;
+  bench.run(2);
+  CHECK_EQ(bench.read(sysmodel::kStatus) & 0x1000u, 0x1000u);
+  CHECK_EQ(bench.read(sysmodel::kFlashCrc), 0xCBF43926u);
+  CHECK_EQ(bench.read(sysmodel::kUploadStatus), 0x00010203u);
+  bench.in().upload_busy = false;
+  bench.in().upload_done_pulse = true;
+  bench.step();
+  bench.in().upload_done_pulse = false;
+  bench.run(2);
+  CHECK_EQ(bench.read(sysmodel::kStatus) & 0x1000u, 0u);
+  CHECK_EQ(bench.read(sysmodel::kIrqStatus), 0x200u);
+  CHECK_EQ(bench.mismatches(), uint64_t{0});
+}
+
+TEST_CASE(page_buffer_timing) {
+  Bench bench;
+  bench.reset();
+  bench.run(12);
+
+  // The stand-in holds ready low for a while, then answers reads late
+  struct Seen {
+    uint64_t first = 0, handshake = 0;
+    bool valid = false;
+  } seen;
+  uint64_t response_tick = 0;
+  bench.monitor = [&](Bench& b, const Outputs& got) {
+    if (got.pb_req_valid && !seen.valid) {
+      seen.valid = true;
+      seen.first = b.tick();
+    }
+    if (got.pb_req_valid && b.in().pb_req_ready) seen.handshake = b.tick();
+    if (b.in().pb_rsp_valid) response_tick = b.tick();
+  };
+
+  for (int round = 0; round < 40; ++round) {
+    const uint32_t word = random_below(64);
+    const uint32_t data = random_word();
+    bench.page_buffer.ready_rate = chance(0.5) ? 1.0 : 0.2;
+    bench.page_buffer.max_latency = 1 + random_below(8);
+
+    seen = Seen{};
+    auto write = bench.queue_write(0x400 + 4 * word, data);
+    bench.wait(write);
+    CHECK_EQ(write->resp, kOkay);
+    CHECK_EQ(seen.first, write->exec_tick());
+    CHECK(bench.last().bvalid);
+    CHECK_EQ(bench.page_buffer.words[word], data);
+    // bvalid first rises in the tick after the handshake
+    CHECK(write->done_tick >= seen.handshake + 1);
+
+    seen = Seen{};
+    auto read = bench.queue_read(0x400 + 4 * word);
+    bench.wait(read);
+    CHECK_EQ(read->resp, kOkay);
+    CHECK_EQ(read->rdata, data);
+    CHECK_EQ(seen.first, read->exec_tick());
+    CHECK(read->done_tick >= response_tick + 1);
+  }
+
+  // A partial strobe is refused and never forwarded
+  bench.page_buffer.ready_rate = 1.0;
+  const uint64_t writes = bench.page_buffer.writes;
+  CHECK_EQ(bench.write(0x404, 0x12345678u, 0x3), kSlverr);
+  CHECK_EQ(bench.page_buffer.writes, writes);
+
+  // A write and a read waiting together: the write goes first
+  bench.page_buffer.ready_rate = 0.3;
+  for (int round = 0; round < 20; ++round) {
+    const uint32_t word = random_below(64);
+    const uint32_t data = random_word();
+    auto write = bench.queue_write(0x400 + 4 * word, data);
+    auto read = bench.queue_read(0x400 + 4 * word);
+    bench.wait(write);
+    bench.wait(read);
+    CHECK_EQ(read->rdata, data);
+  }
+  CHECK_EQ(bench.mismatches(), uint64_t{0});
+}
+
+TEST_CASE(scrub_registers) {
+  Bench bench;
+  bench.reset();
+  bench.run(12);
+  for (int kind = 0; kind < 10; ++kind) bench.in().mem_err_counts[kind] = 0x00010000u * kind + 3 * kind + 1;
+  bench.in().scrub_pass_ticks = 1234567;
+  bench.in().scrub_passes = 89;
+  bench.run(2);
+  for (int kind = 0; kind < 10; ++kind)
+    CHECK_EQ(bench.read(sysmodel::kMemErrFirst + 4 * kind), 0x00010000u * kind + 3 * kind + 1);
+  CHECK_EQ(bench.read(sysmodel::kScrubPassTicks), 1234567u);
+  CHECK_EQ(bench.read(sysmodel::kScrubPasses), 89u);
+
+  // SCRUB_SLOW sets the IRQ bit and the sticky STATUS copy until the bit is cleared
+  bench.in().scrub_slow_pulse = true;
+  bench.step();
+  bench.in().scrub_slow_pulse = false;
+  bench.run(3);
+  CHECK_EQ(bench.read(sysmodel::kIrqStatus), 0x100u);
+  CHECK_EQ(bench.read(sysmodel::kStatus) & 0x800u, 0x800u);
+  bench.run(100);
+  CHECK_EQ(bench.read(sysmodel::kStatus) & 0x800u, 0x800u);
+  CHECK_EQ(bench.write(sysmodel::kIrqStatus, 0x100u), kOkay);
+  CHECK_EQ(bench.read(sysmodel::kStatus) & 0x800u, 0u);
+  CHECK_EQ(bench.write(sysmodel::kScrubPeriod, 77), kOkay);
+  CHECK_EQ(int(bench.dut().scrub_period), 77);
+  CHECK_EQ(bench.mismatches(), uint64_t{0});
+}
+
+TEST_CASE(telemetry_registers) {
+  Bench bench;
+  Trace trace;
+  bench.reset();
+  bench.run(12);
+
+  // Totals count every pulse, including pulses in consecutive ticks
+  uint32_t sent = 0, dropped = 0, skipped = 0;
+  for (int tick = 0; tick < 3000; ++tick) {
+    bench.in().raw_cnt_valid = chance(0.4);
+    bench.in().raw_cnt_sent = chance(0.5);
+    bench.in().hk_skip_pulse = chance(0.1);
+    if (bench.in().raw_cnt_valid) (bench.in().raw_cnt_sent ? sent : dropped) += 1;
+    if (bench.in().hk_skip_pulse) ++skipped;
+    bench.step();
+  }
+  bench.in().raw_cnt_valid = false;
+  bench.in().hk_skip_pulse = false;
+  bench.run(2);
+  CHECK_EQ(bench.read(sysmodel::kRawSentTotal), sent);
+  CHECK_EQ(bench.read(sysmodel::kRawDroppedTotal), dropped);
+  CHECK_EQ(bench.read(sysmodel::kHkSkipped), skipped);
+
+  // CTRL.RAW_EN, RAW_RATE and RAW_BURST drive their ports
+  CHECK_EQ(bench.write(sysmodel::kCtrl, 0x4), kOkay);
+  CHECK_EQ(bench.write(sysmodel::kRawRate, 65535), kOkay);
+  CHECK_EQ(bench.write(sysmodel::kRawBurst, 255), kOkay);
+  CHECK_EQ(bench.write(sysmodel::kRawBurst, 0), kSlverr);
+  bench.run(2);
+  CHECK(bench.dut().raw_en);
+  CHECK_EQ(int(bench.dut().raw_rate), 65535);
+  CHECK_EQ(int(bench.dut().raw_burst), 255);
+
+  // HIGH_WATER shows both marks
+  bench.in().queue_high_water = 16;
+  bench.in().slot_high_water = 9;
+  bench.run(2);
+  CHECK_EQ(bench.read(sysmodel::kHighWater), 0x0910u);
+
+  // hk_due follows every HK_PERIOD-th second tick by one tick
+  std::vector<uint64_t> seconds, due;
+  bench.monitor = [&](Bench& b, const Outputs& got) {
+    if (got.second_tick) seconds.push_back(b.tick());
+    if (got.hk_due) due.push_back(b.tick());
+  };
+  CHECK_EQ(bench.write(sysmodel::kPpsTol, 1), kOkay);
+  CHECK_EQ(bench.write(sysmodel::kHkPeriod, 3), kOkay);
+  seconds.clear();
+  due.clear();
+  // PPS edges every 2,000 ticks give second ticks (as jumps) without waiting
+  // 64 million ticks
+  for (int edge = 0; edge < 10; ++edge) {
+    bench.in().pps = true;
+    bench.run(1000);
+    bench.in().pps = false;
+    bench.run(1000);
+  }
+  bench.monitor = nullptr;
+  CHECK(seconds.size() >= 9);
+  std::vector<uint64_t> want;
+  for (size_t index = 2; index < seconds.size(); index += 3) want.push_back(seconds[index] + 1);
+  while (!due.empty() && due.back() > seconds.back() + 1) due.pop_back();
+  CHECK(due == want);
+
+  // HK_PERIOD 0 stops the schedule
+  CHECK_EQ(bench.write(sysmodel::kHkPeriod, 0), kOkay);
+  due.clear();
+  bench.monitor = [&](Bench& b, const Outputs& got) {
+    if (got.hk_due) due.push_back(b.tick());
+  };
+  for (int edge = 0; edge < 4; ++edge) {
+    bench.in().pps = true;
+    bench.run(1000);
+    bench.in().pps = false;
+    bench.run(1000);
+  }
+  CHECK(due.empty());
   CHECK_EQ(bench.mismatches(), uint64_t{0});
 }
 

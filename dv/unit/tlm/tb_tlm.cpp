@@ -2,10 +2,14 @@
 // tb_tlm.cpp : telemetry unit testbench with zlib CRC checks
 // ============================================================================
 
+#include <algorithm>
 #include <array>
+#include <cstdio>
 #include <cstdint>
 #include <deque>
+#include <map>
 #include <memory>
+#include <random>
 #include <vector>
 
 #include "Vbrn_tlm.h"
@@ -17,8 +21,13 @@ namespace {
 
 constexpr int kSources = 9;
 constexpr uint32_t kTypeHist = 1;
+constexpr uint32_t kTypeRaw = 2;
+constexpr uint32_t kTypeHk = 3;
 constexpr uint32_t kTypeLog = 4;
 constexpr uint32_t kHistPayload = 74;
+constexpr uint32_t kRawPayload = 19;
+constexpr uint32_t kHkPayload = 39;
+constexpr uint64_t kToken = 64000000;
 constexpr uint32_t kLogOverflow = 0xFF;
 constexpr uint32_t kFsmRecover = 0x05;
 constexpr uint32_t kTlmUnitCode = 9;
@@ -68,7 +77,132 @@ struct LogEntry {
 struct Packet {
   std::vector<uint32_t> words;
   uint64_t offered_time = 0;
+  uint64_t offered_tick = 0;
 };
+
+// ---- Class records -------------------------------------------------------------------
+
+struct ClassEvent {
+  int cls = 0;
+  bool ambiguous = false;
+  int bank = 0;
+  int parity = 0;
+  uint32_t t0 = 0;
+  int32_t winner = 0;
+  int32_t runner = 0;
+  uint16_t hit = 0;
+  uint8_t pattern = 0;
+  std::array<uint16_t, 6> logs{};
+  std::array<uint16_t, 16> heights{};
+  // Filled in when the unit takes the record
+  uint64_t take_tick = 0;
+  uint32_t take_local = 0;
+  uint64_t take_mission = 0;
+  uint32_t take_record = 0;
+};
+
+template <std::size_t N>
+void put_bits(VlWide<N>& wide, int lsb, int width, uint64_t value) {
+  for (int bit = 0; bit < width; ++bit) {
+    const int position = lsb + bit;
+    const uint32_t mask = 1u << (position % 32);
+    if ((value >> bit) & 1) wide[position / 32] |= mask;
+    else wide[position / 32] &= ~mask;
+  }
+}
+
+// Record layout: {raw, runner-up, winner, class, ambiguous, tag}, raw being
+// {heights, log codes, pattern, hit, t0}
+void pack_event(const ClassEvent& event, VlWide<14>& wide) {
+  for (int index = 0; index < 14; ++index) wide[index] = 0;
+  put_bits(wide, 0, 32, event.t0);
+  put_bits(wide, 32, 1, event.parity);
+  put_bits(wide, 33, 1, event.bank);
+  put_bits(wide, 34, 1, event.ambiguous);
+  put_bits(wide, 35, 5, event.cls);
+  put_bits(wide, 40, 18, static_cast<uint32_t>(event.winner) & 0x3FFFF);
+  put_bits(wide, 58, 18, static_cast<uint32_t>(event.runner) & 0x3FFFF);
+  const int raw = 76;
+  put_bits(wide, raw, 32, event.t0);
+  put_bits(wide, raw + 32, 16, event.hit);
+  put_bits(wide, raw + 48, 6, event.pattern);
+  for (int energy = 0; energy < 6; ++energy) put_bits(wide, raw + 54 + 9 * energy, 9, event.logs[energy]);
+  for (int channel = 0; channel < 16; ++channel) put_bits(wide, raw + 108 + 16 * channel, 16, event.heights[channel]);
+}
+
+// ---- Raw-event selection, written from the specification ---------------------------
+
+class RawModel {
+ public:
+  std::array<std::array<uint32_t, 17>, 2> table{};
+
+  struct Outcome {
+    bool selected = false;
+    bool sent = false;
+  };
+
+  // Sampling off: the bucket is full and has no last time
+  void disable(uint32_t burst) {
+    level_ = uint64_t{burst} * kToken;
+    fresh_ = true;
+  }
+
+  // One event as the sampler takes it; room is the raw buffer's state
+  Outcome take(const ClassEvent& event, uint32_t rate, uint32_t burst, bool room) {
+    Outcome out;
+    const uint32_t word = event.ambiguous ? table[event.bank][16] :
+                                            table[event.bank][event.cls / 2];
+    const uint32_t prescale = (event.ambiguous || event.cls % 2 == 0) ? (word & 0xFFFF) : (word >> 16);
+    uint32_t& count = counts_[event.ambiguous ? 32 : event.cls];
+    if (prescale == 0) return out;
+    out.selected = count == 0;
+    count = (count + 1 >= prescale) ? 0 : count + 1;
+    if (!out.selected) return out;
+
+    uint64_t elapsed = 0;
+    bool behind = false;
+    if (!fresh_) {
+      const uint32_t difference = event.t0 - last_;
+      if (difference >= 0x80000000u) behind = true;
+      else elapsed = difference;
+    }
+    const uint64_t cap = uint64_t{burst} * kToken;
+    level_ = std::min(level_ + elapsed * rate, cap);
+    if (level_ >= kToken && room) {
+      out.sent = true;
+      level_ -= kToken;
+    }
+    if (!behind) last_ = event.t0;
+    fresh_ = false;
+    return out;
+  }
+
+ private:
+  std::array<uint32_t, 33> counts_{};
+  uint64_t level_ = 0;
+  uint32_t last_ = 0;
+  bool fresh_ = true;
+};
+
+// Payload of a raw-event packet, written from the packet table
+std::vector<uint32_t> raw_payload(const ClassEvent& event) {
+  std::vector<uint32_t> words(kRawPayload, 0);
+  const uint64_t trigger_time = event.take_mission - uint64_t{static_cast<uint32_t>(event.take_local - event.t0)};
+  words[0] = event.t0;
+  words[1] = static_cast<uint32_t>(trigger_time);
+  words[2] = static_cast<uint32_t>(trigger_time >> 32);
+  words[3] = uint32_t{event.hit} | uint32_t{event.pattern} << 16 | uint32_t(event.cls) << 24 |
+             uint32_t{event.ambiguous} << 29 | uint32_t(event.bank) << 30 | uint32_t(event.parity) << 31;
+  words[4] = static_cast<uint32_t>(event.winner);
+  words[5] = static_cast<uint32_t>(event.runner);
+  words[6] = static_cast<uint32_t>(event.winner - event.runner);
+  words[7] = (event.take_record >> 4 & 0xFFFF) | (event.take_record & 3) << 16;
+  for (int pair = 0; pair < 8; ++pair)
+    words[8 + pair] = uint32_t{event.heights[2 * pair]} | uint32_t{event.heights[2 * pair + 1]} << 16;
+  for (int pair = 0; pair < 3; ++pair)
+    words[16 + pair] = uint32_t{event.logs[2 * pair]} | uint32_t{event.logs[2 * pair + 1]} << 16;
+  return words;
+}
 
 // ---- Environment --------------------------------------------------------------------
 
@@ -114,6 +248,29 @@ class Env {
   uint64_t hist_sent = 0;
   uint64_t cls_taken = 0;
 
+  // Raw events: records offered in order, held until taken
+  bool raw_source = false;
+  std::deque<ClassEvent> cls_queue;
+  std::vector<ClassEvent> taken_events;
+  struct Count {
+    uint64_t tick;
+    int parity;
+    bool sent;
+  };
+  std::vector<Count> raw_counts;
+  uint32_t local_base = 0x12345678u;
+  uint64_t bank_records = 0;
+
+  // Housekeeping: data of each tick, due pulses and the unit's pulses
+  bool hk_random = false;
+  std::array<uint32_t, 39> hk_words{};
+  std::array<uint32_t, 39> last_hk_words{};
+  std::vector<std::array<uint32_t, 39>> hk_snapshots;
+  std::vector<uint64_t> hk_due_ticks;
+  std::vector<uint64_t> hk_snapshot_ticks;
+  std::vector<uint64_t> hk_skip_ticks;
+  bool hk_due_next = false;
+
   Env() : context(brn::make_context()), dut(std::make_unique<Vbrn_tlm>(context.get())) {
     root = dut->rootp;
     dut->clk = 0;
@@ -148,6 +305,10 @@ class Env {
     dut->cfg_wr_table = 0;
     dut->cfg_wr_addr = 0;
     dut->cfg_wr_data = 0;
+    dut->hk_due = 0;
+    for (int index = 0; index < 39; ++index) dut->hk_data[index] = 0;
+    dut->s_scrub_valid = 0;
+    dut->s_scrub_addr = 0;
   }
 
   void reset(int ticks) {
@@ -165,6 +326,14 @@ class Env {
     current = Packet();
     offered = false;
     hist_sent = 0;
+    cls_queue.clear();
+    taken_events.clear();
+    raw_counts.clear();
+    hk_snapshots.clear();
+    hk_due_ticks.clear();
+    hk_snapshot_ticks.clear();
+    hk_skip_ticks.clear();
+    hk_due_next = false;
     for (int index = 0; index < ticks; ++index) {
       step();
       CHECK_EQ(int{dut->s_half_ready}, 0);
@@ -232,7 +401,7 @@ class Env {
     dut->s_cnt_last = cnt_presented && stream_index == 63;
     dut->s_cnt_invalid = (cnt_presented && stream_index == 63) ? streamed.invalid : random32();
 
-    uint8_t valids = 0;
+    uint16_t valids = 0;
     for (int source = 0; source < kSources; ++source) {
       if (!log_valid[source] && chance(log_rate[source])) {
         log_valid[source] = true;
@@ -244,8 +413,29 @@ class Env {
     }
     dut->s_log_valid = valids;
 
-    dut->s_cls_valid = chance(0.05);
-    for (int index = 0; index < 6; ++index) dut->s_cls_data[index] = random32();
+    dut->local_tick = static_cast<uint32_t>(local_base + now);
+    dut->bank_records = bank_records;
+    if (raw_source) {
+      dut->s_cls_valid = !cls_queue.empty();
+      if (!cls_queue.empty()) pack_event(cls_queue.front(), dut->s_cls_data);
+    } else {
+      dut->s_cls_valid = chance(0.05);
+      for (int index = 0; index < 14; ++index) dut->s_cls_data[index] = random32();
+    }
+
+    if (hk_random)
+      for (auto& word : hk_words)
+        if (chance(0.3)) word = random32();
+    for (int index = 0; index < 39; ++index) dut->hk_data[index] = hk_words[index];
+    dut->hk_due = hk_due_next;
+    hk_due_next = false;
+  }
+
+  void request_hk() { hk_due_next = true; }
+
+  ClassEvent& offer_event(const ClassEvent& event) {
+    cls_queue.push_back(event);
+    return cls_queue.back();
   }
 
   void step() {
@@ -260,7 +450,7 @@ class Env {
     dut->eval();
 
     bool request = dut->busy || dut->s_half_valid || dut->s_cnt_valid || dut->s_cls_valid ||
-                   dut->s_log_valid || dut->cfg_wr_valid;
+                   dut->s_log_valid || dut->cfg_wr_valid || dut->hk_due || dut->s_scrub_valid;
     bool edge = in_reset || !gated || request;
 
     bool half_taken = dut->s_half_valid && dut->s_half_ready;
@@ -281,6 +471,7 @@ class Env {
       context->gotError(false);
       FAIL_CHECK("assertion failed at tick " << now);
     }
+    last_hk_words = hk_words;
     ++now;
   }
 
@@ -309,11 +500,30 @@ class Env {
     }
     if (dut->log_drop_pulse) ++drops;
     if (dut->hist_sent) ++hist_sent;
-    if (dut->s_cls_valid && dut->s_cls_ready) ++cls_taken;
+    if (dut->s_cls_valid && dut->s_cls_ready) {
+      ++cls_taken;
+      if (raw_source) {
+        ClassEvent event = cls_queue.front();
+        cls_queue.pop_front();
+        event.take_tick = now;
+        event.take_local = dut->local_tick;
+        event.take_mission = mission_time;
+        event.take_record = static_cast<uint32_t>(bank_records >> (20 * event.bank)) & 0xFFFFF;
+        taken_events.push_back(event);
+      }
+    }
+    if (dut->raw_cnt_valid) raw_counts.push_back({now, dut->raw_cnt_parity, dut->raw_cnt_sent != 0});
+    if (dut->hk_due) hk_due_ticks.push_back(now);
+    if (dut->hk_snapshot_pulse) {
+      hk_snapshot_ticks.push_back(now);
+      hk_snapshots.push_back(last_hk_words);
+    }
+    if (dut->hk_skip_pulse) hk_skip_ticks.push_back(now);
 
     if (dut->m_axis_tvalid && current.words.empty() && !offered) {
       offered = true;
       current.offered_time = mission_time;
+      current.offered_tick = now;
     }
     if (word_taken) {
       current.words.push_back(dut->m_axis_tdata);
@@ -331,7 +541,7 @@ class Env {
 
   void run_until_idle(uint64_t budget = 200000) {
     brn::Watchdog watchdog(budget);
-    while (!halves.empty() || half_presented || streaming || dut->busy) {
+    while (!halves.empty() || half_presented || streaming || dut->busy || !cls_queue.empty() || hk_due_next) {
       step();
       watchdog.tick();
     }
@@ -428,9 +638,146 @@ class Env {
   }
 };
 
+// ---- Raw-event and housekeeping checks ---------------------------------------------
+
+// Runs the model over the taken events in order and compares its outcome
+// with the counts the unit reported. Returns the events the model sends.
+std::vector<ClassEvent> check_raw_counts(Env& env, RawModel& model, uint32_t rate, uint32_t burst) {
+  std::vector<ClassEvent> sent;
+  std::size_t next_count = 0;
+  uint64_t mismatches = 0;
+  for (const ClassEvent& event : env.taken_events) {
+    const RawModel::Outcome outcome = model.take(event, rate, burst, true);
+    if (!outcome.selected) continue;
+    if (next_count >= env.raw_counts.size()) {
+      FAIL_CHECK("selected event with t0 " << event.t0 << " has no count");
+      return sent;
+    }
+    const Env::Count& count = env.raw_counts[next_count++];
+    if (count.sent != outcome.sent || count.parity != event.parity) {
+      if (++mismatches <= 3)
+        FAIL_CHECK("event t0 " << event.t0 << ": sent " << count.sent << ", model " << outcome.sent);
+    }
+    // The count leaves six ticks after the take
+    CHECK_EQ(count.tick, event.take_tick + 6);
+    if (outcome.sent) sent.push_back(event);
+  }
+  CHECK_EQ(next_count, env.raw_counts.size());
+  return sent;
+}
+
+void check_raw_packets(const Env& env, const std::vector<ClassEvent>& sent) {
+  std::size_t next = 0;
+  for (const Packet& packet : env.packets) {
+    if ((packet.words[0] >> 24) != kTypeRaw) continue;
+    REQUIRE(packet.words.size() == kRawPayload + 5);
+    CHECK_EQ(packet.words[0] & 0xFFFF, kRawPayload);
+    REQUIRE(next < sent.size());
+    const std::vector<uint32_t> want = raw_payload(sent[next++]);
+    for (uint32_t word = 0; word < kRawPayload; ++word) CHECK_EQ(packet.words[4 + word], want[word]);
+  }
+  CHECK_EQ(next, sent.size());
+}
+
+// Each housekeeping packet carries the data of the tick before its snapshot
+// pulse; every due request is sent, skipped or still pending.
+void check_hk_packets(const Env& env) {
+  std::size_t next = 0;
+  for (const Packet& packet : env.packets) {
+    if ((packet.words[0] >> 24) != kTypeHk) continue;
+    REQUIRE(packet.words.size() == kHkPayload + 5);
+    REQUIRE(next < env.hk_snapshots.size());
+    const auto& want = env.hk_snapshots[next++];
+    for (uint32_t word = 0; word < kHkPayload; ++word) CHECK_EQ(packet.words[4 + word], want[word]);
+  }
+  CHECK_EQ(next, env.hk_snapshots.size());
+  CHECK_EQ(env.hk_snapshot_ticks.size() + env.hk_skip_ticks.size(), env.hk_due_ticks.size());
+
+  // A skip follows a due request by one tick, while an earlier request waits
+  for (uint64_t skip : env.hk_skip_ticks) {
+    const bool due = std::find(env.hk_due_ticks.begin(), env.hk_due_ticks.end(), skip - 1) != env.hk_due_ticks.end();
+    CHECK(due);
+    const bool started = std::find(env.hk_snapshot_ticks.begin(), env.hk_snapshot_ticks.end(), skip) !=
+                         env.hk_snapshot_ticks.end();
+    CHECK(!started);
+  }
+}
+
 void start(Env& env) {
   env.reset(3);
   env.wait_init();
+}
+
+void write_prescale(Env& env, RawModel& model, int bank, int word, uint32_t data) {
+  env.dut->cfg_wr_valid = 1;
+  env.dut->cfg_wr_bank = bank;
+  env.dut->cfg_wr_table = kTablePrescale;
+  env.dut->cfg_wr_addr = word;
+  env.dut->cfg_wr_data = data;
+  brn::Watchdog watchdog(100);
+  for (;;) {
+    env.dut->eval();
+    const bool taken = env.dut->cfg_wr_ready;
+    env.step();
+    watchdog.tick();
+    if (taken) break;
+  }
+  env.dut->cfg_wr_valid = 0;
+  model.table[bank][word] = data;
+}
+
+// Prescale per class (index 32 for ambiguous events), both banks alike
+void load_prescale(Env& env, RawModel& model, const std::array<uint16_t, 33>& prescale) {
+  for (int bank = 0; bank < 2; ++bank) {
+    for (int word = 0; word < 16; ++word)
+      write_prescale(env, model, bank, word, uint32_t{prescale[2 * word]} | uint32_t{prescale[2 * word + 1]} << 16);
+    write_prescale(env, model, bank, 16, prescale[32]);
+  }
+}
+
+// A spectrometer-like mix: protons and electrons common, heavy ions rare
+int draw_class(std::mt19937_64& random) {
+  const int roll = static_cast<int>(random() % 1000);
+  if (roll < 640) return static_cast<int>(random() % 12);
+  if (roll < 800) return 12 + static_cast<int>(random() % 6);
+  if (roll < 920) return 18 + static_cast<int>(random() % 6);
+  if (roll < 960) return 30 + static_cast<int>(random() % 2);
+  if (roll < 990) return 24 + static_cast<int>(random() % 4);
+  return 28 + static_cast<int>(random() % 2);
+}
+
+ClassEvent make_event(Env& env, uint32_t t0) {
+  ClassEvent event;
+  event.cls = draw_class(brn::rng());
+  event.ambiguous = env.chance(0.05);
+  event.bank = env.random32() & 1;
+  event.parity = env.random32() & 1;
+  event.t0 = t0;
+  event.winner = static_cast<int32_t>(env.random32() % 4000) - 1000;
+  event.runner = event.winner - static_cast<int32_t>(env.random32() % 300);
+  event.hit = static_cast<uint16_t>(env.random32());
+  event.pattern = env.random32() & 0x3F;
+  for (auto& code : event.logs) code = env.random32() % 305;
+  for (auto& height : event.heights) height = static_cast<uint16_t>(env.random32());
+  return event;
+}
+
+// Offers events spaced like the classifier output (at least 146 ticks apart),
+// with trigger times drawn for the given rate and some reordering
+void run_events(Env& env, int events, double rate_per_second, bool compress_time) {
+  std::exponential_distribution<double> gap(rate_per_second / 64e6);
+  double trigger = 1e6;
+  uint64_t next_offer = env.now + 10;
+  for (int index = 0; index < events; ++index) {
+    const double step = gap(brn::rng());
+    trigger += step;
+    const uint32_t jitter = env.random32() % 200;
+    const uint32_t t0 = static_cast<uint32_t>(static_cast<uint64_t>(trigger) - jitter);
+    const uint64_t spacing = compress_time ? 146 + env.random32() % 200 : std::max<uint64_t>(146, static_cast<uint64_t>(step));
+    next_offer += spacing;
+    while (env.now < next_offer) env.step();
+    env.offer_event(make_event(env, t0));
+  }
 }
 
 }  // namespace
@@ -658,7 +1005,7 @@ TEST_CASE(fsm_recover) {
   Env env;
   start(env);
   env.dut->log_en = 1;
-  env.root->brn_tlm__DOT__state_reg = 7;
+  env.root->brn_tlm__DOT__state_reg = 15;
   env.step();
   CHECK_EQ(int{env.root->brn_tlm__DOT__state_reg}, 0);
   env.offer_half(0, false);
@@ -666,6 +1013,440 @@ TEST_CASE(fsm_recover) {
   env.check_framing();
   env.check_hist_packets();
   env.check_log_packets(kFsmRecover << 24 | kTlmUnitCode);
+}
+
+// ---- Raw events ---------------------------------------------------------------------
+
+// 200,000 events a second with a prescale that favours rare classes: the exact
+// set of raw events sent and dropped follows the token bucket of the model.
+TEST_CASE(raw_selection_rare_classes) {
+  Env env;
+  env.tready_rate = 1.0;
+  env.raw_source = true;
+  start(env);
+  RawModel model;
+  std::array<uint16_t, 33> prescale{};
+  for (int cls = 0; cls < 12; ++cls) prescale[cls] = 200;
+  for (int cls = 12; cls < 18; ++cls) prescale[cls] = 50;
+  for (int cls = 18; cls < 24; ++cls) prescale[cls] = 20;
+  for (int cls = 24; cls < 30; ++cls) prescale[cls] = 1;
+  prescale[30] = 0;
+  prescale[31] = 1000;
+  prescale[32] = 10;
+  load_prescale(env, model, prescale);
+  env.bank_records = 0x12345ull << 20 | 0xABCD1ull;
+  const uint32_t rate = 2000, burst = 8;
+  env.dut->raw_rate = rate;
+  env.dut->raw_burst = burst;
+  env.run(3);
+  model.disable(burst);
+  env.dut->raw_en = 1;
+
+  run_events(env, 6000, 200000.0, false);
+  env.run_until_idle(400000);
+  const std::vector<ClassEvent> sent = check_raw_counts(env, model, rate, burst);
+  uint64_t dropped = 0;
+  for (const auto& count : env.raw_counts) dropped += !count.sent;
+  CHECK_GT(sent.size(), 20u);
+  CHECK_GT(dropped, 200u);
+  check_raw_packets(env, sent);
+  env.check_framing();
+  std::printf("  taken %zu, sent %zu, dropped %llu\n", env.taken_events.size(), sent.size(),
+              static_cast<unsigned long long>(dropped));
+}
+
+// 1,000 events a second with no prescale and no practical limit: every event is sent.
+TEST_CASE(raw_no_limit) {
+  Env env;
+  env.tready_rate = 1.0;
+  env.raw_source = true;
+  start(env);
+  RawModel model;
+  std::array<uint16_t, 33> prescale{};
+  prescale.fill(1);
+  load_prescale(env, model, prescale);
+  env.dut->raw_rate = 65535;
+  env.dut->raw_burst = 255;
+  env.run(3);
+  model.disable(255);
+  env.dut->raw_en = 1;
+  run_events(env, 400, 1000.0, true);
+  env.run_until_idle(400000);
+  const std::vector<ClassEvent> sent = check_raw_counts(env, model, 65535, 255);
+  CHECK_EQ(sent.size(), 400u);
+  CHECK_EQ(env.raw_counts.size(), 400u);
+  check_raw_packets(env, sent);
+  env.check_framing();
+}
+
+// A stalled stream fills the two-entry raw buffer; later events with a token
+// are dropped and keep the bucket level.
+TEST_CASE(raw_buffer_full) {
+  Env env;
+  env.tready_rate = 0.0;
+  env.raw_source = true;
+  start(env);
+  RawModel model;
+  std::array<uint16_t, 33> prescale{};
+  prescale.fill(1);
+  load_prescale(env, model, prescale);
+  env.dut->raw_rate = 100;
+  env.dut->raw_burst = 4;
+  env.run(3);
+  model.disable(4);
+  env.dut->raw_en = 1;
+  run_events(env, 12, 50000.0, true);
+  env.run(300);
+
+  std::vector<ClassEvent> sent;
+  for (const ClassEvent& event : env.taken_events) {
+    const RawModel::Outcome outcome = model.take(event, 100, 4, sent.size() < 2);
+    if (outcome.sent) sent.push_back(event);
+  }
+  REQUIRE(env.raw_counts.size() == 12u);
+  uint64_t dut_sent = 0;
+  for (const auto& count : env.raw_counts) dut_sent += count.sent;
+  CHECK_EQ(dut_sent, 2u);
+  CHECK_EQ(sent.size(), 2u);
+  env.tready_rate = 1.0;
+  env.run_until_idle();
+  check_raw_packets(env, sent);
+  env.check_framing();
+}
+
+// With RAW_EN low nothing is counted and records are still taken at once;
+// setting it starts with a full bucket.
+TEST_CASE(raw_enable) {
+  Env env;
+  env.tready_rate = 1.0;
+  env.raw_source = true;
+  start(env);
+  RawModel model;
+  std::array<uint16_t, 33> prescale{};
+  prescale.fill(1);
+  load_prescale(env, model, prescale);
+  env.dut->raw_rate = 0;
+  env.dut->raw_burst = 3;
+  run_events(env, 20, 100000.0, true);
+  env.run_until_idle();
+  CHECK_EQ(env.taken_events.size(), 20u);
+  CHECK(env.raw_counts.empty());
+  CHECK(env.packets.empty());
+
+  // Rate 0: exactly the burst is sent, then every selected event is dropped
+  env.taken_events.clear();
+  model.disable(3);
+  env.dut->raw_en = 1;
+  run_events(env, 10, 100000.0, true);
+  env.run_until_idle();
+  const std::vector<ClassEvent> sent = check_raw_counts(env, model, 0, 3);
+  CHECK_EQ(sent.size(), 3u);
+  check_raw_packets(env, sent);
+
+  // Off and on again refills the bucket
+  env.dut->raw_en = 0;
+  env.run(5);
+  env.taken_events.clear();
+  env.raw_counts.clear();
+  env.packets.clear();
+  model.disable(3);
+  env.dut->raw_en = 1;
+  run_events(env, 5, 100000.0, true);
+  env.run_until_idle();
+  CHECK_EQ(check_raw_counts(env, model, 0, 3).size(), 3u);
+}
+
+// An uncorrectable PRESCALE word reads as 0: the class is never selected and
+// the read is reported.
+TEST_CASE(raw_prescale_uncorrectable) {
+  Env env;
+  env.tready_rate = 1.0;
+  env.raw_source = true;
+  start(env);
+  RawModel model;
+  std::array<uint16_t, 33> prescale{};
+  prescale.fill(1);
+  load_prescale(env, model, prescale);
+  env.dut->raw_rate = 65535;
+  env.dut->raw_burst = 255;
+  env.run(3);
+  model.disable(255);
+  env.dut->raw_en = 1;
+
+  // Two flipped bits in word 3 of bank 0 (classes 6 and 7)
+  auto& word = env.root->brn_tlm__DOT__u_prescale__DOT__u_table__DOT__u_ram__DOT__mem[3];
+  word ^= 0x5ull;
+  model.table[0][3] = 0;
+  uint64_t uncorrectable = 0;
+  for (int index = 0; index < 30; ++index) {
+    ClassEvent event = make_event(env, 1000 * index);
+    event.cls = 6 + (index & 1);
+    event.ambiguous = false;
+    event.bank = index % 3 == 0 ? 1 : 0;
+    env.offer_event(event);
+    for (int tick = 0; tick < 40; ++tick) {
+      env.step();
+      uncorrectable += env.dut->fn_uncorrectable;
+    }
+  }
+  env.run_until_idle();
+  const std::vector<ClassEvent> sent = check_raw_counts(env, model, 65535, 255);
+  CHECK_EQ(sent.size(), 10u);
+  CHECK_EQ(uncorrectable, 20u);
+  check_raw_packets(env, sent);
+}
+
+// ---- Housekeeping -------------------------------------------------------------------
+
+// Housekeeping packets under random and long stalls carry the values of their
+// start tick; requests that find one pending are skipped and counted.
+TEST_CASE(hk_packets_backpressure) {
+  Env env;
+  env.hk_random = true;
+  start(env);
+  brn::Watchdog watchdog(2000000);
+  for (int round = 0; round < 120; ++round) {
+    env.tready_rate = (round % 7 == 3) ? 0.0 : 0.5;
+    const int wait = (round % 5 == 0) ? 3 : 20 + env.random32() % 400;
+    for (int tick = 0; tick < wait; ++tick) {
+      env.step();
+      watchdog.tick();
+    }
+    env.request_hk();
+  }
+  env.tready_rate = 0.7;
+  env.run_until_idle();
+  CHECK_GT(env.hk_snapshots.size(), 30u);
+  CHECK_GT(env.hk_skip_ticks.size(), 5u);
+  check_hk_packets(env);
+  env.check_framing();
+}
+
+// ---- All packet types ----------------------------------------------------------------
+
+// Histogram, housekeeping, raw-event and log packets interleaved under random
+// backpressure and long stalls; CRCs with zlib, contiguous sequence numbers.
+TEST_CASE(all_types_interleaved) {
+  Env env;
+  env.raw_source = true;
+  env.hk_random = true;
+  env.log_rate = {0.01, 0.005, 0.005, 0.01, 0.003, 0.002, 0.002, 0.002, 0.002};
+  start(env);
+  RawModel model;
+  std::array<uint16_t, 33> prescale{};
+  for (int cls = 0; cls < 33; ++cls) prescale[cls] = 1 + cls % 4;
+  load_prescale(env, model, prescale);
+  env.dut->raw_rate = 65535;
+  env.dut->raw_burst = 255;
+  env.run(3);
+  model.disable(255);
+  env.dut->raw_en = 1;
+  env.dut->log_en = 1;
+
+  brn::Watchdog watchdog(4000000);
+  uint32_t trigger = 5000;
+  for (int round = 0; round < 400; ++round) {
+    env.tready_rate = (round / 40) % 3 == 1 ? ((round % 10) < 7 ? 0.0 : 1.0) : 0.6;
+    if (round % 37 == 0) env.offer_half(round & 1, false);
+    if (round % 23 == 0) env.request_hk();
+    trigger += 300 + env.random32() % 3000;
+    env.offer_event(make_event(env, trigger));
+    const int wait = 146 + env.random32() % 100;
+    for (int tick = 0; tick < wait; ++tick) {
+      env.step();
+      watchdog.tick();
+    }
+  }
+  env.log_rate.fill(0.0);
+  env.tready_rate = 0.8;
+  env.run_until_idle(400000);
+
+  env.check_framing();
+  env.check_hist_packets();
+  env.check_log_packets();
+  check_hk_packets(env);
+
+  // Selection by the model's prescale; a drop can only come from a full buffer
+  std::vector<ClassEvent> sent;
+  std::size_t next = 0;
+  for (const ClassEvent& event : env.taken_events) {
+    const RawModel::Outcome outcome = model.take(event, 65535, 255, true);
+    if (!outcome.selected) continue;
+    REQUIRE(next < env.raw_counts.size());
+    if (env.raw_counts[next++].sent) sent.push_back(event);
+  }
+  CHECK_EQ(next, env.raw_counts.size());
+  check_raw_packets(env, sent);
+  int types[5] = {};
+  for (const Packet& packet : env.packets) ++types[std::min<uint32_t>(packet.words[0] >> 24, 4)];
+  CHECK_GT(types[kTypeHist], 5);
+  CHECK_GT(types[kTypeRaw], 50);
+  CHECK_GT(types[kTypeHk], 5);
+  CHECK_GT(types[kTypeLog], 5);
+}
+
+// With the stream always ready, a histogram packet starts within 56 ticks of
+// its half being offered, whatever else waits.
+TEST_CASE(hist_priority_bound) {
+  Env env;
+  env.tready_rate = 1.0;
+  env.raw_source = true;
+  env.hk_random = true;
+  env.log_rate = {0.3, 0.3, 0.3, 0, 0, 0, 0, 0, 0};
+  start(env);
+  RawModel model;
+  std::array<uint16_t, 33> prescale{};
+  prescale.fill(1);
+  load_prescale(env, model, prescale);
+  env.dut->raw_rate = 65535;
+  env.dut->raw_burst = 255;
+  env.dut->raw_en = 1;
+  env.dut->log_en = 1;
+  uint64_t worst = 0;
+  uint32_t trigger = 1000;
+  for (int round = 0; round < 60; ++round) {
+    for (int tick = 0; tick < 50 + static_cast<int>(env.random32() % 150); ++tick) {
+      if (tick % 20 == 0) env.request_hk();
+      if (tick % 40 == 0) env.offer_event(make_event(env, trigger += 500));
+      env.step();
+    }
+    env.offer_half(round & 1, false);
+    const uint64_t offered = env.now;
+    const std::size_t before = env.packets.size();
+    brn::Watchdog watchdog(2000);
+    bool seen = false;
+    while (!seen) {
+      env.step();
+      watchdog.tick();
+      for (std::size_t index = before; index < env.packets.size(); ++index)
+        if ((env.packets[index].words[0] >> 24) == kTypeHist) {
+          worst = std::max(worst, env.packets[index].offered_tick - offered);
+          seen = true;
+        }
+    }
+  }
+  env.log_rate.fill(0.0);
+  env.run_until_idle();
+  std::printf("  longest wait %llu ticks\n", static_cast<unsigned long long>(worst));
+  CHECK(worst <= 56u);
+  env.check_framing();
+  env.check_hist_packets();
+}
+
+// Reset while a raw-event packet and while a housekeeping packet is being sent;
+// the sequence restarts at 0 and later packets are whole.
+TEST_CASE(reset_mid_raw_and_hk) {
+  Env env;
+  env.tready_rate = 0.3;
+  env.raw_source = true;
+  env.hk_random = true;
+  start(env);
+  RawModel model;
+  std::array<uint16_t, 33> prescale{};
+  prescale.fill(1);
+  load_prescale(env, model, prescale);
+  env.dut->raw_rate = 65535;
+  env.dut->raw_burst = 255;
+  env.dut->raw_en = 1;
+
+  for (uint32_t type : {kTypeRaw, kTypeHk}) {
+    if (type == kTypeRaw) env.offer_event(make_event(env, 777));
+    else env.request_hk();
+    brn::Watchdog watchdog(20000);
+    while (env.current.words.size() < 6 || (env.current.words[0] >> 24) != type) {
+      env.step();
+      watchdog.tick();
+    }
+    // CTRL.RAW_EN resets with the unit, so sampling is off after a reset
+    env.dut->raw_en = 0;
+    env.reset(2);
+    // A record offered in the first tick after reset waits for initialization
+    env.offer_event(make_event(env, 9000));
+    env.step();
+    CHECK_EQ(int{env.dut->s_cls_ready}, 0);
+    CHECK_EQ(int{env.dut->m_axis_tvalid}, 0);
+    env.wait_init();
+    // The table was cleared by the reset; reload it before the records go on
+    env.cls_queue.clear();
+    load_prescale(env, model, prescale);
+    model = RawModel();
+    load_prescale(env, model, prescale);
+    model.disable(255);
+    env.dut->raw_en = 1;
+    env.taken_events.clear();
+    env.raw_counts.clear();
+    env.tready_rate = 1.0;
+    env.request_hk();
+    run_events(env, 20, 50000.0, true);
+    env.run_until_idle();
+    env.tready_rate = 0.3;
+    REQUIRE(!env.packets.empty());
+    CHECK_EQ(env.packets[0].words[1], 0u);
+    env.check_framing();
+    check_hk_packets(env);
+    const std::vector<ClassEvent> sent = check_raw_counts(env, model, 65535, 255);
+    CHECK_EQ(sent.size(), 20u);
+    check_raw_packets(env, sent);
+  }
+}
+
+// An entry offered in the first tick after reset is held, not dropped.
+TEST_CASE(log_first_tick_after_reset) {
+  Env env;
+  env.tready_rate = 1.0;
+  start(env);
+  env.reset(3);
+  // First tick after reset: entries of three sources are offered at once
+  env.log_rate.fill(0.0);
+  env.log_valid[0] = env.log_valid[3] = env.log_valid[8] = true;
+  env.log_data[0] = 0x10000001u;
+  env.log_data[3] = 0x13000002u;
+  env.log_data[8] = 0x18000003u;
+  env.step();
+  CHECK_EQ(env.accepted.size(), 0u);
+  CHECK_EQ(env.drops, 0u);
+  env.dut->log_en = 1;
+  env.wait_init();
+  env.run_until_idle();
+  CHECK_EQ(env.drops, 0u);
+  CHECK_EQ(env.accepted.size(), 3u);
+  env.check_framing();
+  env.check_log_packets();
+}
+
+// The PRESCALE scrub client answers two ticks after a grant and reports a
+// single flipped bit as corrected.
+TEST_CASE(prescale_scrub_client) {
+  Env env;
+  start(env);
+  auto& word = env.root->brn_tlm__DOT__u_prescale__DOT__u_table__DOT__u_ram__DOT__mem[37];
+  word ^= 0x10ull;
+  int corrected = 0, responses = 0;
+  for (int address = 30; address < 45; ++address) {
+    env.dut->s_scrub_valid = 1;
+    env.dut->s_scrub_addr = address;
+    env.dut->eval();
+    brn::Watchdog watchdog(50);
+    while (!env.dut->s_scrub_ready) {
+      env.step();
+      watchdog.tick();
+      env.dut->eval();
+    }
+    env.step();
+    env.dut->s_scrub_valid = 0;
+    for (int tick = 0; tick < 4; ++tick) {
+      env.dut->eval();
+      if (env.dut->scrub_rsp_valid) {
+        ++responses;
+        corrected += env.dut->scrub_rsp_corrected;
+        CHECK_EQ(int{env.dut->scrub_rsp_uncorrectable}, 0);
+        CHECK_EQ(tick, 1);
+      }
+      env.step();
+    }
+  }
+  CHECK_EQ(responses, 15);
+  CHECK_EQ(corrected, 1);
 }
 
 int main(int argc, char** argv) { return brn::run(argc, argv); }
