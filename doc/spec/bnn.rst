@@ -15,7 +15,7 @@ modules, listed below.
    Module               Function
    ==================== ================================================================
    ``brn_bnn``          arrivals, fates, class records, reloads, bank state, event log
-   ``brn_bnn_queue``    16-event input queue on two ECC flop arrays
+   ``brn_bnn_queue``    16-event input queue on three ECC flop arrays
    ``brn_bnn_seq``      staging of the next event, row sequencer, event completion
    ``brn_bnn_netmem``   network memory with row SECDED, initialization, port sharing, scrub
    ``brn_bnn_datapath`` XNOR and popcount lanes, hidden layers, class scores
@@ -209,10 +209,12 @@ unit is connected.
 Queue and tables
 ~~~~~~~~~~~~~~~~
 
-The queue is split into two ECC flop arrays of 16 words, so that each stays below
+The queue is split into three ECC flop arrays of 16 words, so that each stays below
 4,096 bits. The feature word has 128 data bits (137-bit codeword, 2,192 bits in
-all). The meta word holds the raw record, the tag and the two table flags of the
-feature unit, 144 data bits (153-bit codeword, 2,448 bits). The queue is not
+all). The meta word holds the raw record with every channel's height, the tag and
+the two table flags of the feature unit, 400 data bits, kept as two halves of 200
+bits (209-bit codewords, 3,344 bits each). An error in either half counts as an
+error of the meta word. The queue is not
 scrubbed because every word lives only a few microseconds. An uncorrectable
 feature word ends its event as RELOAD. An uncorrectable meta word leaves no
 trustworthy tag, so the event is dropped without a fate and the close time-out of

@@ -212,7 +212,9 @@ Clock request and recovery
 
 ``busy`` is high during memory initialization, while a packet is being loaded, while the
 output buffer holds a word, while the sampler holds an event or the raw buffer an entry,
-while a housekeeping packet is pending, while the log FIFO holds an entry (also with ``log_en``
+while a housekeeping packet is pending, for four ticks after a scrub grant or a
+corrected scrub result (counting only ticks without a functional request, so that the
+write-back runs), while the log FIFO holds an entry (also with ``log_en``
 low, so that setting ``CTRL.LOG_EN`` needs no other wake-up), while a drop count or an
 own entry waits, and in the tick of a ``hist_sent`` or ``log_drop_pulse`` pulse. The
 gate request must also include ``s_half_valid``, ``s_cnt_valid``, ``s_cls_valid``, every
@@ -224,7 +226,9 @@ Reset
 Every state of the unit is reset. A packet being sent ends without ``tlast`` and the
 output buffer is emptied, so the stream carries no word of it after the reset. The
 sampler, the raw buffer and a pending housekeeping packet are cleared without a count,
-so an event in the sampler at the reset is counted neither sent nor dropped.
+so an event in the sampler at the reset is counted neither sent nor dropped. The bucket
+is empty after a reset, and because ``CTRL.RAW_EN`` resets to 0 it is filled before
+sampling can start again.
 
 The packetizer recovers from an illegal state to idle in the next tick and logs
 ``FSM_RECOVER`` with argument 6, the unit code of the telemetry unit, which has no log

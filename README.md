@@ -34,8 +34,11 @@ for one 64 MHz clock on IHP SG13G2.
   margin test; network rows protected as four (137,128) and one (72,64) SECDED codewords.
 - Ping-pong 32-bit counters in SECDED memory with a read-modify-write pipeline,
   read-and-clear readout and a half-closing rule that loses no event at a boundary.
-- Histogram and event-log packets on AXI4-Stream with CRC-32; AXI4-Lite register file in
-  self-correcting triplicated registers.
+- Histogram, raw-event, housekeeping and event-log packets on AXI4-Stream with CRC-32.
+  Raw events are selected by a per-class prescale from the image and a token bucket,
+  and every outcome is counted in the event's half. AXI4-Lite register file in
+  self-correcting triplicated registers, with upload commands and the page buffer
+  passed to the configuration engine.
 - Boot from SPI NOR image A with fallback to image B and a rates-only safe mode; reboot
   into the shadow bank for the next boundary; region reload after an uncorrectable
   network word.
@@ -92,10 +95,25 @@ and branch coverage.
 
 - The scrub unit (`brn_scrub`) is not built: no background scrub runs, `SCRUB_STATUS`
   reads 0 and every wrapper's scrub port is tied off. The 50 ms scrub pass is not met.
-- Uploads are not built: the page buffer (0x400 to 0x4FF) returns SLVERR, and there are
-  no erase, program or stage commands. Staging exists only as REBOOT into the shadow bank.
-- Raw-event and housekeeping packets are not built; RAW_SENT and RAW_DROPPED read 0 and
-  the PRESCALE table is loaded but unused.
+- Uploads are built only on the register side. The configuration engine has no upload
+  side yet, so at the top level a stand-in refuses every upload command and answers
+  page-buffer reads with 0. Staging exists only as REBOOT into the shadow bank.
+- The scrub registers (SCRUB_PASS_TICKS, SCRUB_PASSES, MEM_ERR0 to MEM_ERR9) read 0 and
+  SCRUB_PERIOD has a stand-in range (1 to 65535) until the scrub unit drives them. The
+  PRESCALE table is scrub client 8, but no scrub requests reach it yet.
+- An uncorrectable PRESCALE word reads as prescale 0 until the image is loaded again;
+  the telemetry unit sends no reload request for it.
+- A raw event whose trigger comes more than 2^31 ticks (33.5 s) after the previous
+  selected one gets no token credit, as specified, so at very low event rates and a low
+  RAW_RATE it can be dropped with a bucket below one token.
+- The top-level case registers_access still expects SLVERR from a page-buffer read at
+  0x400, which the register map now passes to the configuration engine; it fails until
+  the case follows the new map.
+- The top-level tests do not exercise raw-event or housekeeping packets (CTRL.RAW_EN
+  and HK_PERIOD reset to 0): raw-event selection at 200,000 and 1,000 events/s against
+  the reference model, every packet type under backpressure and reset inside raw-event
+  and housekeeping packets are tested at unit level only, and the 1,000 events/s
+  activity measurement has not been rerun with raw events and housekeeping on.
 - Coverage, layout (`make pnr`), equivalence of the routed netlist, the netlist
   top-level test and the start-from-X reset check are not built.
 - Formal proofs cover only the rail-off bound. The proofs that no period mixes images and
