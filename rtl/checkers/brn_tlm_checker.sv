@@ -28,7 +28,14 @@ module brn_tlm_checker #(
     input logic [        3:0] state,
     input logic [        6:0] index,
     input logic               recover,
-    input logic               own_pending
+    input logic               own_pending,
+    input logic               raw_holding,
+    input logic               raw_cnt_valid,
+    input logic               raw_cnt_parity,
+    input logic [        1:0] raw_holds_parity,
+    input logic               hk_due,
+    input logic               hk_pending,
+    input logic               hk_skip_pulse
 );
 
   localparam logic [3:0] ST_IDLE = 4'd0;
@@ -138,6 +145,33 @@ module brn_tlm_checker #(
   illegal_state_recovers :
   assert property (@(posedge clk) disable iff (!rst_n) recover |=> state == ST_IDLE && own_pending)
   else $error("brn_tlm: illegal state not recovered and logged");
+
+  // ---- Raw events and housekeeping ---------------------------------------------
+
+  sampler_takes_one_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n) raw_holding |-> !s_cls_ready)
+  else $error("brn_tlm: class record taken while the sampler holds one");
+
+  raw_count_while_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      raw_cnt_valid |-> raw_holds_parity[raw_cnt_parity])
+  else $error("brn_tlm: raw count of a parity the sampler does not hold");
+
+  raw_holds_one_parity :
+  assert property (@(posedge clk) disable iff (!rst_n) raw_holds_parity != 2'b11)
+  else $error("brn_tlm: sampler holds both parities");
+
+  hk_skip_only_when_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) hk_skip_pulse |-> $past(
+      hk_due && hk_pending
+  ))
+  else $error("brn_tlm: housekeeping skip without a pending packet");
+
+  cover_raw_count :
+  cover property (@(posedge clk) disable iff (!rst_n) raw_cnt_valid);
+
+  cover_hk_skip :
+  cover property (@(posedge clk) disable iff (!rst_n) hk_skip_pulse);
 
   cover_stalled_stream :
   cover property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && !m_axis_tready);
