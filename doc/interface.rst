@@ -362,6 +362,10 @@ The outcomes below hold where a software access and a hardware update meet in on
    REBOOT while a boot, stage or reload runs        refused with SLVERR
    WDOG_KICK in the tick the watchdog expires       the expiry is taken; the kick restarts the count afterwards
    LOG_DROPPED write and a drop in one tick         the counter reads 1 afterwards
+   page-buffer write and read waiting together      the write is passed to the engine first
+   upload command while the engine cannot take it   refused with SLVERR, no command is passed
+   HK_PERIOD write and a second tick in one tick    the second tick is counted against the old period
+   housekeeping packet due while one is pending     the new one is skipped and counted in HK_SKIPPED
    ================================================ ===============================================================
 
 Configuration image
