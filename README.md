@@ -106,6 +106,9 @@ and branch coverage.
 - A raw event whose trigger comes more than 2^31 ticks (33.5 s) after the previous
   selected one gets no token credit, as specified, so at very low event rates and a low
   RAW_RATE it can be dropped with a bucket below one token.
+- The housekeeping snapshot is held in plain flops from the start of its packet until
+  each word is loaded, so an upset in that window (longer while the stream is stalled)
+  changes the copy of a count that the packet carries, though never the count itself.
 - The top-level case registers_access still expects SLVERR from a page-buffer read at
   0x400, which the register map now passes to the configuration engine; it fails until
   the case follows the new map.
