@@ -15,7 +15,7 @@ modules, listed below.
    Module               Function
    ==================== ================================================================
    ``brn_bnn``          arrivals, fates, class records, reloads, bank state, event log
-   ``brn_bnn_queue``    16-event input queue on two ECC flop arrays
+   ``brn_bnn_queue``    16-event input queue on three ECC flop arrays
    ``brn_bnn_seq``      staging of the next event, row sequencer, event completion
    ``brn_bnn_netmem``   network memory with row SECDED, initialization, port sharing, scrub
    ``brn_bnn_datapath`` XNOR and popcount lanes, hidden layers, class scores
@@ -38,12 +38,12 @@ list are marked as added.
    init_done                 out 1      network memory, queue and CLASSIFIER table initialized
    busy                      out 1      the unit holds work (gate request)
    s_feat_valid, _ready      --  1, 1   feature records from ``brn_feat``
-   s_feat_data               in  270    {raw[107:0], features[127:0], tag[33:0]}
+   s_feat_data               in  526    {raw[363:0], features[127:0], tag[33:0]}
    s_feat_table_ue           in  2      with ``s_feat_data``: GAIN (bit 0) or THERMO (bit 1) word failed (added)
    m_fate_valid, _ready      --  1, 1   fates to ``brn_hist``
    m_fate_data               out 7      {parity, counter index}
    m_cls_valid, _ready       --  1, 1   class records to ``brn_tlm``
-   m_cls_data                out 184    {raw, runner-up score, winning score, class, ambiguous, tag}
+   m_cls_data                out 440    {raw, runner-up score, winning score, class, ambiguous, tag}
    cfg_wr_*                  --  --     configuration write bus, tables 6 and 8
    bank_usable               in  2      bank b holds a usable image
    reload_req_valid, _ready  --  1, 1   region reload request to ``brn_cfg``
@@ -69,6 +69,10 @@ list are marked as added.
 ``param_ue`` is the OR of the ``param_ue`` reports of the ingress,
 shaper, coincidence and feature units. The gate request of the unit includes it and
 ``s_scrub_valid``.
+
+``queue_high_water`` (added port, 5 bits) holds the largest queue count (0 to 16) seen
+since reset or since the tick of the last ``hk_snapshot_pulse`` (added input). In the
+tick after that pulse it restarts from the count of that tick.
 
 Event flow
 ~~~~~~~~~~
@@ -217,10 +221,12 @@ that row came after the read.
 Queue and tables
 ~~~~~~~~~~~~~~~~
 
-The queue is split into two ECC flop arrays of 16 words, so that each stays below
+The queue is split into three ECC flop arrays of 16 words, so that each stays below
 4,096 bits. The feature word has 128 data bits (137-bit codeword, 2,192 bits in
-all). The meta word holds the raw record, the tag and the two table flags of the
-feature unit, 144 data bits (153-bit codeword, 2,448 bits). Beside the arrays, a
+all). The meta word holds the raw record with every channel's height, the tag and
+the two table flags of the feature unit, 400 data bits, kept as two halves of 200
+bits (209-bit codewords, 3,344 bits each). An error in either half counts as an
+error of the meta word. Beside the arrays, a
 flop array holds the bank and period parity of each entry, written with the arrival.
 
 An event whose feature or meta word reads as uncorrectable ends as RELOAD without a
@@ -248,7 +254,7 @@ set.
    ====== ================= ======= ================================================
    4      CLASSIFIER table  2       word of bank ``a[0]``
    5      network memory    512     memory word ``a[8:0]``, that is row ``{bank, row}``
-   6      event queue       32      feature word (``a[4]`` = 0) or meta word of entry ``a[3:0]``
+   6      event queue       48      feature word (``a[5:4]`` = 0) or low (1) or high (2) meta half of entry ``a[3:0]``
    ====== ================= ======= ================================================
 
 The CLASSIFIER table is a two-bank table primitive. The queue arrays take scrub

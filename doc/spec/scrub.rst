@@ -66,13 +66,13 @@ memory geometries of the unit sections. Fields are bit ranges of the word index 
    3    feat         160   0 to 127 THERMO lane ``w[6:4]`` word ``w[3:0]``, 128 to 159 GAIN word ``w[4:0]``
    4    bnn          2     CLASSIFIER word of bank ``w[0]``
    5    bnn          512   network memory row ``w[8:0]`` (bank ``w[8]``), all five codewords
-   6    bnn          32    event queue, ``w[4]`` array (0 feature, 1 meta), ``w[3:0]`` entry
+   6    bnn          48    event queue, ``w[5:4]`` array (0 feature, 1 and 2 meta halves), ``w[3:0]`` entry
    7    hist         128   counter ``w[5:0]`` of half ``w[6]``
    8    tlm          64    PRESCALE memory word ``w[5:0]`` (``{bank, word}``)
    9    cfg          82    0 to 63 page buffer word ``w[5:0]``, 64 to 81 region CRC store word ``w - 64``
    ==== ============ ===== ==========================================================================
 
-The total is 1,092 words. Every word of a memory is visited, including words that no
+The total is 1,108 words. Every word of a memory is visited, including words that no
 image fills (WINDOW words 6 and 7, PRESCALE words 17 to 31 of a bank, network rows 136
 to 255), because they hold the zero codeword from initialization and must stay clean.
 Where the configuration engine keeps the region CRC store in flops, words 64 to 81 of
@@ -140,10 +140,10 @@ Pass-time bound
 ~~~~~~~~~~~~~~~
 
 With every client taking each request at once and answering in two ticks, a pass takes
-``3 x 1,092 = 3,276`` ticks (51 us) from ``S`` to ``E``. In the worst case that the
+``3 x 1,108 = 3,324`` ticks (52 us) from ``S`` to ``E``. In the worst case that the
 client bounds allow, a word takes at most ``64 + 8 + 1 = 73`` ticks, so a pass takes at
-most ``1,092 x 73 = 79,716`` ticks (1.25 ms). A word visited in two consecutive passes is
-therefore visited again within ``40 x 65,536 + 79,716 = 2,701,156`` ticks (42.2 ms), below
+most ``1,108 x 73 = 80,884`` ticks (1.26 ms). A word visited in two consecutive passes is
+therefore visited again within ``40 x 65,536 + 80,884 = 2,702,324`` ticks (42.2 ms), below
 the 50 ms (3,200,000 ticks) that the requirement allows.
 
 The client bounds hold at the highest load for the following reasons.

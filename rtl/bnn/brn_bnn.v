@@ -49,7 +49,9 @@ module brn_bnn (
     output wire [                 3-1:0] scrub_rsp_corrected,
     output wire [                 3-1:0] scrub_rsp_uncorrectable,
     output wire [3*`BRN_ERR_COUNT_W-1:0] fn_corrected,
-    output wire [3*`BRN_ERR_COUNT_W-1:0] fn_uncorrectable
+    output wire [3*`BRN_ERR_COUNT_W-1:0] fn_uncorrectable,
+    input  wire                        hk_snapshot_pulse,
+    output wire [                 4:0] queue_high_water
 );
 
   // ---- Fields ----------------------------------------------------------------
@@ -347,6 +349,8 @@ module brn_bnn (
     feat_tag[`BRN_TAG_PARITY], arrival_reload ? CNT_RELOAD : CNT_DEADTIME
   };
 
+  wire [4:0] queue_count;
+
   /* verilator lint_off PINCONNECTEMPTY */
   brn_bnn_queue #(
       .FEATURE_W(FEATURE_W),
@@ -360,7 +364,7 @@ module brn_bnn (
       .push_meta                 ({s_feat_table_ue, feat_raw, feat_tag}),
       .push_bank_parity          ({feat_bank, feat_tag[`BRN_TAG_PARITY]}),
       .pop                       (queue_pop),
-      .count                     (),
+      .count                     (queue_count),
       .full                      (queue_full),
       .empty                     (queue_empty),
       .rsp_valid                 (queue_rsp_valid),
@@ -637,5 +641,17 @@ module brn_bnn (
   assign busy = !init_done || !queue_empty || seq_busy || dp_busy || argmax_busy || (|scrub_due_reg) ||
       result_fate_pending_reg || result_class_pending_reg || (fate_count != 3'd0) || row_valid ||
       log_valid_reg || log_drop_reg || ue_pulse_reg || reload_busy || (reload_need_reg != 2'b00);
+
+
+  // ---- Queue high-water mark ---------------------------------------------------------------
+
+  reg [4:0] queue_high_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) queue_high_reg <= 5'd0;
+    else if (hk_snapshot_pulse || queue_count > queue_high_reg) queue_high_reg <= queue_count;
+  end
+
+  assign queue_high_water = queue_high_reg;
 
 endmodule

@@ -80,13 +80,23 @@ module brn_bnn_queue #(
 
   // ---- Storage ---------------------------------------------------------------
 
-  // Two instances keep each array under 4,096 bits, so both stay in flops
+  // Three instances keep each array under 4,096 bits and each codeword within the
+  // SECDED width, so all stay in flops. The record with its channel heights is split
+  // in two halves.
+  localparam META_LOW_W = META_W / 2;
+  localparam META_HIGH_W = META_W - META_LOW_W;
+
   wire features_init_done;
-  wire meta_init_done;
+  wire meta_low_init_done;
+  wire meta_high_init_done;
   wire features_a_cs;
   wire features_b_cs;
-  wire meta_a_cs;
-  wire meta_b_cs;
+  wire meta_low_a_cs;
+  wire meta_low_b_cs;
+  wire meta_high_a_cs;
+  wire meta_high_b_cs;
+  wire meta_low_uncorrectable;
+  wire meta_high_uncorrectable;
 
   // ---- Bank and parity of each entry --------------------------------------------
 
@@ -109,22 +119,31 @@ module brn_bnn_queue #(
 
   // ---- Scrub client ------------------------------------------------------------------
 
-  // Word a[3:0] of the feature array (a[4] = 0) or of the meta array; 32 and up are holes
+  // Word a[3:0] of the feature array (a[5:4] = 0), the low meta half (1) or the high
+  // meta half (2); 48 and up are holes
   localparam SCRUB_ADDR_W = `BRN_SCRUB_ADDR_W;
 
-  wire scrub_hole = s_scrub_valid && (s_scrub_addr[SCRUB_ADDR_W-1:5] != 0);
-  wire features_scrub_valid = s_scrub_valid && !scrub_hole && !s_scrub_addr[4];
-  wire meta_scrub_valid = s_scrub_valid && !scrub_hole && s_scrub_addr[4];
+  wire [1:0] scrub_array = s_scrub_addr[5:4];
+  wire scrub_hole = s_scrub_valid &&
+      ((s_scrub_addr[SCRUB_ADDR_W-1:6] != 0) || (scrub_array == 2'd3));
+  wire features_scrub_valid = s_scrub_valid && !scrub_hole && (scrub_array == 2'd0);
+  wire meta_low_scrub_valid = s_scrub_valid && !scrub_hole && (scrub_array == 2'd1);
+  wire meta_high_scrub_valid = s_scrub_valid && !scrub_hole && (scrub_array == 2'd2);
   wire features_scrub_ready;
-  wire meta_scrub_ready;
+  wire meta_low_scrub_ready;
+  wire meta_high_scrub_ready;
   wire features_scrub_rsp_valid;
-  wire meta_scrub_rsp_valid;
+  wire meta_low_scrub_rsp_valid;
+  wire meta_high_scrub_rsp_valid;
   wire features_scrub_corrected;
-  wire meta_scrub_corrected;
+  wire meta_low_scrub_corrected;
+  wire meta_high_scrub_corrected;
   wire features_scrub_ue;
-  wire meta_scrub_ue;
+  wire meta_low_scrub_ue;
+  wire meta_high_scrub_ue;
   wire features_corrected;
-  wire meta_corrected;
+  wire meta_low_corrected;
+  wire meta_high_corrected;
   reg  hole_s1_reg;
   reg  hole_s2_reg;
 
@@ -139,14 +158,20 @@ module brn_bnn_queue #(
   end
 
   assign s_scrub_ready = (features_scrub_valid && features_scrub_ready) ||
-      (meta_scrub_valid && meta_scrub_ready) || (scrub_hole && init_done);
-  assign scrub_rsp_valid = features_scrub_rsp_valid || meta_scrub_rsp_valid || hole_s2_reg;
-  assign scrub_rsp_corrected = features_scrub_corrected || meta_scrub_corrected;
-  assign scrub_rsp_uncorrectable = features_scrub_ue || meta_scrub_ue;
+      (meta_low_scrub_valid && meta_low_scrub_ready) ||
+      (meta_high_scrub_valid && meta_high_scrub_ready) || (scrub_hole && init_done);
+  assign scrub_rsp_valid = features_scrub_rsp_valid || meta_low_scrub_rsp_valid ||
+      meta_high_scrub_rsp_valid || hole_s2_reg;
+  assign scrub_rsp_corrected = features_scrub_corrected || meta_low_scrub_corrected ||
+      meta_high_scrub_corrected;
+  assign scrub_rsp_uncorrectable = features_scrub_ue || meta_low_scrub_ue || meta_high_scrub_ue;
 
   // Every read of a queue word counts, since every arrival rewrites its entry
-  assign fn_corrected = {2'b00, features_corrected} + {2'b00, meta_corrected};
-  assign fn_uncorrectable = {2'b00, rsp_features_uncorrectable} + {2'b00, rsp_meta_uncorrectable};
+  assign fn_corrected = {2'b00, features_corrected} + {2'b00, meta_low_corrected} +
+      {2'b00, meta_high_corrected};
+  assign fn_uncorrectable = {2'b00, rsp_features_uncorrectable} + {2'b00, meta_low_uncorrectable} +
+      {2'b00, meta_high_uncorrectable};
+  assign rsp_meta_uncorrectable = meta_low_uncorrectable || meta_high_uncorrectable;
 
   // ---- Storage arrays ----------------------------------------------------------------
 
@@ -184,39 +209,72 @@ module brn_bnn_queue #(
   );
 
   brn_ecc_ram_2p #(
-      .DATA_W  (META_W),
+      .DATA_W  (META_LOW_W),
       .DEPTH   (DEPTH),
       .ADDR_W  (PTR_W),
       .SCRUB_EN(1)
-  ) u_meta (
+  ) u_meta_low (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .init_done              (meta_init_done),
+      .init_done              (meta_low_init_done),
       .a_rd_en                (do_pop),
       .a_rd_addr              (read_ptr_reg),
       .a_rsp_valid            (),
-      .a_rsp_data             (rsp_meta),
-      .a_rsp_corrected        (meta_corrected),
-      .a_rsp_uncorrectable    (rsp_meta_uncorrectable),
+      .a_rsp_data             (rsp_meta[META_LOW_W-1:0]),
+      .a_rsp_corrected        (meta_low_corrected),
+      .a_rsp_uncorrectable    (meta_low_uncorrectable),
       .s_wr_valid             (do_push),
       .s_wr_ready             (),
       .s_wr_addr              (write_ptr_reg),
-      .s_wr_data              (push_meta),
-      .s_scrub_valid          (meta_scrub_valid),
-      .s_scrub_ready          (meta_scrub_ready),
+      .s_wr_data              (push_meta[META_LOW_W-1:0]),
+      .s_scrub_valid          (meta_low_scrub_valid),
+      .s_scrub_ready          (meta_low_scrub_ready),
       .s_scrub_addr           (s_scrub_addr[PTR_W-1:0]),
-      .scrub_rsp_valid        (meta_scrub_rsp_valid),
+      .scrub_rsp_valid        (meta_low_scrub_rsp_valid),
       .scrub_rsp_addr         (),
-      .scrub_rsp_corrected    (meta_scrub_corrected),
-      .scrub_rsp_uncorrectable(meta_scrub_ue),
+      .scrub_rsp_corrected    (meta_low_scrub_corrected),
+      .scrub_rsp_uncorrectable(meta_low_scrub_ue),
       .scrub_waiting          (),
       .scrub_urgent           (),
-      .a_cs_active            (meta_a_cs),
-      .b_cs_active            (meta_b_cs)
+      .a_cs_active            (meta_low_a_cs),
+      .b_cs_active            (meta_low_b_cs)
+  );
+
+  brn_ecc_ram_2p #(
+      .DATA_W  (META_HIGH_W),
+      .DEPTH   (DEPTH),
+      .ADDR_W  (PTR_W),
+      .SCRUB_EN(1)
+  ) u_meta_high (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .init_done              (meta_high_init_done),
+      .a_rd_en                (do_pop),
+      .a_rd_addr              (read_ptr_reg),
+      .a_rsp_valid            (),
+      .a_rsp_data             (rsp_meta[META_W-1:META_LOW_W]),
+      .a_rsp_corrected        (meta_high_corrected),
+      .a_rsp_uncorrectable    (meta_high_uncorrectable),
+      .s_wr_valid             (do_push),
+      .s_wr_ready             (),
+      .s_wr_addr              (write_ptr_reg),
+      .s_wr_data              (push_meta[META_W-1:META_LOW_W]),
+      .s_scrub_valid          (meta_high_scrub_valid),
+      .s_scrub_ready          (meta_high_scrub_ready),
+      .s_scrub_addr           (s_scrub_addr[PTR_W-1:0]),
+      .scrub_rsp_valid        (meta_high_scrub_rsp_valid),
+      .scrub_rsp_addr         (),
+      .scrub_rsp_corrected    (meta_high_scrub_corrected),
+      .scrub_rsp_uncorrectable(meta_high_scrub_ue),
+      .scrub_waiting          (),
+      .scrub_urgent           (),
+      .a_cs_active            (meta_high_a_cs),
+      .b_cs_active            (meta_high_b_cs)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign init_done = features_init_done && meta_init_done;
-  assign cs_active = features_a_cs || features_b_cs || meta_a_cs || meta_b_cs;
+  assign init_done = features_init_done && meta_low_init_done && meta_high_init_done;
+  assign cs_active = features_a_cs || features_b_cs || meta_low_a_cs || meta_low_b_cs ||
+      meta_high_a_cs || meta_high_b_cs;
 
 endmodule

@@ -345,6 +345,17 @@ module brn_feat (
   assign pipe_busy = read_pending || mul_valid_reg || product_valid_reg || scaled_valid_reg;
   assign handoff   = (loop_state_reg == LOOP_DRAIN) && !pipe_busy && thermo_ready;
 
+  // Heights of the channels that left the hit mask read 0 in the raw record
+  wire [CHANNELS*HEIGHT_W-1:0] member_heights;
+
+  genvar member;
+  generate
+    for (member = 0; member < CHANNELS; member = member + 1) begin : g_member
+      assign member_heights[member*HEIGHT_W+:HEIGHT_W] = hit_reg[member] ?
+          heights_reg[member*HEIGHT_W+:HEIGHT_W] : {HEIGHT_W{1'b0}};
+    end
+  endgenerate
+
   brn_feat_thermo u_thermo (
       .clk                    (clk),
       .rst_n                  (rst_n),
@@ -377,7 +388,8 @@ module brn_feat (
       .scrub_rsp_uncorrectable(thermo_scrub_ue),
       .fn_corrected           (thermo_fn_corrected),
       .fn_uncorrectable       (thermo_fn_ue),
-      .param_ue               (thermo_param_ue)
+      .param_ue               (thermo_param_ue),
+      .s_heights (member_heights)
   );
 
   // A scrub access keeps the clock for its response and a write-back behind it

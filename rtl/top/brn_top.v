@@ -106,34 +106,22 @@ module brn_top (
   wire [                         31:0] scrub_status;
   wire [      `BRN_SCRUB_PERIOD_W-1:0] scrub_period;
 
-  // Read in full once every client, the register file and the shaper are connected
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [                    KINDS-1:0] scrub_req_valid;
   wire [        `BRN_SCRUB_ADDR_W-1:0] scrub_req_addr;
+  // Ingress, shaper and coincidence run on the free clock, so they need no wake-up
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [                    KINDS-1:0] scrub_req_pending;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [                 32*KINDS-1:0] mem_err_counts;
   wire [                         31:0] scrub_pass_ticks;
   wire [                         31:0] scrub_passes;
   wire                                 scrub_slow_pulse;
   wire                                 scrub_pass_pulse;
+
+  // The counter client answers in order, so its response address goes unread
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [        `BRN_SCRUB_ADDR_W-1:0] hist_scrub_rsp_addr;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  // ---- Scrub tie-offs until the client units connect ----------------------------------
-
-  // The PRESCALE memory answers no scrub yet, so its kind is left out of the pass and
-  // its answers stay idle. The pass period stays at its reset value until the register
-  // file drives SCRUB_PERIOD.
-  localparam [KINDS-1:0] SCRUB_CLIENTS = ~(1 << `BRN_MEM_PRESCALE);
-
-  assign scrub_period = `BRN_SCRUB_PERIOD_RESET;
-
-  assign scrub_req_ready[`BRN_MEM_PRESCALE] = 1'b0;
-  assign scrub_rsp_valid[`BRN_MEM_PRESCALE] = 1'b0;
-  assign scrub_rsp_corrected[`BRN_MEM_PRESCALE] = 1'b0;
-  assign scrub_rsp_uncorrectable[`BRN_MEM_PRESCALE] = 1'b0;
-  assign mem_fn_corrected[`BRN_MEM_PRESCALE*COUNT_W+:COUNT_W] = {COUNT_W{1'b0}};
-  assign mem_fn_uncorrectable[`BRN_MEM_PRESCALE*COUNT_W+:COUNT_W] = {COUNT_W{1'b0}};
 
   assign log_drop_pulse = unit_drop_pulse | {{(`BRN_NUM_LOG_SOURCES - 1) {1'b0}}, tlm_drop_pulse};
 
@@ -143,6 +131,27 @@ module brn_top (
   wire [1:0] coinc_param_ue;
   wire [1:0] feat_param_ue;
   wire [1:0] param_ue = ingress_param_ue | shaper_param_ue | coinc_param_ue | feat_param_ue;
+
+  // ---- Telemetry extras -------------------------------------------------------------
+
+  wire                                 raw_en;
+  wire [                         15:0] raw_rate;
+  wire [                          7:0] raw_burst;
+  wire [   2*`BRN_BANK_RECORD_W-1:0] bank_records;
+  wire                                 hk_due;
+  wire [           `BRN_HK_DATA_W-1:0] hk_data;
+  wire                                 raw_cnt_valid;
+  wire                                 raw_cnt_parity;
+  wire                                 raw_cnt_sent;
+  wire [                          1:0] raw_holds_parity;
+  wire                                 hk_skip_pulse;
+  wire                                 hk_snapshot_pulse;
+  wire [                          4:0] queue_high_water;
+  wire [                          4:0] slot_high_water;
+  wire [                         47:0] rail_current;
+  wire [                         47:0] rail_baseline;
+  wire [                         31:0] rail_trips;
+
 
   // ---- Initialization ---------------------------------------------------------------
 
@@ -268,22 +277,6 @@ module brn_top (
   wire                                 upload_busy;
   wire                                 upload_done_pulse;
 
-  // upload commands from the register file
-  // Idle until the register file decodes the upload commands and forwards
-  // page-buffer accesses; the engine's answers go unread meanwhile.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_upload = ^{upl_cmd_accept, pb_req_ready, pb_rsp_valid, pb_rsp_data, upload_status,
-      flash_crc, upload_busy, upload_done_pulse};
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign upl_cmd_valid = 1'b0;
-  assign upl_cmd_op    = 8'd0;
-  assign upl_cmd_value = 16'd0;
-  assign pb_req_valid  = 1'b0;
-  assign pb_req_we     = 1'b0;
-  assign pb_req_addr   = {`BRN_PB_ADDR_W{1'b0}};
-  assign pb_req_wdata  = 32'd0;
-
   // ---- Latch-up supervisor links -----------------------------------------------------
 
   wire [`BRN_NUM_RAILS-1:0] rail_en_req;
@@ -327,11 +320,12 @@ module brn_top (
   assign gate_request[`BRN_GATE_FEAT] = feat_busy || !feat_init_done || evt_valid || cfg_for_feat ||
       scrub_for_feat;
   assign gate_request[`BRN_GATE_BNN] = bnn_busy || !bnn_init_done || feat_valid || cfg_for_bnn ||
-      reload_done_valid || reload_req_valid || (|param_ue) || scrub_for_bnn;
+      reload_done_valid || reload_req_valid || (|param_ue) || scrub_for_bnn || hk_snapshot_pulse;
   assign gate_request[`BRN_GATE_HIST] = hist_busy || !hist_init_done || boundary_pulse ||
-      (|trig_valid) || created_valid || coinc_fate_valid || bnn_fate_valid || scrub_for_hist;
+      (|trig_valid) || created_valid || coinc_fate_valid || bnn_fate_valid || raw_cnt_valid ||
+      scrub_for_hist;
   assign gate_request[`BRN_GATE_TLM] = tlm_busy || !tlm_init_done || half_valid || cnt_valid ||
-      cls_valid || (|log_valid) || cfg_for_tlm || scrub_for_tlm;
+      cls_valid || (|log_valid) || cfg_for_tlm || hk_due || scrub_for_tlm;
   assign gate_request[`BRN_GATE_CFG] = cfg_gate_busy || reboot_req || reload_req_valid ||
       activate_ready || half_closed_valid || boundary_pulse || upl_cmd_valid || pb_req_valid ||
       scrub_for_cfg;
@@ -339,7 +333,7 @@ module brn_top (
   // ---- Units ------------------------------------------------------------------------
 
   brn_scrub #(
-      .CLIENT_EN(SCRUB_CLIENTS)
+      .CLIENT_EN({KINDS{1'b1}})
   ) u_scrub (
       .clk                    (clk),
       .rst_n                  (rst_n),
@@ -425,6 +419,40 @@ module brn_top (
       .hdr_record       (hdr_record),
       .hdr_chan_mask    (hdr_chan_mask),
       .scrub_status     (scrub_status),
+      .mem_err_counts   (mem_err_counts),
+      .scrub_pass_ticks (scrub_pass_ticks),
+      .scrub_passes     (scrub_passes),
+      .scrub_slow_pulse (scrub_slow_pulse),
+      .scrub_period     (scrub_period),
+      .upl_cmd_valid    (upl_cmd_valid),
+      .upl_cmd_op       (upl_cmd_op),
+      .upl_cmd_value    (upl_cmd_value),
+      .upl_cmd_accept   (upl_cmd_accept),
+      .pb_req_valid     (pb_req_valid),
+      .pb_req_ready     (pb_req_ready),
+      .pb_req_we        (pb_req_we),
+      .pb_req_addr      (pb_req_addr),
+      .pb_req_wdata     (pb_req_wdata),
+      .pb_rsp_valid     (pb_rsp_valid),
+      .pb_rsp_data      (pb_rsp_data),
+      .upload_status    (upload_status),
+      .flash_crc        (flash_crc),
+      .upload_busy      (upload_busy),
+      .upload_done_pulse(upload_done_pulse),
+      .raw_en           (raw_en),
+      .raw_rate         (raw_rate),
+      .raw_burst        (raw_burst),
+      .bank_records     (bank_records),
+      .raw_cnt_valid    (raw_cnt_valid),
+      .raw_cnt_sent     (raw_cnt_sent),
+      .hk_due           (hk_due),
+      .hk_skip_pulse    (hk_skip_pulse),
+      .hk_data          (hk_data),
+      .queue_high_water (queue_high_water),
+      .slot_high_water  (slot_high_water),
+      .rail_current     (rail_current),
+      .rail_baseline    (rail_baseline),
+      .rail_trips       (rail_trips),
       .rail_en_req      (rail_en_req),
       .chan_en_req      (chan_en_req),
       .rail_delta       (rail_delta),
@@ -577,7 +605,9 @@ module brn_top (
       .scrub_rsp_uncorrectable(scrub_rsp_uncorrectable[`BRN_MEM_COINC]),
       .fn_corrected(mem_fn_corrected[`BRN_MEM_COINC*`BRN_ERR_COUNT_W+:`BRN_ERR_COUNT_W]),
       .fn_uncorrectable(mem_fn_uncorrectable[`BRN_MEM_COINC*`BRN_ERR_COUNT_W+:`BRN_ERR_COUNT_W]),
-      .param_ue(coinc_param_ue)
+      .param_ue(coinc_param_ue),
+      .hk_snapshot_pulse(hk_snapshot_pulse),
+      .slot_high_water (slot_high_water)
   );
 
   brn_feat u_feat (
@@ -654,7 +684,9 @@ module brn_top (
       .scrub_rsp_corrected(scrub_rsp_corrected[`BRN_MEM_QUEUE:`BRN_MEM_CLASSIFIER]),
       .scrub_rsp_uncorrectable(scrub_rsp_uncorrectable[`BRN_MEM_QUEUE:`BRN_MEM_CLASSIFIER]),
       .fn_corrected           (mem_fn_corrected[`BRN_MEM_QUEUE*`BRN_ERR_COUNT_W+`BRN_ERR_COUNT_W-1:`BRN_MEM_CLASSIFIER*`BRN_ERR_COUNT_W]),
-      .fn_uncorrectable       (mem_fn_uncorrectable[`BRN_MEM_QUEUE*`BRN_ERR_COUNT_W+`BRN_ERR_COUNT_W-1:`BRN_MEM_CLASSIFIER*`BRN_ERR_COUNT_W])
+      .fn_uncorrectable       (mem_fn_uncorrectable[`BRN_MEM_QUEUE*`BRN_ERR_COUNT_W+`BRN_ERR_COUNT_W-1:`BRN_MEM_CLASSIFIER*`BRN_ERR_COUNT_W]),
+      .hk_snapshot_pulse(hk_snapshot_pulse),
+      .queue_high_water (queue_high_water)
   );
 
   brn_hist u_hist (
@@ -703,7 +735,11 @@ module brn_top (
       .m_log_ready(log_ready[`BRN_LOG_SRC_HIST]),
       .m_log_data(log_data[`BRN_LOG_SRC_HIST*`BRN_LOG_W_ENTRY+:`BRN_LOG_W_ENTRY]),
       .log_drop_pulse(unit_drop_pulse[`BRN_LOG_SRC_HIST]),
-      .sram_select(sram_select[`BRN_SELECT_COUNTERS])
+      .sram_select(sram_select[`BRN_SELECT_COUNTERS]),
+      .raw_cnt_valid          (raw_cnt_valid),
+      .raw_cnt_parity         (raw_cnt_parity),
+      .raw_cnt_sent           (raw_cnt_sent),
+      .raw_holds_parity       (raw_holds_parity)
   );
 
   brn_tlm u_tlm (
@@ -713,6 +749,19 @@ module brn_top (
       .busy          (tlm_busy),
       .mission_time  (mission_time),
       .log_en        (log_en),
+      .local_tick    (local_tick),
+      .raw_en        (raw_en),
+      .raw_rate      (raw_rate),
+      .raw_burst     (raw_burst),
+      .bank_records  (bank_records),
+      .raw_cnt_valid (raw_cnt_valid),
+      .raw_cnt_parity(raw_cnt_parity),
+      .raw_cnt_sent  (raw_cnt_sent),
+      .raw_holds_parity(raw_holds_parity),
+      .hk_due        (hk_due),
+      .hk_data       (hk_data),
+      .hk_snapshot_pulse(hk_snapshot_pulse),
+      .hk_skip_pulse (hk_skip_pulse),
       .m_axis_tvalid (m_axis_tvalid),
       .m_axis_tready (m_axis_tready),
       .m_axis_tdata  (m_axis_tdata),
@@ -742,7 +791,15 @@ module brn_top (
       .cfg_wr_table  (cfg_wr_table),
       .cfg_wr_addr   (cfg_wr_addr),
       .cfg_wr_data   (cfg_wr_data),
-      .cfg_wr_ready  (tlm_cfg_ready)
+      .cfg_wr_ready  (tlm_cfg_ready),
+      .s_scrub_valid (scrub_req_valid[`BRN_MEM_PRESCALE]),
+      .s_scrub_ready (scrub_req_ready[`BRN_MEM_PRESCALE]),
+      .s_scrub_addr  (scrub_req_addr),
+      .scrub_rsp_valid(scrub_rsp_valid[`BRN_MEM_PRESCALE]),
+      .scrub_rsp_corrected(scrub_rsp_corrected[`BRN_MEM_PRESCALE]),
+      .scrub_rsp_uncorrectable(scrub_rsp_uncorrectable[`BRN_MEM_PRESCALE]),
+      .fn_corrected  (mem_fn_corrected[`BRN_ERR_COUNT_W*`BRN_MEM_PRESCALE+:`BRN_ERR_COUNT_W]),
+      .fn_uncorrectable(mem_fn_uncorrectable[`BRN_ERR_COUNT_W*`BRN_MEM_PRESCALE+:`BRN_ERR_COUNT_W])
   );
 
   brn_cfg u_cfg (
@@ -851,7 +908,10 @@ module brn_top (
       .m_log_valid     (log_valid[`BRN_LOG_SRC_SEL]),
       .m_log_ready     (log_ready[`BRN_LOG_SRC_SEL]),
       .m_log_data      (log_data[`BRN_LOG_SRC_SEL*`BRN_LOG_W_ENTRY+:`BRN_LOG_W_ENTRY]),
-      .log_drop_pulse  (unit_drop_pulse[`BRN_LOG_SRC_SEL])
+      .log_drop_pulse  (unit_drop_pulse[`BRN_LOG_SRC_SEL]),
+      .rail_current    (rail_current),
+      .rail_baseline   (rail_baseline),
+      .rail_trips      (rail_trips)
   );
 
 endmodule

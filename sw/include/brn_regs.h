@@ -67,6 +67,13 @@
 
 #define BRN_REG_FLASH_CRC              0x140u
 #define BRN_REG_UPLOAD_STATUS          0x144u
+#define BRN_REG_RAW_RATE               0x150u
+#define BRN_REG_RAW_BURST              0x154u
+#define BRN_REG_HK_PERIOD              0x158u
+#define BRN_REG_RAW_SENT_TOTAL         0x15Cu
+#define BRN_REG_RAW_DROPPED_TOTAL      0x160u
+#define BRN_REG_HK_SKIPPED             0x164u
+#define BRN_REG_HIGH_WATER             0x168u
 
 /* Upload page buffer: one flash page, byte 0 in bits 7:0 of word 0 */
 #define BRN_REG_PAGE_BUFFER            0x400u
@@ -74,6 +81,7 @@
 
 #define BRN_NUM_RAILS                  4u
 #define BRN_NUM_CHAN_STEP_REGS         8u
+#define BRN_NUM_MEM_KINDS              10u
 
 /* ---- Bus responses -------------------------------------------------------- */
 
@@ -106,6 +114,9 @@
 #define BRN_RAIL_MASK_TIME_RESET       500u
 #define BRN_RAIL_WINDOW_RESET          60u
 #define BRN_RAIL_BASE_SHIFT_RESET      4u
+#define BRN_RAW_RATE_RESET             10u
+#define BRN_RAW_BURST_RESET            16u
+#define BRN_HK_PERIOD_RESET            0u
 
 /* ---- Value ranges (a write outside the range returns SLVERR) -------------- */
 
@@ -127,6 +138,12 @@
 #define BRN_RAIL_WINDOW_MAX            255u
 #define BRN_RAIL_BASE_SHIFT_MIN        1u
 #define BRN_RAIL_BASE_SHIFT_MAX        8u
+#define BRN_RAW_RATE_MIN               0u
+#define BRN_RAW_RATE_MAX               65535u
+#define BRN_RAW_BURST_MIN              1u
+#define BRN_RAW_BURST_MAX              255u
+#define BRN_HK_PERIOD_MIN              0u
+#define BRN_HK_PERIOD_MAX              255u
 
 /* ---- STATUS --------------------------------------------------------------- */
 
@@ -154,6 +171,7 @@
 
 #define BRN_CTRL_WDOG_EN               (1u << 0)
 #define BRN_CTRL_LOG_EN                (1u << 1)
+#define BRN_CTRL_RAW_EN                (1u << 2)
 
 /* ---- IRQ_STATUS and IRQ_ENABLE ------------------------------------------------ */
 
@@ -167,7 +185,7 @@
 #define BRN_IRQ_HIST_READY             (1u << 7)
 #define BRN_IRQ_SCRUB_SLOW             (1u << 8)
 #define BRN_IRQ_UPLOAD_DONE            (1u << 9)
-#define BRN_IRQ_ALL                    0xFFu
+#define BRN_IRQ_ALL                    0x3FFu
 
 /* ---- COMMAND ------------------------------------------------------------------ */
 
@@ -269,6 +287,12 @@
 #define BRN_SCRUB_CORRECTED_MASK       0x0000FFFFu
 #define BRN_SCRUB_UNCORRECTABLE_SHIFT  16u
 #define BRN_SCRUB_UNCORRECTABLE_MASK   0xFFFF0000u
+#define BRN_HIGH_WATER_QUEUE_MASK      0x0000001Fu
+#define BRN_HIGH_WATER_SLOT_SHIFT      8u
+#define BRN_HIGH_WATER_SLOT_MASK       0x00001F00u
+#define BRN_RAW_RATE_MASK              0xFFFFu
+#define BRN_RAW_BURST_MASK             0xFFu
+#define BRN_HK_PERIOD_MASK             0xFFu
 
 /* Memory kinds, the index k of MEM_ERRk */
 #define BRN_NUM_MEM_KINDS              10u

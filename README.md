@@ -35,8 +35,11 @@ for one 64 MHz clock on IHP SG13G2.
   margin test; network rows protected as four (137,128) and one (72,64) SECDED codewords.
 - Ping-pong 32-bit counters in SECDED memory with a read-modify-write pipeline,
   read-and-clear readout and a half-closing rule that loses no event at a boundary.
-- Histogram and event-log packets on AXI4-Stream with CRC-32; AXI4-Lite register file in
-  self-correcting triplicated registers.
+- Histogram, raw-event, housekeeping and event-log packets on AXI4-Stream with CRC-32.
+  Raw events are selected by a per-class prescale from the image and a token bucket,
+  and every outcome is counted in the event's half. AXI4-Lite register file in
+  self-correcting triplicated registers, with upload commands and the page buffer
+  passed to the configuration engine.
 - Boot from SPI NOR image A with fallback to image B and a rates-only safe mode; reboot
   into the shadow bank for the next boundary; region reload after an uncorrectable
   network word.
@@ -97,37 +100,23 @@ and branch coverage.
 
 ## Known issues
 
-- The scrub pass covers only the counter memory. The other nine memory kinds are left
-  out of the pass (`SCRUB_CLIENTS` in `brn_top`) until their units connect their scrub
-  client ports, so the 50 ms scrub of every SRAM is not met, and the 50 ms pass at
-  200,000 and 400,000 events/s is not measured.
-- `SCRUB_PERIOD`, `SCRUB_PASS_TICKS`, `SCRUB_PASSES`, `MEM_ERR0..9` and the `SCRUB_SLOW`
-  status and interrupt bits are not in the register file yet. The scrub runs at the
-  reset period (32 units of 65,536 ticks), and only `SCRUB_STATUS` is readable.
-- `scrub_urgent` of the ECC RAM wrappers is connected by no owner yet. The network
-  memory keeps its own 16-tick rule, but no unit has a scrub client port in use except
-  the histogram unit.
 - `MEM_ERRk` and `SCRUB_STATUS` count detections, not distinct words. A word with a
   single upset is counted by every functional read that finds it before the scrub
   writes it back, because the wrappers write back only after a scrub read.
-- Uploads are not built: the page buffer (0x400 to 0x4FF) returns SLVERR, and there are
-  no erase, program or stage commands. Staging exists only as REBOOT into the shadow bank.
-- The scrub unit (`brn_scrub`) is not built: no background scrub runs, `SCRUB_STATUS`
-  reads 0 and every wrapper's scrub port is tied off. The 50 ms scrub pass is not met.
-- The register side of uploads is not connected in this tree: `brn_top` ties the upload
-  links idle until the register file decodes opcodes 0x20 to 0x23, forwards page-buffer
-  accesses and shows FLASH_CRC, UPLOAD_STATUS, STATUS bit 12 and IRQ bit 9. The upload
-  path is tested at unit level only; the top-level upload tests are not run.
-- The scrub vectors of memory kind 9 (the page buffer) are declared in `brn_top` with
-  every request idle, so the page buffer is scrubbed only in its unit test.
 - A reload request for the shadow bank that arrives while a stage loads that bank waits
   for the stage, and is then answered as a released bank: the freshly staged swap is
   cancelled although the stage has rewritten the word.
 - If a recovery from an illegal state finds the byte engine stopped between bytes of a
   02h command for 32 SCLK halves, chip select rises at a byte boundary and the part
   programs a partial page; the command ends with result 7.
-- Raw-event and housekeeping packets are not built; RAW_SENT and RAW_DROPPED read 0 and
-  the PRESCALE table is loaded but unused.
+- An uncorrectable PRESCALE word reads as prescale 0 until the image is loaded again;
+  the telemetry unit sends no reload request for it.
+- A raw event whose trigger comes more than 2^31 ticks (33.5 s) after the previous
+  selected one gets no token credit, as specified, so at very low event rates and a low
+  RAW_RATE it can be dropped with a bucket below one token.
+- The housekeeping snapshot is held in plain flops from the start of its packet until
+  each word is loaded, so an upset in that window (longer while the stream is stalled)
+  changes the copy of a count that the packet carries, though never the count itself.
 - Coverage, layout (`make pnr`), equivalence of the routed netlist, the netlist
   top-level test and the start-from-X reset check are not built.
 - Formal proofs cover only the rail-off bound. The proofs that no period mixes images and
