@@ -408,7 +408,7 @@ class Bench {
   }
 
   void flip_queue_meta_bit(int slot, int bit) {
-    auto& word = root_->brn_bnn__DOT__u_queue__DOT__u_meta__DOT__u_ram__DOT__mem[slot];
+    auto& word = root_->brn_bnn__DOT__u_queue__DOT__u_meta_low__DOT__u_ram__DOT__mem[slot];
     word[bit / 32] ^= 1u << (bit % 32);
   }
 
@@ -1286,7 +1286,8 @@ TEST_CASE(scrub_clients) {
       {0, 0, 0, 0},       {0, 1, 1, 0},   {0, 2, 0, 0},     {0, 4095, 0, 0},
       {1, 5, 1, 0},       {1, 6, 0, 0},   {1, 256 + 20, 0, 1}, {1, 256 + 200, 0, 1},
       {1, 511, 0, 0},     {1, 512, 0, 0}, {1, 3000, 0, 0},  {2, 7, 1, 0},
-      {2, 16 + 9, 0, 1},  {2, 31, 0, 0},  {2, 32, 0, 0},
+      {2, 16 + 9, 0, 1},  {2, 31, 0, 0},  {2, 32, 0, 0},    {2, 48, 0, 0},
+      {2, 63, 0, 0},
   };
   for (const Ask& ask : asks) {
     bench.scrub(ask.client, ask.addr);
