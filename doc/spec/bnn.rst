@@ -68,7 +68,7 @@ list are marked as added.
 
 ``param_ue`` is the OR of the ``param_ue`` reports of the ingress,
 shaper, coincidence and feature units. The gate request of the unit includes it and
-``s_scrub_valid``.
+must include ``s_scrub_valid``.
 
 Event flow
 ~~~~~~~~~~

@@ -56,8 +56,8 @@ and its result comes exactly two ticks later. Address ``a`` below 128 is counter
 ``{half, counter}``, so the client has 128 words. An address of 128 or above is taken at
 once, without a memory access, and answered two ticks later with no flag set.
 
-``fn_corrected`` and ``fn_uncorrectable`` are 0 or 1, from the decode stage of a fate,
-pending count, flush or readout access that was not forwarded. Every access writes its
+``fn_corrected`` and ``fn_uncorrectable`` are 0 or 1, in the compute stage (tick
+I + 3) of a fate, pending count, flush or readout access whose word was not forwarded. Every access writes its
 word back, so an upset is counted once by whichever access reads it first.
 
 Read-modify-write pipeline

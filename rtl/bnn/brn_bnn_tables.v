@@ -104,14 +104,17 @@ module brn_bnn_tables (
   // The first read of a bad word asks for the same reload as the event that read it
   /* verilator lint_off PINCONNECTEMPTY */
   brn_table_2bank #(
-      .MEMS       (1),
-      .MEM_W      (1),
-      .DEPTH      (2),
-      .ADDR_W     (1),
-      .DATA_W     (CLASS_W),
-      .SCRUB_BASE (0),
-      .HOLE_OWNER (1),
-      .SCRUB_WORDS(2)
+      .MEMS        (1),
+      .MEM_W       (1),
+      .DEPTH       (2),
+      .ADDR_W      (1),
+      .DATA_W      (CLASS_W),
+      .SCRUB_BASE  (0),
+      .HOLE_OWNER  (1),
+      .SCRUB_WORDS (2),
+      .SCRUB_ADDR_W(`BRN_SCRUB_ADDR_W),
+      .COUNT_W     (`BRN_ERR_COUNT_W),
+      .MAX_WAIT    (`BRN_SCRUB_MAX_WAIT)
   ) u_classifier (
       .clk                    (clk),
       .rst_n                  (rst_n),

@@ -104,14 +104,17 @@ module brn_coinc_tables (
   // Word a of the client is WINDOW word a below 16 and RULE word a - 16 from 16 to 23
   /* verilator lint_off PINCONNECTEMPTY */
   brn_table_2bank #(
-      .MEMS       (1),
-      .MEM_W      (1),
-      .DEPTH      (16),
-      .ADDR_W     (4),
-      .DATA_W     (WINDOW_W),
-      .SCRUB_BASE (0),
-      .HOLE_OWNER (0),
-      .SCRUB_WORDS(24)
+      .MEMS        (1),
+      .MEM_W       (1),
+      .DEPTH       (16),
+      .ADDR_W      (4),
+      .DATA_W      (WINDOW_W),
+      .SCRUB_BASE  (0),
+      .HOLE_OWNER  (0),
+      .SCRUB_WORDS (24),
+      .SCRUB_ADDR_W(`BRN_SCRUB_ADDR_W),
+      .COUNT_W     (`BRN_ERR_COUNT_W),
+      .MAX_WAIT    (`BRN_SCRUB_MAX_WAIT)
   ) u_window_ram (
       .clk                    (clk),
       .rst_n                  (rst_n),
@@ -222,14 +225,17 @@ module brn_coinc_tables (
 
   /* verilator lint_off PINCONNECTEMPTY */
   brn_table_2bank #(
-      .MEMS       (1),
-      .MEM_W      (1),
-      .DEPTH      (8),
-      .ADDR_W     (3),
-      .DATA_W     (`BRN_CFG_DATA_W),
-      .SCRUB_BASE (16),
-      .HOLE_OWNER (1),
-      .SCRUB_WORDS(24)
+      .MEMS        (1),
+      .MEM_W       (1),
+      .DEPTH       (8),
+      .ADDR_W      (3),
+      .DATA_W      (`BRN_CFG_DATA_W),
+      .SCRUB_BASE  (16),
+      .HOLE_OWNER  (1),
+      .SCRUB_WORDS (24),
+      .SCRUB_ADDR_W(`BRN_SCRUB_ADDR_W),
+      .COUNT_W     (`BRN_ERR_COUNT_W),
+      .MAX_WAIT    (`BRN_SCRUB_MAX_WAIT)
   ) u_rule_ram (
       .clk                    (clk),
       .rst_n                  (rst_n),

@@ -179,14 +179,17 @@ module brn_feat (
   // Client words 0 to 31 are GAIN words {bank, c}
   /* verilator lint_off PINCONNECTEMPTY */
   brn_table_2bank #(
-      .MEMS       (1),
-      .MEM_W      (1),
-      .DEPTH      (32),
-      .ADDR_W     (5),
-      .DATA_W     (32),
-      .SCRUB_BASE (0),
-      .HOLE_OWNER (0),
-      .SCRUB_WORDS(160)
+      .MEMS        (1),
+      .MEM_W       (1),
+      .DEPTH       (32),
+      .ADDR_W      (5),
+      .DATA_W      (32),
+      .SCRUB_BASE  (0),
+      .HOLE_OWNER  (0),
+      .SCRUB_WORDS (160),
+      .SCRUB_ADDR_W(`BRN_SCRUB_ADDR_W),
+      .COUNT_W     (`BRN_ERR_COUNT_W),
+      .MAX_WAIT    (`BRN_SCRUB_MAX_WAIT)
   ) u_gain (
       .clk                    (clk),
       .rst_n                  (rst_n),

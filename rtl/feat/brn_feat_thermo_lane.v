@@ -41,15 +41,18 @@ module brn_feat_thermo_lane #(
   // Lane l holds client words 32 + 16 l to 47 + 16 l, and the last lane answers the words past 159
   /* verilator lint_off PINCONNECTEMPTY */
   brn_table_2bank #(
-      .MEMS       (1),
-      .MEM_W      (1),
-      .DEPTH      (16),
-      .ADDR_W     (4),
-      .DATA_W     (18),
-      .SCRUB_BASE (32 + 16 * LANE),
-      .SCRUB_SPAN (16),
-      .HOLE_OWNER (LANE == 7),
-      .SCRUB_WORDS(160)
+      .MEMS        (1),
+      .MEM_W       (1),
+      .DEPTH       (16),
+      .ADDR_W      (4),
+      .DATA_W      (18),
+      .SCRUB_BASE  (32 + 16 * LANE),
+      .SCRUB_SPAN  (16),
+      .HOLE_OWNER  (LANE == 7),
+      .SCRUB_WORDS (160),
+      .SCRUB_ADDR_W(`BRN_SCRUB_ADDR_W),
+      .COUNT_W     (`BRN_ERR_COUNT_W),
+      .MAX_WAIT    (`BRN_SCRUB_MAX_WAIT)
   ) u_ram (
       .clk                    (clk),
       .rst_n                  (rst_n),

@@ -87,14 +87,17 @@ module brn_ingress_table (
   wire [               3:0] param_ue_flags;
 
   brn_table_2bank #(
-      .MEMS       (LANES),
-      .MEM_W      (2),
-      .DEPTH      (WORDS),
-      .ADDR_W     (ADDR_W),
-      .DATA_W     (LIMIT_W),
-      .SCRUB_BASE (0),
-      .HOLE_OWNER (0),
-      .SCRUB_WORDS(2 * LANES * WORDS)
+      .MEMS        (LANES),
+      .MEM_W       (2),
+      .DEPTH       (WORDS),
+      .ADDR_W      (ADDR_W),
+      .DATA_W      (LIMIT_W),
+      .SCRUB_BASE  (0),
+      .HOLE_OWNER  (0),
+      .SCRUB_WORDS (2 * LANES * WORDS),
+      .SCRUB_ADDR_W(`BRN_SCRUB_ADDR_W),
+      .COUNT_W     (`BRN_ERR_COUNT_W),
+      .MAX_WAIT    (`BRN_SCRUB_MAX_WAIT)
   ) u_limits (
       .clk                    (clk),
       .rst_n                  (rst_n),
@@ -122,14 +125,17 @@ module brn_ingress_table (
   );
 
   brn_table_2bank #(
-      .MEMS       (LANES),
-      .MEM_W      (2),
-      .DEPTH      (WORDS),
-      .ADDR_W     (ADDR_W),
-      .DATA_W     (TIMING_W),
-      .SCRUB_BASE (LANES * WORDS),
-      .HOLE_OWNER (1),
-      .SCRUB_WORDS(2 * LANES * WORDS)
+      .MEMS        (LANES),
+      .MEM_W       (2),
+      .DEPTH       (WORDS),
+      .ADDR_W      (ADDR_W),
+      .DATA_W      (TIMING_W),
+      .SCRUB_BASE  (LANES * WORDS),
+      .HOLE_OWNER  (1),
+      .SCRUB_WORDS (2 * LANES * WORDS),
+      .SCRUB_ADDR_W(`BRN_SCRUB_ADDR_W),
+      .COUNT_W     (`BRN_ERR_COUNT_W),
+      .MAX_WAIT    (`BRN_SCRUB_MAX_WAIT)
   ) u_timing (
       .clk                    (clk),
       .rst_n                  (rst_n),

@@ -2,50 +2,49 @@
 // brn_table_2bank.v : two-bank parameter table with scrub client
 // ============================================================================
 
-`include "brn_defs.vh"
-
 module brn_table_2bank #(
-    parameter MEMS        = 1,
-    parameter MEM_W       = 1,
-    parameter DEPTH       = 2,
-    parameter ADDR_W      = 1,
-    parameter DATA_W      = 16,
-    parameter SCRUB_BASE  = 0,
-    parameter SCRUB_SPAN  = MEMS << ADDR_W,
-    parameter HOLE_OWNER  = 1,
-    parameter SCRUB_WORDS = 2
+    parameter MEMS         = 1,
+    parameter MEM_W        = 1,
+    parameter DEPTH        = 2,
+    parameter ADDR_W       = 1,
+    parameter DATA_W       = 16,
+    parameter SCRUB_BASE   = 0,
+    parameter SCRUB_SPAN   = MEMS << ADDR_W,
+    parameter HOLE_OWNER   = 1,
+    parameter SCRUB_WORDS  = 2,
+    parameter SCRUB_ADDR_W = 12,
+    parameter COUNT_W      = 3,
+    parameter MAX_WAIT     = 16
 ) (
-    input  wire                         clk,
-    input  wire                         rst_n,
-    output wire                         init_done,
+    input  wire                    clk,
+    input  wire                    rst_n,
+    output wire                    init_done,
     // Read of one word of every memory, answered two ticks later
-    input  wire                         rd_en,
-    input  wire [           ADDR_W-1:0] rd_addr,
-    output wire                         rsp_valid,
-    output wire [      MEMS*DATA_W-1:0] rsp_data,
-    output wire [             MEMS-1:0] rsp_ue,
+    input  wire                    rd_en,
+    input  wire [      ADDR_W-1:0] rd_addr,
+    output wire                    rsp_valid,
+    output wire [ MEMS*DATA_W-1:0] rsp_data,
+    output wire [        MEMS-1:0] rsp_ue,
     // Write of one word of one memory
-    input  wire                         wr_valid,
-    output wire                         wr_ready,
-    input  wire [            MEM_W-1:0] wr_mem,
-    input  wire [           ADDR_W-1:0] wr_addr,
-    input  wire [           DATA_W-1:0] wr_data,
+    input  wire                    wr_valid,
+    output wire                    wr_ready,
+    input  wire [       MEM_W-1:0] wr_mem,
+    input  wire [      ADDR_W-1:0] wr_addr,
+    input  wire [      DATA_W-1:0] wr_data,
     // Scrub client
-    input  wire                         s_scrub_valid,
-    output wire                         s_scrub_ready,
-    input  wire [`BRN_SCRUB_ADDR_W-1:0] s_scrub_addr,
-    output wire                         scrub_rsp_valid,
-    output wire                         scrub_rsp_corrected,
-    output wire                         scrub_rsp_uncorrectable,
+    input  wire                    s_scrub_valid,
+    output wire                    s_scrub_ready,
+    input  wire [SCRUB_ADDR_W-1:0] s_scrub_addr,
+    output wire                    scrub_rsp_valid,
+    output wire                    scrub_rsp_corrected,
+    output wire                    scrub_rsp_uncorrectable,
     // Error counts and reports
-    output wire [ `BRN_ERR_COUNT_W-1:0] fn_corrected,
-    output wire [ `BRN_ERR_COUNT_W-1:0] fn_uncorrectable,
-    output wire                         ue_report,
-    output wire [                  1:0] param_ue
+    output wire [     COUNT_W-1:0] fn_corrected,
+    output wire [     COUNT_W-1:0] fn_uncorrectable,
+    output wire                    ue_report,
+    output wire [             1:0] param_ue
 );
 
-  localparam SCRUB_ADDR_W = `BRN_SCRUB_ADDR_W;
-  localparam COUNT_W = `BRN_ERR_COUNT_W;
   localparam SPAN_W = MEM_W + ADDR_W;
   localparam [31:0] BASE_VALUE = SCRUB_BASE;
   localparam [31:0] SPAN_VALUE = SCRUB_SPAN;
@@ -57,7 +56,7 @@ module brn_table_2bank #(
   localparam [SCRUB_ADDR_W-1:0] END_ADDR = END_VALUE[SCRUB_ADDR_W-1:0];
   localparam [MEM_W:0] MEM_COUNT = MEMS_VALUE[MEM_W:0];
   localparam [ADDR_W:0] WORD_COUNT = DEPTH_VALUE[ADDR_W:0];
-  localparam integer WAIT_LAST = `BRN_SCRUB_MAX_WAIT - 1;
+  localparam integer WAIT_LAST = MAX_WAIT - 1;
   localparam [4:0] WAIT_LIMIT = WAIT_LAST[4:0];
   localparam integer CLEAR_DELAY = 4;
 
@@ -75,7 +74,7 @@ module brn_table_2bank #(
 
   // ---- Write hold for a waiting scrub ---------------------------------------------
 
-  // A scrub access that waited BRN_SCRUB_MAX_WAIT ticks behind writes gets the next
+  // A scrub access that waited MAX_WAIT ticks behind writes gets the next
   // tick: writes are held for that tick.
   wire [MEMS-1:0] scrub_waiting;
   reg [4:0] wait_count_reg;

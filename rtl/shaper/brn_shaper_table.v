@@ -64,15 +64,18 @@ module brn_shaper_table #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   brn_table_2bank #(
-      .MEMS       (MEMS),
-      .MEM_W      (2),
-      .DEPTH      (2),
-      .ADDR_W     (1),
-      .DATA_W     (DATA_W),
-      .SCRUB_BASE (LANE_WORDS * LANE),
-      .SCRUB_SPAN (LANE_WORDS),
-      .HOLE_OWNER (LANE == 0),
-      .SCRUB_WORDS(LANE_WORDS * `BRN_NUM_LANES)
+      .MEMS        (MEMS),
+      .MEM_W       (2),
+      .DEPTH       (2),
+      .ADDR_W      (1),
+      .DATA_W      (DATA_W),
+      .SCRUB_BASE  (LANE_WORDS * LANE),
+      .SCRUB_SPAN  (LANE_WORDS),
+      .HOLE_OWNER  (LANE == 0),
+      .SCRUB_WORDS (LANE_WORDS * `BRN_NUM_LANES),
+      .SCRUB_ADDR_W(`BRN_SCRUB_ADDR_W),
+      .COUNT_W     (`BRN_ERR_COUNT_W),
+      .MAX_WAIT    (`BRN_SCRUB_MAX_WAIT)
   ) u_table (
       .clk                    (clk),
       .rst_n                  (rst_n),
