@@ -117,10 +117,14 @@ and branch coverage.
 - The top-level tests run about 25,000 ticks a second, so each top-level case is short
   (periods are ended by PPS jumps) and `LOCAL_TICK` rollover is reached by writing the
   counter's copies through public signal access.
-- Mutants: the draw gave 20 control and 10 data rows rather than 15 and 15. M016 is
-  waived (a reset value seen only in the first tick after reset). M023, M027 and M030
-  were proved equivalent by k-induction on copies of their units outside the repository
-  with SymbiYosys rather than eqy or mcy; those proofs are not re-run in CI.
+- Mutants: the draw gave 20 control and 10 data rows rather than 15 and 15. M022 and
+  M026 left the table when the two-bank table logic moved into a shared primitive, and
+  the draw that replaced them (M031, M032) gave two more control rows, so the table holds
+  20 control and 10 data rows. M016 is waived (a reset value seen only in the first tick
+  after reset), and M031 is waived (a limit value that is never read while it differs).
+  These are the two waivers allowed. M023, M027 and M030 were proved equivalent by
+  k-induction on copies of their units outside the repository with SymbiYosys rather
+  than eqy or mcy; those proofs are not re-run in CI.
 - CI takes longer than the ten-minute aim (mainly the shaper accuracy test and the
   mutant builds).
 - Several drops of event-log entries in one tick count as one in `LOG_DROPPED`. The log
