@@ -68,7 +68,7 @@ list are marked as added.
 
 ``param_ue`` is the OR of the ``param_ue`` reports of the ingress,
 shaper, coincidence and feature units. The gate request of the unit includes it and
-``s_scrub_valid``.
+must include ``s_scrub_valid``.
 
 ``queue_high_water`` (added port, 5 bits) holds the largest queue count (0 to 16) seen
 since reset or since the tick of the last ``hk_snapshot_pulse`` (added input). In the
