@@ -86,6 +86,25 @@ def apply_mutant(row, copy_root):
     return path, None
 
 
+def write_mutant_module(row, out):
+    """Write the row's file with the mutant applied and its module renamed NAME_mutant."""
+    source = Path(row["file"])
+    lines = source.read_text().splitlines(keepends=True)
+    number = int(row["line"])
+    if number > len(lines) or row["old"] not in lines[number - 1]:
+        return None, f"old text not on line {number} of {source}"
+    lines[number - 1] = lines[number - 1].replace(row["old"], row["new"], 1)
+    text = "".join(lines)
+    name = source.stem
+    text, count = re.subn(rf"^module {name}\b", f"module {name}_mutant", text, count=1, flags=re.M)
+    if count != 1:
+        return None, f"no module {name} in {source}"
+    out.mkdir(parents=True, exist_ok=True)
+    target = out / f"{name}_mutant.v"
+    target.write_text(text)
+    return target, None
+
+
 # ---- Make -------------------------------------------------------------------
 
 
@@ -193,7 +212,7 @@ def mutant(row, args, limits):
     if state == "failed":
         result = ("killed", "")
     elif is_equivalent(row):
-        result = ("equivalent", row["waiver"])
+        result = prove_equivalent(row, work, log)
     elif row["waiver"].strip():
         result = ("waived", row["waiver"])
     else:
@@ -201,6 +220,16 @@ def mutant(row, args, limits):
     if not args.keep:
         shutil.rmtree(work / "build", ignore_errors=True)
     return (row,) + result
+
+
+def prove_equivalent(row, work, log):
+    """An equivalent row counts only when its proof target passes, else it survived."""
+    target = f"formal-mutant-{row['id']}"
+    status = run_make([f"BUILD={(work / 'proof').as_posix()}", target], log, 1800)
+    if status == 0:
+        return ("equivalent", f"{target} passed")
+    reason = "timed out" if status is None else f"exit {status}"
+    return ("survived", f"{target} {reason}, see {log}")
 
 
 def main():
@@ -214,6 +243,8 @@ def main():
     parser.add_argument("--timeout", type=float, default=900, help="seconds for a test run")
     parser.add_argument("--build-timeout", type=float, default=1200, help="seconds added for the build")
     parser.add_argument("--keep", action="store_true", help="keep the build folders")
+    parser.add_argument("--write-mutant", metavar="ID", help="only write the row's mutated module to --out")
+    parser.add_argument("--out", type=Path, help="folder of --write-mutant")
     args = parser.parse_args()
     os.chdir(Path(__file__).resolve().parents[2])
 
@@ -222,6 +253,18 @@ def main():
         print(f"error: {problem}")
     if problems:
         return 1
+
+    if args.write_mutant:
+        found = [row for row in rows if row["id"] == args.write_mutant]
+        if not found or not args.out:
+            print(f"error: no row {args.write_mutant} or no --out")
+            return 1
+        target, problem = write_mutant_module(found[0], args.out)
+        if problem:
+            print(f"error: {args.write_mutant}: {problem}")
+            return 1
+        print(f"{args.write_mutant}: wrote {target}")
+        return 0
     if args.unit:
         rows = [row for row in rows if row["unit"] in args.unit]
     if args.id:
