@@ -2,68 +2,100 @@
 // tb_measure.cpp : loss and activity measurements of brn_top
 // ============================================================================
 
+#include <algorithm>
 #include <cstdio>
 #include <set>
 #include <regex>
 #include <string>
 
 #include "brn_bench.h"
+#include "brn_loss.h"
 #include "brn_probe.h"
 
 using namespace brn;
 
-// ---- Loss at 200,000 events per second ----------------------------------------------------
+// ---- Stress at 400,000 events per second ------------------------------------------------------
 
-TEST_CASE(measure_loss_200k) {
-  const int periods = static_cast<int>(plusarg_number("periods", 20));
+// Windows of 4 ticks let single-channel particles 6 ticks apart open events of their
+// own, so 16 of them hold every slot while they wait for their shaper results. Pairs
+// on F1 and F2 pads every 20 ticks reuse a channel only after 120 ticks, clear of the
+// 96-tick pile-up interval, and arrive seven times faster than the classifier takes them.
+TEST_CASE(measure_stress_400k) {
+  const int periods      = static_cast<int>(plusarg_number("periods", 20));
+  const uint64_t spacing = plusarg_number("spacing", 128000);
   BenchOptions options;
-  options.rate   = 200000;
+  options.rate   = 400000;
   options.budget = 4000000000ull;
   Bench bench(options);
   TopEnv& env = bench.env();
+  Image image = bench.image_a();
+  for (auto& window : image.params.window) window = 4;
+  env.flash().load(kImageAAddress, build_image(image));
+  bench.set_prediction(model::predict_boot(env.flash().memory(), false, false));
+  REQUIRE(bench.prediction().image.params.window[0] == 4);
   bench.reset_and_configure();
   REQUIRE(bench.boot());
-  bench.periods(periods, 64000);
-  const Epoch& epoch = env.epoch();
-  CHECK_GE(bench.compare(), periods - 1);
 
-  const auto hists  = env.histograms(epoch);
-  REQUIRE(hists.size() >= 2);
-  const auto bounds = env.boundaries(epoch);
-  const auto model_counts = epoch.model->counters(bounds, {});
-  uint64_t lost = 0, created = 0;
-  for (const HistogramPacket& hist : hists) {
-    const auto& expected = model_counts.at(hist.period);
-    lost += hist.counters[model::kCntDeadtime] + hist.counters[model::kCntFlushed];
-    if (hist.counters[model::kCntReload] > expected[model::kCntReload]) {
-      lost += hist.counters[model::kCntReload] - expected[model::kCntReload];
-    }
-    if (expected[model::kCntTrigger] > hist.counters[model::kCntTrigger]) {
-      lost += expected[model::kCntTrigger] - hist.counters[model::kCntTrigger];
-    }
-    created += hist.counters[model::kCntTrigger];
-  }
+  // Slot and queue occupancy through public access
+  Probe probe;
+  std::string path;
+  if (!plusarg_value("names", path)) path = "build/top/tb_measure/names.txt";
+  REQUIRE(probe.load_names(path));
+  std::vector<vpiHandle> slot_free;
+  for (const std::string& name : probe.matching("u_coinc\\..*u_slot\\.is_free$")) slot_free.push_back(probe.handle(name));
+  const auto queue_names = probe.matching("u_bnn\\..*u_queue\\.count_reg$");
+  REQUIRE(slot_free.size() == 16);
+  REQUIRE(queue_names.size() == 1);
+  const vpiHandle queue_count = probe.handle(queue_names.front());
+  uint64_t slots_full = 0, queue_full = 0;
+  uint32_t most_slots = 0, most_queued = 0;
+  env.add_hook([&](uint64_t) {
+    uint32_t busy = 0;
+    for (vpiHandle signal : slot_free) busy += probe.get(signal) == 0;
+    const uint32_t queued = probe.get(queue_count);
+    most_slots  = std::max(most_slots, busy);
+    most_queued = std::max(most_queued, queued);
+    slots_full += busy == 16;
+    queue_full += queued == 16;
+  });
 
-  // Coincident events of the generator: particles whose layer pattern the rule table
-  // classifies or vetoes, inside the counted periods.
-  const uint64_t from = epoch.bench_tick(hists.front().start_tick);
-  const uint64_t to   = from + [&] {
-    uint64_t total = 0;
-    for (const HistogramPacket& hist : hists) total += hist.length_ticks;
-    return total;
-  }();
-  uint64_t coincident = 0;
-  for (const Particle& particle : env.generator().particles()) {
-    if (particle.tick < static_cast<double>(from) || particle.tick >= static_cast<double>(to)) continue;
-    const int rule = bench.prediction().image.params.rule[particle.pattern];
-    coincident += rule == 1 || rule == 2;
+  // Bursts
+  uint64_t next_pps = env.now() + 1000;
+  for (int period = 0; period < periods; ++period) {
+    const uint64_t base = env.now() + 2000;
+    for (int channel = 0; channel < 16; ++channel) sharp_particle(env.generator(), base + 6 * channel, {channel});
+    for (int pad = 0; pad < 4; ++pad) sharp_particle(env.generator(), base + 96 + 6 * pad, {pad, 6 + pad});
+    for (int index = 0; index < 60; ++index) {
+      const int pad = index % 6;
+      sharp_particle(env.generator(), base + 3000 + 20 * index, {pad, 6 + pad});
+    }
+    env.pps_at(next_pps);
+    env.run(next_pps + 4 - env.now());
+    next_pps += spacing;
+    env.run(next_pps - 1000 - env.now());
   }
-  const double loss = coincident ? 100.0 * static_cast<double>(lost) / static_cast<double>(coincident) : 100.0;
-  std::printf("TARGET loss_200k: %.4f %% of %llu coincident events (%llu lost, %llu triggers, %.1f ms), limit 0.1 %%\n",
-              loss, static_cast<unsigned long long>(coincident), static_cast<unsigned long long>(lost),
-              static_cast<unsigned long long>(created), (to - from) / 64000.0);
-  CHECK_GT(coincident, 1000u);
-  CHECK_LE(loss, 0.1);
+  env.pps_at(next_pps);
+  env.run(next_pps + 4 - env.now());
+  env.run(40000);
+
+  CHECK_GE(bench.compare(), periods);
+  check_conservation(env);
+  uint64_t deadtime = 0, reload = 0;
+  for (const HistogramPacket& hist : env.histograms(env.epoch())) {
+    deadtime += hist.counters[model::kCntDeadtime];
+    reload += hist.counters[model::kCntReload];
+  }
+  const LossFigures figures = loss_of(bench);
+  std::printf("TARGET stress_400k: %llu triggers over %.1f ms, %llu dead time and %llu reload as the model predicts, "
+              "%llu coincident events\n",
+              static_cast<unsigned long long>(figures.triggers), figures.milliseconds(),
+              static_cast<unsigned long long>(deadtime), static_cast<unsigned long long>(reload),
+              static_cast<unsigned long long>(figures.coincident));
+  std::printf("  slots busy at most %u (%llu ticks with all 16), queue at most %u (%llu ticks full)\n", most_slots,
+              static_cast<unsigned long long>(slots_full), most_queued, static_cast<unsigned long long>(queue_full));
+  CHECK_EQ(most_slots, 16u);
+  CHECK_EQ(most_queued, 16u);
+  CHECK_GT(deadtime, 0u);
   env.check_clean();
 }
 

@@ -4,6 +4,7 @@
 
 TOP_BUILD    := $(BUILD)/top
 TOP_JOBS     ?= $(shell nproc)
+TOP_BUILD_JOBS ?= 3
 TOP_SEED     ?= 1
 TOP_PLUSARGS := +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) +seed=$(TOP_SEED)
 
@@ -23,7 +24,17 @@ TOP_CASES    := registers_access boot_good event_path_1k event_path_50k event_pa
                 reboot_flash_timeout reboot_spi_div_0 reboot_spi_div_15
 TOP_UPSET_CASES := upset_tmr_copies upset_memory_words weight_word_uncorrectable local_tick_rollover
 
-LOSS_PERIODS    ?= 60
+# Each of the three loss parts needs LOSS_EVENTS coincident events, so 36 periods of
+# 10 ms give about 0.36 s of simulated time at about 200,000 coincident events/s.
+LOSS_PARTS      := measure_loss_200k_1 measure_loss_200k_2 measure_loss_200k_3
+LOSS_PERIODS    ?= 36
+LOSS_SPACING    ?= 640000
+LOSS_RATE       ?= 210000
+LOSS_EVENTS     ?= 67000
+LOSS_TOTAL      ?= 200000
+SWAP_COUNT      ?= 22
+SWAP_SPACING    ?= 448000
+STRESS_PERIODS  ?= 12
 ACTIVITY_WINDOW ?= 3200000
 
 # Variables read by the simulator flow of every registered test
@@ -42,7 +53,7 @@ test-top-upset_FLAGS   := $(TOP_CFLAGS) $(TOP_PUBLIC)
 define top_binary
 $(TOP_BUILD)/$(1)/$(1): dv/top/$(1).cpp $(TOP_HARNESS) $(TOP_HEADERS) $(TOP_RTL) dv/top/test.mk
 	@mkdir -p $(TOP_BUILD)/$(1)
-	$(VERILATOR) $(VERILATOR_TEST_FLAGS) $(TOP_CFLAGS) $(2) --build -j 0 \
+	$(VERILATOR) $(VERILATOR_TEST_FLAGS) $(TOP_CFLAGS) $(2) --build -j $(TOP_BUILD_JOBS) \
 	  --top-module brn_top --Mdir $(TOP_BUILD)/$(1) -o $(1) \
 	  +incdir+$(RTL_ROOT)/include -f $(TOP_LIST) -f $(CHECKER_LIST) \
 	  $(abspath dv/top/$(1).cpp $(TOP_HARNESS))
@@ -53,6 +64,7 @@ endef
 $(eval $(call top_binary,tb_top,))
 $(eval $(call top_binary,tb_upset,$(TOP_PUBLIC)))
 $(eval $(call top_binary,tb_measure,$(TOP_PUBLIC)))
+$(eval $(call top_binary,tb_loss,))
 
 $(TOP_BUILD)/model/test_model: dv/model/test_model.cpp $(TOP_HARNESS) $(TOP_HEADERS)
 	@mkdir -p $(TOP_BUILD)/model
@@ -87,7 +99,8 @@ define top_run
 	exit $$status
 endef
 
-.PHONY: build-test-top build-test-top-upset test-top test-top-upset measure-loss measure-activity measure-top
+.PHONY: build-test-top build-test-top-upset test-top test-top-upset measure-loss measure-loss-swaps \
+        measure-stress measure-activity measure-top
 
 build-test-top: $(TOP_BUILD)/tb_top/tb_top $(TOP_BUILD)/model/test_model
 build-test-top-upset: $(TOP_BUILD)/tb_upset/tb_upset
@@ -101,12 +114,32 @@ test-top: build-test-top
 test-top-upset: build-test-top-upset
 	$(call top_run,tb_upset,$(TOP_UPSET_CASES),test-top-upset,+names=$(TOP_BUILD)/tb_upset/names.txt)
 
-measure-loss: $(TOP_BUILD)/tb_measure/tb_measure
-	$(call top_run,tb_measure,measure_loss_200k,measure-loss,+periods=$(LOSS_PERIODS) +names=$(TOP_BUILD)/tb_measure/names.txt)
+# The total line needs every part's figures, so a missing part fails the target.
+measure-loss: $(TOP_BUILD)/tb_loss/tb_loss
+	$(call top_run,tb_loss,$(LOSS_PARTS),measure-loss,+periods=$(LOSS_PERIODS) +spacing=$(LOSS_SPACING) \
+	  +rate=$(LOSS_RATE) +events=$(LOSS_EVENTS))
+	@awk -v parts=$(words $(LOSS_PARTS)) -v total=$(LOSS_TOTAL) \
+	  '/^TARGET loss_200k part/ { seen++; count = $$12; gsub(/[^0-9]/, "", count); lost += count; events += $$9; ms += $$16 } \
+	   END { if (seen != parts || events < total) { print "FAIL measure-loss: " seen " parts, " events " events"; exit 1 } \
+	         loss = 100 * lost / events; \
+	         printf "TARGET loss_200k: %.4f %% lost of %d coincident events (%d lost), %.1f ms, resolution %.5f %%, limit 0.1 %%\n", \
+	                loss, events, lost, ms, 100 / events; \
+	         exit !(loss <= 0.1) }' $(BUILD)/test/measure-loss.log | tee -a $(BUILD)/test/measure-loss.log
+
+measure-loss-swaps: $(TOP_BUILD)/tb_loss/tb_loss
+	$(call top_run,tb_loss,measure_loss_swaps,measure-loss-swaps,+swaps=$(SWAP_COUNT) +spacing=$(SWAP_SPACING) \
+	  +rate=$(LOSS_RATE))
+
+measure-stress: $(TOP_BUILD)/tb_measure/tb_measure
+	$(call top_run,tb_measure,measure_stress_400k,measure-stress,+periods=$(STRESS_PERIODS) \
+	  +names=$(TOP_BUILD)/tb_measure/names.txt)
 
 measure-activity: $(TOP_BUILD)/tb_measure/tb_measure
 	$(call top_run,tb_measure,measure_activity_1k,measure-activity,+window=$(ACTIVITY_WINDOW) +names=$(TOP_BUILD)/tb_measure/names.txt)
 
-measure-top: measure-loss measure-activity
+# The long measurements run for up to an hour each in Verilator.
+measure-loss measure-loss-swaps measure-stress: TEST_TIMEOUT = 14400
+
+measure-top: measure-loss measure-loss-swaps measure-stress measure-activity
 
 TOP_TESTS += test-top test-top-upset
