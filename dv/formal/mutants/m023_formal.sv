@@ -5,21 +5,21 @@
 `include "brn_defs.vh"
 
 module m023_formal (
-    input logic                                     clk,
-    input logic                                     rst_n,
+    input logic                                    clk,
+    input logic                                    rst_n,
     input logic [`BRN_NUM_LANES*`BRN_SAMPLE_W-1:0] adc_data,
-    input logic                                     adc_frame,
-    input logic [                  `BRN_TICK_W-1:0] local_tick,
-    input logic                                     cur_parity,
-    input logic                                     cur_bank,
-    input logic                                     processing_en,
-    input logic [            `BRN_NUM_CHANNELS-1:0] chan_active,
-    input logic                                     cfg_wr_valid,
-    input logic                                     cfg_wr_bank,
-    input logic [             `BRN_CFG_TABLE_W-1:0] cfg_wr_table,
-    input logic [              `BRN_CFG_ADDR_W-1:0] cfg_wr_addr,
-    input logic [              `BRN_CFG_DATA_W-1:0] cfg_wr_data,
-    input logic                                     m_log_ready
+    input logic                                    adc_frame,
+    input logic [                 `BRN_TICK_W-1:0] local_tick,
+    input logic                                    cur_parity,
+    input logic                                    cur_bank,
+    input logic                                    processing_en,
+    input logic [           `BRN_NUM_CHANNELS-1:0] chan_active,
+    input logic                                    cfg_wr_valid,
+    input logic                                    cfg_wr_bank,
+    input logic [            `BRN_CFG_TABLE_W-1:0] cfg_wr_table,
+    input logic [             `BRN_CFG_ADDR_W-1:0] cfg_wr_addr,
+    input logic [             `BRN_CFG_DATA_W-1:0] cfg_wr_data,
+    input logic                                    m_log_ready
 );
 
   localparam int LANES = `BRN_NUM_LANES;
