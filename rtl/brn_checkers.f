@@ -24,3 +24,7 @@ rtl/checkers/brn_sel_checker.sv
 rtl/checkers/brn_sel_bind.sv
 rtl/checkers/brn_sys_checker.sv
 rtl/checkers/brn_sys_bind.sv
+rtl/checkers/brn_period_checker.sv
+rtl/checkers/brn_period_bind.sv
+rtl/checkers/brn_conservation_checker.sv
+rtl/checkers/brn_conservation_bind.sv
