@@ -80,17 +80,28 @@ TEST_CASE(measure_stress_400k) {
 
   CHECK_GE(bench.compare(), periods);
   check_conservation(env);
-  uint64_t deadtime = 0, reload = 0;
-  for (const HistogramPacket& hist : env.histograms(env.epoch())) {
+
+  // The reference model has no slot, tracker or queue limit, so it predicts no dead
+  // time; the comparison above fails on every period with overflow until it has them.
+  const auto hists        = env.histograms(env.epoch());
+  const auto model_counts = env.epoch().model->counters(env.boundaries(env.epoch()), {});
+  uint64_t deadtime = 0, model_deadtime = 0, triggers = 0, conserved = 0;
+  for (const HistogramPacket& hist : hists) {
+    uint64_t sum = 0;
+    for (int index = 0; index <= model::kCntReload; ++index) sum += hist.counters[index];
+    conserved += sum == hist.counters[model::kCntTrigger];
     deadtime += hist.counters[model::kCntDeadtime];
-    reload += hist.counters[model::kCntReload];
+    triggers += hist.counters[model::kCntTrigger];
+    const auto found = model_counts.find(hist.period);
+    if (found != model_counts.end()) model_deadtime += found->second[model::kCntDeadtime];
   }
-  const LossFigures figures = loss_of(bench);
-  std::printf("TARGET stress_400k: %llu triggers over %.1f ms, %llu dead time and %llu reload as the model predicts, "
-              "%llu coincident events\n",
-              static_cast<unsigned long long>(figures.triggers), figures.milliseconds(),
-              static_cast<unsigned long long>(deadtime), static_cast<unsigned long long>(reload),
-              static_cast<unsigned long long>(figures.coincident));
+  uint64_t ticks = 0;
+  for (const HistogramPacket& hist : hists) ticks += hist.length_ticks;
+  std::printf("TARGET stress_400k: %llu triggers in %zu periods over %.1f ms, TRIGGER equal to counters 0 to 36 "
+              "in %llu of them; dead time %llu, model %llu\n",
+              static_cast<unsigned long long>(triggers), hists.size(), double(ticks) / 64000.0,
+              static_cast<unsigned long long>(conserved), static_cast<unsigned long long>(deadtime),
+              static_cast<unsigned long long>(model_deadtime));
   std::printf("  slots busy at most %u (%llu ticks with all 16), queue at most %u (%llu ticks full)\n", most_slots,
               static_cast<unsigned long long>(slots_full), most_queued, static_cast<unsigned long long>(queue_full));
   CHECK_EQ(most_slots, 16u);
