@@ -1,0 +1,248 @@
+// ============================================================================
+// conservation_formal.sv : proof harness, triggers retired once at two channels
+// ============================================================================
+
+`include "brn_defs.vh"
+
+module conservation_formal (
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic [                 1:0] bank_usable,
+    input logic                        cfg_wr_valid,
+    input logic                        cfg_wr_bank,
+    input logic [`BRN_CFG_TABLE_W-1:0] cfg_wr_table,
+    input logic [ `BRN_CFG_ADDR_W-1:0] cfg_wr_addr,
+    input logic [ `BRN_CFG_DATA_W-1:0] cfg_wr_data,
+    input logic                        front_trigger,
+    input logic                        back_trigger,
+    input logic                        cur_parity,
+    input logic                        cur_bank,
+    input logic [                 1:0] result_valid,
+    input logic [      `BRN_TAG_W-1:0] result_tag_front,
+    input logic [      `BRN_TAG_W-1:0] result_tag_back,
+    input logic [   `BRN_HEIGHT_W-1:0] result_height,
+    input logic [                 1:0] result_pileup,
+    input logic [                 1:0] result_settle,
+    input logic                        m_evt_ready,
+    input logic                        m_fate_ready,
+    input logic                        m_log_ready
+);
+
+  localparam int LATENCY = 4;
+  localparam int LANES = `BRN_NUM_LANES;
+  localparam int TAG_W = `BRN_TAG_W;
+
+  // The two channels: channel 0 (F1 pad 0, lane 0) and channel 8 (F2 pad 2, lane 2)
+  // share ADC slot 0, so both can trigger in one tick.
+  localparam int FRONT_LANE = 0;
+  localparam int BACK_LANE = 2;
+
+  // ---- Time ------------------------------------------------------------------
+
+  logic [`BRN_TICK_W-1:0] local_tick;
+  logic [`BRN_LANE_W-1:0] slot;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) local_tick <= '0;
+    else local_tick <= local_tick + 1'b1;
+  end
+
+  assign slot = local_tick[1:0];
+
+  // ---- Inputs of the two channels --------------------------------------------
+
+  wire [`BRN_TICK_W-1:0] trigger_time = local_tick - LATENCY;
+  wire [TAG_W-1:0] trigger_tag = {cur_bank, cur_parity, trigger_time};
+
+  logic [LANES-1:0] trig_valid;
+  logic [LANES-1:0] pk_valid;
+  logic [LANES*`BRN_CHANNEL_W-1:0] pk_channel;
+  logic [LANES*TAG_W-1:0] pk_tag;
+  logic [LANES*`BRN_HEIGHT_W-1:0] pk_height;
+  logic [LANES-1:0] pk_pileup;
+  logic [LANES-1:0] pk_settle;
+
+  always_comb begin
+    trig_valid = '0;
+    trig_valid[FRONT_LANE] = front_trigger && slot == 2'd0;
+    trig_valid[BACK_LANE] = back_trigger && slot == 2'd0;
+    pk_valid = '0;
+    pk_valid[FRONT_LANE] = result_valid[0];
+    pk_valid[BACK_LANE] = result_valid[1];
+    pk_channel = '0;
+    pk_channel[FRONT_LANE*`BRN_CHANNEL_W+:`BRN_CHANNEL_W] = 4'd0;
+    pk_channel[BACK_LANE*`BRN_CHANNEL_W+:`BRN_CHANNEL_W] = 4'd8;
+    pk_tag = '0;
+    pk_tag[FRONT_LANE*TAG_W+:TAG_W] = result_tag_front;
+    pk_tag[BACK_LANE*TAG_W+:TAG_W] = result_tag_back;
+    pk_height = {LANES{result_height}};
+    pk_pileup = '0;
+    pk_pileup[FRONT_LANE] = result_pileup[0];
+    pk_pileup[BACK_LANE] = result_pileup[1];
+    pk_settle = '0;
+    pk_settle[FRONT_LANE] = result_settle[0];
+    pk_settle[BACK_LANE] = result_settle[1];
+  end
+
+  // A shaper result comes at least 17 ticks after its trigger reached the coincidence
+  // unit. Results for no trigger at all are allowed and must be dropped.
+  wire [`BRN_TICK_W-1:0] result_limit = trigger_time - 17;
+  wire [`BRN_TICK_W-1:0] front_age = result_limit - result_tag_front[`BRN_TAG_TIME];
+  wire [`BRN_TICK_W-1:0] back_age = result_limit - result_tag_back[`BRN_TAG_TIME];
+
+  always_comb begin
+    if (result_valid[0]) assume (!front_age[`BRN_TICK_W-1]);
+    if (result_valid[1]) assume (!back_age[`BRN_TICK_W-1]);
+  end
+
+  // ---- Unit ------------------------------------------------------------------
+
+  logic                    m_evt_valid;
+  logic [`BRN_EVENT_W-1:0] m_evt_data;
+  logic                    m_fate_valid;
+  logic [ `BRN_FATE_W-1:0] m_fate_data;
+  logic                    created_valid;
+  logic                    created_parity;
+  logic                    created_deadtime;
+  logic [             1:0] holds_parity;
+
+  brn_coinc #(
+      .INGRESS_LATENCY(LATENCY)
+  ) u_coinc (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .local_tick      (local_tick),
+      .bank_usable     (bank_usable),
+      .cfg_wr_valid    (cfg_wr_valid),
+      .cfg_wr_ready    (),
+      .cfg_wr_bank     (cfg_wr_bank),
+      .cfg_wr_table    (cfg_wr_table),
+      .cfg_wr_addr     (cfg_wr_addr),
+      .cfg_wr_data     (cfg_wr_data),
+      .trig_valid      (trig_valid),
+      .trig_slot       (slot),
+      .trig_tag        (trigger_tag),
+      .pk_valid        (pk_valid),
+      .pk_channel      (pk_channel),
+      .pk_tag          (pk_tag),
+      .pk_height       (pk_height),
+      .pk_pileup       (pk_pileup),
+      .pk_settle       (pk_settle),
+      .m_evt_valid     (m_evt_valid),
+      .m_evt_ready     (m_evt_ready),
+      .m_evt_data      (m_evt_data),
+      .m_fate_valid    (m_fate_valid),
+      .m_fate_ready    (m_fate_ready),
+      .m_fate_data     (m_fate_data),
+      .created_valid   (created_valid),
+      .created_parity  (created_parity),
+      .created_deadtime(created_deadtime),
+      .holds_parity    (holds_parity),
+      .m_log_valid     (),
+      .m_log_ready     (m_log_ready),
+      .m_log_data      (),
+      .log_drop_pulse  (),
+      .init_done       ()
+  );
+
+  // ---- Reset in the first cycle ----------------------------------------------
+
+  logic started = 1'b0;
+
+  always_ff @(posedge clk) started <= 1'b1;
+
+  always_comb begin
+    if (!started) assume (!rst_n);
+  end
+
+  // ---- Created and retired triggers per parity -------------------------------
+
+  // A trigger is retired by a fate other than NOCOINC, by a classified event on
+  // the feature link, or at once as overflow-tracker dead time.
+  wire fate_taken = m_fate_valid && m_fate_ready &&
+      m_fate_data[`BRN_FATE_W-2:0] != `BRN_CNT_NOCOINC;
+  wire fate_parity = m_fate_data[`BRN_FATE_W-1];
+  wire event_taken = m_evt_valid && m_evt_ready;
+  wire event_parity = m_evt_data[`BRN_TAG_PARITY];
+
+  logic signed [9:0] open_count[2];
+
+  for (genvar parity = 0; parity < 2; parity++) begin : g_parity
+    wire created = created_valid && created_parity == parity;
+    wire retired_fate = fate_taken && fate_parity == parity;
+    wire retired_event = event_taken && event_parity == parity;
+    wire retired_dead = created && created_deadtime;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) open_count[parity] <= '0;
+      else begin
+        open_count[parity] <= open_count[parity] + 10'(created) - 10'(retired_fate) -
+            10'(retired_event) - 10'(retired_dead);
+      end
+    end
+
+    // No trigger is retired twice or without being created, and none is left
+    // behind once the unit holds nothing of its parity.
+    always_comb begin
+      if (started && rst_n) begin
+        assert (open_count[parity] >= 0);
+        if (!holds_parity[parity]) assert (open_count[parity] == 0);
+      end
+    end
+  end
+
+  // ---- Induction helpers -------------------------------------------------------
+
+  // Open triggers sit in decided slots (an event, or a fate other than NOCOINC) and in
+  // the tracker reload count, less a created pulse that the count has not taken yet.
+  localparam int SLOTS = 16;
+  localparam logic [1:0] FATE_NOCOINC = 2'd3;
+
+  logic [SLOTS-1:0] holding[2];
+
+  for (genvar index = 0; index < SLOTS; index++) begin : g_slot
+    wire [2:0] state = u_coinc.g_slot[index].u_slot.state_reg;
+    wire slot_parity = u_coinc.g_slot[index].u_slot.tag_reg[`BRN_TAG_PARITY];
+    wire decided = u_coinc.g_slot[index].u_slot.is_event ||
+        (u_coinc.g_slot[index].u_slot.is_fate && u_coinc.g_slot[index].u_slot.fate_reg != FATE_NOCOINC);
+    assign holding[0][index] = decided && !slot_parity;
+    assign holding[1][index] = decided && slot_parity;
+
+    always_comb begin
+      if (started && rst_n) assert (state <= 3'd5);
+    end
+  end
+
+  for (genvar parity = 0; parity < 2; parity++) begin : g_held
+    wire pending = u_coinc.u_close.created_valid_reg && u_coinc.u_close.created_parity_reg == parity &&
+        !u_coinc.u_close.created_deadtime_reg;
+    wire signed [9:0] held = 10'($countones(
+        holding[parity]
+    )) + 10'(u_coinc.u_out.reload_count_reg[parity]) - 10'(pending);
+
+    always_comb begin
+      if (started && rst_n) assert (open_count[parity] == held);
+    end
+  end
+
+  // The close pipeline carries at most one slot, and that slot waits in its lookup
+  logic [SLOTS-1:0] lookup;
+
+  for (genvar index = 0; index < SLOTS; index++) begin : g_lookup
+    assign lookup[index] = u_coinc.g_slot[index].u_slot.state_reg == 3'd3;
+  end
+
+  always_comb begin
+    if (started && rst_n) begin
+      if (u_coinc.u_close.c1_valid_reg && !u_coinc.u_close.c1_tracker_reg) begin
+        assert ((u_coinc.u_close.c1_slot_reg & lookup) == u_coinc.u_close.c1_slot_reg);
+        assert ($countones(u_coinc.u_close.c1_slot_reg) == 1);
+      end
+      if (u_coinc.u_close.c2_valid_reg && !u_coinc.u_close.c2_tracker_reg) begin
+        assert ((u_coinc.u_close.c2_slot_reg & lookup) == u_coinc.u_close.c2_slot_reg);
+        assert ($countones(u_coinc.u_close.c2_slot_reg) == 1);
+      end
+    end
+  end
+
+endmodule
