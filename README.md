@@ -53,11 +53,13 @@ equivalence tools are kept in `tools/` (see `tools/README.rst`).
 make test     # unit and top-level tests: the test command
 make lint     # Verilator -Wall and slang on every shipped file list
 make elab     # synthesis elaboration check: no latch, loop, undriven or multiply driven net
-make formal   # formal proofs
+make formal   # formal proofs, including the equivalence proofs of mutants
 make mutants  # planted one-line faults against their catching tests
 make synth    # full-size synthesis at 64 MHz, slow corner (outside CI)
-make measure-top  # loss and activity measurements at the top level
+make measure-top  # loss, stress and activity measurements at the top level (outside CI)
 ```
+
+The formal proofs, their cuts and depths are described in `dv/formal/proofs.rst`.
 
 `.ci/run` installs the packages the project uses (Debian packages and a Python virtual
 environment with numpy, onnx and onnxruntime) and runs lint, elab, formal, mutants and
@@ -70,15 +72,23 @@ each.
 
 | Item | Requirement | Measured | Make target |
 |---|---|---|---|
-| Loss to queues and histogram swaps at 200,000 Poisson coincident events/s | at most 0.1 % | 0 of 11,274 events lost (60 periods, 59 ms of simulated time) | `make measure-loss` |
+| Loss to queues and histogram swaps at 200,000 Poisson coincident events/s | at most 0.1 % | 0 of 209,575 events lost (three seeds of 350.1 ms, 1,050 ms at 199,600 events/s, resolution 0.0005 %) | `make measure-loss` |
+| Loss with an image swap at every boundary (22 swaps, periods of 7 ms) at 200,000 coincident events/s | at most 0.1 % | 0 of 32,077 events lost (161.1 ms at 199,151 events/s, resolution 0.0031 %), 68 of them in the 1,000 ticks before a swap | `make measure-loss-swaps` |
+| Stress at 400,000 particles/s with bursts that fill the slots and the queue | every trigger in one counter, dead time as the model predicts | TRIGGER equal to counters 0 to 36 in every packet (7,765 triggers, 24.1 ms), all 16 slots busy for 253 ticks, queue full for 9,371 ticks, 344 dead-time fates; the model predicts none, so the run fails (see known issues) | `make measure-stress` |
 | Feature, classifier, histogram gates at 1,000 events/s | at most 1 % of ticks | 0.03 %, 0.19 %, 0.16 % | `make measure-activity` |
 | Network, queue, counter SRAM selects at 1,000 events/s | at most 1 % of ticks | 0.16 %, 0.002 %, 0.02 % | `make measure-activity` |
 | Rail-off from the first over-threshold sample | at most 320 ticks | worst 130 ticks over 120 latch-ups | `make sel-railoff` |
 | Rail-off bound from the third over-threshold sample | 4 ticks (specified) | proved by k-induction, depth 8 | `make formal` |
+| No period mixes images (period scheduler and bank release tracking) | proved | proved by k-induction, depth 12, 9 s | `make formal-period` |
+| Counter conservation at two channels (coincidence unit) | proved | undecided: base case holds to depth 4, induction fails, so the target fails | `make formal-conservation` |
+| Mutants M023, M027 and M030 equivalent to the design | proved | proved by k-induction, depth 4 (13 s, 16 s, 72 s) | `make formal-mutants` |
 | Peak height against a floating-point model of the same filter, noiseless pulses, every setting | 0.5 LSB RMS, 2 LSB max | 0.288 LSB RMS, 0.500 LSB max over 1,653 settings | `make shaper-accuracy` |
 | Classifier throughput | about 146 ticks an event | 143 ticks, 447,552 events/s | `make test-bnn` (case throughput) |
 | Boot of a 10,524-byte image at 16 MHz SCLK | about 6 ms | 336,994 ticks (5.27 ms) | `make test-cfg` (case boot_time_div1) |
 | Full-size synthesis, slow corner | 64 MHz | worst slack +0.57 ns at 15.625 ns, 392,699 cells, 61,936 registers, 19 SRAM macros | `make synth` |
+
+The loss, swap and stress runs were built before the top-level period and conservation
+checkers were added, so they ran without them; `make test-top` runs with them.
 
 The shaper figure compares the design with a double-precision model of the same filter
 fed with the same ADC samples. Fed with the pulse before ADC rounding, the same
@@ -98,8 +108,14 @@ and branch coverage.
   the PRESCALE table is loaded but unused.
 - Coverage, layout (`make pnr`), equivalence of the routed netlist, the netlist
   top-level test and the start-from-X reset check are not built.
-- Formal proofs cover only the rail-off bound. The proofs that no period mixes images and
-  of counter conservation at two channels are not written.
+- The proof that no period mixes images covers the period scheduler and the bank release
+  tracking. A region reload lies outside its cut (it rewrites the same image), and the
+  tag rule of the ingress is assumed, not proved.
+- The proof of counter conservation at two channels (`make formal-conservation`) ends
+  undecided: its base case holds to depth 4, but the induction step fails on an
+  unreachable start state, so `make formal` fails. It covers only the coincidence unit;
+  the queue, the classifier pause and the close time-out flush are checked by the
+  top-level conservation checker in simulation, not by a proof.
 - The keep attributes of the triplicated registers hold in synthesis (all copies and
   voters were counted in one synthesized netlist by hand), but no make target counts
   them and no netlist simulation injects upsets.
@@ -107,20 +123,23 @@ and branch coverage.
   registers and 24 logic checks; the make gate accepts it. An 18-entry flop array in the
   configuration parser can be read past its end in the synthesized netlist (warning
   only; the parser never forms such an address).
-- Loss at 200,000 events per second was measured over 11,274 events, so one lost event
-  would read 0.009 %. In these runs at most 5 assembly slots were busy and the classifier
-  queue never filled, so the reference model's dead-time prediction for full slots and a
-  full queue is not exercised at the top level (it is at unit level).
+- The top-level reference model has no assembly slot, overflow-tracker or queue limit,
+  so it never predicts dead time. The stress run (`make measure-stress`) fills all 16
+  slots and the 16-entry queue and keeps every trigger in one counter, but its comparison
+  with the model fails on every period with overflow; the dead-time count is checked
+  against a model only at unit level.
 - The configuration engine's triplicated records are repaired only while its gated
   clock runs, so two upsets in different copies of one bit between two wake-ups would
   change the value.
 - The top-level tests run about 25,000 ticks a second, so each top-level case is short
   (periods are ended by PPS jumps) and `LOCAL_TICK` rollover is reached by writing the
   counter's copies through public signal access.
-- Mutants: the draw gave 20 control and 10 data rows rather than 15 and 15. M016 is
-  waived (a reset value seen only in the first tick after reset). M023, M027 and M030
-  were proved equivalent by k-induction on copies of their units outside the repository
-  with SymbiYosys rather than eqy or mcy; those proofs are not re-run in CI.
+- Mutants: rows M001 to M030 hold 20 control and 10 data mutants rather than 15 and 15.
+  M016 is waived (a reset value seen only in the first tick after reset). M023, M027 and
+  M030 count as equivalent only when their proofs (`make formal-mutants`, SymbiYosys, see
+  `dv/formal/proofs.rst`) pass. The M023 and M027 proofs compare the mutated unit with
+  the design's own value of the mutated register, so the claim that nothing else reads
+  that register rests on the code, not on the proof.
 - CI takes longer than the ten-minute aim (mainly the shaper accuracy test and the
   mutant builds).
 - A single upset in a shaper pipeline register between the delay memories and the
