@@ -61,9 +61,9 @@ memory geometries of the unit sections. Fields are bit ranges of the word index 
    ==== ============ ===== ==========================================================================
    0    ingress      64    ``w[5]`` memory (0 THRESH and REARM, 1 BASE_SHIFT, GAP and HOLD),
                            ``w[4:3]`` lane, ``w[2:0]`` memory word ``{bank, slot}``
-   1    shaper       24    ``w[4:3]`` SHAPER word 0, 1 or 2, ``w[2:1]`` lane, ``w[0]`` bank
+   1    shaper       32    ``w[4:3]`` lane, ``w[2:1]`` SHAPER word 0, 1 or 2 (3 holds no word), ``w[0]`` bank
    2    coinc        24    0 to 15 WINDOW word ``w[3:0]``, 16 to 23 RULE word ``w[2:0]``
-   3    feat         160   0 to 127 THERMO lane ``w[6:4]`` word ``w[3:0]``, 128 to 159 GAIN word ``w[4:0]``
+   3    feat         160   0 to 31 GAIN word ``w[4:0]``, 32 to 159 THERMO lane ``w[7:4] - 2`` word ``w[3:0]``
    4    bnn          2     CLASSIFIER word of bank ``w[0]``
    5    bnn          512   network memory row ``w[8:0]`` (bank ``w[8]``), all five codewords
    6    bnn          48    event queue, ``w[5:4]`` array (0 feature, 1 and 2 meta halves), ``w[3:0]`` entry
@@ -72,7 +72,7 @@ memory geometries of the unit sections. Fields are bit ranges of the word index 
    9    cfg          82    0 to 63 page buffer word ``w[5:0]``, 64 to 81 region CRC store word ``w - 64``
    ==== ============ ===== ==========================================================================
 
-The total is 1,108 words. Every word of a memory is visited, including words that no
+The total is 1,116 words. Every word of a memory is visited, including words that no
 image fills (WINDOW words 6 and 7, PRESCALE words 17 to 31 of a bank, network rows 136
 to 255), because they hold the zero codeword from initialization and must stay clean.
 Where the configuration engine keeps the region CRC store in flops, words 64 to 81 of
@@ -140,10 +140,10 @@ Pass-time bound
 ~~~~~~~~~~~~~~~
 
 With every client taking each request at once and answering in two ticks, a pass takes
-``3 x 1,108 = 3,324`` ticks (52 us) from ``S`` to ``E``. In the worst case that the
+``3 x 1,116 = 3,348`` ticks (52 us) from ``S`` to ``E``. In the worst case that the
 client bounds allow, a word takes at most ``64 + 8 + 1 = 73`` ticks, so a pass takes at
-most ``1,108 x 73 = 80,884`` ticks (1.26 ms). A word visited in two consecutive passes is
-therefore visited again within ``40 x 65,536 + 80,884 = 2,702,324`` ticks (42.2 ms), below
+most ``1,116 x 73 = 81,468`` ticks (1.27 ms). A word visited in two consecutive passes is
+therefore visited again within ``40 x 65,536 + 81,468 = 2,702,908`` ticks (42.2 ms), below
 the 50 ms (3,200,000 ticks) that the requirement allows.
 
 The client bounds hold at the highest load for the following reasons.
