@@ -106,14 +106,17 @@ module period_formal (
       .safe_entered    (safe_entered)
   );
 
+  // The engine's long-lived state runs on the free clock; every tick is enabled here
   brn_cfg_banks u_banks (
-      .clk               (clk),
+      .clk_free          (clk),
+      .tick_en           (1'b1),
       .rst_n             (rst_n),
       .rec_valid         (rec_wr_valid),
       .rec_bank          (rec_wr_bank),
       .rec_source        (rec_wr_source),
       .rec_version       (rec_wr_version),
       .rec_intact        (rec_wr_intact),
+      .rec_bad           (rec_wr_bad),
       .boundary_pulse    (boundary_pulse),
       .cur_parity        (cur_parity),
       .cur_bank          (cur_bank),
@@ -126,8 +129,12 @@ module period_formal (
       .query_source      (query_source),
       .query_version     (query_version),
       .query_intact      (query_intact),
+      .query_bad         (),
+      .records           (),
       .shadow_released   (shadow_released),
-      .staged_waiting    (staged_waiting)
+      .staged_waiting    (staged_waiting),
+      .staged            (),
+      .staged_bank       ()
   );
 
   // ---- Reset in the first cycle ----------------------------------------------
