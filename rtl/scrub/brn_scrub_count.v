@@ -102,30 +102,42 @@ module brn_scrub_count (
 
   // ---- Stage 3: counts -----------------------------------------------------
 
-  reg     [        31:0] status_reg;
-  reg     [32*KINDS-1:0] counts_reg;
+  // The counts are telemetered, so they live in triplicated registers
+  localparam COUNTS_W = 32 * KINDS + 32;
+
+  wire    [COUNTS_W-1:0] counts_q;
+  reg     [COUNTS_W-1:0] counts_next;
   integer                kind;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      status_reg <= 32'd0;
-      counts_reg <= {32 * KINDS{1'b0}};
-    end else begin
-      status_reg <= add_saturating(status_reg, total_corrected_reg, total_uncorrectable_reg);
-      for (kind = 0; kind < KINDS; kind = kind + 1)
-      counts_reg[32*kind+:32] <= add_saturating(
-          counts_reg[32*kind+:32],
-          {
-            {(TOTAL_W - INC_W) {1'b0}}, inc_corrected_reg[INC_W*kind+:INC_W]
-          },
-          {
-            {(TOTAL_W - INC_W) {1'b0}}, inc_uncorrectable_reg[INC_W*kind+:INC_W]
-          }
-      );
-    end
+  always @* begin
+    counts_next[31:0] =
+        add_saturating(counts_q[31:0], total_corrected_reg, total_uncorrectable_reg);
+    for (kind = 0; kind < KINDS; kind = kind + 1)
+    counts_next[32+32*kind+:32] = add_saturating(
+      counts_q[32+32*kind+:32],
+      {
+        {(TOTAL_W - INC_W) {1'b0}}, inc_corrected_reg[INC_W*kind+:INC_W]
+      },
+      {
+        {(TOTAL_W - INC_W) {1'b0}}, inc_uncorrectable_reg[INC_W*kind+:INC_W]
+      }
+    );
   end
 
-  assign scrub_status   = status_reg;
-  assign mem_err_counts = counts_reg;
+  /* verilator lint_off PINCONNECTEMPTY */
+  brn_tmr_reg #(
+      .WIDTH(COUNTS_W)
+  ) u_counts (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (counts_next),
+      .q       (counts_q),
+      .mismatch()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign scrub_status   = counts_q[31:0];
+  assign mem_err_counts = counts_q[COUNTS_W-1:32];
 
 endmodule

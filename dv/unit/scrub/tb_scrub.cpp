@@ -22,7 +22,7 @@ namespace {
 // ---- Figures of the specification ------------------------------------------
 
 constexpr int kKinds = 10;
-constexpr std::array<int, kKinds> kWords = {64, 24, 24, 160, 2, 512, 32, 128, 64, 82};
+constexpr std::array<int, kKinds> kWords = {64, 32, 24, 160, 2, 512, 48, 128, 64, 82};
 constexpr unsigned kClientEn = TB_CLIENT_EN;
 constexpr uint64_t kPeriodUnit = 65536;
 constexpr int kPeriodMin = 1;

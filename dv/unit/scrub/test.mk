@@ -6,6 +6,7 @@ RTL_ROOT       ?= rtl
 SCRUB_BUILD    := $(or $(BUILD),build)/scrub
 SCRUB_TB       := dv/unit/scrub
 SCRUB_LISTS    := $(RTL_ROOT)/scrub/scrub.f
+SCRUB_LIB      := $(RTL_ROOT)/lib/brn_tmr_reg.v
 SCRUB_RTL       = $(patsubst rtl/%,$(RTL_ROOT)/%,$(shell sed 's@//.*@@' $(SCRUB_LISTS)))
 SCRUB_CHECKER  := $(RTL_ROOT)/checkers/brn_scrub_checker.sv
 SCRUB_INCLUDES := $(RTL_ROOT)/include/brn_defs.vh
@@ -22,15 +23,15 @@ define scrub_build
 	$(or $(VERILATOR),verilator) $(VERILATE_BUILD) --cc --exe --quiet --assert --x-assign unique \
 	  --x-initial unique -CFLAGS -O2 -CFLAGS -I$(abspath dv/common) $(3) \
 	  --top-module brn_scrub --Mdir $(SCRUB_BUILD)/$(notdir $(1))_obj -o $(abspath $(1)) \
-	  +incdir+$(RTL_ROOT)/include $(SCRUB_RTL) $(SCRUB_CHECKER) $(2) $(abspath $(SCRUB_TB)/tb_scrub.cpp)
+	  +incdir+$(RTL_ROOT)/include $(SCRUB_LIB) $(SCRUB_RTL) $(SCRUB_CHECKER) $(2) $(abspath $(SCRUB_TB)/tb_scrub.cpp)
 	+$(MAKE) -s --no-print-directory -C $(SCRUB_BUILD)/$(notdir $(1))_obj -f Vbrn_scrub.mk
 endef
 
-$(SCRUB_BUILD)/tb_scrub: $(SCRUB_LISTS) $(SCRUB_RTL) $(SCRUB_CHECKER) $(SCRUB_INCLUDES) $(SCRUB_SOURCES) \
+$(SCRUB_BUILD)/tb_scrub: $(SCRUB_LISTS) $(SCRUB_LIB) $(SCRUB_RTL) $(SCRUB_CHECKER) $(SCRUB_INCLUDES) $(SCRUB_SOURCES) \
                          $(RTL_ROOT)/checkers/brn_scrub_bind.sv
 	$(call scrub_build,$@,$(RTL_ROOT)/checkers/brn_scrub_bind.sv,)
 
-$(SCRUB_BUILD)/tb_scrub_stall: $(SCRUB_LISTS) $(SCRUB_RTL) $(SCRUB_CHECKER) $(SCRUB_INCLUDES) $(SCRUB_SOURCES) \
+$(SCRUB_BUILD)/tb_scrub_stall: $(SCRUB_LISTS) $(SCRUB_LIB) $(SCRUB_RTL) $(SCRUB_CHECKER) $(SCRUB_INCLUDES) $(SCRUB_SOURCES) \
                                $(SCRUB_TB)/tb_scrub_stall_bind.sv
 	$(call scrub_build,$@,$(SCRUB_TB)/tb_scrub_stall_bind.sv,-GCLIENT_EN="$(SCRUB_STALL_EN)" \
 	  -CFLAGS -DTB_CLIENT_EN=0x2A5 -CFLAGS -DTB_STALL)
