@@ -74,7 +74,7 @@ each.
 |---|---|---|---|
 | Loss to queues and histogram swaps at 200,000 Poisson coincident events/s | at most 0.1 % | 0 of 209,575 events lost (three seeds of 350.1 ms, 1,050 ms at 199,600 events/s, resolution 0.0005 %) | `make measure-loss` |
 | Loss with an image swap at every boundary (22 swaps, periods of 7 ms) at 200,000 coincident events/s | at most 0.1 % | 0 of 32,077 events lost (161.1 ms at 199,151 events/s, resolution 0.0031 %), 68 of them in the 1,000 ticks before a swap | `make measure-loss-swaps` |
-| Stress at 400,000 particles/s with bursts that fill the slots and the queue | every trigger in one counter, dead time as the model predicts | TRIGGER equal to counters 0 to 36 in every packet (7,765 triggers, 24.1 ms), all 16 slots busy for 253 ticks, queue full for 9,371 ticks, 344 dead-time fates; the model predicts none, so the run fails (see known issues) | `make measure-stress` |
+| Stress at 400,000 particles/s with bursts that fill the slots and the queue | every trigger in one counter, dead time as the model predicts | TRIGGER equal to counters 0 to 36 in all 13 packets (7,765 triggers, 24.1 ms) and no checker assertion, all 16 slots busy for 253 ticks, queue full for 9,371 ticks, 344 dead-time fates; the model predicts none, so the run fails (see known issues) | `make measure-stress` |
 | Feature, classifier, histogram gates at 1,000 events/s | at most 1 % of ticks | 0.03 %, 0.19 %, 0.16 % | `make measure-activity` |
 | Network, queue, counter SRAM selects at 1,000 events/s | at most 1 % of ticks | 0.16 %, 0.002 %, 0.02 % | `make measure-activity` |
 | Rail-off from the first over-threshold sample | at most 320 ticks | worst 130 ticks over 120 latch-ups | `make sel-railoff` |
@@ -87,8 +87,8 @@ each.
 | Boot of a 10,524-byte image at 16 MHz SCLK | about 6 ms | 336,994 ticks (5.27 ms) | `make test-cfg` (case boot_time_div1) |
 | Full-size synthesis, slow corner | 64 MHz | worst slack +0.57 ns at 15.625 ns, 392,699 cells, 61,936 registers, 19 SRAM macros | `make synth` |
 
-The loss, swap and stress runs were built before the top-level period and conservation
-checkers were added, so they ran without them; `make test-top` runs with them.
+The loss and swap runs were built before the top-level period and conservation checkers
+were added, so they ran without them. The stress run and `make test-top` ran with them.
 
 The shaper figure compares the design with a double-precision model of the same filter
 fed with the same ADC samples. Fed with the pulse before ADC rounding, the same
