@@ -182,9 +182,22 @@ FORMAL_TARGETS :=
 -include $(sort $(wildcard dv/formal/*/formal.mk))
 
 .PHONY: formal
-formal: $(FORMAL_TARGETS)
+# record-proof-TARGET keeps the log, exit status and seconds of one proof target and
+# adds a PASS line only when the target passed, so the summary counts a failed or
+# undecided proof as a failure and checks it against the known failures.
+record-proof-%:
+	@mkdir -p $(RESULTS)/formal
+	@status=0; start=$$(date +%s); \
+	$(MAKE) --no-print-directory $* > $(RESULTS)/formal/$*.log 2>&1 || status=$$?; \
+	if [ $$status = 0 ]; then echo "PASS proof" >> $(RESULTS)/formal/$*.log; fi; \
+	echo $$status $$(( $$(date +%s) - start )) > $(RESULTS)/formal/$*.rc; \
+	cat $(RESULTS)/formal/$*.log
+
+formal:
 	@test -n "$(strip $(FORMAL_TARGETS))" || { echo "error: no proof is registered"; exit 1; }
-	@echo "formal passed: $(FORMAL_TARGETS)"
+	@rm -rf $(RESULTS)/formal
+	+@$(MAKE) --no-print-directory --output-sync=target $(addprefix record-proof-,$(FORMAL_TARGETS))
+	@python3 scripts/test_summary.py --dir $(RESULTS)/formal --known $(KNOWN_FAILS) $(FORMAL_TARGETS)
 
 # ---- Mutants ----------------------------------------------------------------
 

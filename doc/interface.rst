@@ -275,26 +275,6 @@ voters and self-correction.
    ======= ================= ====== ============= ===========================================================
 
 ``RAIL_CHMASK`` resets to ``0x003F``, ``0x0FC0``, ``0x3000`` and ``0xC000`` for rails 0
-to 3. The page buffer and the upload fields are specified with the configuration
-engine. A page-buffer access is held on the bus until the engine takes it.
-=======
-   0x108   SCRUB_PASS_TICKS  RO     0             ticks taken by the last complete scrub pass
-   0x10C   SCRUB_PASSES      RO     0             complete scrub passes since reset
-   0x110   MEM_ERR0..9       RO     0             memory kind k at 0x110 + 4k: [15:0] corrected, [31:16] uncorrectable words, saturating
-   0x138   SCRUB_PERIOD      RW     see scrub     [15:0] scrub pass start interval
-   0x140   FLASH_CRC         RO     0             result of the last FLASH_CRC command
-   0x144   UPLOAD_STATUS     RO     0             state and result of the last upload command
-   0x150   RAW_RATE          RW     10            [15:0] token rate in raw events per second, 0 to 65535
-   0x154   RAW_BURST         RW     16            [7:0] token bucket size in raw events, 1 to 255
-   0x158   HK_PERIOD         RW     0             [7:0] housekeeping period in second ticks, 0 (off) to 255
-   0x15C   RAW_SENT_TOTAL    RO     0             raw events sent since reset, saturating
-   0x160   RAW_DROPPED_TOTAL RO     0             raw events dropped since reset, saturating
-   0x164   HK_SKIPPED        RO     0             housekeeping packets skipped since reset, saturating
-   0x168   HIGH_WATER        RO     0             [4:0] event queue high-water mark, [12:8] assembly slot high-water mark
-   0x400   PAGE_BUFFER       RW     --            64 words of the upload page buffer, byte 0 of the page in bits 7:0 of word 0
-   ======= ================= ====== ============= ===========================================================
-
-``RAIL_CHMASK`` resets to ``0x003F``, ``0x0FC0``, ``0x3000`` and ``0xC000`` for rails 0
 to 3. The scrub unit section gives the reset value, unit and range of ``SCRUB_PERIOD``,
 and the configuration engine section the fields of ``FLASH_CRC`` and
 ``UPLOAD_STATUS``. Offsets 0x13C, 0x148, 0x14C, 0x16C to 0x3FC and 0x500 to 0xFFC are

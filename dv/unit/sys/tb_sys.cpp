@@ -1503,8 +1503,11 @@ TEST_CASE(scrub_registers) {
   CHECK_EQ(bench.read(sysmodel::kStatus) & 0x800u, 0x800u);
   CHECK_EQ(bench.write(sysmodel::kIrqStatus, 0x100u), kOkay);
   CHECK_EQ(bench.read(sysmodel::kStatus) & 0x800u, 0u);
-  CHECK_EQ(bench.write(sysmodel::kScrubPeriod, 77), kOkay);
-  CHECK_EQ(int(bench.dut().scrub_period), 77);
+  CHECK_EQ(bench.write(sysmodel::kScrubPeriod, 17), kOkay);
+  CHECK_EQ(int(bench.dut().scrub_period), 17);
+  CHECK_EQ(bench.write(sysmodel::kScrubPeriod, 41), kSlverr);
+  CHECK_EQ(bench.write(sysmodel::kScrubPeriod, 0), kSlverr);
+  CHECK_EQ(int(bench.dut().scrub_period), 17);
   CHECK_EQ(bench.mismatches(), uint64_t{0});
 }
 
