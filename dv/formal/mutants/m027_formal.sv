@@ -72,8 +72,9 @@ module m027_formal (
   // ---- Equivalence -----------------------------------------------------------
 
   // Read responses of the three setting memories start two ticks after a read
-  wire read_started = u_mutant.u_table.u_shape_ram.a_stage1_reg &&
-      u_mutant.u_table.u_pz_ram.a_stage1_reg && u_mutant.u_table.u_norm_ram.a_stage1_reg;
+  wire read_started = u_mutant.u_table.u_table.g_mem[0].u_ram.a_stage1_reg &&
+      u_mutant.u_table.u_table.g_mem[1].u_ram.a_stage1_reg &&
+      u_mutant.u_table.u_table.g_mem[2].u_ram.a_stage1_reg;
 
   always_comb begin
     if (started) assert (run3_reg == u_mutant.s3_run_reg);
