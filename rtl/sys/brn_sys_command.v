@@ -1,0 +1,164 @@
+// ============================================================================
+// brn_sys_command.v : command decode, upload and page buffer forwarding
+// ============================================================================
+
+`include "brn_defs.vh"
+
+/* verilator lint_off PINCONNECTEMPTY */  // TMR mismatch flags stay open, the voters self-correct
+module brn_sys_command #(
+    parameter INDEX_W = 10
+) (
+    input  wire                    clk,
+    input  wire                    rst_n,
+    // Access from the bus slave
+    input  wire                    wr_valid,
+    input  wire                    wr_ok,
+    input  wire [     INDEX_W-1:0] wr_index,
+    input  wire [            31:0] wr_data,
+    input  wire [             3:0] wr_strb,
+    input  wire                    rd_valid,
+    input  wire [     INDEX_W-1:0] rd_index,
+    output wire                    wr_hold,
+    output wire                    rd_hold,
+    output reg                     cmd_accepted,
+    // Status
+    input  wire                    cfg_busy,
+    input  wire [            31:0] rail_status,
+    input  wire                    wdog_expire,
+    // Pulses
+    output wire                    wdog_kick,
+    output wire                    act_clear,
+    output wire                    reboot_req,
+    output wire                    cmd_clear_valid,
+    output wire                    cmd_notice_valid,
+    output wire [ `BRN_RAIL_W-1:0] cmd_rail,
+    output wire [`BRN_SENSE_W-1:0] cmd_value,
+    // Upload commands and page buffer
+    output wire                    upl_cmd_valid,
+    output wire [             7:0] upl_cmd_op,
+    output wire [            15:0] upl_cmd_value,
+    input  wire                    upl_cmd_accept,
+    output wire                    pb_req_valid,
+    input  wire                    pb_req_ready,
+    output wire                    pb_req_we,
+    output wire [             5:0] pb_req_addr,
+    output wire [            31:0] pb_req_wdata,
+    input  wire                    pb_rsp_valid
+);
+
+  // ---- Register words --------------------------------------------------------
+
+  localparam ADDR_W = INDEX_W + 2;
+
+  localparam [ADDR_W-1:0] ADDR_COMMAND = 12'h018;
+  localparam [ADDR_W-1:0] ADDR_WDOG_KICK = 12'h050;
+  localparam [ADDR_W-1:0] ADDR_ACT_CLEAR = 12'h098;
+  localparam [ADDR_W-1:0] ADDR_PAGE_FIRST = 12'h400;
+  localparam [ADDR_W-1:0] ADDR_PAGE_LAST = 12'h4FC;
+
+  localparam [7:0] OP_REBOOT = 8'h01;
+  localparam [7:0] OP_RAIL_CLEAR = 8'h10;
+  localparam [7:0] OP_RAIL_NOTICE = 8'h11;
+  localparam [7:0] OP_UPLOAD_FIRST = 8'h20;
+  localparam [7:0] OP_UPLOAD_LAST = 8'h23;
+  localparam [2:0] RAIL_STATE_DEAD = 3'd5;
+
+  localparam NUM_RAILS = `BRN_NUM_RAILS;
+
+  wire command_ok = wr_ok && wr_index == ADDR_COMMAND[ADDR_W-1:2];
+
+  assign wdog_kick = wr_ok && wr_index == ADDR_WDOG_KICK[ADDR_W-1:2];
+  assign act_clear = wr_ok && wr_index == ADDR_ACT_CLEAR[ADDR_W-1:2];
+
+  // ---- Command decode -----------------------------------------------------------
+
+  wire [7:0] cmd_opcode = wr_data[7:0];
+  wire [7:0] cmd_argument = wr_data[15:8];
+  wire       cmd_arg_ok = cmd_argument < NUM_RAILS;
+  wire [2:0] cmd_rail_state = rail_status[{1'b0, cmd_argument[1:0], 2'b00}+:3];
+  wire       cmd_upload = cmd_opcode >= OP_UPLOAD_FIRST && cmd_opcode <= OP_UPLOAD_LAST;
+
+  always @* begin
+    cmd_accepted = 1'b0;
+    case (cmd_opcode)
+      OP_REBOOT:      cmd_accepted = !cfg_busy;
+      OP_RAIL_CLEAR:  cmd_accepted = cmd_arg_ok && cmd_rail_state == RAIL_STATE_DEAD;
+      OP_RAIL_NOTICE: cmd_accepted = cmd_arg_ok;
+      default:        cmd_accepted = cmd_upload && upl_cmd_accept;
+    endcase
+  end
+
+  // ---- Command pulses -----------------------------------------------------------
+
+  // Command pulses leave one tick after the write. They are triplicated so that
+  // an upset cannot issue a command.
+  localparam PULSE_W = 3 + `BRN_RAIL_W + `BRN_SENSE_W;
+
+  wire reboot_now = (command_ok && cmd_opcode == OP_REBOOT) || (wdog_expire && !cfg_busy);
+  wire clear_now = command_ok && cmd_opcode == OP_RAIL_CLEAR;
+  wire notice_now = command_ok && cmd_opcode == OP_RAIL_NOTICE;
+  wire [`BRN_RAIL_W-1:0] cmd_rail_q;
+  wire [`BRN_SENSE_W-1:0] cmd_value_q;
+
+  brn_tmr_reg #(
+      .WIDTH      (PULSE_W),
+      .RESET_VALUE(0)
+  ) u_pulses (
+      .clk(clk),
+      .rst_n(rst_n),
+      .we(1'b1),
+      .wdata({
+        reboot_now,
+        clear_now,
+        notice_now,
+        command_ok ? cmd_argument[`BRN_RAIL_W-1:0] : cmd_rail_q,
+        command_ok ? wr_data[16+:`BRN_SENSE_W] : cmd_value_q
+      }),
+      .q({reboot_req, cmd_clear_valid, cmd_notice_valid, cmd_rail_q, cmd_value_q}),
+      .mismatch()
+  );
+
+  assign cmd_rail  = cmd_rail_q;
+  assign cmd_value = cmd_value_q;
+
+  // Upload commands go out in the execution tick, because the engine's accept
+  // is judged in that tick.
+  assign upl_cmd_valid = command_ok && cmd_upload;
+  assign upl_cmd_op    = cmd_opcode;
+  assign upl_cmd_value = wr_data[31:16];
+
+  // ---- Page buffer --------------------------------------------------------------
+
+  // Page buffer accesses stay in their execution tick until the engine answers.
+  // A write goes first when both channels wait, and a read is issued once.
+  wire [ADDR_W-1:0] wr_addr = {wr_index, 2'b00};
+  wire [ADDR_W-1:0] rd_addr = {rd_index, 2'b00};
+  wire wr_page = wr_addr >= ADDR_PAGE_FIRST && wr_addr <= ADDR_PAGE_LAST;
+  wire rd_page = rd_addr >= ADDR_PAGE_FIRST && rd_addr <= ADDR_PAGE_LAST;
+  wire page_write = wr_valid && wr_page && wr_strb == 4'hF;
+  wire page_read = rd_valid && rd_page;
+  reg read_issued_reg;
+
+  wire page_read_request = page_read && !read_issued_reg && !page_write;
+  wire page_read_taken = page_read_request && pb_req_ready;
+  wire page_read_done = page_read && pb_rsp_valid && (read_issued_reg || page_read_taken);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_issued_reg <= 1'b0;
+    end else if (page_read_done || !page_read) begin
+      read_issued_reg <= 1'b0;
+    end else if (page_read_taken) begin
+      read_issued_reg <= 1'b1;
+    end
+  end
+
+  assign pb_req_valid = page_write || page_read_request;
+  assign pb_req_we    = page_write;
+  assign pb_req_addr  = page_write ? wr_index[5:0] : rd_index[5:0];
+  assign pb_req_wdata = wr_data;
+
+  assign wr_hold      = page_write && !pb_req_ready;
+  assign rd_hold      = page_read && !page_read_done;
+
+endmodule
