@@ -3,15 +3,17 @@ System unit details
 
 ``brn_sys`` holds the register file, the AXI4-Lite slave, the timebases, the period
 scheduler with the bank switch, the watchdog, the interrupt logic, the unit clock gates
-and the activity counters. It is built from eight modules: ``brn_sys_axil`` (bus
-channels), ``brn_sys_regs`` (address decode, write checks, control registers, commands,
-read path), ``brn_sys_rail_regs`` (latch-up supervisor registers), ``brn_sys_status``
-(interrupts, dropped-entry count, telemetry totals, housekeeping schedule), ``brn_sys_time``
-(local tick, mission time, PPS, flywheel, watchdog), ``brn_sys_period`` (periods, bank
-records, period records), ``brn_sys_log`` (event-log entries) and ``brn_sys_power``
-(clock gates, activity counters). Timing below is given in ticks relative to named
-ticks. A value "in tick n" is the value seen between the clock edge that starts tick n
-and the edge that ends it.
+and the activity counters. It is built from eleven modules: ``brn_sys_axil`` (bus
+channels), ``brn_sys_regs`` (address decode, write checks), ``brn_sys_ctrl_regs``
+(control, telemetry, scrub and time-load registers), ``brn_sys_rail_regs`` (latch-up
+supervisor registers), ``brn_sys_status`` (interrupts, dropped-entry count, telemetry
+totals, housekeeping schedule), ``brn_sys_command`` (command decode, command pulses,
+upload commands, page buffer accesses), ``brn_sys_read`` (read multiplexer),
+``brn_sys_time`` (local tick, mission time, PPS, flywheel, watchdog), ``brn_sys_period``
+(periods, bank records, period records), ``brn_sys_log`` (event-log entries) and
+``brn_sys_power`` (clock gates, activity counters). Timing below is given in ticks
+relative to named ticks. A value "in tick n" is the value seen between the clock edge
+that starts tick n and the edge that ends it.
 
 Ports
 ~~~~~
