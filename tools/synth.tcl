@@ -74,7 +74,7 @@ read_sdc $sdc_file
 # The build aims at 12 ns because the pre-repair timing that the make gate reads is
 # about 4 ns more pessimistic than the layout estimate; every report still times
 # the netlist against the 15.625 ns clock of the SDC.
-synthesize -period 12
+synthesize -period 12 -stages $out_dir/stages
 
 # ---- Results ----------------------------------------------------------------
 
