@@ -163,10 +163,25 @@ test: | $(VENV)/.installed
 # The commands of elaboration, synthesis and simulator runs are kept in tools/.
 include tools/tools.mk
 
-.PHONY: elab synth sim
+.PHONY: elab synth sim synth-tmr
 elab: tool-elab
 
 synth: tool-synth
+
+# synth-tmr counts the copies and voters of every triplicated register of the RTL
+# in the netlist of make synth. The register list comes from the elaborated RTL,
+# independently of synthesis.
+TMR_DIR := $(BUILD)/tmr
+
+$(TMR_DIR)/instances.tsv: scripts/tmr_list.py $(TOP_SYN_LIST) $(wildcard $(RTL_ROOT)/*/*.v $(RTL_ROOT)/*/*/*.v $(RTL_ROOT)/include/*.vh $(RTL_ROOT)/*/*.f)
+	@mkdir -p $(TMR_DIR)
+	slang --quiet --top brn_top --ignore-unknown-modules --disable-instance-caching \
+	  --map-keyword-version '1364-2005+.../*.v' -f $(TOP_SYN_LIST) --ast-json $(TMR_DIR)/ast.json
+	python3 scripts/tmr_list.py $(TMR_DIR)/ast.json -o $@
+	@rm -f $(TMR_DIR)/ast.json
+
+synth-tmr: $(TMR_DIR)/instances.tsv
+	+@$(MAKE) --no-print-directory tool-tmr-count
 
 sim:
 	@test -n "$(strip $(ALL_TESTS))" || { echo "error: no test is registered"; exit 1; }
