@@ -2,7 +2,7 @@
 # synth.tcl : gatesyn synthesis at the IHP SG13G2 slow corner
 # ============================================================================
 
-lassign $argv top file_list sdc_file out_dir threads
+lassign $argv top file_list sdc_file out_dir threads kept_modules
 
 set pdk       $env(PDK_ROOT)/ihp-sg13g2/libs.ref
 set cell_lib  $pdk/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
@@ -66,6 +66,9 @@ set_dont_use {sg13g2_sighold sg13g2_slgcp_1 sg13g2_dfrbp_2}
 set read_options [list -top $top]
 foreach folder $includes { lappend read_options -include $folder }
 foreach define $defines { lappend read_options -define $define }
+
+# The units keep their borders and ports, so the netlist can be proved unit by unit.
+if {[llength $kept_modules]} { set_keep_hierarchy -in_place {*}$kept_modules }
 read_rtl {*}$read_options {*}$sources
 set_design_rules -same_polarity
 set_reset_inputs rst_n
@@ -74,12 +77,13 @@ read_sdc $sdc_file
 # The build aims at 12 ns because the pre-repair timing that the make gate reads is
 # about 4 ns more pessimistic than the layout estimate; every report still times
 # the netlist against the 15.625 ns clock of the SDC.
-synthesize -period 12 -stages $out_dir/stages
+synthesize -period 12
 
 # ---- Results ----------------------------------------------------------------
 
 file mkdir $out_dir
 write_netlist $out_dir/$top.v
+write_netlist -flat $out_dir/${top}_flat.v
 report_results                  > $out_dir/results.rpt
 report_estimate -path_count 4   > $out_dir/estimate.rpt
 report_checks -path_count 20    > $out_dir/timing.rpt

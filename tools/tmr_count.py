@@ -72,9 +72,11 @@ def to_python(function):
 
 # ---- Netlist ----------------------------------------------------------------
 
+# A flat netlist joins the path of a kept module to the names inside it with '/'.
 def clean(name):
     name = name.strip()
-    return name[1:] if name.startswith("\\") else name
+    name = name[1:] if name.startswith("\\") else name
+    return name.replace("/", ".")
 
 
 def read_netlist(path):

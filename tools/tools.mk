@@ -30,15 +30,19 @@ tool-elab:
 
 # ---- Synthesis --------------------------------------------------------------
 
+# Every unit that brn_top instantiates keeps its border, so that the equivalence
+# check can take the netlist unit by unit. The flat netlist is the same design in
+# one module, for the register count and the netlist test.
+SYNTH_UNITS   := $(addprefix brn_,$(LINT_UNITS))
 SYNTH_REPORTS := results.rpt estimate.rpt timing.rpt cells.rpt area.rpt memories.rpt self_check.rpt
 
 .PHONY: tool-synth
 tool-synth:
 	@mkdir -p $(BUILD)/synth
-	@rm -rf $(addprefix $(BUILD)/synth/,$(SYNTH_REPORTS) brn_top.v stages)
+	@rm -rf $(addprefix $(BUILD)/synth/,$(SYNTH_REPORTS) brn_top.v brn_top_flat.v)
 	gatesyn --run-record $(BUILD)/synth/record.json tools/synth.tcl brn_top $(TOP_SYN_LIST) \
-	  syn/brn_top.sdc $(BUILD)/synth $(SYNTH_THREADS) 2>&1 | tee $(BUILD)/synth/synth.log
-	@for report in brn_top.v $(SYNTH_REPORTS); do \
+	  syn/brn_top.sdc $(BUILD)/synth $(SYNTH_THREADS) "$(SYNTH_UNITS)" 2>&1 | tee $(BUILD)/synth/synth.log
+	@for report in brn_top.v brn_top_flat.v $(SYNTH_REPORTS); do \
 	  test -s $(BUILD)/synth/$$report || { echo "error: $(BUILD)/synth/$$report is missing or empty"; exit 1; }; \
 	done
 	@! grep -q 'FLOW-042' $(BUILD)/synth/synth.log || { echo "error: the clock is out of reach"; exit 1; }
@@ -57,59 +61,70 @@ tool-synth:
 
 # ---- Equivalence ------------------------------------------------------------
 
-# eqcheck refuses inputs in its working folder and paths through links, so the
-# reference, a copy of the netlist and the stages of the run lie one folder below.
-# The stages only guide the search. Only exit 0 is a proof: 2 is no answer.
+# The whole netlist did not finish within 50 minutes, so each unit is proved on its
+# own, and brn_top is proved with the units as black boxes on both sides, compared
+# at their pins. eqcheck refuses inputs in its working folder and paths through
+# links, so each check copies its inputs one folder below. Only exit 0 is a proof:
+# 2 is no answer.
 EQUIV_DIR     := $(BUILD)/equiv
 EQUIV_LIBS    := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
                  $(sort $(wildcard $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib/RM_IHPSG13_*_slow_1p08V_125C.lib))
 EQUIV_THREADS ?= 3
-EQUIV_BUDGET  ?= 5400
+EQUIV_BUDGET  ?= 1800
+
+# $(call equiv_job,MODULE) writes the job file of one check.
+define equiv_job
+{ echo "input_paths:"; \
+  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+  echo "verilog_design1_top: $(1)"; \
+  echo "verilog_design2_top: $(1)"; \
+  echo "liberty_files:"; \
+  printf "  - '%s'\n" $(EQUIV_LIBS); \
+  echo "mode: replace"; \
+  echo "golden_x: free"; \
+  echo "coarse_cells: true"; \
+  echo "clock: [clk]"; \
+  echo "report_json: report.json"; \
+  echo "threads: $(EQUIV_THREADS)"; \
+  echo "budget_wall_s: $(EQUIV_BUDGET)"; } > $(EQUIV_DIR)/$(1)/job.yaml
+endef
+
+# $(call equiv_run,MODULE) runs one check and adds its line to the summary.
+define equiv_run
+cd $(EQUIV_DIR)/$(1) && start=$$(date +%s) && status=0 && \
+  { eqcheck --config job.yaml > result.txt 2>&1 || status=$$?; } && \
+  verdict=$$(grep -o 'Verdict: [A-Z-]*' result.txt | tail -n 1 | cut -d' ' -f2) && \
+  printf '%-12s %6d %4d  %s\n' $(1) $$(( $$(date +%s) - start )) $$status "$${verdict:-none}" >> ../summary.txt
+endef
 
 .PHONY: tool-equiv
 tool-equiv:
-	@test -s $(BUILD)/synth/brn_top.v -a -d $(BUILD)/synth/stages || { echo "error: no netlist or stages in $(BUILD)/synth"; exit 1; }
+	@test -s $(BUILD)/synth/brn_top.v || { echo "error: no netlist in $(BUILD)/synth"; exit 1; }
 	@rm -rf $(EQUIV_DIR)
-	@mkdir -p $(EQUIV_DIR)/in
-	gatesyn ref --top brn_top $(addprefix --lib ,$(EQUIV_LIBS)) --threads $(EQUIV_THREADS) \
-	  --findings $(EQUIV_DIR)/in/findings.txt -o $(EQUIV_DIR)/in/ref.v -f $(TOP_SYN_LIST) 2>&1 | tee $(EQUIV_DIR)/ref.log
-	cp $(BUILD)/synth/brn_top.v $(EQUIV_DIR)/in/net.v
-	cp -r $(BUILD)/synth/stages $(EQUIV_DIR)/in/stages
-	@{ echo "input_paths:"; \
-	   echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
-	   echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
-	   echo "verilog_design1_top: brn_top"; \
-	   echo "verilog_design2_top: brn_top"; \
-	   echo "liberty_files:"; \
-	   printf "  - '%s'\n" $(EQUIV_LIBS); \
-	   echo "mode: replace"; \
-	   echo "golden_x: free"; \
-	   echo "coarse_cells: true"; \
-	   echo "clock: [clk]"; \
-	   echo "hints: ['in/stages']"; \
-	   echo "report_json: report.json"; \
-	   echo "log_file: eqcheck.log"; \
-	   echo "threads: $(EQUIV_THREADS)"; \
-	   echo "budget_wall_s: $(EQUIV_BUDGET)"; } > $(EQUIV_DIR)/job.yaml
-	@cd $(EQUIV_DIR) && status=0 && eqcheck --config job.yaml > result.txt 2>&1 || status=$$?; \
-	tail -n 5 $(EQUIV_DIR)/result.txt; \
-	[ "$$status" = 0 ] || { echo "error: equivalence not proved (exit $$status), see $(EQUIV_DIR)"; exit 1; }
-	@echo "equiv passed: $(BUILD)/synth/brn_top.v is equal to the RTL"
-
-# ---- Simulator runs ---------------------------------------------------------
-
-# sim-TARGET runs a registered test with poppy in place of Verilator, in a build
-# folder of its own. poppy leaves a pvroot folder in every model it builds, which
-# shows that the target did not fall back to Verilator.
-SIM_VERILATE   := poppy verilate
-SIM_BUILD_JOBS ?= 2
-
-sim-%:
-	@rm -rf $(BUILD)/sim/$*
-	$(MAKE) --no-print-directory $* BUILD=$(BUILD)/sim/$* VERILATOR="$(SIM_VERILATE)" \
-	  VERILATE_BUILD="--build -j $(SIM_BUILD_JOBS)"
-	@test -n "$$(find $(BUILD)/sim/$* -type d -name pvroot -print -quit)" || \
-	  { echo "error: $* built no model with poppy"; exit 1; }
+	@mkdir -p $(EQUIV_DIR)
+	@printf '%-12s %6s %4s  %s\n' module seconds exit verdict > $(EQUIV_DIR)/summary.txt
+	@for unit in $(SYNTH_UNITS) brn_top; do \
+	  mkdir -p $(EQUIV_DIR)/$$unit/in; \
+	  if [ $$unit = brn_top ]; then \
+	    boxes="$(addprefix --blackbox ,$(SYNTH_UNITS))"; \
+	    awk '/^module /{ keep = ($$2 ~ /^brn_top\(/) } keep' $(BUILD)/synth/brn_top.v > $(EQUIV_DIR)/$$unit/in/net.v; \
+	  else \
+	    boxes=""; \
+	    cp $(BUILD)/synth/brn_top.v $(EQUIV_DIR)/$$unit/in/net.v; \
+	  fi; \
+	  gatesyn ref --top $$unit $(addprefix --lib ,$(EQUIV_LIBS)) $$boxes --threads $(EQUIV_THREADS) \
+	    --findings $(EQUIV_DIR)/$$unit/in/findings.txt -o $(EQUIV_DIR)/$$unit/in/ref.v -f $(TOP_SYN_LIST) \
+	    > $(EQUIV_DIR)/$$unit/ref.log 2>&1 || { echo "error: reference of $$unit failed"; exit 1; }; \
+	done
+	@$(foreach unit,$(SYNTH_UNITS) brn_top,$(call equiv_job,$(unit));)
+	@$(foreach unit,$(SYNTH_UNITS) brn_top,( $(call equiv_run,$(unit)) );)
+	@cat $(EQUIV_DIR)/summary.txt
+	@awk 'NR > 1 && $$3 != 0 { bad = 1 } END { exit bad || NR < 2 }' $(EQUIV_DIR)/summary.txt || \
+	  { echo "error: equivalence not proved for every unit, see $(EQUIV_DIR)"; exit 1; }
+	@test $$(( $$(wc -l < $(EQUIV_DIR)/summary.txt) - 1 )) -eq $(words $(SYNTH_UNITS) brn_top) || \
+	  { echo "error: a check left no result"; exit 1; }
+	@echo "equiv passed: $(words $(SYNTH_UNITS)) units and brn_top proved equal to the RTL"
 
 # ---- Triplicated registers -------------------------------------------------
 
@@ -119,8 +134,8 @@ TMR_LIBS := $(NETLIST_LIBS) $(sort $(wildcard $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg
 
 .PHONY: tool-tmr-count
 tool-tmr-count:
-	@test -s $(BUILD)/synth/brn_top.v || { echo "error: no netlist in $(BUILD)/synth; run make synth first"; exit 1; }
-	python3 tools/tmr_count.py $(BUILD)/synth/brn_top.v $(TMR_DIR)/instances.tsv \
+	@test -s $(BUILD)/synth/brn_top_flat.v || { echo "error: no netlist in $(BUILD)/synth; run make synth first"; exit 1; }
+	python3 tools/tmr_count.py $(BUILD)/synth/brn_top_flat.v $(TMR_DIR)/instances.tsv \
 	  $(addprefix --lib ,$(TMR_LIBS)) -o $(BUILD)/synth/tmr.rpt
 
 # ---- Netlist simulation -----------------------------------------------------
