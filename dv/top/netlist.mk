@@ -4,7 +4,7 @@
 
 # This file is read before test.mk, so the variables of test.mk appear only in
 # recipes. The netlist comes from make synth and the cell models from the library.
-NETLIST         ?= $(BUILD)/synth/brn_top.v
+NETLIST         ?= $(BUILD)/synth/brn_top_flat.v
 NETLIST_BUILD   := $(BUILD)/netlist
 NETLIST_BINARY  := $(NETLIST_BUILD)/tb_netlist/tb_netlist
 NETLIST_CELLS   := $(NETLIST_BUILD)/cells.v

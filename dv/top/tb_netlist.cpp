@@ -118,6 +118,7 @@ class CopyCells {
     while (vpiHandle cell = vpi_scan(children)) {
       std::string name = vpi_get_str(vpiName, cell);
       if (!name.empty() && name[0] == '\\') name.erase(0, 1);
+      std::replace(name.begin(), name.end(), '/', '.');
       std::smatch match;
       if (!std::regex_match(name, match, copy_name)) {
         visit(cell);
@@ -229,7 +230,6 @@ void run_netlist_case(const std::function<void(TopEnv&, uint64_t)>& upset_hook,
   env.check_clean();
 
   upsets_on = false;
-  enables_moved = false;
   if (last_step) last_step(env);
 }
 

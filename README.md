@@ -55,7 +55,9 @@ make lint     # Verilator -Wall and slang on every shipped file list
 make elab     # synthesis elaboration check: no latch, loop, undriven or multiply driven net
 make formal   # formal proofs
 make mutants  # planted one-line faults against their catching tests
-make synth    # full-size synthesis at 64 MHz, slow corner (outside CI)
+make synth    # full-size synthesis at 64 MHz, slow corner, proved equal to the RTL (outside CI)
+make synth-tmr      # copies and voters of every triplicated register in the netlist
+make test-netlist   # netlist top-level test with upsets in triplicated copies (outside CI)
 make measure-top  # loss and activity measurements at the top level
 ```
 
@@ -78,15 +80,23 @@ each.
 | Peak height against a floating-point model of the same filter, noiseless pulses, every setting | 0.5 LSB RMS, 2 LSB max | 0.288 LSB RMS, 0.500 LSB max over 1,653 settings | `make shaper-accuracy` |
 | Classifier throughput | about 146 ticks an event | 143 ticks, 447,552 events/s | `make test-bnn` (case throughput) |
 | Boot of a 10,524-byte image at 16 MHz SCLK | about 6 ms | 336,994 ticks (5.27 ms) | `make test-cfg` (case boot_time_div1) |
-| Full-size synthesis, slow corner | 64 MHz | worst slack +0.57 ns at 15.625 ns, 392,699 cells, 61,936 registers, 19 SRAM macros | `make synth` |
+| Full-size synthesis, slow corner, units kept as modules | 64 MHz | worst slack +0.87 ns at 15.625 ns, 398,219 cells, 63,485 registers, 19 SRAM macros | `make synth` |
+| Equivalence of the synthesized netlist and the RTL, unit by unit | every unit and the top level proved | 9 of 10 units and the top level proved; `brn_cfg` no answer (see known issues) | `make synth` |
+| Copies and voters of triplicated registers in the synthesized netlist | all | 134 registers, 3,844 bits: 11,532 of 11,532 copies and 3,844 of 3,844 majority voters | `make synth-tmr` |
+| Single upsets in triplicated copies, synthesized netlist (rail state, period parity and bank in force, bank records) | no output changes | 4,316 upsets over 531 bits and 5 periods: outputs equal to the run without upsets in every tick, histograms equal to the model | `make test-netlist` |
 
 The shaper figure compares the design with a double-precision model of the same filter
 fed with the same ADC samples. Fed with the pulse before ADC rounding, the same
 filter gives 0.539 LSB RMS and 2.457 LSB maximum; that comparison is printed for
 information by `make shaper-accuracy` and is not the gated figure.
 
-Not run: layout (`make pnr`), equivalence of the netlist, gate-level simulation, line
-and branch coverage.
+The netlist test runs outside CI (about 5 minutes after `make synth`). Its two cases
+drive the same stimulus, one with single upsets injected into one copy at a time, and
+their output traces are compared tick by tick. A double upset at the end shows that
+the injected values reach the logic.
+
+Not run: layout (`make pnr`), equivalence of a routed netlist, line and branch
+coverage.
 
 ## Known issues
 
@@ -96,17 +106,21 @@ and branch coverage.
   no erase, program or stage commands. Staging exists only as REBOOT into the shadow bank.
 - Raw-event and housekeeping packets are not built; RAW_SENT and RAW_DROPPED read 0 and
   the PRESCALE table is loaded but unused.
-- Coverage, layout (`make pnr`), equivalence of the routed netlist, the netlist
-  top-level test and the start-from-X reset check are not built.
+- Coverage, layout (`make pnr`), equivalence of the routed netlist and the
+  start-from-X reset check are not built.
 - Formal proofs cover only the rail-off bound. The proofs that no period mixes images and
   of counter conservation at two channels are not written.
-- The keep attributes of the triplicated registers hold in synthesis (all copies and
-  voters were counted in one synthesized netlist by hand), but no make target counts
-  them and no netlist simulation injects upsets.
-- The synthesis self-check reports "simulated", not "proved", for 137 words, 64
-  registers and 24 logic checks; the make gate accepts it. An 18-entry flop array in the
-  configuration parser can be read past its end in the synthesized netlist (warning
-  only; the parser never forms such an address).
+- The synthesis self-check reports "simulated", not "proved", for some of its checks
+  (84 words, 66 power-up values of registers and 2 logic checks). `make synth` does not
+  take that as a proof: it proves the netlist equal to the RTL unit by unit with the
+  equivalence checker and fails unless every unit and the top level pass. A proof of
+  the whole netlist at once gave no answer within 50 minutes, so units are kept as
+  modules in synthesis.
+- `make synth` fails: the equivalence check of `brn_cfg` ends without an answer after
+  3.5 minutes. Its diagnosis points at the 18-entry flop array of the configuration
+  parser's region sums, which the RTL can read past its end (the read gives x in the
+  RTL and any value in the netlist; the parser never forms such an address). The same
+  check with the reset named ran over 10 minutes without an answer and was stopped.
 - Loss at 200,000 events per second was measured over 11,274 events, so one lost event
   would read 0.009 %. In these runs at most 5 assembly slots were busy and the classifier
   queue never filled, so the reference model's dead-time prediction for full slots and a
