@@ -160,6 +160,25 @@ test: | $(VENV)/.installed
 
 # ---- Tool steps -------------------------------------------------------------
 
+# The register count and the unit-by-unit equivalence check read the elaborated
+# RTL, independently of synthesis: the triplicated registers and their widths, and
+# the parameters that brn_top gives each unit.
+ELAB_AST    := $(BUILD)/ast/brn_top.json
+TMR_DIR     := $(BUILD)/tmr
+UNIT_PARAMS := $(BUILD)/ast/units.txt
+
+$(ELAB_AST): $(TOP_SYN_LIST) $(wildcard $(RTL_ROOT)/*/*.v $(RTL_ROOT)/*/*/*.v $(RTL_ROOT)/include/*.vh $(RTL_ROOT)/*/*.f)
+	@mkdir -p $(dir $@)
+	slang --quiet --top brn_top --ignore-unknown-modules --disable-instance-caching \
+	  --map-keyword-version '1364-2005+.../*.v' -f $(TOP_SYN_LIST) --ast-json $@
+
+$(TMR_DIR)/instances.tsv: scripts/tmr_list.py $(ELAB_AST)
+	@mkdir -p $(TMR_DIR)
+	python3 scripts/tmr_list.py $(ELAB_AST) -o $@
+
+$(UNIT_PARAMS): scripts/unit_params.py $(ELAB_AST)
+	python3 scripts/unit_params.py $(ELAB_AST) -o $@
+
 # The commands of elaboration, synthesis and simulator runs are kept in tools/.
 include tools/tools.mk
 
@@ -167,18 +186,6 @@ include tools/tools.mk
 elab: tool-elab
 
 synth: tool-synth
-
-# synth-tmr counts the copies and voters of every triplicated register of the RTL
-# in the netlist of make synth. The register list comes from the elaborated RTL,
-# independently of synthesis.
-TMR_DIR := $(BUILD)/tmr
-
-$(TMR_DIR)/instances.tsv: scripts/tmr_list.py $(TOP_SYN_LIST) $(wildcard $(RTL_ROOT)/*/*.v $(RTL_ROOT)/*/*/*.v $(RTL_ROOT)/include/*.vh $(RTL_ROOT)/*/*.f)
-	@mkdir -p $(TMR_DIR)
-	slang --quiet --top brn_top --ignore-unknown-modules --disable-instance-caching \
-	  --map-keyword-version '1364-2005+.../*.v' -f $(TOP_SYN_LIST) --ast-json $(TMR_DIR)/ast.json
-	python3 scripts/tmr_list.py $(TMR_DIR)/ast.json -o $@
-	@rm -f $(TMR_DIR)/ast.json
 
 synth-tmr: $(TMR_DIR)/instances.tsv
 	+@$(MAKE) --no-print-directory tool-tmr-count
