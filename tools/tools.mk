@@ -107,22 +107,27 @@ cd $(EQUIV_DIR)/$(1) && start=$$(date +%s) && status=0 && rule=on && \
   printf '%-12s %6d %4d  %-4s %s\n' $(1) $$(( $$(date +%s) - start )) $$status $$rule "$${verdict:-none}" >> ../summary.txt
 endef
 
+# Each unit's reference takes the parameters that brn_top gives it (-G), as its
+# module in the netlist was built with them.
 .PHONY: tool-equiv
-tool-equiv:
+tool-equiv: $(UNIT_PARAMS)
 	@test -s $(BUILD)/synth/brn_top.v || { echo "error: no netlist in $(BUILD)/synth"; exit 1; }
 	@rm -rf $(EQUIV_DIR)
 	@mkdir -p $(EQUIV_DIR)
 	@printf '%-12s %6s %4s  %-4s %s\n' module seconds exit rule verdict > $(EQUIV_DIR)/summary.txt
 	@for unit in $(SYNTH_UNITS) brn_top; do \
 	  mkdir -p $(EQUIV_DIR)/$$unit/in; \
+	  params=""; \
 	  if [ $$unit = brn_top ]; then \
 	    boxes="$(addprefix --blackbox ,$(SYNTH_UNITS))"; \
 	    awk '/^module /{ keep = ($$2 ~ /^brn_top\(/) } keep' $(BUILD)/synth/brn_top.v > $(EQUIV_DIR)/$$unit/in/net.v; \
 	  else \
 	    boxes=""; \
+	    grep -q "^$$unit\b" $(UNIT_PARAMS) || { echo "error: $$unit is not instantiated in brn_top"; exit 1; }; \
+	    params=$$(awk -v unit=$$unit '$$1 == unit { $$1 = ""; print }' $(UNIT_PARAMS)); \
 	    cp $(BUILD)/synth/brn_top.v $(EQUIV_DIR)/$$unit/in/net.v; \
 	  fi; \
-	  gatesyn ref --top $$unit $(addprefix --lib ,$(EQUIV_LIBS)) $$boxes --threads $(EQUIV_THREADS) \
+	  gatesyn ref --top $$unit $$params $(addprefix --lib ,$(EQUIV_LIBS)) $$boxes --threads $(EQUIV_THREADS) \
 	    --findings $(EQUIV_DIR)/$$unit/in/findings.txt -o $(EQUIV_DIR)/$$unit/in/ref.v -f $(TOP_SYN_LIST) \
 	    > $(EQUIV_DIR)/$$unit/ref.log 2>&1 || { echo "error: reference of $$unit failed"; exit 1; }; \
 	done
