@@ -84,9 +84,9 @@ each.
 | Peak height against a floating-point model of the same filter, noiseless pulses, every setting | 0.5 LSB RMS, 2 LSB max | 0.288 LSB RMS, 0.500 LSB max over 1,653 settings | `make shaper-accuracy` |
 | Classifier throughput | about 146 ticks an event | 143 ticks, 447,552 events/s | `make test-bnn` (case throughput) |
 | Boot of a 10,524-byte image at 16 MHz SCLK | about 6 ms | 336,994 ticks (5.27 ms) | `make test-cfg` (case boot_time_div1) |
-| Full-size synthesis, slow corner, units kept as modules | 64 MHz | worst slack +0.87 ns at 15.625 ns, 398,219 cells, 63,485 registers, 19 SRAM macros | `make synth` |
-| Equivalence of the synthesized netlist and the RTL, unit by unit | every unit and the top level proved | 9 of 10 units and the top level proved; `brn_cfg` no answer (see known issues) | `make synth` |
-| Copies and voters of triplicated registers in the synthesized netlist | all | 134 registers, 3,844 bits: 11,532 of 11,532 copies and 3,844 of 3,844 majority voters | `make synth-tmr` |
+| Full-size synthesis, slow corner, units kept as modules | 64 MHz | worst slack +0.38 ns at 15.625 ns, 449,171 cells, 70,720 registers, 19 SRAM macros (synthesis 4 minutes, equivalence 8 minutes) | `make synth` |
+| Equivalence of the synthesized netlist and the RTL, unit by unit | every unit and the top level proved | 10 of 11 units and the top level proved; `brn_cfg` no answer (see known issues) | `make synth` |
+| Copies and voters of triplicated registers in the synthesized netlist | all | 138 registers, 3,972 bits: 11,916 of 11,916 copies and 3,972 of 3,972 majority voters | `make synth-tmr` |
 | Single upsets in triplicated copies, synthesized netlist (rail state, period parity and bank in force, bank records) | no output changes | 4,316 upsets over 531 bits and 5 periods: outputs equal to the run without upsets in every tick, histograms equal to the model | `make test-netlist` |
 
 The shaper figure compares the design with a double-precision model of the same filter
@@ -132,10 +132,13 @@ coverage.
   the whole netlist at once gave no answer within 50 minutes, so units are kept as
   modules in synthesis.
 - `make synth` fails: the equivalence check of `brn_cfg` ends without an answer after
-  3.5 minutes. Its diagnosis points at the 18-entry flop array of the configuration
+  about 4 minutes. Its diagnosis points at the 18-entry flop array of the configuration
   parser's region sums, which the RTL can read past its end (the read gives x in the
   RTL and any value in the netlist; the parser never forms such an address). The same
   check with the reset named ran over 10 minutes without an answer and was stopped.
+- The worst path of synthesis (+0.38 ns) runs inside the triplicated state of a
+  latch-up rail, from the vote of the baseline accumulator through about 50 gates to
+  the next accumulator value.
 - Loss at 200,000 events per second was measured over 11,274 events, so one lost event
   would read 0.009 %. In these runs at most 5 assembly slots were busy and the classifier
   queue never filled, so the reference model's dead-time prediction for full slots and a
