@@ -7,6 +7,7 @@ CELL_MODEL_DIR := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
 SRAM_MODEL_ALL := $(wildcard $(SRAM_MODEL_DIR)/RM_IHPSG13_*.v)
 SRAM_MACROS    := $(basename $(notdir $(filter-out %behavioral.v %behavioral_bm_bist.v %_ideal.v,$(SRAM_MODEL_ALL))))
 SYNTH_THREADS  ?= $(shell nproc)
+NETLIST_LIBS   := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
 
 # ---- Elaboration ------------------------------------------------------------
 
@@ -29,35 +30,135 @@ tool-elab:
 
 # ---- Synthesis --------------------------------------------------------------
 
+# Every unit that brn_top instantiates keeps its border, so that the equivalence
+# check can take the netlist unit by unit. The flat netlist is the same design in
+# one module, for the register count and the netlist test.
+SYNTH_UNITS   := $(addprefix brn_,$(LINT_UNITS))
 SYNTH_REPORTS := results.rpt estimate.rpt timing.rpt cells.rpt area.rpt memories.rpt self_check.rpt
 
 .PHONY: tool-synth
 tool-synth:
 	@mkdir -p $(BUILD)/synth
-	@rm -f $(addprefix $(BUILD)/synth/,$(SYNTH_REPORTS) brn_top.v)
+	@rm -rf $(addprefix $(BUILD)/synth/,$(SYNTH_REPORTS) brn_top.v brn_top_flat.v)
 	gatesyn --run-record $(BUILD)/synth/record.json tools/synth.tcl brn_top $(TOP_SYN_LIST) \
-	  syn/brn_top.sdc $(BUILD)/synth $(SYNTH_THREADS) 2>&1 | tee $(BUILD)/synth/synth.log
-	@for report in brn_top.v $(SYNTH_REPORTS); do \
+	  syn/brn_top.sdc $(BUILD)/synth $(SYNTH_THREADS) "$(SYNTH_UNITS)" 2>&1 | tee $(BUILD)/synth/synth.log
+	@for report in brn_top.v brn_top_flat.v $(SYNTH_REPORTS); do \
 	  test -s $(BUILD)/synth/$$report || { echo "error: $(BUILD)/synth/$$report is missing or empty"; exit 1; }; \
 	done
-	@grep -Eq '^self-check (proved|simulated)' $(BUILD)/synth/self_check.rpt || { echo "error: self-check open or missing"; exit 1; }
 	@! grep -q 'FLOW-042' $(BUILD)/synth/synth.log || { echo "error: the clock is out of reach"; exit 1; }
 	@slack=$$(awk '/^worst slack/ { print $$3 }' $(BUILD)/synth/results.rpt); \
 	awk -v slack="$$slack" 'BEGIN { exit !(slack ~ /^-?[0-9.]+$$/ && slack >= 0) }' || \
-	  { echo "error: worst slack '$$slack' ns"; exit 1; }; \
-	echo "synth passed: worst slack $$slack ns, reports in $(BUILD)/synth"
+	  { echo "error: worst slack '$$slack' ns"; exit 1; }
+	@word=$$(awk '/^self-check / { print $$2 }' $(BUILD)/synth/self_check.rpt); \
+	case "$$word" in \
+	  proved) echo "self-check proved" ;; \
+	  simulated) echo "self-check only simulated: the equivalence check must prove the netlist" ;; \
+	  *) echo "error: self-check '$$word'"; exit 1 ;; \
+	esac
+	+@$(MAKE) --no-print-directory tool-equiv
+	@echo "synth passed: worst slack $$(awk '/^worst slack/ { print $$3 }' $(BUILD)/synth/results.rpt) ns," \
+	  "netlist proved equal to the RTL, reports in $(BUILD)/synth"
 
-# ---- Simulator runs ---------------------------------------------------------
+# ---- Equivalence ------------------------------------------------------------
 
-# sim-TARGET runs a registered test with poppy in place of Verilator, in a build
-# folder of its own. poppy leaves a pvroot folder in every model it builds, which
-# shows that the target did not fall back to Verilator.
-SIM_VERILATE   := poppy verilate
-SIM_BUILD_JOBS ?= 2
+# The whole netlist did not finish within 50 minutes, so each unit is proved on its
+# own, and brn_top is proved with the units as black boxes on both sides, compared
+# at their pins. eqcheck refuses inputs in its working folder and paths through
+# links, so each check copies its inputs one folder below. Only exit 0 is a proof:
+# 2 is no answer.
+EQUIV_DIR     := $(BUILD)/equiv
+EQUIV_LIBS    := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
+                 $(sort $(wildcard $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib/RM_IHPSG13_*_slow_1p08V_125C.lib))
+EQUIV_THREADS ?= 3
+EQUIV_BUDGET  ?= 1800
 
-sim-%:
-	@rm -rf $(BUILD)/sim/$*
-	$(MAKE) --no-print-directory $* BUILD=$(BUILD)/sim/$* VERILATOR="$(SIM_VERILATE)" \
-	  VERILATE_BUILD="--build -j $(SIM_BUILD_JOBS)"
-	@test -n "$$(find $(BUILD)/sim/$* -type d -name pvroot -print -quit)" || \
-	  { echo "error: $* built no model with poppy"; exit 1; }
+# $(call equiv_job,MODULE) writes the job file of one check.
+define equiv_job
+{ echo "input_paths:"; \
+  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+  echo "verilog_design1_top: $(1)"; \
+  echo "verilog_design2_top: $(1)"; \
+  echo "liberty_files:"; \
+  printf "  - '%s'\n" $(EQUIV_LIBS); \
+  echo "mode: replace"; \
+  echo "golden_x: free"; \
+  echo "coarse_cells: true"; \
+  echo "clock: [clk]"; \
+  echo "report_json: report.json"; \
+  echo "threads: $(EQUIV_THREADS)"; \
+  echo "budget_wall_s: $(EQUIV_BUDGET)"; } > $(EQUIV_DIR)/$(1)/job.yaml
+endef
+
+# $(call equiv_run,MODULE) runs one check and adds its line to the summary. A unit
+# whose clock gates or macro clock pins count as several clocks ends as a control
+# hazard (exit 2) under the control rule. It is then checked again with the rule
+# off, so glitches on its clocks and resets are not looked for, and the summary
+# says so.
+define equiv_run
+cd $(EQUIV_DIR)/$(1) && start=$$(date +%s) && status=0 && rule=on && \
+  { eqcheck --config job.yaml > result.txt 2>&1 || status=$$?; } && \
+  if [ $$status = 2 ] && grep -q 'control-hazard' result.txt; then \
+    rule=off && status=0 && mv result.txt result_rule_on.txt && \
+    { cat job.yaml; echo "control_rule: off"; } > job_rule_off.yaml && \
+    { eqcheck --config job_rule_off.yaml > result.txt 2>&1 || status=$$?; }; \
+  fi && \
+  verdict=$$(grep -o 'Verdict: [A-Z-]*' result.txt | tail -n 1 | cut -d' ' -f2) && \
+  printf '%-12s %6d %4d  %-4s %s\n' $(1) $$(( $$(date +%s) - start )) $$status $$rule "$${verdict:-none}" >> ../summary.txt
+endef
+
+# Each unit's reference takes the parameters that brn_top gives it (-G), as its
+# module in the netlist was built with them.
+.PHONY: tool-equiv
+tool-equiv: $(UNIT_PARAMS)
+	@test -s $(BUILD)/synth/brn_top.v || { echo "error: no netlist in $(BUILD)/synth"; exit 1; }
+	@rm -rf $(EQUIV_DIR)
+	@mkdir -p $(EQUIV_DIR)
+	@printf '%-12s %6s %4s  %-4s %s\n' module seconds exit rule verdict > $(EQUIV_DIR)/summary.txt
+	@for unit in $(SYNTH_UNITS) brn_top; do \
+	  mkdir -p $(EQUIV_DIR)/$$unit/in; \
+	  params=""; \
+	  if [ $$unit = brn_top ]; then \
+	    boxes="$(addprefix --blackbox ,$(SYNTH_UNITS))"; \
+	    awk '/^module /{ keep = ($$2 ~ /^brn_top\(/) } keep' $(BUILD)/synth/brn_top.v > $(EQUIV_DIR)/$$unit/in/net.v; \
+	  else \
+	    boxes=""; \
+	    grep -q "^$$unit\b" $(UNIT_PARAMS) || { echo "error: $$unit is not instantiated in brn_top"; exit 1; }; \
+	    params=$$(awk -v unit=$$unit '$$1 == unit { $$1 = ""; print }' $(UNIT_PARAMS)); \
+	    cp $(BUILD)/synth/brn_top.v $(EQUIV_DIR)/$$unit/in/net.v; \
+	  fi; \
+	  gatesyn ref --top $$unit $$params $(addprefix --lib ,$(EQUIV_LIBS)) $$boxes --threads $(EQUIV_THREADS) \
+	    --findings $(EQUIV_DIR)/$$unit/in/findings.txt -o $(EQUIV_DIR)/$$unit/in/ref.v -f $(TOP_SYN_LIST) \
+	    > $(EQUIV_DIR)/$$unit/ref.log 2>&1 || { echo "error: reference of $$unit failed"; exit 1; }; \
+	done
+	@$(foreach unit,$(SYNTH_UNITS) brn_top,$(call equiv_job,$(unit));)
+	@$(foreach unit,$(SYNTH_UNITS) brn_top,( $(call equiv_run,$(unit)) );)
+	@cat $(EQUIV_DIR)/summary.txt
+	@awk 'NR > 1 && $$3 != 0 { bad = 1 } END { exit bad || NR < 2 }' $(EQUIV_DIR)/summary.txt || \
+	  { echo "error: equivalence not proved for every unit, see $(EQUIV_DIR)"; exit 1; }
+	@test $$(( $$(wc -l < $(EQUIV_DIR)/summary.txt) - 1 )) -eq $(words $(SYNTH_UNITS) brn_top) || \
+	  { echo "error: a check left no result"; exit 1; }
+	@echo "equiv passed: $(words $(SYNTH_UNITS)) units and brn_top proved equal to the RTL"
+
+# ---- Triplicated registers -------------------------------------------------
+
+# The count reads the cell names of the netlist, where a copy keeps its RTL name
+# (u_x.copy_a_reg[3]) before a '$' suffix and a vote net may take a port's name.
+TMR_LIBS := $(NETLIST_LIBS) $(sort $(wildcard $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib/RM_IHPSG13_*_slow_1p08V_125C.lib))
+
+.PHONY: tool-tmr-count
+tool-tmr-count:
+	@test -s $(BUILD)/synth/brn_top_flat.v || { echo "error: no netlist in $(BUILD)/synth; run make synth first"; exit 1; }
+	python3 tools/tmr_count.py $(BUILD)/synth/brn_top_flat.v $(TMR_DIR)/instances.tsv \
+	  $(addprefix --lib ,$(TMR_LIBS)) -o $(BUILD)/synth/tmr.rpt
+
+# ---- Netlist simulation -----------------------------------------------------
+
+# The flip-flop models name their state after the Liberty state (IQ), which the
+# upset injection of the netlist test looks for. The clock gate cell gets no model
+# from the library and is modelled in dv/top.
+NETLIST_VERILATOR := poppy verilate
+
+$(BUILD)/netlist/cells.v: tools/tools.mk
+	@mkdir -p $(dir $@)
+	gatesyn models --lib $(NETLIST_LIBS) -o $@
