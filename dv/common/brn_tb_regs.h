@@ -114,6 +114,24 @@ constexpr uint8_t kLogCloseFlush    = 0x31;
 constexpr uint8_t kLogWeightUe      = 0x40;
 constexpr uint8_t kLogScrubCe       = 0x50;
 
+// ---- Scrub and memory errors ------------------------------------------------------
+
+constexpr uint16_t kScrubPassTicks = 0x108;
+constexpr uint16_t kScrubPasses    = 0x10C;
+constexpr uint16_t kMemErr0        = 0x110;
+constexpr uint16_t kScrubPeriod    = 0x138;
+
+constexpr uint32_t kStatusScrubSlow = 1u << 11;
+constexpr uint32_t kIrqScrubSlow    = 1u << 8;
+
+constexpr uint8_t kLogSwapCancelled = 0x15;
+constexpr uint8_t kLogTableUe       = 0x41;
+constexpr uint8_t kLogQueueUe       = 0x42;
+constexpr uint8_t kLogScrubUe       = 0x51;
+constexpr uint8_t kLogScrubSlow     = 0x52;
+
+inline constexpr uint16_t mem_err(int kind) { return static_cast<uint16_t>(kMemErr0 + 4 * kind); }
+
 }  // namespace brn::reg
 
 #endif  // BRN_TB_REGS_H

@@ -319,7 +319,13 @@ EventModel::EventModel(const Image& image, const Image* second) : image_(image),
   for (int channel = 0; channel < 16; ++channel) shaper_[channel].configure(shaper_cfg_[channel / 4]);
   for (int layer = 0; layer < 6; ++layer) wmax_ = std::max<int>(wmax_, image.params.window[layer]);
   pending_trigger_.fill(-1);
+  heal_samples_.fill(-1);
   enables_.push_back({0, 0xFFFF});
+}
+
+void EventModel::set_scrub_schedule(const ScrubSchedule& schedule) {
+  heal_schedule_ = schedule;
+  next_heal_     = schedule.first();
 }
 
 void EventModel::set_enable(uint64_t from_tick, uint16_t mask) {
@@ -336,6 +342,12 @@ void EventModel::push_tick(uint64_t tick, int slot, const std::array<uint16_t, 4
   uint16_t mask = 0;
   for (const auto& entry : enables_) {
     if (entry.first <= tick) mask = entry.second;
+  }
+
+  // Heal requests of a pass start reach the samples of the following ticks
+  while (next_heal_ < tick) {
+    heal_samples_.fill(0);
+    next_heal_ = heal_schedule_.next(next_heal_);
   }
 
   done_.clear();
@@ -356,6 +368,16 @@ void EventModel::push_tick(uint64_t tick, int slot, const std::array<uint16_t, 4
     if (out.trigger) {
       add_trigger(channel, n, tick);
       id = static_cast<int>(triggers_.size()) - 1;
+    }
+    if (heal_samples_[channel] >= 0) {
+      ++heal_samples_[channel];
+      const bool quiet = id < 0 && !shaper_[channel].capture_open();
+      if (quiet || heal_samples_[channel] >= 256) {
+        shaper_[channel].restart(shaper_cfg_[lane], tick, done_);
+        ++stats_.heals;
+        if (!quiet) ++stats_.forced_heals;
+        heal_samples_[channel] = -1;
+      }
     }
     shaper_[channel].step(out.v, id, tick, done_);
   }

@@ -13,6 +13,7 @@
 #include <vector>
 
 #include "brn_image.h"
+#include "brn_model_scrub.h"
 
 namespace brn::model {
 
@@ -112,6 +113,7 @@ class ShaperChannelModel {
 
   int64_t q() const { return q_; }
   uint64_t sample_index() const { return n_; }
+  bool capture_open() const { return open_; }
 
  private:
   struct Capture {
@@ -223,6 +225,8 @@ struct ModelStats {
   int      max_open_slots    = 0;
   int      max_queue         = 0;
   uint64_t heights_nonzero   = 0;
+  uint64_t heals             = 0;
+  uint64_t forced_heals      = 0;
 };
 
 // The event path runs with the ingress, shaper, window and rule settings of the first
@@ -245,6 +249,12 @@ class EventModel {
   // Restarts every lane at a tick (bank switch with new shaper settings); stamps
   // samples from that tick on with the new filter.
   void restart_lanes(uint64_t tick);
+
+  // Scrub pass starts. Each start asks every channel to restart its filter at its first
+  // quiet sample (no capture open, no trigger), or at its 256th sample at the latest.
+  void set_scrub_schedule(const ScrubSchedule& schedule);
+  ScrubSchedule& scrub_schedule() { return heal_schedule_; }
+  uint64_t heals() const { return stats_.heals; }
 
   // Settles every event whose members are all known. Call before reading counters.
   void drain();
@@ -290,6 +300,9 @@ class EventModel {
   ModelStats                              stats_{};
   int                                     wmax_             = 0;
   uint64_t                                processing_from_  = 0;
+  ScrubSchedule                           heal_schedule_{};
+  uint64_t                                next_heal_        = ~uint64_t{0};
+  std::array<int, 16>                     heal_samples_{};  // samples since the pass start, -1 when healed
 };
 
 // ---- Boot -----------------------------------------------------------------------

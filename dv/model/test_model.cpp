@@ -2,6 +2,7 @@
 // test_model.cpp : self-test of the reference model and device models
 // ============================================================================
 
+#include <algorithm>
 #include <cmath>
 #include <cstring>
 
@@ -12,6 +13,7 @@
 #include "brn_flash.h"
 #include "brn_image.h"
 #include "brn_model.h"
+#include "brn_model_scrub.h"
 #include "test_runner.h"
 
 using namespace brn;
@@ -852,6 +854,215 @@ TEST_CASE(model_two_image_slots) {
   other_front.params.ingress[3].thresh = 70;
   EventModel different(first, &other_front);
   CHECK(!different.same_front_end());
+}
+
+// ---- Scrub and memory errors ----------------------------------------------------------------
+
+TEST_CASE(secded_code_geometry) {
+  // Widths of the codewords in use, and the zero word
+  const std::pair<int, int> widths[] = {{16, 22}, {17, 23}, {28, 35}, {32, 39}, {64, 72}, {128, 137}, {144, 153}};
+  for (const auto& [data, code] : widths) CHECK_EQ(secded_code_width(data), code);
+  for (int width : {16, 64, 128}) {
+    const CodeBits zero = secded_encode(CodeBits(static_cast<std::size_t>(width), false));
+    CHECK(std::none_of(zero.begin(), zero.end(), [](bool bit) { return bit; }));
+  }
+
+  // Data bit 0 sits at Hamming position 3, so it sets check bits 0 and 1 and the parity.
+  CodeBits data(64, false);
+  data[0] = true;
+  const CodeBits code = secded_encode(data);
+  CHECK(code[64] && code[65] && !code[66] && code[71]);
+  // Data bit 3 sits at position 7, which sets check bits 0, 1 and 2, so the parity is even.
+  data.assign(64, false);
+  data[3] = true;
+  const CodeBits other = secded_encode(data);
+  CHECK(other[64] && other[65] && other[66] && !other[71]);
+}
+
+TEST_CASE(secded_single_and_double_errors) {
+  for (int width : {16, 28, 64, 128}) {
+    CodeBits data(static_cast<std::size_t>(width));
+    for (auto&& bit : data) bit = rng()() & 1;
+    const CodeBits code = secded_encode(data);
+    const SecdedResult clean = secded_decode(code, width);
+    CHECK(!clean.corrected && !clean.uncorrectable);
+    CHECK(clean.data == data);
+    int corrected = 0, flagged = 0;
+    for (std::size_t bit = 0; bit < code.size(); ++bit) {
+      CodeBits hit = code;
+      hit[bit] = !hit[bit];
+      const SecdedResult result = secded_decode(hit, width);
+      corrected += result.corrected && !result.uncorrectable && result.data == data;
+    }
+    CHECK_EQ(corrected, static_cast<int>(code.size()));
+    std::uniform_int_distribution<std::size_t> pick(0, code.size() - 1);
+    for (int trial = 0; trial < 300; ++trial) {
+      const std::size_t first = pick(rng());
+      std::size_t second = pick(rng());
+      if (second == first) second = (first + 1) % code.size();
+      CodeBits hit = code;
+      hit[first]  = !hit[first];
+      hit[second] = !hit[second];
+      const SecdedResult result = secded_decode(hit, width);
+      flagged += result.uncorrectable && !result.corrected;
+    }
+    CHECK_EQ(flagged, 300);
+  }
+  int total = 0;
+  for (const CodewordField& field : network_word_fields()) total += secded_code_width(field.data_width);
+  CHECK_EQ(total, 620);
+}
+
+TEST_CASE(scrub_pass_bounds) {
+  CHECK_EQ(scrub_total_words(), 1092);
+  CHECK_EQ(scrub_pass_ticks_fastest(), 3276u);
+  CHECK_EQ(scrub_pass_ticks_bound(), 79716u);
+  CHECK_EQ(scrub_revisit_bound(40), 2701156u);
+  // Every period setting keeps every word inside 50 ms, and so does a value out of range.
+  for (uint32_t period = 0; period < 64; ++period) CHECK_LE(scrub_revisit_bound(period), kScrubSlowTicks);
+  CHECK_EQ(scrub_period_clamp(0), 1u);
+  CHECK_EQ(scrub_period_clamp(63), 40u);
+}
+
+TEST_CASE(scrub_schedule_rules) {
+  ScrubSchedule schedule(513, 32);
+  auto starts = schedule.starts(513 + 3 * 32 * kScrubPeriodUnit);
+  REQUIRE(starts.size() == 4u);
+  for (std::size_t index = 1; index < starts.size(); ++index) {
+    CHECK_EQ(starts[index] - starts[index - 1], 32 * kScrubPeriodUnit);
+  }
+
+  // A pass that overruns its period is followed in the tick after its end.
+  ScrubSchedule slow(0, 1);
+  slow.set_end(0, 100000);
+  CHECK_EQ(slow.next(0), 100001u);
+  CHECK_EQ(slow.next(100001), 100001 + kScrubPeriodUnit);
+
+  // A shorter period lets a waiting pass start at once; a longer one delays it.
+  ScrubSchedule shorter(0, 32);
+  shorter.set_period(5 * kScrubPeriodUnit + 7, 2);
+  CHECK_EQ(shorter.next(0), 5 * kScrubPeriodUnit + 7);
+  ScrubSchedule longer(0, 2);
+  longer.set_period(kScrubPeriodUnit, 40);
+  CHECK_EQ(longer.next(0), 40 * kScrubPeriodUnit);
+  ScrubSchedule zero(0, 0);
+  CHECK_EQ(zero.next(0), kScrubPeriodUnit);
+}
+
+TEST_CASE(scrub_counts_saturate) {
+  ScrubCounts counts;
+  counts.add(kMemNetwork, 3, 1);
+  counts.add(kMemIngress, 2, 0);
+  CHECK_EQ(counts.mem_err(kMemNetwork), 3u | 1u << 16);
+  CHECK_EQ(counts.status(), 5u | 1u << 16);
+  for (int tick = 0; tick < 70000; ++tick) counts.add(kMemCounters, 1, 0);
+  CHECK_EQ(counts.mem_err(kMemCounters), 0xFFFFu);
+  CHECK_EQ(counts.mem_err(kMemNetwork), 3u | 1u << 16);
+  CHECK_EQ(counts.status(), 0xFFFFu | 1u << 16);
+  CHECK_EQ(scrub_log_argument(kMemNetwork, 300), 300u << 4 | 5u);
+}
+
+// A pass start restarts every quiet channel: a particle whose triggers fall inside the
+// settle time after it ends as reload pause, and one well after it is classified as
+// without the pass.
+TEST_CASE(shaper_heal_at_scrub_pass) {
+  const Image image = default_image(4, rng(), plain_lanes());
+  const uint64_t pass = 400000;
+  const uint64_t early = pass + 20;
+  const uint64_t late = pass + 40000;
+
+  auto run = [&](bool heal) {
+    GeneratorConfig config;
+    config.rate = 0.0;
+    config.seed = 5;
+    EventGenerator generator(config);
+    generator.start(1000);
+    std::array<double, 16> amplitude{};
+    std::array<double, 16> delay{};
+    for (int channel : {0, 6, 12, 13}) amplitude[channel] = 3000.0;
+    for (int channel : {0, 6, 12, 13}) delay[channel] = static_cast<double>(channel % 4) - 0.5;
+    generator.add_particle(static_cast<double>(early), amplitude, delay, 0.1);
+    generator.add_particle(static_cast<double>(late), amplitude, delay, 0.1);
+    EventModel model(image);
+    model.set_processing_from(100);
+    if (heal) model.set_scrub_schedule(ScrubSchedule(pass, 40));
+    feed(model, generator, 0, late + 20000);
+    model.drain();
+    return model;
+  };
+  const EventModel plain = run(false);
+  const EventModel healed = run(true);
+  CHECK_EQ(plain.heals(), 0u);
+  CHECK_EQ(healed.heals(), 16u);
+  CHECK_EQ(healed.stats().forced_heals, 0u);
+
+  std::vector<const Event*> plain_events, healed_events;
+  for (const Event& event : plain.events()) {
+    if (event.counter != kCntNocoinc) plain_events.push_back(&event);
+  }
+  for (const Event& event : healed.events()) {
+    if (event.counter != kCntNocoinc) healed_events.push_back(&event);
+  }
+  REQUIRE(plain_events.size() == 2u);
+  REQUIRE(healed_events.size() == 2u);
+  CHECK(plain_events[0]->counter != kCntReload);
+  CHECK_EQ(healed_events[0]->counter, kCntReload);
+  CHECK_EQ(healed_events[1]->counter, plain_events[1]->counter);
+  CHECK(healed_events[1]->counter != kCntReload);
+}
+
+// A channel that never goes quiet within 256 samples restarts at the 256th, and its open
+// capture ends with the settle flag. With l = P = 12, clean triggers 13 samples apart
+// leave no sample without an open capture or a trigger.
+TEST_CASE(shaper_heal_forced_after_256_samples) {
+  std::array<ShaperSetting, 4> lanes{};
+  for (auto& lane : lanes) {
+    lane.rise       = 8;
+    lane.flat       = 4;
+    lane.tau        = 100.0;
+    lane.pileup_pre = 0;
+  }
+  Image image = default_image(6, rng(), lanes);
+  for (auto& entry : image.params.ingress) {
+    entry.thresh = 100;
+    entry.rearm  = 20;
+    entry.gap    = 1;
+    entry.hold   = 0;
+  }
+  GeneratorConfig config;
+  config.rate        = 0.0;
+  config.noise_sigma = 0.0;
+  config.drift       = 0.0;
+  config.seed        = 9;
+  EventGenerator generator(config);
+  generator.start(1000);
+  const uint64_t pass = 200000;
+  for (uint64_t tick = pass - 2000; tick < pass + 2000; tick += 52) {
+    std::array<double, 16> amplitude{};
+    std::array<double, 16> delay{};
+    amplitude[0] = 400.0;
+    delay[0]     = -0.5;
+    generator.add_particle(static_cast<double>(tick), amplitude, delay, 0.1);
+  }
+  EventModel model(image);
+  model.set_processing_from(100);
+  model.set_scrub_schedule(ScrubSchedule(pass, 40));
+  feed(model, generator, 0, pass + 4000);
+
+  int before = 0, settled = 0, clean_after = 0;
+  for (const Trigger& trigger : model.triggers()) {
+    if (trigger.channel != 0 || !trigger.have_result) continue;
+    if (trigger.tick < pass) before += !trigger.result.pileup && !trigger.result.settle;
+    if (trigger.tick > pass && trigger.tick < pass + 1100) settled += trigger.result.settle;
+    if (trigger.tick > pass + 1100 + 4 * 24) clean_after += !trigger.result.settle && !trigger.result.pileup;
+  }
+  std::printf("  clean triggers before %d, settle-flagged after the pass %d, clean after the heal %d\n", before,
+              settled, clean_after);
+  CHECK_GT(before, 30);
+  CHECK_EQ(model.heals(), 16u);
+  CHECK_EQ(model.stats().forced_heals, 1u);
+  CHECK_GE(settled, 1);
+  CHECK_GT(clean_after, 5);
 }
 
 int main(int argc, char** argv) { return brn::run(argc, argv); }

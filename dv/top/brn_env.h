@@ -216,6 +216,9 @@ class Env {
       error("write of 0x" + hex(address) + " did not complete");
       return 0xFF;
     }
+    if (address == reg::kScrubPeriod && axil_.result(id).resp == kRespOkay) {
+      epoch().model->scrub_schedule().set_period(axil_.result(id).accept_tick, data & 0x3F);
+    }
     return axil_.result(id).resp;
   }
 
@@ -395,7 +398,14 @@ class Env {
     last_align_ = origin - 1;
     epochs_.push_back(std::move(fresh));
     epochs_.back()->model->set_enable(0, post_.chan_en);
+    schedule_scrub(*epochs_.back());
     last_chan_en_ = post_.chan_en;
+  }
+
+  // Scrub passes from reset values; writes of SCRUB_PERIOD are added by write().
+  static void schedule_scrub(Epoch& epoch) {
+    epoch.model->set_scrub_schedule(
+        model::ScrubSchedule(epoch.origin + model::kScrubFirstStart, model::kScrubPeriodReset));
   }
 
  public:
@@ -408,6 +418,7 @@ class Env {
       epochs_.back()->model = std::make_unique<model::EventModel>(model_image_, &second_image_);
       epochs_.back()->model->set_processing_from(~uint64_t{0});
       epochs_.back()->model->set_enable(0, post_.chan_en);
+      schedule_scrub(*epochs_.back());
     }
   }
 

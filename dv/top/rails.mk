@@ -6,7 +6,8 @@
 # variables of test.mk appear only in recipes and recursive assignments.
 RAILS_CASES   := latchup_during_boot rail_dead_while_counting latchup_during_swap
 RAILS_BINARY  := $(BUILD)/top/tb_rails/tb_rails
-RAILS_HARNESS := dv/common/brn_image.cpp dv/common/brn_events.cpp dv/model/brn_model.cpp
+RAILS_HARNESS := dv/common/brn_image.cpp dv/common/brn_events.cpp dv/model/brn_model.cpp \
+                 dv/model/brn_model_scrub.cpp
 RAILS_DEPENDS := dv/top/tb_rails.cpp $(RAILS_HARNESS) dv/top/rails.mk \
                  $(wildcard dv/common/*.h dv/model/*.h dv/top/*.h) \
                  $(wildcard $(RTL_ROOT)/*/*.v $(RTL_ROOT)/*/*.sv $(RTL_ROOT)/include/*.vh $(RTL_ROOT)/*.f $(RTL_ROOT)/*/*.f)

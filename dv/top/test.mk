@@ -7,7 +7,8 @@ TOP_JOBS     ?= $(shell nproc)
 TOP_SEED     ?= 1
 TOP_PLUSARGS := +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) +seed=$(TOP_SEED)
 
-TOP_HARNESS  := dv/common/brn_image.cpp dv/common/brn_events.cpp dv/model/brn_model.cpp
+TOP_HARNESS  := dv/common/brn_image.cpp dv/common/brn_events.cpp dv/model/brn_model.cpp \
+                dv/model/brn_model_scrub.cpp
 TOP_HEADERS  := $(wildcard dv/common/*.h dv/model/*.h dv/top/*.h)
 TOP_RTL      := $(wildcard $(RTL_ROOT)/*/*.v $(RTL_ROOT)/*/*.sv $(RTL_ROOT)/include/*.vh $(RTL_ROOT)/*.f $(RTL_ROOT)/*/*.f)
 TOP_CFLAGS   := -CFLAGS -std=gnu++20 -CFLAGS -I$(abspath dv/top) -O3 -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2"

@@ -1,0 +1,129 @@
+// ============================================================================
+// brn_model_scrub.h : scrub pass, error counts and SECDED reference
+// ============================================================================
+
+#ifndef BRN_MODEL_SCRUB_H
+#define BRN_MODEL_SCRUB_H
+
+#include <array>
+#include <cstdint>
+#include <utility>
+#include <vector>
+
+namespace brn::model {
+
+// ---- Memory kinds -----------------------------------------------------------
+
+constexpr int kMemIngress   = 0;
+constexpr int kMemShaper    = 1;
+constexpr int kMemCoinc     = 2;
+constexpr int kMemFeat      = 3;
+constexpr int kMemClass     = 4;
+constexpr int kMemNetwork   = 5;
+constexpr int kMemQueue     = 6;
+constexpr int kMemCounters  = 7;
+constexpr int kMemPrescale  = 8;
+constexpr int kMemCfg       = 9;
+constexpr int kNumMemKinds  = 10;
+
+// Words of each client's flat space, in pass order
+constexpr std::array<int, kNumMemKinds> kScrubWords = {64, 24, 24, 160, 2, 512, 32, 128, 64, 82};
+
+// ---- Pass timing ------------------------------------------------------------
+
+constexpr uint64_t kScrubPeriodUnit   = 65536;
+constexpr uint32_t kScrubPeriodMin    = 1;
+constexpr uint32_t kScrubPeriodMax    = 40;
+constexpr uint32_t kScrubPeriodReset  = 32;
+constexpr uint64_t kScrubSlowTicks    = 3200000;
+constexpr uint64_t kScrubTakeLimit    = 64;
+constexpr uint64_t kScrubResponseMin  = 2;
+constexpr uint64_t kScrubResponseMax  = 8;
+
+// Ticks after the reset release (LOCAL_TICK 0) at which every memory reports
+// initialization; the network memory is the deepest.
+constexpr uint64_t kScrubFirstStart = 513;
+
+int scrub_total_words();
+// E - S of a pass whose clients take at once and answer in two ticks
+uint64_t scrub_pass_ticks_fastest();
+// E - S with every client at the limits of the client bounds
+uint64_t scrub_pass_ticks_bound();
+// Longest interval between two visits of one word at a period setting
+uint64_t scrub_revisit_bound(uint32_t period_units);
+uint32_t scrub_period_clamp(uint32_t value);
+
+// Start ticks of scrub passes. Each start is the first tick at least one period after
+// the previous start and after the previous end; an end that is not given is taken as
+// the fastest pass.
+class ScrubSchedule {
+ public:
+  ScrubSchedule() = default;
+  ScrubSchedule(uint64_t first_start, uint32_t period_units);
+
+  // SCRUB_PERIOD written with effect from a tick on (the next start decision)
+  void set_period(uint64_t from_tick, uint32_t value);
+  // An observed pass end, for the start that follows it
+  void set_end(uint64_t start, uint64_t end);
+
+  uint64_t first() const { return first_; }
+  uint64_t next(uint64_t start) const;
+  std::vector<uint64_t> starts(uint64_t until) const;
+
+ private:
+  uint32_t period_at(uint64_t tick) const;
+
+  uint64_t                                    first_ = ~uint64_t{0};
+  std::vector<std::pair<uint64_t, uint32_t>>  periods_;
+  std::vector<std::pair<uint64_t, uint64_t>>  ends_;
+};
+
+// ---- Error counts -----------------------------------------------------------
+
+// MEM_ERRk and SCRUB_STATUS: per field saturating at 65,535, the total taken from the
+// increments rather than from the saturated kinds.
+class ScrubCounts {
+ public:
+  void add(int kind, uint32_t corrected, uint32_t uncorrectable);
+  uint32_t mem_err(int kind) const;
+  uint32_t status() const;
+  uint64_t corrected(int kind) const { return corrected_[kind]; }
+  uint64_t uncorrectable(int kind) const { return uncorrectable_[kind]; }
+
+ private:
+  std::array<uint64_t, kNumMemKinds> corrected_{};
+  std::array<uint64_t, kNumMemKinds> uncorrectable_{};
+  uint64_t                           total_corrected_     = 0;
+  uint64_t                           total_uncorrectable_ = 0;
+};
+
+uint32_t scrub_log_argument(int kind, uint32_t word);
+
+// ---- SECDED -----------------------------------------------------------------
+
+using CodeBits = std::vector<bool>;
+
+struct SecdedResult {
+  bool     corrected     = false;
+  bool     uncorrectable = false;
+  CodeBits data;
+};
+
+int secded_check_bits(int data_width);
+int secded_code_width(int data_width);
+CodeBits secded_encode(const CodeBits& data);
+SecdedResult secded_decode(const CodeBits& code, int data_width);
+
+// Codewords of one memory word, as (first bit, data width) in ascending bit order.
+struct CodewordField {
+  int first      = 0;
+  int data_width = 0;
+};
+
+// The network memory word: four (137,128) weight codewords and one (72,64) threshold
+// codeword.
+std::vector<CodewordField> network_word_fields();
+
+}  // namespace brn::model
+
+#endif  // BRN_MODEL_SCRUB_H
