@@ -326,6 +326,7 @@ EventModel::EventModel(const Image& image, const Image* second) : image_(image),
 void EventModel::set_scrub_schedule(const ScrubSchedule& schedule) {
   heal_schedule_ = schedule;
   next_heal_     = schedule.first();
+  while (now_ && next_heal_ < now_) next_heal_ = heal_schedule_.next(next_heal_);
 }
 
 void EventModel::set_enable(uint64_t from_tick, uint16_t mask) {

@@ -1,0 +1,366 @@
+// ============================================================================
+// brn_scrub_bench.h : scrub monitor and memory word access at the top
+// ============================================================================
+
+#ifndef BRN_SCRUB_BENCH_H
+#define BRN_SCRUB_BENCH_H
+
+#include <algorithm>
+#include <cstdio>
+#include <map>
+#include <regex>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "brn_bench.h"
+#include "brn_model_scrub.h"
+#include "brn_probe.h"
+
+namespace brn {
+
+inline bool load_scrub_names(Probe& probe) {
+  std::string path;
+  if (!plusarg_value("names", path)) path = "build/top/tb_scrub/names.txt";
+  const bool loaded = probe.load_names(path);
+  if (!loaded) FAIL_CHECK("no public names in " << path);
+  return loaded;
+}
+
+// First public name matching the pattern, preferring the shortest.
+inline std::string find_name(const Probe& probe, const std::string& pattern) {
+  auto found = probe.matching(pattern);
+  if (found.empty()) return {};
+  std::sort(found.begin(), found.end(),
+            [](const std::string& a, const std::string& b) { return a.size() != b.size() ? a.size() < b.size() : a < b; });
+  return found.front();
+}
+
+// ---- Scrub monitor -------------------------------------------------------------------
+
+// Watches the ports of brn_scrub through public access: pass starts, the requests and
+// responses of every kind, and the tick of each pass end.
+class ScrubMonitor {
+ public:
+  struct Request {
+    uint64_t tick = 0;
+    int      kind = 0;
+    uint32_t word = 0;
+  };
+
+  bool attach(TopEnv& env, const Probe& probe) {
+    probe_ = &probe;
+    const char* const ports[] = {"scrub_pass_pulse", "init_done", "scrub_req_valid", "scrub_req_ready",
+                                 "scrub_req_addr",   "scrub_rsp_valid"};
+    bool found = true;
+    for (const char* port : ports) {
+      const std::string name = find_name(probe, std::string("\\.u_scrub\\.") + port + "$");
+      vpiHandle handle = name.empty() ? nullptr : probe.handle(name);
+      if (!handle) {
+        FAIL_CHECK("no public signal for brn_scrub port " << port);
+        found = false;
+      }
+      handles_[port] = handle;
+    }
+    if (!found) return false;
+    env.add_hook([this, &env](uint64_t tick) { sample(env, tick); });
+    return true;
+  }
+
+  void keep_requests(bool keep) { keep_requests_ = keep; }
+
+  const std::vector<uint64_t>& starts() const { return starts_; }
+  const std::vector<uint64_t>& ends() const { return ends_; }
+  const std::vector<Request>& requests() const { return requests_; }
+  uint64_t first_init_done() const { return first_init_done_; }
+  bool running() const { return running_; }
+  uint64_t responses() const { return responses_; }
+  int protocol_errors() const { return protocol_errors_; }
+
+  // Clears what was seen, at a reset.
+  void restart() {
+    starts_.clear();
+    ends_.clear();
+    requests_.clear();
+    first_init_done_ = 0;
+    running_         = false;
+    outstanding_     = 0;
+  }
+
+ private:
+  uint64_t get(const char* port) const { return probe_->get(handles_.at(port)); }
+
+  void sample(TopEnv& env, uint64_t tick) {
+    if (env.in_reset()) {
+      restart();
+      return;
+    }
+    if (!first_init_done_ && get("init_done")) first_init_done_ = tick;
+    if (get("scrub_pass_pulse")) {
+      starts_.push_back(tick);
+      running_ = true;
+    }
+    const uint64_t valid = get("scrub_req_valid") & get("scrub_req_ready");
+    if (valid) {
+      const int kind = __builtin_ctzll(valid);
+      if (__builtin_popcountll(valid) != 1 || outstanding_ != 0) ++protocol_errors_;
+      ++outstanding_;
+      last_kind_ = kind;
+      last_word_ = static_cast<uint32_t>(get("scrub_req_addr"));
+      if (keep_requests_) requests_.push_back({tick, kind, last_word_});
+    }
+    const uint64_t response = get("scrub_rsp_valid");
+    if (response) {
+      ++responses_;
+      if (outstanding_ == 0) ++protocol_errors_;
+      outstanding_ = outstanding_ ? outstanding_ - 1 : 0;
+      if (last_kind_ == model::kNumMemKinds - 1 && last_word_ == uint32_t(model::kScrubWords.back() - 1)) {
+        ends_.push_back(tick);
+        running_ = false;
+      }
+    }
+  }
+
+  const Probe*                     probe_ = nullptr;
+  std::map<std::string, vpiHandle> handles_;
+  std::vector<uint64_t>            starts_;
+  std::vector<uint64_t>            ends_;
+  std::vector<Request>             requests_;
+  bool                             keep_requests_   = false;
+  uint64_t                         first_init_done_ = 0;
+  bool                             running_         = false;
+  int                              outstanding_     = 0;
+  int                              last_kind_       = -1;
+  uint32_t                         last_word_       = 0;
+  uint64_t                         responses_       = 0;
+  int                              protocol_errors_ = 0;
+};
+
+// ---- Memory words ----------------------------------------------------------------------
+
+// One word of a behavioral RAM array, with its memory kind and its address in the flat
+// scrub space of that kind.
+struct MemoryWord {
+  std::string       label;
+  std::string       array;
+  int               index = 0;
+  int               kind  = 0;
+  uint32_t          flat  = 0;
+  vpiHandle         handle = nullptr;
+  int               width = 0;
+  std::vector<bool> original;
+};
+
+inline bool resolve(const Probe& probe, MemoryWord& word) {
+  vpiHandle array = word.array.empty() ? nullptr : probe.handle(word.array);
+  if (!array) {
+    FAIL_CHECK(word.label << ": no memory array found");
+    return false;
+  }
+  word.handle = probe.word(array, word.index);
+  if (!word.handle) {
+    FAIL_CHECK(word.label << ": no word " << word.index << " in " << word.array);
+    return false;
+  }
+  word.width = probe.width(word.handle);
+  word.original.resize(static_cast<std::size_t>(word.width));
+  for (int bit = 0; bit < word.width; ++bit) word.original[bit] = probe.get_bit(word.handle, bit);
+  return true;
+}
+
+inline bool unchanged(const Probe& probe, const MemoryWord& word) {
+  for (int bit = 0; bit < word.width; ++bit) {
+    if (probe.get_bit(word.handle, bit) != word.original[bit]) return false;
+  }
+  return true;
+}
+
+// Codewords of a stored word, by the geometry of the specification: the network row has
+// five, any other memory one codeword filling the stored width.
+inline std::vector<model::CodewordField> codeword_fields(const MemoryWord& word) {
+  if (word.kind == model::kMemNetwork) return model::network_word_fields();
+  for (int data = 1; data < word.width; ++data) {
+    if (model::secded_code_width(data) == word.width) return {{0, data}};
+  }
+  return {};
+}
+
+// Whether every codeword of the word decodes clean with the reference code.
+inline bool valid_codeword(const MemoryWord& word) {
+  const auto fields = codeword_fields(word);
+  if (fields.empty()) return false;
+  for (const model::CodewordField& field : fields) {
+    const int width = model::secded_code_width(field.data_width);
+    if (field.first + width > word.width) return false;
+    model::CodeBits code(word.original.begin() + field.first, word.original.begin() + field.first + width);
+    const model::SecdedResult result = model::secded_decode(code, field.data_width);
+    if (result.corrected || result.uncorrectable) return false;
+  }
+  return true;
+}
+
+// Whether every codeword of the word as stored now decodes without an error.
+inline bool decodes_clean(const Probe& probe, const MemoryWord& word) {
+  const auto fields = codeword_fields(word);
+  if (fields.empty()) return false;
+  for (const model::CodewordField& field : fields) {
+    const int width = model::secded_code_width(field.data_width);
+    model::CodeBits code(static_cast<std::size_t>(width));
+    for (int bit = 0; bit < width; ++bit) code[bit] = probe.get_bit(word.handle, field.first + bit);
+    const model::SecdedResult result = model::secded_decode(code, field.data_width);
+    if (result.corrected || result.uncorrectable) return false;
+  }
+  return true;
+}
+
+// Flips one bit, or two bits of the first codeword for an uncorrectable word.
+inline bool upset(const Probe& probe, const MemoryWord& word, bool twice, int first_bit = 3) {
+  const auto fields = codeword_fields(word);
+  if (fields.empty()) {
+    FAIL_CHECK(word.label << ": stored width " << word.width << " is no SECDED codeword");
+    return false;
+  }
+  const int code = model::secded_code_width(fields.front().data_width);
+  const int bit  = fields.front().first + first_bit % code;
+  bool flipped   = probe.flip_bit(word.handle, bit);
+  if (twice) flipped = probe.flip_bit(word.handle, fields.front().first + (first_bit + 5) % code) && flipped;
+  return flipped;
+}
+
+// Behavioral arrays below a unit, in name order, each with its depth.
+inline std::vector<std::string> arrays_under(const Probe& probe, const std::string& pattern) {
+  std::vector<std::string> result;
+  std::set<std::string> names(probe.names().begin(), probe.names().end());
+  for (const std::string& name : probe.matching(pattern)) {
+    if (std::regex_search(name, std::regex("\\.mem$"))) result.push_back(name);
+  }
+  std::sort(result.begin(), result.end());
+  return result;
+}
+
+// Array and word of a flat scrub address, by the address maps of the unit sections.
+// The arrays are found by the instance names of the build.
+class WordMap {
+ public:
+  explicit WordMap(const Probe& probe) : probe_(probe) {}
+
+  MemoryWord word(int kind, uint32_t flat, const std::string& label = {}) const {
+    MemoryWord word;
+    word.kind  = kind;
+    word.flat  = flat;
+    word.label = label.empty() ? "kind " + std::to_string(kind) + " word " + std::to_string(flat) : label;
+    switch (kind) {
+      case model::kMemIngress: {
+        const auto arrays = sized(arrays_under(probe_, "u_ingress\\."), 8);
+        const std::size_t memory = flat >> 3;
+        if (memory < arrays.size()) word.array = arrays[ingress_order(arrays, memory)];
+        word.index = static_cast<int>(flat & 7);
+        break;
+      }
+      case model::kMemShaper: {
+        const uint32_t lane = flat >> 3, entry = (flat >> 1) & 3;
+        const char* const names[] = {"shape", "pz", "norm"};
+        if (entry < 3) {
+          word.array = find_name(probe_, "u_shaper\\.g_lane\\[" + std::to_string(lane) + "\\].*" + names[entry] +
+                                             ".*\\.mem$");
+        }
+        word.index = static_cast<int>(flat & 1);
+        break;
+      }
+      case model::kMemCoinc:
+        word.array = find_name(probe_, flat < 16 ? "u_coinc\\..*window.*\\.mem$" : "u_coinc\\..*rule.*\\.mem$");
+        word.index = static_cast<int>(flat < 16 ? flat : flat - 16);
+        break;
+      case model::kMemFeat:
+        if (flat < 32) {
+          word.array = find_name(probe_, "u_feat\\..*gain.*\\.mem$");
+          word.index = static_cast<int>(flat);
+        } else {
+          word.array = find_name(probe_, "u_feat\\..*thermo.*\\[" + std::to_string((flat >> 4) - 2) + "\\].*\\.mem$");
+          word.index = static_cast<int>(flat & 15);
+        }
+        break;
+      case model::kMemClass:
+        word.array = find_name(probe_, "u_bnn\\..*classifier.*\\.mem$");
+        word.index = static_cast<int>(flat);
+        break;
+      case model::kMemNetwork:
+        word.array = find_name(probe_, "u_bnn\\..*netmem.*\\.mem$");
+        word.index = static_cast<int>(flat);
+        break;
+      case model::kMemQueue:
+        word.array = find_name(probe_, flat < 16 ? "u_bnn\\..*queue.*feature.*\\.mem$" : "u_bnn\\..*queue.*meta.*\\.mem$");
+        word.index = static_cast<int>(flat & 15);
+        break;
+      case model::kMemCounters:
+        word.array = find_name(probe_, "u_hist\\..*counters.*\\.mem$");
+        word.index = static_cast<int>(flat);
+        break;
+      case model::kMemPrescale:
+        word.array = find_name(probe_, "u_tlm\\..*prescale.*\\.mem$");
+        word.index = static_cast<int>(flat);
+        break;
+      case model::kMemCfg: {
+        const auto arrays = sized(arrays_under(probe_, "u_cfg\\."), flat < 64 ? 64 : 18);
+        if (!arrays.empty()) word.array = arrays.front();
+        word.index = static_cast<int>(flat < 64 ? flat : flat - 64);
+        break;
+      }
+      default:
+        break;
+    }
+    return word;
+  }
+
+ private:
+  // Arrays of a given depth
+  std::vector<std::string> sized(const std::vector<std::string>& arrays, int depth) const {
+    std::vector<std::string> result;
+    for (const std::string& name : arrays) {
+      vpiHandle handle = probe_.handle(name);
+      if (handle && probe_.depth(handle) == depth) result.push_back(name);
+    }
+    return result;
+  }
+
+  // Memory m = 2 lane + timing of the INGRESS map, among arrays named by lane and kind
+  // or numbered in that order.
+  static std::size_t ingress_order(const std::vector<std::string>& arrays, std::size_t memory) {
+    const std::string lane = "[" + std::to_string(memory >> 1) + "]";
+    const char* kind       = (memory & 1) ? "timing" : "limit";
+    for (std::size_t index = 0; index < arrays.size(); ++index) {
+      if (arrays[index].find(lane) != std::string::npos && arrays[index].find(kind) != std::string::npos) return index;
+    }
+    return memory;
+  }
+
+  const Probe& probe_;
+};
+
+// ---- Register helpers -------------------------------------------------------------------
+
+inline std::array<uint32_t, model::kNumMemKinds> read_mem_errors(TopEnv& env) {
+  std::array<uint32_t, model::kNumMemKinds> values{};
+  for (int kind = 0; kind < model::kNumMemKinds; ++kind) values[kind] = env.read(reg::mem_err(kind));
+  return values;
+}
+
+inline bool flash_read_of(const TopEnv& env, std::size_t from, uint32_t address, uint64_t bytes) {
+  const auto& commands = const_cast<TopEnv&>(env).flash().commands();
+  for (std::size_t index = from; index < commands.size(); ++index) {
+    const FlashCommand& command = commands[index];
+    if (command.opcode == 0x03 && command.address == address && command.bytes_out >= bytes) return true;
+  }
+  return false;
+}
+
+inline int flash_reads_since(const TopEnv& env, std::size_t from) {
+  const auto& commands = const_cast<TopEnv&>(env).flash().commands();
+  int count = 0;
+  for (std::size_t index = from; index < commands.size(); ++index) count += commands[index].opcode == 0x03;
+  return count;
+}
+
+}  // namespace brn
+
+#endif  // BRN_SCRUB_BENCH_H

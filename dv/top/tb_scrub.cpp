@@ -1,0 +1,1020 @@
+// ============================================================================
+// tb_scrub.cpp : scrub passes and memory errors at the top level
+// ============================================================================
+
+#include <cstdio>
+#include <memory>
+#include <string>
+
+#include "brn_scrub_bench.h"
+
+using namespace brn;
+
+namespace {
+
+constexpr uint64_t kSpacing = 24000;
+constexpr uint64_t kUnit    = model::kScrubPeriodUnit;
+
+// ---- Common bring-up ---------------------------------------------------------------------
+
+struct Run {
+  Probe                  probe;
+  ScrubMonitor           monitor;
+  std::unique_ptr<Bench> bench;
+
+  TopEnv& env() { return bench->env(); }
+};
+
+// Boots image A with traffic, sets SCRUB_PERIOD and runs one period. The model's pass
+// schedule takes the first pass start seen, which the specification ties to init_done.
+bool start(Run& run, BenchOptions options, uint32_t period, bool traffic_period = true) {
+  if (!load_scrub_names(run.probe)) return false;
+  run.bench = std::make_unique<Bench>(options);
+  if (!run.monitor.attach(run.env(), run.probe)) return false;
+  run.bench->reset_and_configure();
+  if (!run.bench->boot()) return false;
+  TopEnv& env = run.env();
+  CHECK_GE(run.monitor.starts().size(), 1u);
+  if (!run.monitor.starts().empty()) {
+    CHECK_EQ(run.monitor.starts().front(), run.monitor.first_init_done());
+    env.epoch().model->set_scrub_schedule(
+        model::ScrubSchedule(run.monitor.starts().front(), model::kScrubPeriodReset));
+  }
+  if (period) CHECK(env.write_ok(reg::kScrubPeriod, period));
+  if (traffic_period) run.bench->periods(1, kSpacing, 10000);
+  return true;
+}
+
+// Runs until the pass after the current one has ended.
+bool next_pass_end(Run& run, uint64_t limit = 3 * kUnit) {
+  const std::size_t seen = run.monitor.ends().size();
+  const bool ended = run.env().run_until([&] { return run.monitor.ends().size() > seen; }, limit);
+  if (!ended) FAIL_CHECK("no scrub pass ended within " << limit << " ticks");
+  return ended;
+}
+
+// Predicted start of the next pass from the last one seen.
+uint64_t next_start(const Run& run, uint32_t period) {
+  const uint64_t start = run.monitor.starts().back();
+  const uint64_t end   = run.monitor.ends().empty() ? start : run.monitor.ends().back();
+  return std::max(start + period * kUnit, end + 1);
+}
+
+// Runs to a number of ticks before the next pass start, with no particle and no PPS edge
+// from then until after the pass, so that only the scrub reads the words planted then.
+void quiet_before_pass(Run& run, uint32_t period, uint64_t lead = 3000, uint64_t after = 8000) {
+  TopEnv& env = run.env();
+  if (run.monitor.running()) next_pass_end(run);
+  const uint64_t pass = next_start(run, period);
+  env.generator().pause(pass - lead - 6000, pass + after);
+  if (env.now() + lead < pass) env.run(pass - lead - env.now());
+}
+
+// PPS edges over a number of periods, then a drain, and every packet against the model.
+void finish(Run& run, int periods, int minimum_packets) {
+  run.bench->periods(periods, kSpacing);
+  CHECK_GE(run.bench->compare(), minimum_packets);
+  run.env().check_clean();
+}
+
+std::vector<LogEntry> entries_with(const Epoch& epoch, uint8_t code) {
+  std::vector<LogEntry> result;
+  for (const LogEntry& entry : log_entries(epoch)) {
+    if (entry.code == code) result.push_back(entry);
+  }
+  return result;
+}
+
+// Words of the bank not in force (bank 1) and words no event reads, one or more per kind.
+std::vector<MemoryWord> unread_words(const WordMap& map) {
+  return {
+      map.word(model::kMemIngress, 16 * 2 + 5, "INGRESS lane 2 THRESH, bank 1 slot 1"),
+      map.word(model::kMemIngress, 16 * 1 + 8 + 6, "INGRESS lane 1 timing, bank 1 slot 2"),
+      map.word(model::kMemShaper, 8 * 1 + 2 * 0 + 1, "SHAPER lane 1 word 0, bank 1"),
+      map.word(model::kMemShaper, 8 * 3 + 2 * 1 + 1, "SHAPER lane 3 word 1, bank 1"),
+      map.word(model::kMemCoinc, 8 + 2, "WINDOW bank 1 layer 2"),
+      map.word(model::kMemCoinc, 16 + 4 + 1, "RULE bank 1 word 1"),
+      map.word(model::kMemFeat, 16 + 3, "GAIN bank 1 channel 3"),
+      map.word(model::kMemFeat, 32 + 5 * 16 + 8 + 2, "THERMO lane 5 bank 1 word 2"),
+      map.word(model::kMemClass, 1, "CLASSIFIER bank 1"),
+      map.word(model::kMemNetwork, 256 + 77, "network bank 1 row 77"),
+      map.word(model::kMemNetwork, 200, "network bank 0 row 200 (past the image)"),
+      map.word(model::kMemQueue, 16 + 5, "queue meta entry 5"),
+      map.word(model::kMemCounters, 64 + 61, "counter 61 of half 1"),
+      map.word(model::kMemPrescale, 32 + 3, "PRESCALE bank 1 word 3"),
+      map.word(model::kMemCfg, 10, "page buffer word 10"),
+  };
+}
+
+}  // namespace
+
+// ---- Pass timing and registers -------------------------------------------------------------
+
+// Reset values, SCRUB_PERIOD range, the first pass at init_done, the visit order of every
+// word, the start interval and the pass registers against the monitor.
+TEST_CASE(scrub_pass_timing) {
+  Run run;
+  BenchOptions options;
+  options.rate = 50000;
+  REQUIRE(load_scrub_names(run.probe));
+  run.bench = std::make_unique<Bench>(options);
+  TopEnv& env = run.env();
+  REQUIRE(run.monitor.attach(env, run.probe));
+  run.monitor.keep_requests(true);
+  run.bench->reset_and_configure();
+  REQUIRE(run.bench->boot());
+
+  // Reset values and the first pass
+  CHECK_EQ(env.read(reg::kScrubPeriod), model::kScrubPeriodReset);
+  REQUIRE(!run.monitor.starts().empty());
+  CHECK_EQ(run.monitor.starts().front(), run.monitor.first_init_done());
+  std::printf("  first pass start %llu ticks after the reset release (model %llu)\n",
+              static_cast<unsigned long long>(run.monitor.starts().front() - env.epoch().origin),
+              static_cast<unsigned long long>(model::kScrubFirstStart));
+  env.epoch().model->set_scrub_schedule(model::ScrubSchedule(run.monitor.starts().front(), model::kScrubPeriodReset));
+  REQUIRE(run.monitor.ends().size() == 1u);
+  CHECK_EQ(env.read(reg::kScrubPasses), 1u);
+  CHECK_EQ(env.read(reg::kScrubPassTicks), uint32_t(run.monitor.ends()[0] - run.monitor.starts()[0]));
+  CHECK_EQ(env.read(reg::kScrubStatus), 0u);
+  for (int kind = 0; kind < model::kNumMemKinds; ++kind) CHECK_EQ(env.read(reg::mem_err(kind)), 0u);
+
+  // Every word of every kind once, in order, the first request in the tick after the start
+  std::vector<ScrubMonitor::Request> first_pass;
+  for (const auto& request : run.monitor.requests()) {
+    if (request.tick <= run.monitor.ends()[0]) first_pass.push_back(request);
+  }
+  CHECK_EQ(first_pass.size(), std::size_t(model::scrub_total_words()));
+  std::size_t position = 0;
+  bool ordered = first_pass.size() == std::size_t(model::scrub_total_words());
+  for (int kind = 0; kind < model::kNumMemKinds && ordered; ++kind) {
+    for (int word = 0; word < model::kScrubWords[kind] && ordered; ++word, ++position) {
+      ordered = first_pass[position].kind == kind && first_pass[position].word == uint32_t(word);
+      if (!ordered) {
+        FAIL_CHECK("request " << position << " is kind " << first_pass[position].kind << " word "
+                              << first_pass[position].word << ", expected kind " << kind << " word " << word);
+      }
+    }
+  }
+  if (!first_pass.empty()) CHECK_GE(first_pass.front().tick, run.monitor.starts()[0] + 1);
+  run.monitor.keep_requests(false);
+
+  // Range of SCRUB_PERIOD: out-of-range values are refused and change nothing
+  CHECK_EQ(int(env.write(reg::kScrubPeriod, 0)), int(kRespSlverr));
+  CHECK_EQ(int(env.write(reg::kScrubPeriod, 41)), int(kRespSlverr));
+  CHECK_EQ(env.read(reg::kScrubPeriod), model::kScrubPeriodReset);
+  CHECK(env.write_ok(reg::kScrubPeriod, 40));
+  CHECK_EQ(env.read(reg::kScrubPeriod), 40u);
+
+  // Shortening the period lets the waiting pass start at once
+  const uint64_t shortened = env.now();
+  CHECK(env.write_ok(reg::kScrubPeriod, 1));
+  REQUIRE(next_pass_end(run));
+  const uint64_t started = run.monitor.starts().back();
+  CHECK_GE(started, shortened);
+  CHECK_LE(started, shortened + 40);
+
+  // Passes exactly one period apart under traffic, and each pass inside its bounds
+  run.bench->periods(1, kSpacing, 1000);
+  for (int pass = 0; pass < 3; ++pass) REQUIRE(next_pass_end(run));
+  const auto& starts = run.monitor.starts();
+  const auto& ends   = run.monitor.ends();
+  for (std::size_t index = starts.size() - 3; index < starts.size(); ++index) {
+    CHECK_EQ(starts[index] - starts[index - 1], std::max(kUnit, ends[index - 1] - starts[index - 1] + 1));
+    CHECK_GE(ends[index] - starts[index], model::scrub_pass_ticks_fastest());
+    CHECK_LE(ends[index] - starts[index], model::scrub_pass_ticks_bound());
+  }
+  env.run(4);
+  CHECK_EQ(env.read(reg::kScrubPassTicks), uint32_t(ends.back() - starts.back()));
+  CHECK_EQ(env.read(reg::kScrubPasses), uint32_t(ends.size()));
+  CHECK_EQ(run.monitor.protocol_errors(), 0);
+  CHECK_EQ(env.read(reg::kStatus) & reg::kStatusScrubSlow, 0u);
+  CHECK_EQ(env.read(reg::kIrqStatus) & reg::kIrqScrubSlow, 0u);
+  CHECK_EQ(env.read(reg::kScrubStatus), 0u);
+  std::printf("  pass ticks %llu, passes %zu\n", static_cast<unsigned long long>(ends.back() - starts.back()),
+              ends.size());
+  finish(run, 2, 3);
+}
+
+// ---- Single upsets ------------------------------------------------------------------------
+
+// One bit in a word of every kind that no functional read reaches before the scrub: each
+// is found by the next pass, counted once in its kind, logged with its word and written
+// back, and no count moves.
+TEST_CASE(scrub_single_shadow_words) {
+  Run run;
+  BenchOptions options;
+  options.rate = 50000;
+  REQUIRE(start(run, options, 1));
+  TopEnv& env = run.env();
+  WordMap map(run.probe);
+
+  auto words = unread_words(map);
+  quiet_before_pass(run, 1);
+  model::ScrubCounts expected;
+  for (MemoryWord& word : words) {
+    if (!resolve(run.probe, word)) continue;
+    if (!valid_codeword(word)) FAIL_CHECK(word.label << ": stored word is not a codeword of the specified code");
+    CHECK(upset(run.probe, word, false, 7));
+    expected.add(word.kind, 1, 0);
+  }
+  REQUIRE(next_pass_end(run));
+  env.run(8);
+
+  const auto counts = read_mem_errors(env);
+  for (int kind = 0; kind < model::kNumMemKinds; ++kind) {
+    if (counts[kind] != expected.mem_err(kind)) {
+      FAIL_CHECK("MEM_ERR" << kind << " 0x" << std::hex << counts[kind] << ", expected 0x" << expected.mem_err(kind)
+                           << std::dec);
+    }
+  }
+  CHECK_EQ(env.read(reg::kScrubStatus), expected.status());
+  for (const MemoryWord& word : words) {
+    if (word.handle && !unchanged(run.probe, word)) FAIL_CHECK(word.label << ": not written back");
+  }
+
+  finish(run, 2, 3);
+  std::set<uint32_t> logged;
+  for (const LogEntry& entry : entries_with(env.epoch(), reg::kLogScrubCe)) logged.insert(entry.argument);
+  for (const MemoryWord& word : words) {
+    if (!logged.count(model::scrub_log_argument(word.kind, word.flat))) {
+      FAIL_CHECK(word.label << ": no SCRUB_CE entry with kind " << word.kind << " word " << word.flat);
+    }
+  }
+  CHECK_EQ(logged.size(), words.size());
+}
+
+// One bit in words that traffic reads (bank in force): corrected on every read, counted by
+// the rules of each unit, written back by the scrub, and every packet equal to the model.
+TEST_CASE(scrub_single_in_use_words) {
+  Run run;
+  BenchOptions options;
+  options.rate = 100000;
+  REQUIRE(start(run, options, 1));
+  TopEnv& env = run.env();
+  WordMap map(run.probe);
+
+  std::vector<MemoryWord> words = {
+      map.word(model::kMemIngress, 16 * 0 + 2, "INGRESS lane 0 THRESH, bank 0 slot 2"),
+      map.word(model::kMemShaper, 8 * 2 + 2 * 1, "SHAPER lane 2 word 1, bank 0"),
+      map.word(model::kMemCoinc, 16 + 1, "RULE bank 0 word 1"),
+      map.word(model::kMemFeat, 32 + 1 * 16 + 3, "THERMO lane 1 bank 0 word 3"),
+      map.word(model::kMemFeat, 6, "GAIN bank 0 channel 6"),
+      map.word(model::kMemClass, 0, "CLASSIFIER bank 0"),
+      map.word(model::kMemNetwork, 3, "network bank 0 row 3"),
+      map.word(model::kMemNetwork, 131, "network bank 0 row 131"),
+      map.word(model::kMemCounters, 37, "counter TRIGGER of half 0"),
+      map.word(model::kMemCounters, 64 + 45, "counter SINGLES7 of half 1"),
+      map.word(model::kMemPrescale, 4, "PRESCALE bank 0 word 4"),
+  };
+  for (MemoryWord& word : words) {
+    if (!resolve(run.probe, word)) continue;
+    CHECK(upset(run.probe, word, false, 11));
+  }
+  run.bench->periods(1, kSpacing, 1000);
+  REQUIRE(next_pass_end(run));
+  REQUIRE(next_pass_end(run));
+  env.run(8);
+
+  const auto counts = read_mem_errors(env);
+  uint32_t corrected = 0;
+  for (int kind = 0; kind < model::kNumMemKinds; ++kind) {
+    corrected += counts[kind] & 0xFFFF;
+    CHECK_EQ(counts[kind] >> 16, 0u);
+  }
+  // Ingress and shaper read every word every four ticks, so each counts once by a read and
+  // once by the scrub. Events read every network row before the pass, once each by reads.
+  // A counter is counted once by whichever access reads it first, because every access
+  // writes it back.
+  CHECK_EQ(counts[model::kMemIngress] & 0xFFFF, 2u);
+  CHECK_EQ(counts[model::kMemShaper] & 0xFFFF, 2u);
+  CHECK_EQ(counts[model::kMemNetwork] & 0xFFFF, 4u);
+  CHECK_EQ(counts[model::kMemCounters] & 0xFFFF, 2u);
+  for (int kind : {model::kMemCoinc, model::kMemClass, model::kMemPrescale}) {
+    CHECK_GE(counts[kind] & 0xFFFF, 1u);
+    CHECK_LE(counts[kind] & 0xFFFF, 2u);
+  }
+  CHECK_GE(counts[model::kMemFeat] & 0xFFFF, 2u);
+  CHECK_LE(counts[model::kMemFeat] & 0xFFFF, 4u);
+  CHECK_EQ(env.read(reg::kScrubStatus), corrected);
+  for (const MemoryWord& word : words) {
+    if (!word.handle) continue;
+    // Counters change with traffic, so only the single error is checked gone.
+    if (word.kind == model::kMemCounters) continue;
+    if (!unchanged(run.probe, word)) FAIL_CHECK(word.label << ": not written back");
+  }
+  std::printf("  corrected detections:");
+  for (int kind = 0; kind < model::kNumMemKinds; ++kind) std::printf(" %u", counts[kind] & 0xFFFF);
+  std::printf("\n");
+  finish(run, 3, 4);
+  CHECK_EQ(count_code(log_entries(env.epoch()), reg::kLogCounterUe), 0);
+}
+
+// ---- Double upsets ------------------------------------------------------------------------
+
+// Two bits of one codeword in words of the bank that holds no image (bank 1) and in rows
+// past the image: counted uncorrectable by every pass, logged, never written back, and no
+// reload starts, because no image uses the bank.
+TEST_CASE(scrub_double_shadow_words) {
+  Run run;
+  BenchOptions options;
+  options.rate = 50000;
+  REQUIRE(start(run, options, 1));
+  TopEnv& env = run.env();
+  WordMap map(run.probe);
+
+  std::vector<MemoryWord> words = {
+      map.word(model::kMemIngress, 16 * 3 + 4, "INGRESS lane 3 THRESH, bank 1 slot 0"),
+      map.word(model::kMemShaper, 8 * 0 + 2 * 2 + 1, "SHAPER lane 0 word 2, bank 1"),
+      map.word(model::kMemCoinc, 8 + 5, "WINDOW bank 1 layer 5"),
+      map.word(model::kMemFeat, 16 + 11, "GAIN bank 1 channel 11"),
+      map.word(model::kMemClass, 1, "CLASSIFIER bank 1"),
+      map.word(model::kMemNetwork, 256 + 130, "network bank 1 row 130"),
+      map.word(model::kMemPrescale, 32 + 9, "PRESCALE bank 1 word 9"),
+  };
+  const uint32_t record0 = env.read(reg::kBank0Record);
+  const uint32_t record1 = env.read(reg::kBank1Record);
+  quiet_before_pass(run, 1);
+  const std::size_t commands = env.flash().commands().size();
+  for (MemoryWord& word : words) {
+    if (!resolve(run.probe, word)) continue;
+    CHECK(upset(run.probe, word, true, 2));
+  }
+  const int passes = 3;
+  for (int pass = 0; pass < passes; ++pass) REQUIRE(next_pass_end(run));
+  env.run(8);
+
+  model::ScrubCounts expected;
+  for (const MemoryWord& word : words) expected.add(word.kind, 0, passes);
+  const auto counts = read_mem_errors(env);
+  for (int kind = 0; kind < model::kNumMemKinds; ++kind) {
+    if (counts[kind] != expected.mem_err(kind)) {
+      FAIL_CHECK("MEM_ERR" << kind << " 0x" << std::hex << counts[kind] << ", expected 0x" << expected.mem_err(kind)
+                           << std::dec);
+    }
+  }
+  CHECK_EQ(env.read(reg::kScrubStatus), expected.status());
+  CHECK_EQ(flash_reads_since(env, commands), 0);
+  CHECK_EQ(env.read(reg::kBank0Record), record0);
+  CHECK_EQ(env.read(reg::kBank1Record), record1);
+  CHECK_EQ(env.read(reg::kStatus) & reg::kStatusPaused, 0u);
+  for (const MemoryWord& word : words) {
+    if (word.handle && unchanged(run.probe, word)) FAIL_CHECK(word.label << ": an uncorrectable word was written back");
+  }
+  finish(run, 2, 3);
+  const auto logged = entries_with(env.epoch(), reg::kLogScrubUe);
+  for (const MemoryWord& word : words) {
+    int found = 0;
+    for (const LogEntry& entry : logged) found += entry.argument == model::scrub_log_argument(word.kind, word.flat);
+    if (found < passes) FAIL_CHECK(word.label << ": " << found << " SCRUB_UE entries, expected " << passes);
+  }
+}
+
+// Two bits in a layer-2 weight row of bank 0 while an event's pass is reading layer 1:
+// the event ends as reload pause, region 13 is read again from image A, the row is
+// repaired, the classifier resumes, and only that one event moves against the model.
+TEST_CASE(weight_ue_mid_event) {
+  Run run;
+  BenchOptions options;
+  options.rate = 10000;
+  REQUIRE(start(run, options, 0));
+  TopEnv& env = run.env();
+  WordMap map(run.probe);
+
+  MemoryWord row = map.word(model::kMemNetwork, 100, "network bank 0 row 100");
+  REQUIRE(resolve(run.probe, row));
+  const std::string base = row.array.substr(0, row.array.size() - 4);
+  vpiHandle select = run.probe.handle(base + ".cs");
+  vpiHandle write  = run.probe.handle(base + ".we");
+  vpiHandle address = run.probe.handle(base + ".addr");
+  REQUIRE(select && write && address);
+
+  const std::size_t commands = env.flash().commands().size();
+  uint64_t planted = 0;
+  env.add_hook([&](uint64_t tick) {
+    if (planted || env.in_reset()) return;
+    if (run.probe.get(select) && !run.probe.get(write) && run.probe.get(address) == 20) {
+      CHECK(upset(run.probe, row, true, 40));
+      planted = tick;
+    }
+  });
+  REQUIRE(env.run_until([&] { return planted != 0; }, 40 * kSpacing));
+  env.run(2000);
+  CHECK(env.read(reg::kIrqStatus) & reg::kIrqWeightUe);
+  for (int period = 0; period < 3; ++period) {
+    env.pps_at(env.now() + 1000);
+    env.run(2 * kSpacing);
+  }
+  env.run(30000);
+
+  CHECK(unchanged(run.probe, row));
+  CHECK(!(env.read(reg::kStatus) & reg::kStatusPaused));
+  CHECK_EQ(env.read(reg::kBank0Record), run.bench->prediction().bank_record());
+  CHECK_EQ(env.read(reg::mem_err(model::kMemNetwork)) >> 16, 1u);
+  CHECK(flash_read_of(env, commands, kRegionTableOffset + 4 * 13, 4));
+  CHECK(flash_read_of(env, commands, kNetOffset + 12 * kRegionRows * kRowBytes, kRegionRows * kRowBytes));
+  const auto weight = entries_with(env.epoch(), reg::kLogWeightUe);
+  REQUIRE(weight.size() == 1u);
+  CHECK_EQ(weight[0].argument, 100u);
+
+  // One classified event moved to RELOAD, nothing else
+  Epoch& epoch = env.epoch();
+  epoch.model->drain();
+  const auto predicted = epoch.model->counters(env.boundaries(epoch), {});
+  std::array<int64_t, 64> difference{};
+  int compared = 0;
+  for (const HistogramPacket& hist : env.histograms(epoch)) {
+    const auto found = predicted.find(hist.period);
+    if (found == predicted.end()) continue;
+    ++compared;
+    CHECK_EQ(hist.invalid, 0u);
+    for (int index = 0; index < 64; ++index) difference[index] += int64_t{hist.counters[index]} - found->second[index];
+  }
+  CHECK_GE(compared, 4);
+  CHECK_EQ(difference[model::kCntReload], 1);
+  int64_t moved = 0;
+  for (int index = 0; index <= model::kCntAmbiguous; ++index) {
+    if (index == model::kCntVeto || index == model::kCntPileup) continue;
+    moved += difference[index];
+    CHECK_LE(difference[index], 0);
+  }
+  CHECK_EQ(moved, -1);
+  for (int index = model::kCntVeto; index < 64; ++index) {
+    if (index == model::kCntReload || index == model::kCntAmbiguous) continue;
+    if (difference[index] != 0) FAIL_CHECK(counter_name(index) << " differs by " << difference[index]);
+  }
+  env.check_clean();
+}
+
+// Two bits in a parameter word of the bank in force, one kind at a time, found by the
+// scrub with no event in flight: the bank pauses, region 0 is read again from image A,
+// the word is rewritten and the classifier resumes. With no event during the reload,
+// every packet equals the model.
+TEST_CASE(table_ue_bank_in_force) {
+  Run run;
+  BenchOptions options;
+  options.rate = 50000;
+  REQUIRE(start(run, options, 1));
+  TopEnv& env = run.env();
+  WordMap map(run.probe);
+
+  std::vector<MemoryWord> words = {
+      map.word(model::kMemShaper, 8 * 1 + 2 * 1, "SHAPER lane 1 word 1, bank 0"),
+      map.word(model::kMemCoinc, 2, "WINDOW bank 0 layer 2"),
+      map.word(model::kMemCoinc, 16 + 2, "RULE bank 0 word 2"),
+      map.word(model::kMemFeat, 9, "GAIN bank 0 channel 9"),
+      map.word(model::kMemFeat, 32 + 3 * 16 + 1, "THERMO lane 3 bank 0 word 1"),
+      map.word(model::kMemClass, 0, "CLASSIFIER bank 0"),
+      map.word(model::kMemPrescale, 6, "PRESCALE bank 0 word 6"),
+  };
+  const uint32_t record = env.read(reg::kBank0Record);
+  for (MemoryWord& word : words) {
+    if (!resolve(run.probe, word)) continue;
+    quiet_before_pass(run, 1, 3000, 45000);
+    const std::size_t commands = env.flash().commands().size();
+    const uint32_t before = env.read(reg::mem_err(word.kind));
+    CHECK(upset(run.probe, word, true, 1));
+    REQUIRE(next_pass_end(run));
+    const bool repaired = env.run_until([&] { return unchanged(run.probe, word); }, 40000);
+    if (!repaired) FAIL_CHECK(word.label << ": not rewritten within 40,000 ticks of the pass end");
+    env.run(200);
+    CHECK_GE(env.read(reg::mem_err(word.kind)) >> 16, (before >> 16) + 1);
+    if (!flash_read_of(env, commands, kParamOffset, 4 * kParamWords)) {
+      FAIL_CHECK(word.label << ": region 0 not read again from image A");
+    }
+    CHECK_EQ(env.read(reg::kStatus) & reg::kStatusPaused, 0u);
+    CHECK_EQ(env.read(reg::kBank0Record), record);
+    run.bench->periods(1, kSpacing, 2000);
+  }
+  finish(run, 2, 3);
+}
+
+// Two bits in an INGRESS word of the bank in force: the channel freezes, region 0 is read
+// again, the word is rewritten and the channel counts singles again. The frozen baseline
+// can differ from the model's by a fraction of a code, so counts are checked only before
+// the upset.
+TEST_CASE(ingress_ue_bank_in_force) {
+  Run run;
+  BenchOptions options;
+  options.rate = 50000;
+  REQUIRE(start(run, options, 1));
+  TopEnv& env = run.env();
+  WordMap map(run.probe);
+
+  MemoryWord word = map.word(model::kMemIngress, 16 * 1 + 1, "INGRESS lane 1 THRESH, bank 0 slot 1");
+  REQUIRE(resolve(run.probe, word));
+  run.bench->periods(1, kSpacing, 1000);
+  const std::size_t packets_before = env.histograms(env.epoch()).size();
+  CHECK_GE(run.bench->compare(), 1);
+  const std::size_t commands = env.flash().commands().size();
+  CHECK(upset(run.probe, word, true, 4));
+  const bool repaired = env.run_until([&] { return unchanged(run.probe, word); }, 3 * kUnit);
+  CHECK(repaired);
+  CHECK(flash_read_of(env, commands, kParamOffset, 4 * kParamWords));
+  CHECK_GE(env.read(reg::mem_err(model::kMemIngress)) >> 16, 1u);
+  CHECK_GE(count_code(log_entries(env.epoch()), reg::kLogTableUe) +
+               static_cast<int>(entries_with(env.epoch(), reg::kLogScrubUe).size()),
+           1);
+
+  // Channel 5 (lane 1, slot 1) counts singles again after the repair
+  env.run(2000);
+  for (int particle = 0; particle < 8; ++particle) sharp_particle(env.generator(), env.now() + 500 + 400 * particle, {5, 12});
+  run.bench->periods(2, kSpacing);
+  const auto hists = env.histograms(env.epoch());
+  REQUIRE(hists.size() > packets_before + 1);
+  CHECK_GE(hists.back().counters[model::kCntSingles0 + 5] + hists[hists.size() - 2].counters[model::kCntSingles0 + 5], 8u);
+  CHECK_EQ(env.read(reg::kStatus) & reg::kStatusPaused, 0u);
+  env.check_clean();
+}
+
+// Two bits in a counter word that the readout reads next: the packet marks that counter
+// invalid, COUNTER_UE is logged, and every other counter equals the model.
+TEST_CASE(counter_ue_during_readout) {
+  Run run;
+  BenchOptions options;
+  options.rate = 50000;
+  REQUIRE(start(run, options, 0));
+  TopEnv& env = run.env();
+  WordMap map(run.probe);
+
+  // The half of period 1 closes at the second boundary; plant in its counter 61 after
+  // the boundary, inside the guard time.
+  const uint32_t parity = env.read(reg::kStatus) & reg::kStatusParity ? 1 : 0;
+  MemoryWord word = map.word(model::kMemCounters, 64 * parity + 61, "counter 61 of the closing half");
+  REQUIRE(resolve(run.probe, word));
+  const uint64_t edge = env.now() + 1000;
+  env.pps_at(edge);
+  env.run(edge + 3 + 200 - env.now());
+  CHECK(upset(run.probe, word, true, 6));
+  env.run(kSpacing);
+  run.bench->periods(1, kSpacing);
+
+  const auto hists = env.histograms(env.epoch());
+  bool seen = false;
+  Epoch& epoch = env.epoch();
+  epoch.model->drain();
+  const auto predicted = epoch.model->counters(env.boundaries(epoch), {});
+  for (const HistogramPacket& hist : hists) {
+    const auto found = predicted.find(hist.period);
+    if (found == predicted.end()) continue;
+    if (hist.invalid) {
+      CHECK_EQ(hist.invalid, uint64_t{1} << 61);
+      seen = true;
+    }
+    for (int index = 0; index < 64; ++index) {
+      if (index == 61 && (hist.invalid >> 61 & 1)) continue;
+      if (hist.counters[index] != found->second[index]) {
+        FAIL_CHECK("period " << hist.period << " " << counter_name(index) << ": model " << found->second[index]
+                             << ", packet " << hist.counters[index]);
+      }
+    }
+  }
+  CHECK(seen);
+  const auto counter_ue = entries_with(epoch, reg::kLogCounterUe);
+  REQUIRE(counter_ue.size() == 1u);
+  CHECK_EQ(counter_ue[0].argument, parity << 6 | 61u);
+  CHECK_EQ(env.read(reg::mem_err(model::kMemCounters)) >> 16, 1u);
+  env.check_clean();
+}
+
+// Two bits in every queue feature word at a high rate: each event that reads a bad word
+// ends as reload pause and is logged QUEUE_UE, none is lost, and the counts move from the
+// model only by those events.
+TEST_CASE(queue_ue_under_traffic) {
+  Run run;
+  BenchOptions options;
+  options.rate = 300000;
+  REQUIRE(start(run, options, 0));
+  TopEnv& env = run.env();
+  WordMap map(run.probe);
+
+  std::vector<MemoryWord> words;
+  for (int entry = 0; entry < 16; ++entry) {
+    words.push_back(map.word(model::kMemQueue, static_cast<uint32_t>(entry), "queue feature entry " + std::to_string(entry)));
+    resolve(run.probe, words.back());
+  }
+  // Every 300 ticks, two bits in each feature word that reads clean then
+  int planted = 0;
+  for (int period = 0; period < 3; ++period) {
+    const uint64_t edge = env.now() + 1000;
+    env.pps_at(edge);
+    while (env.now() < edge + kSpacing) {
+      if (env.now() % 300 == 0) {
+        for (const MemoryWord& word : words) {
+          if (word.handle && decodes_clean(run.probe, word)) planted += upset(run.probe, word, true, planted % 50);
+        }
+      }
+      env.cycle();
+    }
+  }
+  env.run(30000);
+  std::printf("  %d words planted\n", planted);
+
+  Epoch& epoch = env.epoch();
+  epoch.model->drain();
+  const auto predicted = epoch.model->counters(env.boundaries(epoch), {});
+  std::array<int64_t, 64> difference{};
+  for (const HistogramPacket& hist : env.histograms(epoch)) {
+    const auto found = predicted.find(hist.period);
+    if (found == predicted.end()) continue;
+    CHECK(!hist.flushed);
+    for (int index = 0; index < 64; ++index) difference[index] += int64_t{hist.counters[index]} - found->second[index];
+  }
+  // Each read of a queue word counts, and no scrub pass runs, so MEM_ERR6 gives the
+  // events that met a bad word; log entries can be dropped when several come together.
+  const int64_t found  = env.read(reg::mem_err(model::kMemQueue)) >> 16;
+  const int64_t logged = static_cast<int64_t>(entries_with(epoch, reg::kLogQueueUe).size());
+  std::printf("  uncorrectable queue reads %lld, QUEUE_UE entries %lld, RELOAD difference %lld\n",
+              static_cast<long long>(found), static_cast<long long>(logged),
+              static_cast<long long>(difference[model::kCntReload]));
+  CHECK_GE(found, 3);
+  CHECK_GE(logged, 1);
+  CHECK_LE(logged, found);
+  const int64_t met = found;
+  CHECK_EQ(difference[model::kCntTrigger], 0);
+  CHECK_EQ(difference[model::kCntFlushed], 0);
+  int64_t moved = 0;
+  for (int index = 0; index <= model::kCntAmbiguous; ++index) moved += difference[index];
+  CHECK_EQ(difference[model::kCntReload], met);
+  CHECK_EQ(moved, -met);
+  env.check_clean();
+}
+
+// ---- Meetings with reloads, swaps and readouts --------------------------------------------
+
+// A second uncorrectable row, in another region, found while the first region is being
+// reloaded: both regions are read again, both rows repaired, the classifier resumes.
+TEST_CASE(ue_during_region_reload) {
+  Run run;
+  BenchOptions options;
+  options.rate = 20000;
+  REQUIRE(start(run, options, 1));
+  TopEnv& env = run.env();
+  WordMap map(run.probe);
+
+  MemoryWord first  = map.word(model::kMemNetwork, 10, "network bank 0 row 10");
+  MemoryWord second = map.word(model::kMemNetwork, 90, "network bank 0 row 90");
+  REQUIRE(resolve(run.probe, first));
+  REQUIRE(resolve(run.probe, second));
+  quiet_before_pass(run, 1, 3000, 60000);
+  const std::size_t commands = env.flash().commands().size();
+  CHECK(upset(run.probe, first, true, 3));
+  REQUIRE(env.run_until([&] { return flash_reads_since(env, commands) > 0; }, 20000));
+  CHECK(env.read(reg::kStatus) & reg::kStatusPaused);
+  CHECK(upset(run.probe, second, true, 3));
+  REQUIRE(env.run_until([&] { return unchanged(run.probe, first) && unchanged(run.probe, second); }, 3 * kUnit));
+  env.run(500);
+  CHECK(flash_read_of(env, commands, kNetOffset + 1 * kRegionRows * kRowBytes, kRegionRows * kRowBytes));
+  CHECK(flash_read_of(env, commands, kNetOffset + 11 * kRegionRows * kRowBytes, kRegionRows * kRowBytes));
+  CHECK_EQ(env.read(reg::kStatus) & reg::kStatusPaused, 0u);
+  CHECK_EQ(env.read(reg::kBank0Record), run.bench->prediction().bank_record());
+  CHECK_GE(env.read(reg::mem_err(model::kMemNetwork)) >> 16, 2u);
+  finish(run, 2, 3);
+}
+
+// An uncorrectable row in the shadow bank after a REBOOT has staged image A there and the
+// swap waits: the bank is not reloaded, loses its intact flag and is marked bad, the swap
+// is cancelled and logged, and the next boundary keeps bank 0.
+TEST_CASE(ue_during_image_swap) {
+  Run run;
+  BenchOptions options;
+  options.rate = 20000;
+  REQUIRE(start(run, options, 1));
+  TopEnv& env = run.env();
+  WordMap map(run.probe);
+
+  CHECK(env.write_ok(reg::kCommand, reg::kCmdReboot));
+  const bool staged = env.run_until([&] { return (env.read(reg::kStatus) & reg::kStatusSwapPending) != 0; }, 2000000);
+  REQUIRE(staged);
+  MemoryWord row = map.word(model::kMemNetwork, 256 + 40, "network bank 1 row 40");
+  REQUIRE(resolve(run.probe, row));
+  const std::size_t commands = env.flash().commands().size();
+  CHECK(upset(run.probe, row, true, 8));
+  REQUIRE(next_pass_end(run));
+  REQUIRE(next_pass_end(run));
+  env.run(1000);
+
+  const uint32_t status = env.read(reg::kStatus);
+  CHECK_EQ(status & reg::kStatusSwapPending, 0u);
+  CHECK_EQ(status & reg::kStatusBank, 0u);
+  const uint32_t record = env.read(reg::kBank1Record);
+  CHECK_EQ(record & 4u, 0u);
+  CHECK(record & 8u);
+  CHECK_EQ(flash_reads_since(env, commands), 0);
+  CHECK_EQ(env.read(reg::kStatus) & reg::kStatusPaused, 0u);
+  finish(run, 2, 3);
+  const auto cancelled = entries_with(env.epoch(), reg::kLogSwapCancelled);
+  REQUIRE(cancelled.size() == 1u);
+  CHECK_EQ(cancelled[0].argument & 1u, 1u);
+  CHECK_EQ(env.read(reg::kStatus) & reg::kStatusBank, 0u);
+  CHECK_EQ(env.read(reg::kBank1Record) & 4u, 0u);
+}
+
+// Single upsets in bank 1 rows just before a REBOOT rewrites bank 1 while the scrub runs:
+// every configuration write wins over a pending write-back, so afterwards every bank 1
+// row of the image equals its bank 0 row, and the swapped-in bank classifies as the model.
+TEST_CASE(writeback_meets_config_write) {
+  Run run;
+  BenchOptions options;
+  options.rate = 20000;
+  REQUIRE(start(run, options, 1));
+  TopEnv& env = run.env();
+  WordMap map(run.probe);
+
+  std::vector<MemoryWord> rows;
+  for (int row = 0; row < kNetRows; row += 3) {
+    rows.push_back(map.word(model::kMemNetwork, 256 + static_cast<uint32_t>(row), "bank 1 row " + std::to_string(row)));
+    if (resolve(run.probe, rows.back())) CHECK(upset(run.probe, rows.back(), false, row));
+  }
+  // Meetings seen on the RAM port: a write to a bank 1 row within 18 ticks after a scrub
+  // read of that row (only the scrub reads bank 1 while bank 0 is in force).
+  const std::string base = rows.front().array.substr(0, rows.front().array.size() - 4);
+  vpiHandle select = run.probe.handle(base + ".cs");
+  vpiHandle write  = run.probe.handle(base + ".we");
+  vpiHandle address = run.probe.handle(base + ".addr");
+  vpiHandle data    = run.probe.handle(base + ".wdata");
+  vpiHandle stored  = run.probe.handle(rows.front().array);
+  REQUIRE(select && write && address && data && stored);
+  std::map<uint64_t, uint64_t> read_at;
+  int meetings = 0, row_writes = 0;
+  env.add_hook([&](uint64_t tick) {
+    if (env.in_reset() || !run.probe.get(select)) return;
+    const uint64_t row = run.probe.get(address);
+    if (row < 256) return;
+    if (!run.probe.get(write)) {
+      read_at[row] = tick;
+      return;
+    }
+    // A write-back differs from the stored word in the one planted bit at most.
+    vpiHandle word = run.probe.word(stored, static_cast<int>(row));
+    int differing = 0;
+    for (int bit = 0; bit < 620 && differing < 2; ++bit) {
+      differing += run.probe.get_bit(data, bit) != run.probe.get_bit(word, bit);
+    }
+    if (differing < 2) return;
+    ++row_writes;
+    const auto found = read_at.find(row);
+    if (found != read_at.end() && tick - found->second <= 18) ++meetings;
+  });
+
+  CHECK(env.write_ok(reg::kCommand, reg::kCmdReboot));
+  REQUIRE(env.run_until([&] { return (env.read(reg::kStatus) & reg::kStatusSwapPending) != 0; }, 2000000));
+  REQUIRE(next_pass_end(run));
+  std::printf("  %d bank 1 row writes of new data, %d of them within 18 ticks of a scrub read of the row\n", row_writes, meetings);
+
+  vpiHandle memory = run.probe.handle(rows.front().array);
+  REQUIRE(memory != nullptr);
+  int differing = 0;
+  for (int row = 0; row < kNetRows; ++row) {
+    vpiHandle bank0 = run.probe.word(memory, row);
+    vpiHandle bank1 = run.probe.word(memory, 256 + row);
+    for (int bit = 0; bit < 620; ++bit) {
+      if (run.probe.get_bit(bank0, bit) != run.probe.get_bit(bank1, bit)) {
+        ++differing;
+        break;
+      }
+    }
+  }
+  CHECK_EQ(differing, 0);
+  CHECK_EQ(env.read(reg::mem_err(model::kMemNetwork)) >> 16, 0u);
+  run.bench->periods(3, kSpacing);
+  CHECK_GE(run.bench->compare(), 3);
+  env.check_clean();
+}
+
+// ---- Reset ----------------------------------------------------------------------------------
+
+// Reset in the middle of a pass: every count and pass register returns to 0, a word with a
+// single error is initialized again, a register read in the first tick after reset is
+// answered after initialization, and the first pass starts over from kind 0, word 0.
+TEST_CASE(reset_mid_pass) {
+  Run run;
+  BenchOptions options;
+  options.rate = 50000;
+  REQUIRE(start(run, options, 1));
+  TopEnv& env = run.env();
+  WordMap map(run.probe);
+
+  MemoryWord word = map.word(model::kMemNetwork, 300, "network bank 1 row 44");
+  REQUIRE(resolve(run.probe, word));
+  CHECK(upset(run.probe, word, false, 9));
+  MemoryWord counted = map.word(model::kMemClass, 1, "CLASSIFIER bank 1");
+  REQUIRE(resolve(run.probe, counted));
+  CHECK(upset(run.probe, counted, false, 2));
+  REQUIRE(next_pass_end(run));
+  CHECK_EQ(env.read(reg::mem_err(model::kMemClass)) & 0xFFFF, 1u);
+  CHECK(upset(run.probe, word, false, 9));
+
+  // Into the next pass, past the first kinds, then reset
+  const uint64_t pass = next_start(run, 1);
+  env.run(pass + 1200 - env.now());
+  REQUIRE(run.monitor.running());
+  run.monitor.keep_requests(true);
+  env.reset();
+  const int first_read = env.axil().read(reg::mem_err(model::kMemClass));
+  CHECK(env.run_until([&] { return env.axil().done(first_read); }, 5000));
+  const AxilResult& result = env.axil().result(first_read);
+  CHECK_EQ(int(result.resp), int(kRespOkay));
+  CHECK_EQ(result.data, 0u);
+  CHECK_EQ(result.offer_tick, env.epoch().origin);
+
+  REQUIRE(env.run_until([&] { return !run.monitor.ends().empty(); }, 20000));
+  REQUIRE(!run.monitor.requests().empty());
+  CHECK_EQ(run.monitor.requests().front().kind, 0);
+  CHECK_EQ(run.monitor.requests().front().word, 0u);
+  CHECK_EQ(run.monitor.starts().front(), run.monitor.first_init_done());
+  CHECK_GT(run.monitor.requests().front().tick, env.epoch().origin);
+  for (int index = 0; index < 64 && index < int(run.probe.width(word.handle)); ++index) {
+    if (run.probe.get_bit(word.handle, index)) {
+      FAIL_CHECK("row 300 not initialized to the zero codeword after reset");
+      break;
+    }
+  }
+  CHECK_EQ(env.read(reg::kScrubStatus), 0u);
+  CHECK_EQ(env.read(reg::kScrubPeriod), model::kScrubPeriodReset);
+  CHECK_EQ(env.read(reg::kScrubPasses), 1u);
+  for (int kind = 0; kind < model::kNumMemKinds; ++kind) CHECK_EQ(env.read(reg::mem_err(kind)), 0u);
+
+  // The new epoch boots and counts as the model
+  env.epoch().model->set_scrub_schedule(model::ScrubSchedule(run.monitor.starts().front(), model::kScrubPeriodReset));
+  REQUIRE(run.bench->boot());
+  finish(run, 2, 2);
+}
+
+// ---- Upsets in registers ------------------------------------------------------------------
+
+// One copy of a created or retired count of either parity flipped during traffic and at
+// boundaries: no half closes by the time-out and every packet equals the model.
+TEST_CASE(hist_count_copy_upset) {
+  Run run;
+  BenchOptions options;
+  options.rate = 100000;
+  REQUIRE(start(run, options, 0));
+  TopEnv& env = run.env();
+
+  std::vector<std::array<vpiHandle, 3>> counts;
+  for (const std::string& name : run.probe.matching("u_hist\\..*(created|retired).*\\.copy_a_reg$")) {
+    const std::string base = name.substr(0, name.size() - 11);
+    std::array<vpiHandle, 3> copies{run.probe.handle(base + ".copy_a_reg"), run.probe.handle(base + ".copy_b_reg"),
+                                    run.probe.handle(base + ".copy_c_reg")};
+    if (copies[0] && copies[1] && copies[2]) counts.push_back(copies);
+    std::printf("  triplicated count %s\n", base.c_str());
+  }
+  CHECK_GE(counts.size(), 4u);
+  REQUIRE(!counts.empty());
+
+  std::uniform_int_distribution<int> bit(0, 31);
+  int upsets = 0;
+  for (int period = 0; period < 4; ++period) {
+    const uint64_t edge = env.now() + 1000;
+    env.pps_at(edge);
+    while (env.now() < edge + kSpacing) {
+      const bool near_close = env.now() > edge + 4100 && env.now() < edge + 4400;
+      if (env.now() % 211 == 0 || (near_close && env.now() % 7 == 0)) {
+        const auto& copies = counts[static_cast<std::size_t>(upsets) % counts.size()];
+        CHECK(run.probe.flip_bit(copies[static_cast<std::size_t>(upsets / counts.size()) % 3], bit(rng())));
+        ++upsets;
+      }
+      env.cycle();
+    }
+  }
+  env.run(30000);
+  std::printf("  %d upsets\n", upsets);
+  CHECK_GE(run.bench->compare(), 4);
+  CHECK_EQ(count_code(log_entries(env.epoch()), reg::kLogCloseFlush), 0);
+  env.check_clean();
+}
+
+// An upset in a shaper pipeline register between the delay memories and the running sums
+// while the detectors are quiet: the next scrub pass heals every channel, and every packet
+// after the heal equals the model.
+TEST_CASE(shaper_pipeline_upset) {
+  Run run;
+  BenchOptions options;
+  options.rate = 50000;
+  REQUIRE(start(run, options, 1));
+  TopEnv& env = run.env();
+
+  std::vector<std::string> registers;
+  for (const std::string& name : run.probe.matching("u_shaper\\.g_lane\\[1\\]\\.u_lane\\.u_filter\\.[a-z0-9_]*_reg$")) {
+    if (name.find("copy_") != std::string::npos) continue;
+    vpiHandle handle = run.probe.handle(name);
+    if (handle && run.probe.width(handle) >= 16) registers.push_back(name);
+  }
+  for (const std::string& name : registers) std::printf("  pipeline register %s\n", name.c_str());
+  REQUIRE(!registers.empty());
+
+  // Upsets in every wide pipeline register of lane 1 at several ticks, all while quiet,
+  // and the quiet kept until the heal after the next pass start has passed.
+  if (run.monitor.running()) next_pass_end(run);
+  const uint64_t pass  = next_start(run, 1);
+  const uint64_t first = env.now() + 2000;
+  REQUIRE(pass > first + 2000);
+  env.generator().pause(first - 6000, pass + 3000);
+  env.run(first - env.now());
+  std::uniform_int_distribution<int> pick(8, 15);
+  for (int round = 0; round < 4; ++round) {
+    for (const std::string& name : registers) CHECK(run.probe.flip_bit(run.probe.handle(name), pick(rng())));
+    env.run(3);
+  }
+  env.run(pass + 3000 - env.now());
+  finish(run, 3, 4);
+}
+
+// ---- Measurements ------------------------------------------------------------------------
+
+namespace {
+
+// Pass ticks at a rate, with PPS boundaries and readouts meeting the passes.
+void measure_pass(double rate, const char* label) {
+  Run run;
+  BenchOptions options;
+  options.rate   = rate;
+  options.budget = 4000000000ull;
+  const uint32_t period = static_cast<uint32_t>(plusarg_number("scrub_period", 2));
+  const int passes      = static_cast<int>(plusarg_number("passes", 6));
+  REQUIRE(start(run, options, period, false));
+  TopEnv& env = run.env();
+
+  uint64_t longest = 0;
+  uint64_t widest  = 0;
+  for (int pass = 0; pass < passes; ++pass) {
+    // A boundary 100 ticks before each pass start puts the readout inside the pass.
+    if (run.monitor.running()) REQUIRE(next_pass_end(run));
+    const uint64_t start = next_start(run, period);
+    if (start > env.now() + 1200) {
+      env.pps_at(start - 103);
+      env.run(start - env.now() + 1);
+    }
+    REQUIRE(next_pass_end(run));
+    const auto& starts = run.monitor.starts();
+    const auto& ends   = run.monitor.ends();
+    longest = std::max(longest, ends.back() - starts.back());
+    if (starts.size() >= 2) widest = std::max(widest, starts.back() - starts[starts.size() - 2]);
+    env.run(4);
+    CHECK_EQ(env.read(reg::kScrubPassTicks), uint32_t(ends.back() - starts.back()));
+  }
+  const uint64_t revisit = model::kScrubPeriodMax * kUnit + longest;
+  std::printf("TARGET scrub_pass_%s: longest pass %llu ticks (%.3f ms) over %d passes, start interval %llu ticks, "
+              "limit 3,200,000\n",
+              label, static_cast<unsigned long long>(longest), longest / 64000.0, passes,
+              static_cast<unsigned long long>(widest));
+  std::printf("TARGET scrub_revisit_%s: %llu ticks (%.2f ms) at SCRUB_PERIOD 40, limit 3,200,000\n", label,
+              static_cast<unsigned long long>(revisit), revisit / 64000.0);
+  CHECK_LE(longest, model::kScrubSlowTicks);
+  CHECK_LE(revisit, model::kScrubSlowTicks);
+  CHECK_EQ(env.read(reg::kStatus) & reg::kStatusScrubSlow, 0u);
+  CHECK_EQ(env.read(reg::kIrqStatus) & reg::kIrqScrubSlow, 0u);
+  CHECK_EQ(entries_with(env.epoch(), reg::kLogScrubSlow).size(), 0u);
+  const uint64_t particles = env.generator().particles_between(run.monitor.starts().front(), env.now());
+  const double measured_rate = particles / ((env.now() - run.monitor.starts().front()) / 64.0e6);
+  std::printf("  %llu particles, %.0f per second\n", static_cast<unsigned long long>(particles), measured_rate);
+  CHECK_GT(measured_rate, 0.8 * rate);
+  env.run(30000);
+  CHECK_GE(run.bench->compare(), 1);
+  env.check_clean();
+}
+
+}  // namespace
+
+TEST_CASE(measure_scrub_pass_200k) { measure_pass(200000, "200k"); }
+
+TEST_CASE(measure_scrub_pass_400k) { measure_pass(400000, "400k"); }
+
+// The 1,000 events/s activity figures with the scrub running at its reset period.
+TEST_CASE(measure_activity_scrub_1k) {
+  Run run;
+  BenchOptions options;
+  options.rate   = 1000;
+  options.budget = 400000000;
+  REQUIRE(start(run, options, 0, false));
+  TopEnv& env = run.env();
+  env.run(20000);
+
+  const uint64_t window = plusarg_number("window", 3200000);
+  const uint32_t passes_before = env.read(reg::kScrubPasses);
+  CHECK(env.write_ok(reg::kActClear, 1));
+  env.run(window / 2);
+  env.pps_at(env.now() + 10);
+  env.run(window / 2);
+  const uint32_t ticks  = env.read(reg::kActTicks);
+  const uint32_t passes = env.read(reg::kScrubPasses) - passes_before;
+  struct Item {
+    const char* name;
+    uint16_t    address;
+  };
+  const Item items[] = {{"feature gate", reg::kActFeat},     {"classifier gate", reg::kActBnn},
+                        {"histogram gate", reg::kActHist},   {"network select", reg::kSelNetwork},
+                        {"queue select", reg::kSelQueue},    {"counter select", reg::kSelCounters}};
+  CHECK_GE(ticks, uint32_t(window));
+  CHECK_GE(passes, 1u);
+  for (const Item& item : items) {
+    const uint32_t active = env.read(item.address);
+    const double percent  = 100.0 * active / std::max<uint32_t>(ticks, 1);
+    std::printf("TARGET activity_scrub_1k %s: %.4f %% of %u ticks with %u scrub passes, limit 1 %%\n", item.name,
+                percent, ticks, passes);
+    CHECK_LE(percent, 1.0);
+  }
+  env.check_clean();
+}
+
+int main(int argc, char** argv) { return brn::run(argc, argv); }
