@@ -311,8 +311,8 @@ TEST_CASE(scrub_single_in_use_words) {
 
 // ---- Double upsets ------------------------------------------------------------------------
 
-// Two bits of one codeword in words of the bank that holds no image (bank 1) and in rows
-// past the image: counted uncorrectable by every pass, logged, never written back, and no
+// Two bits of one codeword in words of the bank that holds no image (bank 1) and in the
+// page buffer: counted uncorrectable by every pass, logged, never written back, and no
 // reload starts, because no image uses the bank.
 TEST_CASE(scrub_double_shadow_words) {
   Run run;
@@ -330,6 +330,7 @@ TEST_CASE(scrub_double_shadow_words) {
       map.word(model::kMemClass, 1, "CLASSIFIER bank 1"),
       map.word(model::kMemNetwork, 256 + 130, "network bank 1 row 130"),
       map.word(model::kMemPrescale, 32 + 9, "PRESCALE bank 1 word 9"),
+      map.word(model::kMemCfg, 20, "page buffer word 20"),
   };
   const uint32_t record0 = env.read(reg::kBank0Record);
   const uint32_t record1 = env.read(reg::kBank1Record);

@@ -57,6 +57,7 @@ make formal   # formal proofs
 make mutants  # planted one-line faults against their catching tests
 make synth    # full-size synthesis at 64 MHz, slow corner (outside CI)
 make measure-top  # loss and activity measurements at the top level
+make measure-scrub  # scrub pass time at 200,000 and 400,000 events/s, activity with the scrub on
 ```
 
 `.ci/run` installs the packages the project uses (Debian packages and a Python virtual
