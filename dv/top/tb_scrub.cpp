@@ -939,11 +939,12 @@ void measure_pass(double rate, const char* label) {
   uint64_t longest = 0;
   uint64_t widest  = 0;
   for (int pass = 0; pass < passes; ++pass) {
-    // A boundary 100 ticks before each pass start puts the readout inside the pass.
+    // A boundary 1,708 ticks before the pass start puts the readout of the closing half,
+    // which follows the 4,112-tick guard, where an unloaded pass reaches the counters.
     if (run.monitor.running()) REQUIRE(next_pass_end(run));
     const uint64_t start = next_start(run, period);
-    if (start > env.now() + 1200) {
-      env.pps_at(start - 103);
+    if (start > env.now() + 3000) {
+      env.pps_at(start - 1711);
       env.run(start - env.now() + 1);
     }
     REQUIRE(next_pass_end(run));
