@@ -863,23 +863,35 @@ TEST_CASE(hist_count_copy_upset) {
   CHECK_GE(counts.size(), 4u);
   REQUIRE(!counts.empty());
 
+  // A count is hit only while its copies agree, so every upset stays single: the gated
+  // histogram clock repairs a copy only when it runs.
+  auto agree = [&](const std::array<vpiHandle, 3>& copies) {
+    const uint64_t a = run.probe.get(copies[0]);
+    return a == run.probe.get(copies[1]) && a == run.probe.get(copies[2]);
+  };
   std::uniform_int_distribution<int> bit(0, 31);
-  int upsets = 0;
+  int upsets = 0, skipped = 0;
   for (int period = 0; period < 4; ++period) {
     const uint64_t edge = env.now() + 1000;
     env.pps_at(edge);
     while (env.now() < edge + kSpacing) {
       const bool near_close = env.now() > edge + 4100 && env.now() < edge + 4400;
       if (env.now() % 211 == 0 || (near_close && env.now() % 7 == 0)) {
-        const auto& copies = counts[static_cast<std::size_t>(upsets) % counts.size()];
-        CHECK(run.probe.flip_bit(copies[static_cast<std::size_t>(upsets / counts.size()) % 3], bit(rng())));
-        ++upsets;
+        const std::size_t turn = static_cast<std::size_t>(upsets + skipped);
+        const auto& copies     = counts[turn % counts.size()];
+        if (agree(copies)) {
+          CHECK(run.probe.flip_bit(copies[(turn / counts.size()) % 3], bit(rng())));
+          ++upsets;
+        } else {
+          ++skipped;
+        }
       }
       env.cycle();
     }
   }
   env.run(30000);
-  std::printf("  %d upsets\n", upsets);
+  std::printf("  %d upsets, %d skipped while a copy was unrepaired\n", upsets, skipped);
+  CHECK_GT(upsets, 100);
   CHECK_GE(run.bench->compare(), 4);
   CHECK_EQ(count_code(log_entries(env.epoch()), reg::kLogCloseFlush), 0);
   env.check_clean();
