@@ -141,3 +141,16 @@ and branch coverage.
   is in plain flops.
 - `brn_cfg.v` (827 lines) and `brn_sys_regs.v` (711 lines) are longer than the team's
   600-line guide.
+- The specification gives two flat scrub maps for the INGRESS, SHAPER and feature
+  clients: the scrub unit section and the unit sections differ. The SHAPER map of the
+  shaper section spans 32 addresses while a pass visits 24, which would leave the
+  settings words of lane 3 unscrubbed. The testbench follows the unit sections.
+- An uncorrectable PRESCALE word is not reloaded (telemetry section), although every
+  other parameter table word starts a reload of region 0.
+- The specification does not tie the first sample of a shaper heal to a port tick. The
+  reference model restarts each channel at its first sample on the port after the
+  pass-start tick, so a trigger within a few ticks of a pass start can be predicted one
+  sample off.
+- At the top level a scrub write-back meets a configuration write to the same row only
+  by chance; `writeback_meets_config_write` counts the meetings it sees and checks the
+  outcome, and the exact meetings are covered by the unit tests.
