@@ -345,8 +345,10 @@ void EventModel::push_tick(uint64_t tick, int slot, const std::array<uint16_t, 4
     if (entry.first <= tick) mask = entry.second;
   }
 
-  // Heal requests of a pass start reach the samples of the following ticks
-  while (next_heal_ < tick) {
+  // The restart decision of a sample is taken 7 ticks after it was on the port (ingress
+  // latency 4, shaper stage a+3) and the request is set in the tick after the pulse, so
+  // samples on the port from 6 ticks before a pass start find it.
+  while (next_heal_ <= tick + kHealLeadTicks) {
     heal_samples_.fill(0);
     next_heal_ = heal_schedule_.next(next_heal_);
   }

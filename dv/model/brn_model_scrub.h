@@ -44,6 +44,9 @@ constexpr uint64_t kScrubResponseMax  = 8;
 // initialization; the network memory is the deepest.
 constexpr uint64_t kScrubFirstStart = 513;
 
+// Samples on the port this many ticks before a pass start already take its heal request.
+constexpr uint64_t kHealLeadTicks = 6;
+
 int scrub_total_words();
 // E - S of a pass whose clients take at once and answer in two ticks
 uint64_t scrub_pass_ticks_fastest();

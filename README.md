@@ -148,9 +148,9 @@ and branch coverage.
 - An uncorrectable PRESCALE word is not reloaded (telemetry section), although every
   other parameter table word starts a reload of region 0.
 - The specification does not tie the first sample of a shaper heal to a port tick. The
-  reference model restarts each channel at its first sample on the port after the
-  pass-start tick, so a trigger within a few ticks of a pass start can be predicted one
-  sample off.
+  reference model lets samples on the port from 6 ticks before the pass start take the
+  request (ingress latency and the restart stage of the lane pipeline), so a trigger
+  within a few ticks of a pass start can be predicted one sample off.
 - At the top level a scrub write-back meets a configuration write to the same row only
   by chance; `writeback_meets_config_write` counts the meetings it sees and checks the
   outcome, and the exact meetings are covered by the unit tests.
