@@ -92,65 +92,59 @@ module brn_top (
   wire [`BRN_NUM_LOG_SOURCES-1:0] unit_drop_pulse;
   wire tlm_drop_pulse;
 
-  // The scrub unit is not built yet, so its source is idle and its ports go unread
+  // ---- Scrub clients ------------------------------------------------------------------
+
+  localparam KINDS = `BRN_NUM_MEM_KINDS;
+  localparam COUNT_W = `BRN_ERR_COUNT_W;
+
+  wire [                    KINDS-1:0] scrub_req_ready;
+  wire [                    KINDS-1:0] scrub_rsp_valid;
+  wire [                    KINDS-1:0] scrub_rsp_corrected;
+  wire [                    KINDS-1:0] scrub_rsp_uncorrectable;
+  wire [            COUNT_W*KINDS-1:0] mem_fn_corrected;
+  wire [            COUNT_W*KINDS-1:0] mem_fn_uncorrectable;
+  wire [                         31:0] scrub_status;
+  wire [      `BRN_SCRUB_PERIOD_W-1:0] scrub_period;
+
+  // Read in full once every client, the register file and the shaper are connected
   /* verilator lint_off UNUSEDSIGNAL */
-  wire scrub_log_ready = log_ready[`BRN_LOG_SRC_SCRUB];
-  wire [`BRN_SCRUB_ADDR_W-1:0] hist_scrub_rsp_addr;
+  wire [                    KINDS-1:0] scrub_req_valid;
+  wire [        `BRN_SCRUB_ADDR_W-1:0] scrub_req_addr;
+  wire [                    KINDS-1:0] scrub_req_pending;
+  wire [                 32*KINDS-1:0] mem_err_counts;
+  wire [                         31:0] scrub_pass_ticks;
+  wire [                         31:0] scrub_passes;
+  wire                                 scrub_slow_pulse;
+  wire                                 scrub_pass_pulse;
+  wire [        `BRN_SCRUB_ADDR_W-1:0] hist_scrub_rsp_addr;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign log_valid[`BRN_LOG_SRC_SCRUB] = 1'b0;
-  assign log_data[`BRN_LOG_SRC_SCRUB*`BRN_LOG_W_ENTRY+:`BRN_LOG_W_ENTRY] = {`BRN_LOG_W_ENTRY{1'b0}};
-  assign unit_drop_pulse[`BRN_LOG_SRC_SCRUB] = 1'b0;
+  // ---- Scrub tie-offs until the client units connect ----------------------------------
 
-  assign log_drop_pulse = unit_drop_pulse | {{(`BRN_NUM_LOG_SOURCES - 1) {1'b0}}, tlm_drop_pulse};
+  // The PRESCALE memory and the configuration engine answer no scrub yet, so their
+  // kinds are left out of the pass and their answers stay idle. The pass period stays
+  // at its reset value until the register file drives SCRUB_PERIOD.
+  localparam [KINDS-1:0] SCRUB_CLIENTS = ~((1 << `BRN_MEM_PRESCALE) | (1 << `BRN_MEM_CFG));
 
-  // ---- Scrub clients ---------------------------------------------------------------
+  assign scrub_period = `BRN_SCRUB_PERIOD_RESET;
 
-  wire [`BRN_NUM_MEM_KINDS-1:0] scrub_req_valid;
-  wire [`BRN_NUM_MEM_KINDS-1:0] scrub_req_ready;
-  wire [`BRN_SCRUB_ADDR_W-1:0] scrub_req_addr;
-  wire [`BRN_NUM_MEM_KINDS-1:0] scrub_rsp_valid;
-  wire [`BRN_NUM_MEM_KINDS-1:0] scrub_rsp_corrected;
-  wire [`BRN_NUM_MEM_KINDS-1:0] scrub_rsp_uncorrectable;
-  wire [`BRN_NUM_MEM_KINDS*`BRN_ERR_COUNT_W-1:0] mem_fn_corrected;
-  wire [`BRN_NUM_MEM_KINDS*`BRN_ERR_COUNT_W-1:0] mem_fn_uncorrectable;
-  wire scrub_pass_pulse;
-
-  // Uncorrectable parameter words of each bank, for the reload requests of the classifier
-  wire [1:0] ingress_param_ue;
-  wire [1:0] param_ue = ingress_param_ue;
-
-  // scrub unit connection
-  // Temporary: no scrub unit on this build, so every request is idle and the answers
-  // of the clients and of the two kinds without a client yet go unread.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [`BRN_NUM_MEM_KINDS-1:0] unused_scrub_req_ready = scrub_req_ready;
-  wire [`BRN_NUM_MEM_KINDS-1:0] unused_scrub_rsp_valid = scrub_rsp_valid;
-  wire [`BRN_NUM_MEM_KINDS-1:0] unused_scrub_rsp_corrected = scrub_rsp_corrected;
-  wire [`BRN_NUM_MEM_KINDS-1:0] unused_scrub_rsp_uncorrectable = scrub_rsp_uncorrectable;
-  wire [`BRN_NUM_MEM_KINDS*`BRN_ERR_COUNT_W-1:0] unused_mem_fn_corrected = mem_fn_corrected;
-  wire [`BRN_NUM_MEM_KINDS*`BRN_ERR_COUNT_W-1:0] unused_mem_fn_uncorrectable = mem_fn_uncorrectable;
-  wire [`BRN_NUM_MEM_KINDS-1:0] unused_scrub_req_valid = scrub_req_valid;
-  wire unused_scrub_pass_pulse = scrub_pass_pulse;
-  wire [1:0] unused_param_ue = param_ue;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign scrub_req_valid = {`BRN_NUM_MEM_KINDS{1'b0}};
-  assign scrub_req_addr = {`BRN_SCRUB_ADDR_W{1'b0}};
-  assign scrub_pass_pulse = 1'b0;
-  assign scrub_req_ready[`BRN_MEM_QUEUE:`BRN_MEM_SHAPER] = 6'd0;
-  assign scrub_rsp_valid[`BRN_MEM_QUEUE:`BRN_MEM_SHAPER] = 6'd0;
-  assign scrub_rsp_corrected[`BRN_MEM_QUEUE:`BRN_MEM_SHAPER] = 6'd0;
-  assign scrub_rsp_uncorrectable[`BRN_MEM_QUEUE:`BRN_MEM_SHAPER] = 6'd0;
-  assign mem_fn_corrected[`BRN_MEM_QUEUE*`BRN_ERR_COUNT_W+`BRN_ERR_COUNT_W-1:`BRN_ERR_COUNT_W] = 18'd0;
-  assign mem_fn_uncorrectable[`BRN_MEM_QUEUE*`BRN_ERR_COUNT_W+`BRN_ERR_COUNT_W-1:`BRN_ERR_COUNT_W] = 18'd0;
   assign scrub_req_ready[`BRN_MEM_CFG:`BRN_MEM_PRESCALE] = 2'b00;
   assign scrub_rsp_valid[`BRN_MEM_CFG:`BRN_MEM_PRESCALE] = 2'b00;
   assign scrub_rsp_corrected[`BRN_MEM_CFG:`BRN_MEM_PRESCALE] = 2'b00;
   assign scrub_rsp_uncorrectable[`BRN_MEM_CFG:`BRN_MEM_PRESCALE] = 2'b00;
-  assign mem_fn_corrected[`BRN_MEM_CFG*`BRN_ERR_COUNT_W+:`BRN_ERR_COUNT_W] = {`BRN_ERR_COUNT_W{1'b0}};
-  assign mem_fn_corrected[`BRN_MEM_PRESCALE*`BRN_ERR_COUNT_W+:`BRN_ERR_COUNT_W] = {`BRN_ERR_COUNT_W{1'b0}};
-  assign mem_fn_uncorrectable[`BRN_MEM_CFG*`BRN_ERR_COUNT_W+:`BRN_ERR_COUNT_W] = {`BRN_ERR_COUNT_W{1'b0}};
-  assign mem_fn_uncorrectable[`BRN_MEM_PRESCALE*`BRN_ERR_COUNT_W+:`BRN_ERR_COUNT_W] = {`BRN_ERR_COUNT_W{1'b0}};
+  assign mem_fn_corrected[`BRN_MEM_CFG*COUNT_W+:COUNT_W] = {COUNT_W{1'b0}};
+  assign mem_fn_corrected[`BRN_MEM_PRESCALE*COUNT_W+:COUNT_W] = {COUNT_W{1'b0}};
+  assign mem_fn_uncorrectable[`BRN_MEM_CFG*COUNT_W+:COUNT_W] = {COUNT_W{1'b0}};
+  assign mem_fn_uncorrectable[`BRN_MEM_PRESCALE*COUNT_W+:COUNT_W] = {COUNT_W{1'b0}};
+
+  assign log_drop_pulse = unit_drop_pulse | {{(`BRN_NUM_LOG_SOURCES - 1) {1'b0}}, tlm_drop_pulse};
+
+  // Uncorrectable parameter words of each bank, for the reload requests of the classifier
+  wire [1:0] ingress_param_ue;
+  wire [1:0] shaper_param_ue;
+  wire [1:0] coinc_param_ue;
+  wire [1:0] feat_param_ue;
+  wire [1:0] param_ue = ingress_param_ue | shaper_param_ue | coinc_param_ue | feat_param_ue;
 
   // ---- Initialization ---------------------------------------------------------------
 
@@ -290,17 +284,54 @@ module brn_top (
       ((cfg_wr_table == `BRN_TABLE_CLASSIFIER) || (cfg_wr_table == `BRN_TABLE_NETWORK));
   wire cfg_for_tlm = cfg_wr_valid && (cfg_wr_table == `BRN_TABLE_PRESCALE);
 
-  assign gate_request[`BRN_GATE_FEAT] = feat_busy || !feat_init_done || evt_valid || cfg_for_feat;
+  // A scrub request keeps its unit clocked until the response
+  wire scrub_for_feat = scrub_req_pending[`BRN_MEM_FEAT];
+  wire scrub_for_bnn = scrub_req_pending[`BRN_MEM_CLASSIFIER] || scrub_req_pending[`BRN_MEM_NETWORK] ||
+      scrub_req_pending[`BRN_MEM_QUEUE];
+  wire scrub_for_hist = scrub_req_pending[`BRN_MEM_COUNTERS];
+  wire scrub_for_tlm = scrub_req_pending[`BRN_MEM_PRESCALE];
+  wire scrub_for_cfg = scrub_req_pending[`BRN_MEM_CFG];
+
+  assign gate_request[`BRN_GATE_FEAT] = feat_busy || !feat_init_done || evt_valid || cfg_for_feat ||
+      scrub_for_feat;
   assign gate_request[`BRN_GATE_BNN] = bnn_busy || !bnn_init_done || feat_valid || cfg_for_bnn ||
-      reload_done_valid || reload_req_valid;
+      reload_done_valid || reload_req_valid || (|param_ue) || scrub_for_bnn;
   assign gate_request[`BRN_GATE_HIST] = hist_busy || !hist_init_done || boundary_pulse ||
-      (|trig_valid) || created_valid || coinc_fate_valid || bnn_fate_valid;
+      (|trig_valid) || created_valid || coinc_fate_valid || bnn_fate_valid || scrub_for_hist;
   assign gate_request[`BRN_GATE_TLM] = tlm_busy || !tlm_init_done || half_valid || cnt_valid ||
-      cls_valid || (|log_valid) || cfg_for_tlm;
+      cls_valid || (|log_valid) || cfg_for_tlm || scrub_for_tlm;
   assign gate_request[`BRN_GATE_CFG] = cfg_gate_busy || reboot_req || reload_req_valid ||
-      activate_ready || half_closed_valid || boundary_pulse;
+      activate_ready || half_closed_valid || boundary_pulse || scrub_for_cfg;
 
   // ---- Units ------------------------------------------------------------------------
+
+  brn_scrub #(
+      .CLIENT_EN(SCRUB_CLIENTS)
+  ) u_scrub (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .init_done              (init_done),
+      .scrub_period           (scrub_period),
+      .scrub_req_valid        (scrub_req_valid),
+      .scrub_req_ready        (scrub_req_ready),
+      .scrub_req_addr         (scrub_req_addr),
+      .scrub_req_pending      (scrub_req_pending),
+      .scrub_rsp_valid        (scrub_rsp_valid),
+      .scrub_rsp_corrected    (scrub_rsp_corrected),
+      .scrub_rsp_uncorrectable(scrub_rsp_uncorrectable),
+      .mem_fn_corrected       (mem_fn_corrected),
+      .mem_fn_uncorrectable   (mem_fn_uncorrectable),
+      .scrub_status           (scrub_status),
+      .mem_err_counts         (mem_err_counts),
+      .scrub_pass_ticks       (scrub_pass_ticks),
+      .scrub_passes           (scrub_passes),
+      .scrub_slow_pulse       (scrub_slow_pulse),
+      .scrub_pass_pulse       (scrub_pass_pulse),
+      .m_log_valid            (log_valid[`BRN_LOG_SRC_SCRUB]),
+      .m_log_ready            (log_ready[`BRN_LOG_SRC_SCRUB]),
+      .m_log_data             (log_data[`BRN_LOG_SRC_SCRUB*`BRN_LOG_W_ENTRY+:`BRN_LOG_W_ENTRY]),
+      .log_drop_pulse         (unit_drop_pulse[`BRN_LOG_SRC_SCRUB])
+  );
 
   brn_sys u_sys (
       .clk              (clk),
@@ -360,7 +391,7 @@ module brn_top (
       .hdr_parity       (hdr_parity),
       .hdr_record       (hdr_record),
       .hdr_chan_mask    (hdr_chan_mask),
-      .scrub_status     (32'd0),
+      .scrub_status     (scrub_status),
       .rail_en_req      (rail_en_req),
       .chan_en_req      (chan_en_req),
       .rail_delta       (rail_delta),
@@ -432,128 +463,165 @@ module brn_top (
   );
 
   brn_shaper u_shaper (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .smp_valid     (smp_valid),
-      .smp_slot      (smp_slot),
-      .smp_value     (smp_value),
-      .smp_trigger   (smp_trigger),
-      .smp_tag       (smp_tag),
-      .cfg_wr_valid  (cfg_wr_valid),
-      .cfg_wr_ready  (shaper_cfg_ready),
-      .cfg_wr_bank   (cfg_wr_bank),
-      .cfg_wr_table  (cfg_wr_table),
-      .cfg_wr_addr   (cfg_wr_addr),
-      .cfg_wr_data   (cfg_wr_data),
-      .pk_valid      (pk_valid),
-      .pk_channel    (pk_channel),
-      .pk_tag        (pk_tag),
-      .pk_height     (pk_height),
-      .pk_pileup     (pk_pileup),
-      .pk_settle     (pk_settle),
-      .m_log_valid   (log_valid[`BRN_LOG_SRC_SHAPER]),
-      .m_log_ready   (log_ready[`BRN_LOG_SRC_SHAPER]),
-      .m_log_data    (log_data[`BRN_LOG_SRC_SHAPER*`BRN_LOG_W_ENTRY+:`BRN_LOG_W_ENTRY]),
+      .clk(clk),
+      .rst_n(rst_n),
+      .smp_valid(smp_valid),
+      .smp_slot(smp_slot),
+      .smp_value(smp_value),
+      .smp_trigger(smp_trigger),
+      .smp_tag(smp_tag),
+      .cfg_wr_valid(cfg_wr_valid),
+      .cfg_wr_ready(shaper_cfg_ready),
+      .cfg_wr_bank(cfg_wr_bank),
+      .cfg_wr_table(cfg_wr_table),
+      .cfg_wr_addr(cfg_wr_addr),
+      .cfg_wr_data(cfg_wr_data),
+      .pk_valid(pk_valid),
+      .pk_channel(pk_channel),
+      .pk_tag(pk_tag),
+      .pk_height(pk_height),
+      .pk_pileup(pk_pileup),
+      .pk_settle(pk_settle),
+      .m_log_valid(log_valid[`BRN_LOG_SRC_SHAPER]),
+      .m_log_ready(log_ready[`BRN_LOG_SRC_SHAPER]),
+      .m_log_data(log_data[`BRN_LOG_SRC_SHAPER*`BRN_LOG_W_ENTRY+:`BRN_LOG_W_ENTRY]),
       .log_drop_pulse(unit_drop_pulse[`BRN_LOG_SRC_SHAPER]),
-      .init_done     (shaper_init_done)
+      .init_done(shaper_init_done),
+      .s_scrub_valid(scrub_req_valid[`BRN_MEM_SHAPER]),
+      .s_scrub_ready(scrub_req_ready[`BRN_MEM_SHAPER]),
+      .s_scrub_addr(scrub_req_addr),
+      .scrub_rsp_valid(scrub_rsp_valid[`BRN_MEM_SHAPER]),
+      .scrub_rsp_corrected(scrub_rsp_corrected[`BRN_MEM_SHAPER]),
+      .scrub_rsp_uncorrectable(scrub_rsp_uncorrectable[`BRN_MEM_SHAPER]),
+      .fn_corrected(mem_fn_corrected[`BRN_MEM_SHAPER*`BRN_ERR_COUNT_W+:`BRN_ERR_COUNT_W]),
+      .fn_uncorrectable(mem_fn_uncorrectable[`BRN_MEM_SHAPER*`BRN_ERR_COUNT_W+:`BRN_ERR_COUNT_W]),
+      .param_ue(shaper_param_ue),
+      .scrub_pass_pulse(scrub_pass_pulse)
   );
 
   brn_coinc #(
       .INGRESS_LATENCY(INGRESS_LATENCY)
   ) u_coinc (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .local_tick      (local_tick),
-      .bank_usable     (bank_usable),
-      .cfg_wr_valid    (cfg_wr_valid),
-      .cfg_wr_ready    (coinc_cfg_ready),
-      .cfg_wr_bank     (cfg_wr_bank),
-      .cfg_wr_table    (cfg_wr_table),
-      .cfg_wr_addr     (cfg_wr_addr),
-      .cfg_wr_data     (cfg_wr_data),
-      .trig_valid      (trig_valid),
-      .trig_slot       (trig_slot),
-      .trig_tag        (trig_tag),
-      .pk_valid        (pk_valid),
-      .pk_channel      (pk_channel),
-      .pk_tag          (pk_tag),
-      .pk_height       (pk_height),
-      .pk_pileup       (pk_pileup),
-      .pk_settle       (pk_settle),
-      .m_evt_valid     (evt_valid),
-      .m_evt_ready     (evt_ready),
-      .m_evt_data      (evt_data),
-      .m_fate_valid    (coinc_fate_valid),
-      .m_fate_ready    (coinc_fate_ready),
-      .m_fate_data     (coinc_fate_data),
-      .created_valid   (created_valid),
-      .created_parity  (created_parity),
+      .clk(clk),
+      .rst_n(rst_n),
+      .local_tick(local_tick),
+      .bank_usable(bank_usable),
+      .cfg_wr_valid(cfg_wr_valid),
+      .cfg_wr_ready(coinc_cfg_ready),
+      .cfg_wr_bank(cfg_wr_bank),
+      .cfg_wr_table(cfg_wr_table),
+      .cfg_wr_addr(cfg_wr_addr),
+      .cfg_wr_data(cfg_wr_data),
+      .trig_valid(trig_valid),
+      .trig_slot(trig_slot),
+      .trig_tag(trig_tag),
+      .pk_valid(pk_valid),
+      .pk_channel(pk_channel),
+      .pk_tag(pk_tag),
+      .pk_height(pk_height),
+      .pk_pileup(pk_pileup),
+      .pk_settle(pk_settle),
+      .m_evt_valid(evt_valid),
+      .m_evt_ready(evt_ready),
+      .m_evt_data(evt_data),
+      .m_fate_valid(coinc_fate_valid),
+      .m_fate_ready(coinc_fate_ready),
+      .m_fate_data(coinc_fate_data),
+      .created_valid(created_valid),
+      .created_parity(created_parity),
       .created_deadtime(created_deadtime),
-      .holds_parity    (holds_parity),
-      .m_log_valid     (log_valid[`BRN_LOG_SRC_COINC]),
-      .m_log_ready     (log_ready[`BRN_LOG_SRC_COINC]),
-      .m_log_data      (log_data[`BRN_LOG_SRC_COINC*`BRN_LOG_W_ENTRY+:`BRN_LOG_W_ENTRY]),
-      .log_drop_pulse  (unit_drop_pulse[`BRN_LOG_SRC_COINC]),
-      .init_done       (coinc_init_done)
+      .holds_parity(holds_parity),
+      .m_log_valid(log_valid[`BRN_LOG_SRC_COINC]),
+      .m_log_ready(log_ready[`BRN_LOG_SRC_COINC]),
+      .m_log_data(log_data[`BRN_LOG_SRC_COINC*`BRN_LOG_W_ENTRY+:`BRN_LOG_W_ENTRY]),
+      .log_drop_pulse(unit_drop_pulse[`BRN_LOG_SRC_COINC]),
+      .init_done(coinc_init_done),
+      .s_scrub_valid(scrub_req_valid[`BRN_MEM_COINC]),
+      .s_scrub_ready(scrub_req_ready[`BRN_MEM_COINC]),
+      .s_scrub_addr(scrub_req_addr),
+      .scrub_rsp_valid(scrub_rsp_valid[`BRN_MEM_COINC]),
+      .scrub_rsp_corrected(scrub_rsp_corrected[`BRN_MEM_COINC]),
+      .scrub_rsp_uncorrectable(scrub_rsp_uncorrectable[`BRN_MEM_COINC]),
+      .fn_corrected(mem_fn_corrected[`BRN_MEM_COINC*`BRN_ERR_COUNT_W+:`BRN_ERR_COUNT_W]),
+      .fn_uncorrectable(mem_fn_uncorrectable[`BRN_MEM_COINC*`BRN_ERR_COUNT_W+:`BRN_ERR_COUNT_W]),
+      .param_ue(coinc_param_ue)
   );
 
   brn_feat u_feat (
-      .clk            (clk_feat),
-      .rst_n          (rst_n),
-      .init_done      (feat_init_done),
-      .busy           (feat_busy),
-      .s_evt_valid    (evt_valid),
-      .s_evt_ready    (evt_ready),
-      .s_evt_data     (evt_data),
-      .m_feat_valid   (feat_valid),
-      .m_feat_ready   (feat_ready),
-      .m_feat_data    (feat_data),
+      .clk(clk_feat),
+      .rst_n(rst_n),
+      .init_done(feat_init_done),
+      .busy(feat_busy),
+      .s_evt_valid(evt_valid),
+      .s_evt_ready(evt_ready),
+      .s_evt_data(evt_data),
+      .m_feat_valid(feat_valid),
+      .m_feat_ready(feat_ready),
+      .m_feat_data(feat_data),
       .m_feat_table_ue(feat_table_ue),
-      .chan_active    (chan_active),
-      .cfg_wr_valid   (cfg_wr_valid),
-      .cfg_wr_ready   (feat_cfg_ready),
-      .cfg_wr_bank    (cfg_wr_bank),
-      .cfg_wr_table   (cfg_wr_table),
-      .cfg_wr_addr    (cfg_wr_addr),
-      .cfg_wr_data    (cfg_wr_data)
+      .chan_active(chan_active),
+      .cfg_wr_valid(cfg_wr_valid),
+      .cfg_wr_ready(feat_cfg_ready),
+      .cfg_wr_bank(cfg_wr_bank),
+      .cfg_wr_table(cfg_wr_table),
+      .cfg_wr_addr(cfg_wr_addr),
+      .cfg_wr_data(cfg_wr_data),
+      .s_scrub_valid(scrub_req_valid[`BRN_MEM_FEAT]),
+      .s_scrub_ready(scrub_req_ready[`BRN_MEM_FEAT]),
+      .s_scrub_addr(scrub_req_addr),
+      .scrub_rsp_valid(scrub_rsp_valid[`BRN_MEM_FEAT]),
+      .scrub_rsp_corrected(scrub_rsp_corrected[`BRN_MEM_FEAT]),
+      .scrub_rsp_uncorrectable(scrub_rsp_uncorrectable[`BRN_MEM_FEAT]),
+      .fn_corrected(mem_fn_corrected[`BRN_MEM_FEAT*`BRN_ERR_COUNT_W+:`BRN_ERR_COUNT_W]),
+      .fn_uncorrectable(mem_fn_uncorrectable[`BRN_MEM_FEAT*`BRN_ERR_COUNT_W+:`BRN_ERR_COUNT_W]),
+      .param_ue(feat_param_ue)
   );
 
   brn_bnn u_bnn (
-      .clk              (clk_bnn),
-      .rst_n            (rst_n),
-      .init_done        (bnn_init_done),
-      .busy             (bnn_busy),
-      .s_feat_valid     (feat_valid),
-      .s_feat_ready     (feat_ready),
-      .s_feat_data      (feat_data),
-      .s_feat_table_ue  (feat_table_ue),
-      .m_fate_valid     (bnn_fate_valid),
-      .m_fate_ready     (bnn_fate_ready),
-      .m_fate_data      (bnn_fate_data),
-      .m_cls_valid      (cls_valid),
-      .m_cls_ready      (cls_ready),
-      .m_cls_data       (cls_data),
-      .cfg_wr_valid     (cfg_wr_valid),
-      .cfg_wr_ready     (bnn_cfg_ready),
-      .cfg_wr_bank      (cfg_wr_bank),
-      .cfg_wr_table     (cfg_wr_table),
-      .cfg_wr_addr      (cfg_wr_addr),
-      .cfg_wr_data      (cfg_wr_data),
-      .bank_usable      (bank_usable),
-      .reload_req_valid (reload_req_valid),
-      .reload_req_ready (reload_req_ready),
-      .reload_req_bank  (reload_req_bank),
+      .clk(clk_bnn),
+      .rst_n(rst_n),
+      .init_done(bnn_init_done),
+      .busy(bnn_busy),
+      .s_feat_valid(feat_valid),
+      .s_feat_ready(feat_ready),
+      .s_feat_data(feat_data),
+      .s_feat_table_ue(feat_table_ue),
+      .m_fate_valid(bnn_fate_valid),
+      .m_fate_ready(bnn_fate_ready),
+      .m_fate_data(bnn_fate_data),
+      .m_cls_valid(cls_valid),
+      .m_cls_ready(cls_ready),
+      .m_cls_data(cls_data),
+      .cfg_wr_valid(cfg_wr_valid),
+      .cfg_wr_ready(bnn_cfg_ready),
+      .cfg_wr_bank(cfg_wr_bank),
+      .cfg_wr_table(cfg_wr_table),
+      .cfg_wr_addr(cfg_wr_addr),
+      .cfg_wr_data(cfg_wr_data),
+      .bank_usable(bank_usable),
+      .reload_req_valid(reload_req_valid),
+      .reload_req_ready(reload_req_ready),
+      .reload_req_bank(reload_req_bank),
       .reload_req_region(reload_req_region),
       .reload_done_valid(reload_done_valid),
-      .reload_done_ok   (reload_done_ok),
+      .reload_done_ok(reload_done_ok),
       .classifier_paused(classifier_paused),
-      .m_log_valid      (log_valid[`BRN_LOG_SRC_BNN]),
-      .m_log_ready      (log_ready[`BRN_LOG_SRC_BNN]),
-      .m_log_data       (log_data[`BRN_LOG_SRC_BNN*`BRN_LOG_W_ENTRY+:`BRN_LOG_W_ENTRY]),
-      .log_drop_pulse   (unit_drop_pulse[`BRN_LOG_SRC_BNN]),
-      .weight_ue_pulse  (weight_ue_pulse),
-      .network_select   (sram_select[`BRN_SELECT_NETWORK]),
-      .queue_select     (sram_select[`BRN_SELECT_QUEUE])
+      .m_log_valid(log_valid[`BRN_LOG_SRC_BNN]),
+      .m_log_ready(log_ready[`BRN_LOG_SRC_BNN]),
+      .m_log_data(log_data[`BRN_LOG_SRC_BNN*`BRN_LOG_W_ENTRY+:`BRN_LOG_W_ENTRY]),
+      .log_drop_pulse(unit_drop_pulse[`BRN_LOG_SRC_BNN]),
+      .weight_ue_pulse(weight_ue_pulse),
+      .network_select(sram_select[`BRN_SELECT_NETWORK]),
+      .queue_select(sram_select[`BRN_SELECT_QUEUE]),
+      .param_ue(param_ue),
+      .s_scrub_valid(scrub_req_valid[`BRN_MEM_QUEUE:`BRN_MEM_CLASSIFIER]),
+      .s_scrub_ready(scrub_req_ready[`BRN_MEM_QUEUE:`BRN_MEM_CLASSIFIER]),
+      .s_scrub_addr(scrub_req_addr),
+      .scrub_rsp_valid(scrub_rsp_valid[`BRN_MEM_QUEUE:`BRN_MEM_CLASSIFIER]),
+      .scrub_rsp_corrected(scrub_rsp_corrected[`BRN_MEM_QUEUE:`BRN_MEM_CLASSIFIER]),
+      .scrub_rsp_uncorrectable(scrub_rsp_uncorrectable[`BRN_MEM_QUEUE:`BRN_MEM_CLASSIFIER]),
+      .fn_corrected           (mem_fn_corrected[`BRN_MEM_QUEUE*`BRN_ERR_COUNT_W+`BRN_ERR_COUNT_W-1:`BRN_MEM_CLASSIFIER*`BRN_ERR_COUNT_W]),
+      .fn_uncorrectable       (mem_fn_uncorrectable[`BRN_MEM_QUEUE*`BRN_ERR_COUNT_W+`BRN_ERR_COUNT_W-1:`BRN_MEM_CLASSIFIER*`BRN_ERR_COUNT_W])
   );
 
   brn_hist u_hist (

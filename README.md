@@ -17,6 +17,7 @@ for one 64 MHz clock on IHP SG13G2.
                  └──────── singles ───────────────────────────────────────────►│
  spi_* ◄──► brn_cfg   boot A, else B, else safe set; banks; configuration write bus to every table
  sense_* ─► brn_sel   four rails: trip, hold-off, repower, permanent off ─► rail_en, chan_en
+           brn_scrub paced pass over every SECDED memory, error counts per memory kind
  s_axil_* ◄─► brn_sys triplicated registers, time and PPS, periods, watchdog, clock gates, activity
 ```
 
@@ -41,6 +42,9 @@ for one 64 MHz clock on IHP SG13G2.
   network word.
 - Latch-up supervisor with expected-step masking of commanded load steps and permanent
   rail-off; all of its state triplicated.
+- Background scrub sequencer over ten memory kinds with paced passes, pass timing, a
+  slow-pass flag and saturating error counts per kind; the ECC RAM wrappers give a
+  waiting scrub access the port after 16 cycles.
 
 The specification is `doc/interface.rst` (it includes the unit sections in `doc/spec/`).
 The design review record is `doc/design_review.rst`. The C register header is
@@ -91,8 +95,19 @@ and branch coverage.
 
 ## Known issues
 
-- The scrub unit (`brn_scrub`) is not built: no background scrub runs, `SCRUB_STATUS`
-  reads 0 and every wrapper's scrub port is tied off. The 50 ms scrub pass is not met.
+- The scrub pass covers only the counter memory. The other nine memory kinds are left
+  out of the pass (`SCRUB_CLIENTS` in `brn_top`) until their units connect their scrub
+  client ports, so the 50 ms scrub of every SRAM is not met, and the 50 ms pass at
+  200,000 and 400,000 events/s is not measured.
+- `SCRUB_PERIOD`, `SCRUB_PASS_TICKS`, `SCRUB_PASSES`, `MEM_ERR0..9` and the `SCRUB_SLOW`
+  status and interrupt bits are not in the register file yet. The scrub runs at the
+  reset period (32 units of 65,536 ticks), and only `SCRUB_STATUS` is readable.
+- `scrub_urgent` of the ECC RAM wrappers is connected by no owner yet. The network
+  memory keeps its own 16-tick rule, but no unit has a scrub client port in use except
+  the histogram unit.
+- `MEM_ERRk` and `SCRUB_STATUS` count detections, not distinct words. A word with a
+  single upset is counted by every functional read that finds it before the scrub
+  writes it back, because the wrappers write back only after a scrub read.
 - Uploads are not built: the page buffer (0x400 to 0x4FF) returns SLVERR, and there are
   no erase, program or stage commands. Staging exists only as REBOOT into the shadow bank.
 - Raw-event and housekeeping packets are not built; RAW_SENT and RAW_DROPPED read 0 and
@@ -118,29 +133,31 @@ and branch coverage.
 - The top-level tests run about 25,000 ticks a second, so each top-level case is short
   (periods are ended by PPS jumps) and `LOCAL_TICK` rollover is reached by writing the
   counter's copies through public signal access.
-- Mutants: the draw gave 20 control and 10 data rows rather than 15 and 15. M016 is
+- Mutants: the table holds 20 control and 16 data rows. The first draw gave 20 control
+  and 10 data rows, and the scrub unit's six rows were drawn from data lines only. M016 is
   waived (a reset value seen only in the first tick after reset). M023, M027 and M030
   were proved equivalent by k-induction on copies of their units outside the repository
   with SymbiYosys rather than eqy or mcy; those proofs are not re-run in CI.
 - CI takes longer than the ten-minute aim (mainly the shaper accuracy test and the
   mutant builds).
-- A single upset in a shaper pipeline register between the delay memories and the
-  running sums offsets that channel's heights until its next filter restart.
-- An uncorrectable INGRESS or SHAPER table word freezes the channel or flags its lane
-  settle until the word is rewritten; nothing requests a reload of the parameter region
-  from those units.
-- Corrected ECC errors found by functional reads are corrected but not counted.
 - Several drops of event-log entries in one tick count as one in `LOG_DROPPED`. The log
   FIFO is not ready in the first tick after reset, so an entry offered then is counted as
   dropped.
-- The created and retired trigger counts of the histogram unit are not triplicated; an
-  upset there delays that half's close until the close time-out, which the packet flags.
-- An uncorrectable queue word that holds an event's tag drops the event; the close
-  time-out accounts for it.
+- The shaper's self-heal restarts every channel once per scrub pass, so the triggers of
+  each channel's settle time after a pass start (up to 2k + m samples, 10 us at the
+  longest setting) end as reload pause.
+- A single upset that a functional read finds before the scrub reaches the word is
+  counted twice in the memory error counts, once by the read and once by the scrub.
+- A parameter word reported uncorrectable while its bank already waits for a reload is
+  not kept; the next scrub pass reports it again, and until its reload an ingress
+  channel with a bad word raises no trigger.
+- The unit tests cover every scrub client, the uncorrectable-word actions, the trigger
+  count copies and the shaper self-heal, but no top-level test injects memory errors or
+  count-copy upsets yet.
 - The configuration engine's state machines are not triplicated, and its region CRC store
   is in plain flops.
-- `brn_cfg.v` (827 lines) and `brn_sys_regs.v` (711 lines) are longer than the team's
-  600-line guide.
+- `brn_cfg.v` (827 lines), `brn_sys_regs.v` (711 lines) and `brn_top.v` (751 lines) are
+  longer than the team's 600-line guide.
 - The specification gives two flat scrub maps for the INGRESS, SHAPER and feature
   clients: the scrub unit section and the unit sections differ. The SHAPER map of the
   shaper section spans 32 addresses while a pass visits 24, which would leave the
