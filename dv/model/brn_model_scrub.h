@@ -41,8 +41,9 @@ constexpr uint64_t kScrubResponseMin  = 2;
 constexpr uint64_t kScrubResponseMax  = 8;
 
 // Ticks after the reset release (LOCAL_TICK 0) at which every memory reports
-// initialization; the network memory is the deepest.
-constexpr uint64_t kScrubFirstStart = 513;
+// initialization: a wrapper raises init_done in cycle DEPTH, and the network memory is
+// the deepest with 512 words.
+constexpr uint64_t kScrubFirstStart = 512;
 
 // Samples on the port this many ticks before a pass start already take its heal request.
 constexpr uint64_t kHealLeadTicks = 6;

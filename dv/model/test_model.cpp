@@ -925,8 +925,8 @@ TEST_CASE(scrub_pass_bounds) {
 }
 
 TEST_CASE(scrub_schedule_rules) {
-  ScrubSchedule schedule(513, 32);
-  auto starts = schedule.starts(513 + 3 * 32 * kScrubPeriodUnit);
+  ScrubSchedule schedule(512, 32);
+  auto starts = schedule.starts(512 + 3 * 32 * kScrubPeriodUnit);
   REQUIRE(starts.size() == 4u);
   for (std::size_t index = 1; index < starts.size(); ++index) {
     CHECK_EQ(starts[index] - starts[index - 1], 32 * kScrubPeriodUnit);

@@ -85,6 +85,7 @@ class ScrubMonitor {
     first_init_done_ = 0;
     running_         = false;
     outstanding_     = 0;
+    end_candidate_   = 0;
   }
 
  private:
@@ -100,7 +101,16 @@ class ScrubMonitor {
       starts_.push_back(tick);
       running_ = true;
     }
-    const uint64_t valid = get("scrub_req_valid") & get("scrub_req_ready");
+    // The pass ended with the last response if no request follows it in the next tick.
+    const uint64_t presented = get("scrub_req_valid");
+    if (end_candidate_) {
+      if (!presented) {
+        ends_.push_back(end_candidate_);
+        running_ = false;
+      }
+      end_candidate_ = 0;
+    }
+    const uint64_t valid = presented & get("scrub_req_ready");
     if (valid) {
       const int kind = __builtin_ctzll(valid);
       if (__builtin_popcountll(valid) != 1 || outstanding_ != 0) ++protocol_errors_;
@@ -114,10 +124,7 @@ class ScrubMonitor {
       ++responses_;
       if (outstanding_ == 0) ++protocol_errors_;
       outstanding_ = outstanding_ ? outstanding_ - 1 : 0;
-      if (last_kind_ == model::kNumMemKinds - 1 && last_word_ == uint32_t(model::kScrubWords.back() - 1)) {
-        ends_.push_back(tick);
-        running_ = false;
-      }
+      if (last_kind_ >= 0 && last_word_ == uint32_t(model::kScrubWords[last_kind_] - 1)) end_candidate_ = tick;
     }
   }
 
@@ -131,6 +138,7 @@ class ScrubMonitor {
   bool                             running_         = false;
   int                              outstanding_     = 0;
   int                              last_kind_       = -1;
+  uint64_t                         end_candidate_   = 0;
   uint32_t                         last_word_       = 0;
   uint64_t                         responses_       = 0;
   int                              protocol_errors_ = 0;

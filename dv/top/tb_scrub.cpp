@@ -21,6 +21,7 @@ struct Run {
   Probe                  probe;
   ScrubMonitor           monitor;
   std::unique_ptr<Bench> bench;
+  uint32_t               period = model::kScrubPeriodReset;
 
   TopEnv& env() { return bench->env(); }
 };
@@ -40,13 +41,17 @@ bool start(Run& run, BenchOptions options, uint32_t period, bool traffic_period 
     env.epoch().model->set_scrub_schedule(
         model::ScrubSchedule(run.monitor.starts().front(), model::kScrubPeriodReset));
   }
-  if (period) CHECK(env.write_ok(reg::kScrubPeriod, period));
+  // A refused write fails the case, which then goes on at the reset period.
+  if (period) {
+    if (env.write_ok(reg::kScrubPeriod, period)) run.period = period;
+  }
   if (traffic_period) run.bench->periods(1, kSpacing, 10000);
   return true;
 }
 
 // Runs until the pass after the current one has ended.
-bool next_pass_end(Run& run, uint64_t limit = 3 * kUnit) {
+bool next_pass_end(Run& run, uint64_t limit = 0) {
+  if (!limit) limit = (run.period + 2) * kUnit;
   const std::size_t seen = run.monitor.ends().size();
   const bool ended = run.env().run_until([&] { return run.monitor.ends().size() > seen; }, limit);
   if (!ended) FAIL_CHECK("no scrub pass ended within " << limit << " ticks");
@@ -54,7 +59,8 @@ bool next_pass_end(Run& run, uint64_t limit = 3 * kUnit) {
 }
 
 // Predicted start of the next pass from the last one seen.
-uint64_t next_start(const Run& run, uint32_t period) {
+uint64_t next_start(const Run& run) {
+  const uint32_t period = run.period;
   const uint64_t start = run.monitor.starts().back();
   const uint64_t end   = run.monitor.ends().empty() ? start : run.monitor.ends().back();
   return std::max(start + period * kUnit, end + 1);
@@ -62,10 +68,10 @@ uint64_t next_start(const Run& run, uint32_t period) {
 
 // Runs to a number of ticks before the next pass start, with no particle and no PPS edge
 // from then until after the pass, so that only the scrub reads the words planted then.
-void quiet_before_pass(Run& run, uint32_t period, uint64_t lead = 3000, uint64_t after = 8000) {
+void quiet_before_pass(Run& run, uint64_t lead = 3000, uint64_t after = 8000) {
   TopEnv& env = run.env();
   if (run.monitor.running()) next_pass_end(run);
-  const uint64_t pass = next_start(run, period);
+  const uint64_t pass = next_start(run);
   env.generator().pause(pass - lead - 6000, pass + after);
   if (env.now() + lead < pass) env.run(pass - lead - env.now());
 }
@@ -167,7 +173,7 @@ TEST_CASE(scrub_pass_timing) {
 
   // Shortening the period lets the waiting pass start at once
   const uint64_t shortened = env.now();
-  CHECK(env.write_ok(reg::kScrubPeriod, 1));
+  if (env.write_ok(reg::kScrubPeriod, 1)) run.period = 1;
   REQUIRE(next_pass_end(run));
   const uint64_t started = run.monitor.starts().back();
   CHECK_GE(started, shortened);
@@ -179,7 +185,7 @@ TEST_CASE(scrub_pass_timing) {
   const auto& starts = run.monitor.starts();
   const auto& ends   = run.monitor.ends();
   for (std::size_t index = starts.size() - 3; index < starts.size(); ++index) {
-    CHECK_EQ(starts[index] - starts[index - 1], std::max(kUnit, ends[index - 1] - starts[index - 1] + 1));
+    CHECK_EQ(starts[index] - starts[index - 1], std::max(run.period * kUnit, ends[index - 1] - starts[index - 1] + 1));
     CHECK_GE(ends[index] - starts[index], model::scrub_pass_ticks_fastest());
     CHECK_LE(ends[index] - starts[index], model::scrub_pass_ticks_bound());
   }
@@ -209,7 +215,7 @@ TEST_CASE(scrub_single_shadow_words) {
   WordMap map(run.probe);
 
   auto words = unread_words(map);
-  quiet_before_pass(run, 1);
+  quiet_before_pass(run);
   model::ScrubCounts expected;
   for (MemoryWord& word : words) {
     if (!resolve(run.probe, word)) continue;
@@ -334,7 +340,7 @@ TEST_CASE(scrub_double_shadow_words) {
   };
   const uint32_t record0 = env.read(reg::kBank0Record);
   const uint32_t record1 = env.read(reg::kBank1Record);
-  quiet_before_pass(run, 1);
+  quiet_before_pass(run);
   const std::size_t commands = env.flash().commands().size();
   for (MemoryWord& word : words) {
     if (!resolve(run.probe, word)) continue;
@@ -470,7 +476,7 @@ TEST_CASE(table_ue_bank_in_force) {
   const uint32_t record = env.read(reg::kBank0Record);
   for (MemoryWord& word : words) {
     if (!resolve(run.probe, word)) continue;
-    quiet_before_pass(run, 1, 3000, 45000);
+    quiet_before_pass(run, 3000, 45000);
     const std::size_t commands = env.flash().commands().size();
     const uint32_t before = env.read(reg::mem_err(word.kind));
     CHECK(upset(run.probe, word, true, 1));
@@ -508,7 +514,7 @@ TEST_CASE(ingress_ue_bank_in_force) {
   CHECK_GE(run.bench->compare(), 1);
   const std::size_t commands = env.flash().commands().size();
   CHECK(upset(run.probe, word, true, 4));
-  const bool repaired = env.run_until([&] { return unchanged(run.probe, word); }, 3 * kUnit);
+  const bool repaired = env.run_until([&] { return unchanged(run.probe, word); }, (run.period + 2) * kUnit);
   CHECK(repaired);
   CHECK(flash_read_of(env, commands, kParamOffset, 4 * kParamWords));
   CHECK_GE(env.read(reg::mem_err(model::kMemIngress)) >> 16, 1u);
@@ -656,13 +662,13 @@ TEST_CASE(ue_during_region_reload) {
   MemoryWord second = map.word(model::kMemNetwork, 90, "network bank 0 row 90");
   REQUIRE(resolve(run.probe, first));
   REQUIRE(resolve(run.probe, second));
-  quiet_before_pass(run, 1, 3000, 60000);
+  quiet_before_pass(run, 3000, 60000);
   const std::size_t commands = env.flash().commands().size();
   CHECK(upset(run.probe, first, true, 3));
   REQUIRE(env.run_until([&] { return flash_reads_since(env, commands) > 0; }, 20000));
   CHECK(env.read(reg::kStatus) & reg::kStatusPaused);
   CHECK(upset(run.probe, second, true, 3));
-  REQUIRE(env.run_until([&] { return unchanged(run.probe, first) && unchanged(run.probe, second); }, 3 * kUnit));
+  REQUIRE(env.run_until([&] { return unchanged(run.probe, first) && unchanged(run.probe, second); }, (run.period + 2) * kUnit));
   env.run(500);
   CHECK(flash_read_of(env, commands, kNetOffset + 1 * kRegionRows * kRowBytes, kRegionRows * kRowBytes));
   CHECK(flash_read_of(env, commands, kNetOffset + 11 * kRegionRows * kRowBytes, kRegionRows * kRowBytes));
@@ -806,7 +812,7 @@ TEST_CASE(reset_mid_pass) {
   CHECK(upset(run.probe, word, false, 9));
 
   // Into the next pass, past the first kinds, then reset
-  const uint64_t pass = next_start(run, 1);
+  const uint64_t pass = next_start(run);
   env.run(pass + 1200 - env.now());
   REQUIRE(run.monitor.running());
   run.monitor.keep_requests(true);
@@ -919,7 +925,7 @@ TEST_CASE(shaper_pipeline_upset) {
   // Upsets in every wide pipeline register of lane 1 at several ticks, all while quiet,
   // and the quiet kept until the heal after the next pass start has passed.
   if (run.monitor.running()) next_pass_end(run);
-  const uint64_t pass  = next_start(run, 1);
+  const uint64_t pass  = next_start(run);
   const uint64_t first = env.now() + 2000;
   REQUIRE(pass > first + 2000);
   env.generator().pause(first - 6000, pass + 3000);
@@ -954,7 +960,7 @@ void measure_pass(double rate, const char* label) {
     // A boundary 1,708 ticks before the pass start puts the readout of the closing half,
     // which follows the 4,112-tick guard, where an unloaded pass reaches the counters.
     if (run.monitor.running()) REQUIRE(next_pass_end(run));
-    const uint64_t start = next_start(run, period);
+    const uint64_t start = next_start(run);
     if (start > env.now() + 3000) {
       env.pps_at(start - 1711);
       env.run(start - env.now() + 1);
