@@ -269,8 +269,9 @@ class WordMap {
         const uint32_t lane = flat >> 3, entry = (flat >> 1) & 3;
         const char* const names[] = {"shape", "pz", "norm"};
         if (entry < 3) {
-          word.array = find_name(probe_, "u_shaper\\.g_lane\\[" + std::to_string(lane) + "\\].*" + names[entry] +
-                                             ".*\\.mem$");
+          const std::string lane_pattern = "u_shaper\\.g_lane\\[" + std::to_string(lane) + "\\]\\.u_lane\\.u_table\\.";
+          word.array = find_name(probe_, lane_pattern + ".*g_mem\\[" + std::to_string(entry) + "\\].*\\.mem$");
+          if (word.array.empty()) word.array = find_name(probe_, lane_pattern + ".*" + names[entry] + ".*\\.mem$");
         }
         word.index = static_cast<int>(flat & 1);
         break;

@@ -613,7 +613,9 @@ TEST_CASE(queue_ue_under_traffic) {
       env.cycle();
     }
   }
-  env.run(30000);
+  // One more boundary, so that the period of the last plants is read out too
+  env.pps_at(env.now() + 1000);
+  env.run(31000);
   std::printf("  %d words planted\n", planted);
 
   Epoch& epoch = env.epoch();
