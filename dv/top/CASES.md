@@ -18,3 +18,25 @@ listed until its test passes.
   is flagged invalid with `COUNTER_UE` {half, 61}.
 - Tests: `tb_scrub scrub_pass_timing`, `weight_ue_mid_event`,
   `counter_ue_during_readout` (`tb_scrub` runs with `+names=build/top/tb_scrub/names.txt`).
+
+## PRESCALE table and page buffer left out of the scrub pass
+
+- Stimulus: one bit flipped in PRESCALE word 35 (bank 1, word 3) a few thousand ticks
+  before a pass starts, with no particle and no boundary until the pass has ended.
+- Expected: every kind is visited in the pass (`CLIENT_EN` is all ones in the product),
+  so the word is corrected, written back and logged as `SCRUB_CE` {word 35, kind 8}.
+- Seen: the word keeps its flipped bit and no `SCRUB_CE` entry of kind 8 is logged. The
+  page buffer (kind 9) has no memory in this build, so its word could not be planted.
+- Test: `tb_scrub scrub_single_shadow_words`.
+
+## INGRESS scrub words logged under another map
+
+- Stimulus: one bit flipped in the INGRESS THRESH word of lane 2, bank 1, slot 1, and in
+  the timing word of lane 1, bank 1, slot 2, before a pass.
+- Expected: by the scrub map of the ingress section (`16 l + 8 t + w`), `SCRUB_CE` with
+  words 37 and 30 of kind 0.
+- Seen: neither entry; the words are corrected and written back, so the scrub reaches
+  them under other addresses. The scrub unit section gives a different map (`w[5]`
+  memory, `w[4:3]` lane), which yields 21 and 46, so one of the two sections must change.
+  The feature and shaper maps of the two sections differ in the same way.
+- Test: `tb_scrub scrub_single_shadow_words`.
