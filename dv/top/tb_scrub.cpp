@@ -932,11 +932,16 @@ TEST_CASE(shaper_pipeline_upset) {
   REQUIRE(pass > first + 2000);
   env.generator().pause(first - 6000, pass + 3000);
   env.run(first - env.now());
+  // The lane checker asserts that every update starts from the stored sums, which the
+  // upsets break on purpose, so assertions are off while the flipped values pass.
   std::uniform_int_distribution<int> pick(8, 15);
+  env.context().assertOn(false);
   for (int round = 0; round < 4; ++round) {
     for (const std::string& name : registers) CHECK(run.probe.flip_bit(run.probe.handle(name), pick(rng())));
     env.run(3);
   }
+  env.run(32);
+  env.context().assertOn(true);
   env.run(pass + 3000 - env.now());
   finish(run, 3, 4);
 }
