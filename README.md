@@ -171,3 +171,8 @@ and branch coverage.
 - At the top level a scrub write-back meets a configuration write to the same row only
   by chance; `writeback_meets_config_write` counts the meetings it sees and checks the
   outcome, and the exact meetings are covered by the unit tests.
+- Until `SCRUB_PERIOD` and `MEM_ERRk` are in the register file, the top-level scrub
+  cases (`make test-top-scrub`) run at the reset pass period, about 90 s of run time a
+  pass, and fail their count checks. `make measure-scrub` has not been run, so the pass
+  time at 200,000 and 400,000 events/s and the activity with the scrub on are not
+  measured.
