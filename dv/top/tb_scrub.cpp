@@ -650,8 +650,10 @@ TEST_CASE(queue_ue_under_traffic) {
 
 // ---- Meetings with reloads, swaps and readouts --------------------------------------------
 
-// A second uncorrectable row, in another region, found while the first region is being
-// reloaded: both regions are read again, both rows repaired, the classifier resumes.
+// Two uncorrectable rows in different regions planted before a pass: the scrub finds
+// row 10 first and its region reload starts, then finds row 90 while that reload runs.
+// Both regions are read again, both rows repaired and the classifier resumes. No particle
+// arrives until then, so every packet equals the model.
 TEST_CASE(ue_during_region_reload) {
   Run run;
   BenchOptions options;
@@ -664,20 +666,26 @@ TEST_CASE(ue_during_region_reload) {
   MemoryWord second = map.word(model::kMemNetwork, 90, "network bank 0 row 90");
   REQUIRE(resolve(run.probe, first));
   REQUIRE(resolve(run.probe, second));
-  quiet_before_pass(run, 3000, 60000);
+  quiet_before_pass(run, 3000, 150000);
   const std::size_t commands = env.flash().commands().size();
   CHECK(upset(run.probe, first, true, 3));
-  REQUIRE(env.run_until([&] { return flash_reads_since(env, commands) > 0; }, 20000));
-  CHECK(env.read(reg::kStatus) & reg::kStatusPaused);
   CHECK(upset(run.probe, second, true, 3));
-  REQUIRE(env.run_until([&] { return unchanged(run.probe, first) && unchanged(run.probe, second); }, (run.period + 2) * kUnit));
-  env.run(500);
+  REQUIRE(next_pass_end(run));
+  const uint32_t status = env.read(reg::kStatus);
+  CHECK(status & reg::kStatusPaused);
+  CHECK(status & reg::kStatusCfgBusy);
+  auto settled = [&] {
+    return unchanged(run.probe, first) && unchanged(run.probe, second) &&
+           (env.read(reg::kStatus) & (reg::kStatusPaused | reg::kStatusCfgBusy)) == 0;
+  };
+  REQUIRE(env.run_until(settled, 140000));
   CHECK(flash_read_of(env, commands, kNetOffset + 1 * kRegionRows * kRowBytes, kRegionRows * kRowBytes));
   CHECK(flash_read_of(env, commands, kNetOffset + 11 * kRegionRows * kRowBytes, kRegionRows * kRowBytes));
-  CHECK_EQ(env.read(reg::kStatus) & reg::kStatusPaused, 0u);
   CHECK_EQ(env.read(reg::kBank0Record), run.bench->prediction().bank_record());
-  CHECK_GE(env.read(reg::mem_err(model::kMemNetwork)) >> 16, 2u);
+  CHECK_EQ(env.read(reg::mem_err(model::kMemNetwork)) >> 16, 2u);
+  CHECK_EQ(entries_with(env.epoch(), reg::kLogWeightUe).size(), 0u);
   finish(run, 2, 3);
+  CHECK_EQ(entries_with(env.epoch(), reg::kLogScrubUe).size(), 2u);
 }
 
 // An uncorrectable row in the shadow bank after a REBOOT has staged image A there and the
