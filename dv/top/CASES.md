@@ -16,8 +16,12 @@ listed until its test passes.
   reset period; `MEM_ERR5` and `MEM_ERR7` read 0. The rest of both cases passes: the
   event moves to RELOAD, region 13 is read again and the row repaired, and the counter
   is flagged invalid with `COUNTER_UE` {half, 61}.
+  With two bits planted in queue feature words at 300,000 events/s, the two events that
+  met them end as RELOAD (two `QUEUE_UE` entries, RELOAD two above the model, nothing
+  lost), but `MEM_ERR6` reads 0 where it should count those two reads.
 - Tests: `tb_scrub scrub_pass_timing`, `weight_ue_mid_event`,
-  `counter_ue_during_readout` (`tb_scrub` runs with `+names=build/top/tb_scrub/names.txt`).
+  `counter_ue_during_readout`, `queue_ue_under_traffic` (`tb_scrub` runs with
+  `+names=build/top/tb_scrub/names.txt`).
 
 ## PRESCALE table and page buffer left out of the scrub pass
 
