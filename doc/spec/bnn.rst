@@ -334,8 +334,8 @@ Event log
 The unit keeps one entry waiting for the telemetry unit. Of several entries
 raised in one tick the first in the order ``WEIGHT_UE``, ``TABLE_UE``,
 ``QUEUE_UE``, ``FSM_RECOVER`` is kept. An entry that finds the register full, or loses in that
-order, is dropped, and ``log_drop_pulse`` is high one tick later (one pulse a tick
-at most).
+order, is dropped. Every dropped entry gives one tick of ``log_drop_pulse``: the
+drops wait in a count of up to 63 and leave one a tick, from the tick after the drop.
 
 Sequencer recovery
 ~~~~~~~~~~~~~~~~~~

@@ -50,8 +50,8 @@ module brn_bnn (
     output wire [                 3-1:0] scrub_rsp_uncorrectable,
     output wire [3*`BRN_ERR_COUNT_W-1:0] fn_corrected,
     output wire [3*`BRN_ERR_COUNT_W-1:0] fn_uncorrectable,
-    input  wire                        hk_snapshot_pulse,
-    output wire [                 4:0] queue_high_water
+    input  wire                          hk_snapshot_pulse,
+    output wire [                   4:0] queue_high_water
 );
 
   // ---- Fields ----------------------------------------------------------------
@@ -581,10 +581,13 @@ module brn_bnn (
 
   // ---- Event log ----------------------------------------------------------------------------
 
+  localparam DROP_W = 6;
+
   reg log_valid_reg;
   reg [`BRN_LOG_W_ENTRY-1:0] log_data_reg;
   reg [`BRN_LOG_W_ENTRY-1:0] log_entry;
-  reg log_drop_reg;
+  reg [DROP_W-1:0] drop_pending_reg;
+  reg [DROP_W-1:0] drop_pending_next;
 
   wire [2:0] log_sources = {2'b00, weight_ue_valid} + {2'b00, table_ue_valid} +
       {2'b00, queue_ue_valid} + {2'b00, recover_valid};
@@ -600,14 +603,25 @@ module brn_bnn (
     else log_entry = {`BRN_EV_FSM_RECOVER, UNIT_CODE};
   end
 
+  // Several entries can be lost in one tick, so the losses wait in a count and leave as
+  // one drop pulse a tick, so that every lost entry reaches LOG_DROPPED
+  wire [2:0] log_lost = !log_new ? 3'd0 : log_room ? log_sources - 3'd1 : log_sources;
+  wire [DROP_W:0] drop_sum = {1'b0, drop_pending_reg} + {{(DROP_W - 2) {1'b0}}, log_lost} -
+      {{DROP_W{1'b0}}, drop_pending_reg != {DROP_W{1'b0}}};
+
+  always @* begin
+    drop_pending_next = drop_sum[DROP_W-1:0];
+    if (drop_sum[DROP_W]) drop_pending_next = {DROP_W{1'b1}};
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      log_valid_reg <= 1'b0;
-      log_drop_reg  <= 1'b0;
+      log_valid_reg    <= 1'b0;
+      drop_pending_reg <= {DROP_W{1'b0}};
     end else begin
       if (log_new && log_room) log_valid_reg <= 1'b1;
       else if (m_log_ready) log_valid_reg <= 1'b0;
-      log_drop_reg <= (log_new && !log_room) || (log_sources > 3'd1);
+      drop_pending_reg <= drop_pending_next;
     end
   end
 
@@ -626,7 +640,7 @@ module brn_bnn (
   assign weight_ue_pulse = ue_pulse_reg;
   assign m_log_valid = log_valid_reg;
   assign m_log_data = log_data_reg;
-  assign log_drop_pulse = log_drop_reg;
+  assign log_drop_pulse = drop_pending_reg != {DROP_W{1'b0}};
 
   // ---- Activity -------------------------------------------------------------------------------
 
@@ -640,7 +654,7 @@ module brn_bnn (
 
   assign busy = !init_done || !queue_empty || seq_busy || dp_busy || argmax_busy || (|scrub_due_reg) ||
       result_fate_pending_reg || result_class_pending_reg || (fate_count != 3'd0) || row_valid ||
-      log_valid_reg || log_drop_reg || ue_pulse_reg || reload_busy || (reload_need_reg != 2'b00);
+      log_valid_reg || log_drop_pulse || ue_pulse_reg || reload_busy || (reload_need_reg != 2'b00);
 
 
   // ---- Queue high-water mark ---------------------------------------------------------------

@@ -68,6 +68,7 @@ make synth    # full-size synthesis at 64 MHz, slow corner, proved equal to the 
 make synth-tmr      # copies and voters of every triplicated register in the netlist
 make test-netlist   # netlist top-level test with upsets in triplicated copies (outside CI)
 make measure-top  # loss, stress and activity measurements at the top level (outside CI)
+make measure-scrub  # scrub pass time at 200,000 and 400,000 events/s, activity with the scrub on (outside CI)
 ```
 
 The formal proofs, their cuts and depths are described in `dv/formal/proofs.rst`.
@@ -198,3 +199,12 @@ coverage.
 - An uncorrectable queue word that holds an event's tag drops the event; the close
   time-out accounts for it.
 - `brn_sys_regs.v` (711 lines) is longer than the team's 600-line guide.
+- An uncorrectable PRESCALE word is not reloaded (telemetry section), although every
+  other parameter table word starts a reload of region 0.
+- The specification does not tie the first sample of a shaper heal to a port tick. The
+  reference model lets samples on the port from 6 ticks before the pass start take the
+  request (ingress latency and the restart stage of the lane pipeline), so a trigger
+  within a few ticks of a pass start can be predicted one sample off.
+- At the top level a scrub write-back meets a configuration write to the same row only
+  by chance; `writeback_meets_config_write` counts the meetings it sees and checks the
+  outcome, and the exact meetings are covered by the unit tests.
