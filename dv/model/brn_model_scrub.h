@@ -27,7 +27,7 @@ constexpr int kMemCfg       = 9;
 constexpr int kNumMemKinds  = 10;
 
 // Words of each client's flat space, in pass order
-constexpr std::array<int, kNumMemKinds> kScrubWords = {64, 24, 24, 160, 2, 512, 32, 128, 64, 82};
+constexpr std::array<int, kNumMemKinds> kScrubWords = {64, 32, 24, 160, 2, 512, 48, 128, 64, 82};
 
 // ---- Pass timing ------------------------------------------------------------
 

@@ -914,10 +914,10 @@ TEST_CASE(secded_single_and_double_errors) {
 }
 
 TEST_CASE(scrub_pass_bounds) {
-  CHECK_EQ(scrub_total_words(), 1092);
-  CHECK_EQ(scrub_pass_ticks_fastest(), 3276u);
-  CHECK_EQ(scrub_pass_ticks_bound(), 79716u);
-  CHECK_EQ(scrub_revisit_bound(40), 2701156u);
+  CHECK_EQ(scrub_total_words(), 1116);
+  CHECK_EQ(scrub_pass_ticks_fastest(), 3348u);
+  CHECK_EQ(scrub_pass_ticks_bound(), 81468u);
+  CHECK_EQ(scrub_revisit_bound(40), 2702908u);
   // Every period setting keeps every word inside 50 ms, and so does a value out of range.
   for (uint32_t period = 0; period < 64; ++period) CHECK_LE(scrub_revisit_bound(period), kScrubSlowTicks);
   CHECK_EQ(scrub_period_clamp(0), 1u);

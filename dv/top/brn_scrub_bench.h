@@ -298,7 +298,9 @@ class WordMap {
         word.index = static_cast<int>(flat);
         break;
       case model::kMemQueue:
-        word.array = find_name(probe_, flat < 16 ? "u_bnn\\..*queue.*feature.*\\.mem$" : "u_bnn\\..*queue.*meta.*\\.mem$");
+        word.array = find_name(probe_, flat < 16   ? "u_bnn\\..*queue.*feature.*\\.mem$"
+                                       : flat < 32 ? "u_bnn\\..*queue.*meta_low.*\\.mem$"
+                                                   : "u_bnn\\..*queue.*meta_high.*\\.mem$");
         word.index = static_cast<int>(flat & 15);
         break;
       case model::kMemCounters:
@@ -332,11 +334,11 @@ class WordMap {
     return result;
   }
 
-  // Memory m = 2 lane + timing of the INGRESS map, among arrays named by lane and kind
-  // or numbered in that order.
+  // Memory m of the INGRESS map: limits of lane m below 4, timing of lane m - 4 above,
+  // among arrays named by lane and kind or numbered in that order.
   static std::size_t ingress_order(const std::vector<std::string>& arrays, std::size_t memory) {
-    const std::string lane = "[" + std::to_string(memory >> 1) + "]";
-    const char* kind       = (memory & 1) ? "timing" : "limit";
+    const std::string lane = "[" + std::to_string(memory & 3) + "]";
+    const char* kind       = (memory & 4) ? "timing" : "limit";
     for (std::size_t index = 0; index < arrays.size(); ++index) {
       if (arrays[index].find(lane) != std::string::npos && arrays[index].find(kind) != std::string::npos) return index;
     }

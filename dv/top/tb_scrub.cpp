@@ -94,8 +94,8 @@ std::vector<LogEntry> entries_with(const Epoch& epoch, uint8_t code) {
 // Words of the bank not in force (bank 1) and words no event reads, one or more per kind.
 std::vector<MemoryWord> unread_words(const WordMap& map) {
   return {
-      map.word(model::kMemIngress, 16 * 2 + 5, "INGRESS lane 2 THRESH, bank 1 slot 1"),
-      map.word(model::kMemIngress, 16 * 1 + 8 + 6, "INGRESS lane 1 timing, bank 1 slot 2"),
+      map.word(model::kMemIngress, 8 * 2 + 5, "INGRESS lane 2 THRESH, bank 1 slot 1"),
+      map.word(model::kMemIngress, 32 + 8 * 1 + 6, "INGRESS lane 1 timing, bank 1 slot 2"),
       map.word(model::kMemShaper, 8 * 1 + 2 * 0 + 1, "SHAPER lane 1 word 0, bank 1"),
       map.word(model::kMemShaper, 8 * 3 + 2 * 1 + 1, "SHAPER lane 3 word 1, bank 1"),
       map.word(model::kMemCoinc, 8 + 2, "WINDOW bank 1 layer 2"),
@@ -260,7 +260,7 @@ TEST_CASE(scrub_single_in_use_words) {
   WordMap map(run.probe);
 
   std::vector<MemoryWord> words = {
-      map.word(model::kMemIngress, 16 * 0 + 2, "INGRESS lane 0 THRESH, bank 0 slot 2"),
+      map.word(model::kMemIngress, 8 * 0 + 2, "INGRESS lane 0 THRESH, bank 0 slot 2"),
       map.word(model::kMemShaper, 8 * 2 + 2 * 1, "SHAPER lane 2 word 1, bank 0"),
       map.word(model::kMemCoinc, 16 + 1, "RULE bank 0 word 1"),
       map.word(model::kMemFeat, 32 + 1 * 16 + 3, "THERMO lane 1 bank 0 word 3"),
@@ -329,7 +329,7 @@ TEST_CASE(scrub_double_shadow_words) {
   WordMap map(run.probe);
 
   std::vector<MemoryWord> words = {
-      map.word(model::kMemIngress, 16 * 3 + 4, "INGRESS lane 3 THRESH, bank 1 slot 0"),
+      map.word(model::kMemIngress, 8 * 3 + 4, "INGRESS lane 3 THRESH, bank 1 slot 0"),
       map.word(model::kMemShaper, 8 * 0 + 2 * 2 + 1, "SHAPER lane 0 word 2, bank 1"),
       map.word(model::kMemCoinc, 8 + 5, "WINDOW bank 1 layer 5"),
       map.word(model::kMemFeat, 16 + 11, "GAIN bank 1 channel 11"),
@@ -507,7 +507,7 @@ TEST_CASE(ingress_ue_bank_in_force) {
   TopEnv& env = run.env();
   WordMap map(run.probe);
 
-  MemoryWord word = map.word(model::kMemIngress, 16 * 1 + 1, "INGRESS lane 1 THRESH, bank 0 slot 1");
+  MemoryWord word = map.word(model::kMemIngress, 8 * 1 + 1, "INGRESS lane 1 THRESH, bank 0 slot 1");
   REQUIRE(resolve(run.probe, word));
   run.bench->periods(1, kSpacing, 1000);
   const std::size_t packets_before = env.histograms(env.epoch()).size();
