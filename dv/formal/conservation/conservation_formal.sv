@@ -5,27 +5,30 @@
 `include "brn_defs.vh"
 
 module conservation_formal (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic [                 1:0] bank_usable,
-    input logic                        cfg_wr_valid,
-    input logic                        cfg_wr_bank,
-    input logic [`BRN_CFG_TABLE_W-1:0] cfg_wr_table,
-    input logic [ `BRN_CFG_ADDR_W-1:0] cfg_wr_addr,
-    input logic [ `BRN_CFG_DATA_W-1:0] cfg_wr_data,
-    input logic                        front_trigger,
-    input logic                        back_trigger,
-    input logic                        cur_parity,
-    input logic                        cur_bank,
-    input logic [                 1:0] result_valid,
-    input logic [      `BRN_TAG_W-1:0] result_tag_front,
-    input logic [      `BRN_TAG_W-1:0] result_tag_back,
-    input logic [   `BRN_HEIGHT_W-1:0] result_height,
-    input logic [                 1:0] result_pileup,
-    input logic [                 1:0] result_settle,
-    input logic                        m_evt_ready,
-    input logic                        m_fate_ready,
-    input logic                        m_log_ready
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic [                  1:0] bank_usable,
+    input logic                         cfg_wr_valid,
+    input logic                         cfg_wr_bank,
+    input logic [ `BRN_CFG_TABLE_W-1:0] cfg_wr_table,
+    input logic [  `BRN_CFG_ADDR_W-1:0] cfg_wr_addr,
+    input logic [  `BRN_CFG_DATA_W-1:0] cfg_wr_data,
+    input logic                         front_trigger,
+    input logic                         back_trigger,
+    input logic                         cur_parity,
+    input logic                         cur_bank,
+    input logic [                  1:0] result_valid,
+    input logic [       `BRN_TAG_W-1:0] result_tag_front,
+    input logic [       `BRN_TAG_W-1:0] result_tag_back,
+    input logic [    `BRN_HEIGHT_W-1:0] result_height,
+    input logic [                  1:0] result_pileup,
+    input logic [                  1:0] result_settle,
+    input logic                         m_evt_ready,
+    input logic                         m_fate_ready,
+    input logic                         m_log_ready,
+    input logic                         hk_snapshot_pulse,
+    input logic                         scrub_valid,
+    input logic [`BRN_SCRUB_ADDR_W-1:0] scrub_addr
 );
 
   localparam int LATENCY = 4;
@@ -109,40 +112,51 @@ module conservation_formal (
   brn_coinc #(
       .INGRESS_LATENCY(LATENCY)
   ) u_coinc (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .local_tick      (local_tick),
-      .bank_usable     (bank_usable),
-      .cfg_wr_valid    (cfg_wr_valid),
-      .cfg_wr_ready    (),
-      .cfg_wr_bank     (cfg_wr_bank),
-      .cfg_wr_table    (cfg_wr_table),
-      .cfg_wr_addr     (cfg_wr_addr),
-      .cfg_wr_data     (cfg_wr_data),
-      .trig_valid      (trig_valid),
-      .trig_slot       (slot),
-      .trig_tag        (trigger_tag),
-      .pk_valid        (pk_valid),
-      .pk_channel      (pk_channel),
-      .pk_tag          (pk_tag),
-      .pk_height       (pk_height),
-      .pk_pileup       (pk_pileup),
-      .pk_settle       (pk_settle),
-      .m_evt_valid     (m_evt_valid),
-      .m_evt_ready     (m_evt_ready),
-      .m_evt_data      (m_evt_data),
-      .m_fate_valid    (m_fate_valid),
-      .m_fate_ready    (m_fate_ready),
-      .m_fate_data     (m_fate_data),
-      .created_valid   (created_valid),
-      .created_parity  (created_parity),
-      .created_deadtime(created_deadtime),
-      .holds_parity    (holds_parity),
-      .m_log_valid     (),
-      .m_log_ready     (m_log_ready),
-      .m_log_data      (),
-      .log_drop_pulse  (),
-      .init_done       ()
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .local_tick             (local_tick),
+      .bank_usable            (bank_usable),
+      .cfg_wr_valid           (cfg_wr_valid),
+      .cfg_wr_ready           (),
+      .cfg_wr_bank            (cfg_wr_bank),
+      .cfg_wr_table           (cfg_wr_table),
+      .cfg_wr_addr            (cfg_wr_addr),
+      .cfg_wr_data            (cfg_wr_data),
+      .trig_valid             (trig_valid),
+      .trig_slot              (slot),
+      .trig_tag               (trigger_tag),
+      .pk_valid               (pk_valid),
+      .pk_channel             (pk_channel),
+      .pk_tag                 (pk_tag),
+      .pk_height              (pk_height),
+      .pk_pileup              (pk_pileup),
+      .pk_settle              (pk_settle),
+      .m_evt_valid            (m_evt_valid),
+      .m_evt_ready            (m_evt_ready),
+      .m_evt_data             (m_evt_data),
+      .m_fate_valid           (m_fate_valid),
+      .m_fate_ready           (m_fate_ready),
+      .m_fate_data            (m_fate_data),
+      .created_valid          (created_valid),
+      .created_parity         (created_parity),
+      .created_deadtime       (created_deadtime),
+      .holds_parity           (holds_parity),
+      .hk_snapshot_pulse      (hk_snapshot_pulse),
+      .slot_high_water        (),
+      .m_log_valid            (),
+      .m_log_ready            (m_log_ready),
+      .m_log_data             (),
+      .log_drop_pulse         (),
+      .init_done              (),
+      .s_scrub_valid          (scrub_valid),
+      .s_scrub_ready          (),
+      .s_scrub_addr           (scrub_addr),
+      .scrub_rsp_valid        (),
+      .scrub_rsp_corrected    (),
+      .scrub_rsp_uncorrectable(),
+      .fn_corrected           (),
+      .fn_uncorrectable       (),
+      .param_ue               ()
   );
 
   // ---- Reset in the first cycle ----------------------------------------------
@@ -191,7 +205,7 @@ module conservation_formal (
     end
   end
 
-  // ---- Induction helpers -------------------------------------------------------
+  // ---- Induction helpers -----------------------------------------------------
 
   // Open triggers sit in decided slots (an event, or a fate other than NOCOINC) and in
   // the tracker reload count, less a created pulse that the count has not taken yet.
@@ -242,6 +256,118 @@ module conservation_formal (
         assert ((u_coinc.u_close.c2_slot_reg & lookup) == u_coinc.u_close.c2_slot_reg);
         assert ($countones(u_coinc.u_close.c2_slot_reg) == 1);
       end
+      if (u_coinc.u_close.c1_valid_reg && !u_coinc.u_close.c1_tracker_reg &&
+          u_coinc.u_close.c2_valid_reg && !u_coinc.u_close.c2_tracker_reg)
+        assert ((u_coinc.u_close.c1_slot_reg & u_coinc.u_close.c2_slot_reg) == '0);
+    end
+  end
+
+  // ---- Slot views ------------------------------------------------------------
+
+  logic [SLOTS-1:0] live;
+  logic [SLOTS-1:0] parity_of;
+  logic [SLOTS-1:0] is_event;
+  logic [SLOTS-1:0] is_fate;
+  logic [1:0] fate_of[SLOTS];
+
+  for (genvar index = 0; index < SLOTS; index++) begin : g_view
+    assign live[index] = u_coinc.g_slot[index].u_slot.state_reg != 3'd0;
+    assign parity_of[index] = u_coinc.g_slot[index].u_slot.tag_reg[`BRN_TAG_PARITY];
+    assign is_event[index] = u_coinc.g_slot[index].u_slot.is_event;
+    assign is_fate[index] = u_coinc.g_slot[index].u_slot.is_fate;
+    assign fate_of[index] = u_coinc.g_slot[index].u_slot.fate_reg;
+  end
+
+  // ---- Close pipeline parity -------------------------------------------------
+
+  always_comb begin
+    if (started && rst_n) begin
+      if (u_coinc.u_close.c1_valid_reg && !u_coinc.u_close.c1_tracker_reg)
+        assert ((u_coinc.u_close.c1_slot_reg & parity_of) ==
+                (u_coinc.u_close.c1_parity_reg ? u_coinc.u_close.c1_slot_reg : '0));
+      if (u_coinc.u_close.c2_valid_reg && !u_coinc.u_close.c2_tracker_reg)
+        assert ((u_coinc.u_close.c2_slot_reg & parity_of) ==
+                (u_coinc.u_close.c2_parity_reg ? u_coinc.u_close.c2_slot_reg : '0));
+    end
+  end
+
+  // ---- Age order -------------------------------------------------------------
+
+  // The oldest-first grants pick exactly one slot only while the age matrix is a strict
+  // total order over the live slots, so both halves of that are asserted.
+  wire [SLOTS*SLOTS-1:0] older = u_coinc.older_flat;
+
+  for (genvar row = 0; row < SLOTS; row++) begin : g_order_row
+    for (genvar column = 0; column < SLOTS; column++) begin : g_order_column
+      if (row != column) begin : g_pair
+        always_comb begin
+          if (started && rst_n && live[row] && live[column]) begin
+            assert (older[row*SLOTS+column] != older[column*SLOTS+row]);
+            if (older[row*SLOTS+column])
+              assert ((older[column*SLOTS+:SLOTS] & live & ~older[row*SLOTS+:SLOTS]) == '0);
+          end
+        end
+      end
+    end
+  end
+
+  // ---- Output registers ------------------------------------------------------
+
+  wire [SLOTS-1:0] evt_slot = u_coinc.u_out.evt_slot_reg;
+  wire fate_valid = u_coinc.u_out.fate_valid_reg;
+  wire fate_tracker = u_coinc.u_out.fate_tracker_reg;
+  wire [SLOTS-1:0] fate_slot = u_coinc.u_out.fate_slot_reg;
+  wire [`BRN_FATE_W-1:0] fate_data = u_coinc.u_out.fate_data_reg;
+  wire [3:0] reload_count[2];
+
+  assign reload_count[0] = u_coinc.u_out.reload_count_reg[0];
+  assign reload_count[1] = u_coinc.u_out.reload_count_reg[1];
+
+  function automatic logic [`BRN_FATE_W-2:0] counter_of(input logic [1:0] fate);
+    case (fate)
+      2'd0:    return `BRN_CNT_RELOAD;
+      2'd1:    return `BRN_CNT_VETO;
+      2'd2:    return `BRN_CNT_PILEUP;
+      default: return `BRN_CNT_NOCOINC;
+    endcase
+  endfunction
+
+  always_comb begin
+    if (started && rst_n) begin
+      assert ($countones(evt_slot) <= 1);
+      assert ((evt_slot & ~is_event) == '0);
+
+      if (!fate_valid) begin
+        assert (!fate_tracker && fate_slot == '0);
+      end else if (fate_tracker) begin
+        assert (fate_slot == '0);
+        assert (fate_data[`BRN_FATE_W-2:0] == `BRN_CNT_RELOAD);
+        assert (reload_count[fate_data[`BRN_FATE_W-1]] != 4'd0);
+      end else begin
+        assert ($countones(fate_slot) == 1);
+        assert ((fate_slot & ~is_fate) == '0);
+      end
+    end
+  end
+
+  for (genvar index = 0; index < SLOTS; index++) begin : g_fate_data
+    always_comb begin
+      if (started && rst_n && fate_valid && !fate_tracker && fate_slot[index])
+        assert (fate_data == {parity_of[index], counter_of(fate_of[index])});
+    end
+  end
+
+  // ---- Tracker reload count --------------------------------------------------
+
+  // The count is below 12 when a record is issued, and two more may be in the
+  // lookup, so it never wraps.
+  wire [3:0] in_lookup = 4'(u_coinc.u_close.c1_valid_reg && u_coinc.u_close.c1_tracker_reg) +
+      4'(u_coinc.u_close.c2_valid_reg && u_coinc.u_close.c2_tracker_reg);
+
+  always_comb begin
+    if (started && rst_n) begin
+      assert (5'(reload_count[0]) + 5'(in_lookup) <= 5'd14);
+      assert (5'(reload_count[1]) + 5'(in_lookup) <= 5'd14);
     end
   end
 

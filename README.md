@@ -89,7 +89,7 @@ each.
 | Rail-off from the first over-threshold sample | at most 320 ticks | worst 130 ticks over 120 latch-ups | `make sel-railoff` |
 | Rail-off bound from the third over-threshold sample | 4 ticks (specified) | proved by k-induction, depth 8 | `make formal` |
 | No period mixes images (period scheduler and bank release tracking) | proved | proved by k-induction, depth 12, 9 s | `make formal-period` |
-| Counter conservation at two channels (coincidence unit) | proved | undecided: base case holds to depth 4, induction fails, so the target fails | `make formal-conservation` |
+| Counter conservation at two channels (coincidence unit) | proved | proved by k-induction, depth 1, 99 s | `make formal-conservation` |
 | Mutants M023, M027 and M030 equivalent to the design | proved | proved by k-induction, depth 4 (13 s, 16 s, 72 s) | `make formal-mutants` |
 | Peak height against a floating-point model of the same filter, noiseless pulses, every setting | 0.5 LSB RMS, 2 LSB max | 0.288 LSB RMS, 0.500 LSB max over 1,653 settings | `make shaper-accuracy` |
 | Classifier throughput | about 146 ticks an event | 143 ticks, 447,552 events/s | `make test-bnn` (case throughput) |
@@ -132,11 +132,9 @@ and branch coverage.
 - The proof that no period mixes images covers the period scheduler and the bank release
   tracking. A region reload lies outside its cut (it rewrites the same image), and the
   tag rule of the ingress is assumed, not proved.
-- The proof of counter conservation at two channels (`make formal-conservation`) ends
-  undecided: its base case holds to depth 4, but the induction step fails on an
-  unreachable start state, so `make formal` fails. It covers only the coincidence unit;
-  the queue, the classifier pause and the close time-out flush are checked by the
-  top-level conservation checker in simulation, not by a proof.
+- The conservation proof (`make formal-conservation`) covers only the coincidence unit
+  at two channels. The queue, the classifier pause and the close time-out flush are
+  checked by the top-level conservation checker in simulation, not by a proof.
 - The keep attributes of the triplicated registers hold in synthesis (all copies and
   voters were counted in one synthesized netlist by hand), but no make target counts
   them and no netlist simulation injects upsets.
