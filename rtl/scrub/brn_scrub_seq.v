@@ -57,25 +57,33 @@ module brn_scrub_seq #(
 
   localparam [KIND_W-1:0] FIRST_KIND = next_enabled(-1);
 
-  wire [ADDR_W-1:0] last_word[0:KINDS-1];
-  wire [KIND_W-1:0] next_kind[0:KINDS-1];
+  // Both tables span every code of the kind register, so no read passes their end
+  localparam KIND_CODES = 1 << KIND_W;
 
-  assign last_word[`BRN_MEM_INGRESS]  = `BRN_SCRUB_WORDS_INGRESS - 1;
-  assign last_word[`BRN_MEM_SHAPER]   = `BRN_SCRUB_WORDS_SHAPER - 1;
-  assign last_word[`BRN_MEM_COINC]    = `BRN_SCRUB_WORDS_COINC - 1;
-  assign last_word[`BRN_MEM_FEAT]     = `BRN_SCRUB_WORDS_FEAT - 1;
-  assign last_word[`BRN_MEM_CLASSIFIER]    = `BRN_SCRUB_WORDS_CLASSIFIER - 1;
-  assign last_word[`BRN_MEM_NETWORK]  = `BRN_SCRUB_WORDS_NETWORK - 1;
-  assign last_word[`BRN_MEM_QUEUE]    = `BRN_SCRUB_WORDS_QUEUE - 1;
-  assign last_word[`BRN_MEM_COUNTERS] = `BRN_SCRUB_WORDS_COUNTERS - 1;
-  assign last_word[`BRN_MEM_PRESCALE] = `BRN_SCRUB_WORDS_PRESCALE - 1;
-  assign last_word[`BRN_MEM_CFG]      = `BRN_SCRUB_WORDS_CFG - 1;
+  wire [ADDR_W-1:0] last_word[0:KIND_CODES-1];
+  wire [KIND_W-1:0] next_kind[0:KIND_CODES-1];
+
+  assign last_word[`BRN_MEM_INGRESS]    = `BRN_SCRUB_WORDS_INGRESS - 1;
+  assign last_word[`BRN_MEM_SHAPER]     = `BRN_SCRUB_WORDS_SHAPER - 1;
+  assign last_word[`BRN_MEM_COINC]      = `BRN_SCRUB_WORDS_COINC - 1;
+  assign last_word[`BRN_MEM_FEAT]       = `BRN_SCRUB_WORDS_FEAT - 1;
+  assign last_word[`BRN_MEM_CLASSIFIER] = `BRN_SCRUB_WORDS_CLASSIFIER - 1;
+  assign last_word[`BRN_MEM_NETWORK]    = `BRN_SCRUB_WORDS_NETWORK - 1;
+  assign last_word[`BRN_MEM_QUEUE]      = `BRN_SCRUB_WORDS_QUEUE - 1;
+  assign last_word[`BRN_MEM_COUNTERS]   = `BRN_SCRUB_WORDS_COUNTERS - 1;
+  assign last_word[`BRN_MEM_PRESCALE]   = `BRN_SCRUB_WORDS_PRESCALE - 1;
+  assign last_word[`BRN_MEM_CFG]        = `BRN_SCRUB_WORDS_CFG - 1;
 
   genvar kind;
   generate
     for (kind = 0; kind < KINDS; kind = kind + 1) begin : g_next
       localparam [KIND_W-1:0] NEXT = next_enabled(kind);
       assign next_kind[kind] = NEXT;
+    end
+
+    for (kind = KINDS; kind < KIND_CODES; kind = kind + 1) begin : g_unused
+      assign last_word[kind] = {ADDR_W{1'b0}};
+      assign next_kind[kind] = NO_KIND;
     end
   endgenerate
 

@@ -176,10 +176,13 @@ module brn_sys_read #(
   end
 
   // Both groups span eight words, so the word number is the index modulo 8.
-  wire [ 2:0] step_word = rd_index[2:0] - ADDR_CHAN_STEP[4:2];
-  wire [ 2:0] act_word = rd_index[2:0] - ADDR_ACT_FIRST[4:2];
-  wire [ 3:0] mem_err_word = rd_index[3:0] - ADDR_MEM_ERR_FIRST[5:2];
-  wire [ 1:0] rail_word = rd_addr[3:2];
+  wire [2:0] step_word = rd_index[2:0] - ADDR_CHAN_STEP[4:2];
+  wire [2:0] act_word = rd_index[2:0] - ADDR_ACT_FIRST[4:2];
+  wire [3:0] mem_err_word = rd_index[3:0] - ADDR_MEM_ERR_FIRST[5:2];
+
+  // Every code of the word index selects a word, so no read passes the end of the counts
+  wire [32*16-1:0] mem_err_span = {{(32 * (16 - `BRN_NUM_MEM_KINDS)) {1'b0}}, mem_err_counts};
+  wire [1:0] rail_word = rd_addr[3:2];
   wire [23:0] step_pair = chan_step[24*step_word+:24];
 
   always @* begin
@@ -244,7 +247,7 @@ module brn_sys_read #(
         end else if (rd_addr >= ADDR_CHAN_STEP && rd_addr <= ADDR_CHAN_STEP_LAST) begin
           rd_data = {4'd0, step_pair[23:12], 4'd0, step_pair[11:0]};
         end else if (rd_addr >= ADDR_MEM_ERR_FIRST && rd_addr <= ADDR_MEM_ERR_LAST) begin
-          rd_data = mem_err_counts[32*mem_err_word+:32];
+          rd_data = mem_err_span[32*mem_err_word+:32];
         end else if (rd_page) begin
           rd_data = pb_rsp_data;
         end

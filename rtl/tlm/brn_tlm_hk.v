@@ -47,6 +47,11 @@ module brn_tlm_hk (
     if (start) snapshot_reg <= hk_data;
   end
 
-  assign word = snapshot_reg[32*word_index+:32];
+  // Words past the snapshot read as 0, so the index never reads past its end
+  localparam SPAN_W = 32 << 6;
+
+  wire [SPAN_W-1:0] snapshot_span = {{(SPAN_W - `BRN_HK_DATA_W) {1'b0}}, snapshot_reg};
+
+  assign word = snapshot_span[32*word_index+:32];
 
 endmodule
