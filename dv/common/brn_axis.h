@@ -16,11 +16,13 @@
 
 namespace brn {
 
-constexpr int kPacketHistogram = 1;
-constexpr int kPacketRaw       = 2;
-constexpr int kPacketHousekeep = 3;
-constexpr int kPacketLog       = 4;
-constexpr int kHistPayload     = 74;
+constexpr int kPacketHistogram  = 1;
+constexpr int kPacketRaw        = 2;
+constexpr int kPacketHousekeep  = 3;
+constexpr int kPacketLog        = 4;
+constexpr int kHistPayload      = 74;
+constexpr int kRawPayload       = 19;
+constexpr int kHousekeepPayload = 39;
 
 struct Packet {
   int                   type        = 0;
@@ -71,6 +73,51 @@ inline HistogramPacket decode_histogram(const Packet& packet) {
   return hist;
 }
 
+struct RawPacket {
+  uint32_t                 t0            = 0;
+  uint64_t                 trigger_mtime = 0;
+  uint16_t                 hit           = 0;
+  uint8_t                  pattern       = 0;
+  int                      cls           = 0;
+  bool                     ambiguous     = false;
+  int                      bank          = 0;
+  int                      parity        = 0;
+  int32_t                  win           = 0;
+  int32_t                  runner_up     = 0;
+  int32_t                  margin        = 0;
+  uint16_t                 version       = 0;
+  int                      source        = 0;
+  std::array<uint16_t, 16> heights{};
+  std::array<uint16_t, 6>  log{};
+};
+
+inline RawPacket decode_raw(const Packet& packet) {
+  RawPacket raw;
+  raw.t0            = packet.payload(0);
+  raw.trigger_mtime = uint64_t{packet.payload(1)} | uint64_t{packet.payload(2)} << 32;
+  const uint32_t info = packet.payload(3);
+  raw.hit       = info & 0xFFFF;
+  raw.pattern   = (info >> 16) & 0x3F;
+  raw.cls       = (info >> 24) & 0x1F;
+  raw.ambiguous = (info >> 29) & 1;
+  raw.bank      = (info >> 30) & 1;
+  raw.parity    = (info >> 31) & 1;
+  raw.win       = static_cast<int32_t>(packet.payload(4));
+  raw.runner_up = static_cast<int32_t>(packet.payload(5));
+  raw.margin    = static_cast<int32_t>(packet.payload(6));
+  raw.version   = packet.payload(7) & 0xFFFF;
+  raw.source    = (packet.payload(7) >> 16) & 3;
+  for (int pair = 0; pair < 8; ++pair) {
+    raw.heights[2 * pair]     = packet.payload(8 + pair) & 0xFFFF;
+    raw.heights[2 * pair + 1] = packet.payload(8 + pair) >> 16;
+  }
+  for (int pair = 0; pair < 3; ++pair) {
+    raw.log[2 * pair]     = packet.payload(16 + pair) & 0x1FF;
+    raw.log[2 * pair + 1] = (packet.payload(16 + pair) >> 16) & 0x1FF;
+  }
+  return raw;
+}
+
 struct LogEntry {
   uint8_t  code     = 0;
   uint32_t argument = 0;
@@ -119,6 +166,7 @@ class AxisSink {
   const std::vector<Packet>& packets() const { return packets_; }
   const std::vector<std::string>& errors() const { return errors_; }
   bool mid_packet() const { return !current_.empty(); }
+  int current_type() const { return current_.empty() ? 0 : static_cast<int>(current_[0] >> 24); }
   uint64_t stalled_ticks() const { return stalled_ticks_; }
 
  private:
@@ -209,7 +257,9 @@ inline void AxisSink::finish(uint64_t tick) {
   if (packet.type == kPacketLog && (packet.length % 3 != 0 || packet.length < 3 || packet.length > 48)) {
     error("event-log payload length " + std::to_string(packet.length), tick);
   }
-  if (packet.type != kPacketHistogram && packet.type != kPacketLog) {
+  if (packet.type == kPacketRaw && packet.length != kRawPayload) error("raw-event payload length", tick);
+  if (packet.type == kPacketHousekeep && packet.length != kHousekeepPayload) error("housekeeping payload length", tick);
+  if (packet.type < kPacketHistogram || packet.type > kPacketLog) {
     error("unexpected packet type " + std::to_string(packet.type), tick);
   }
   packets_.push_back(packet);

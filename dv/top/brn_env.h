@@ -71,6 +71,9 @@ struct Epoch {
     return found == image_slots.end() ? 0 : found->second;
   }
 
+  // Counts the event model leaves out (raw-event outcomes), added before a comparison.
+  std::function<void(std::map<uint32_t, model::Counters>&, const std::vector<model::Boundary>&)> add_counts;
+
   // LOCAL_TICK = tick - origin + shift, with the shift changed by public writes.
   std::vector<std::pair<uint64_t, uint32_t>> shifts;
 
@@ -325,7 +328,8 @@ class Env {
     const auto bounds = boundaries(epoch, &problems);
     for (const std::string& problem : problems) FAIL_CHECK(problem);
     epoch.model->drain();
-    const auto predicted = epoch.model->counters(bounds, banks);
+    auto predicted = epoch.model->counters(bounds, banks);
+    if (epoch.add_counts) epoch.add_counts(predicted, bounds);
     int compared = 0;
     for (const HistogramPacket& hist : histograms(epoch)) {
       const auto found = predicted.find(hist.period);
