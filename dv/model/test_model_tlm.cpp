@@ -1,0 +1,196 @@
+// ============================================================================
+// test_model_tlm.cpp : self-test of the raw-event and upload models
+// ============================================================================
+
+#include "brn_axis.h"
+#include "brn_crc.h"
+#include "brn_image.h"
+#include "brn_model_tlm.h"
+#include "test_runner.h"
+
+using namespace brn;
+using namespace brn::model;
+
+namespace {
+
+RawOffer offer_of(int cls, bool ambiguous, uint32_t t0) {
+  RawOffer offer;
+  offer.local_t0         = t0;
+  offer.t0               = t0;
+  offer.result.cls       = cls;
+  offer.result.ambiguous = ambiguous;
+  return offer;
+}
+
+std::vector<RawFate> fates(RawSampler& sampler, const std::vector<RawOffer>& offers, const ImageParams& params) {
+  std::vector<RawFate> result;
+  for (const RawOutcome& outcome : sampler.run(offers, [&](int) -> const ImageParams& { return params; })) {
+    result.push_back(outcome.fate);
+  }
+  return result;
+}
+
+constexpr RawFate kSent    = RawFate::kSent;
+constexpr RawFate kDropped = RawFate::kDropped;
+constexpr RawFate kSkip    = RawFate::kNotSelected;
+
+}  // namespace
+
+// ---- Prescale -------------------------------------------------------------------------
+
+TEST_CASE(prescale_keeps_first_then_one_in_n) {
+  ImageParams params;
+  params.prescale.fill(1);
+  params.prescale[5]  = 3;
+  params.prescale[6]  = 0;
+  params.token_bucket = 0xFFFF0002;  // bits 31:16 are not part of the prescale
+  RawSampler sampler(RawSettings{65535, 255});
+  std::vector<RawOffer> offers;
+  for (int index = 0; index < 7; ++index) offers.push_back(offer_of(5, false, 100 * index));
+  offers.push_back(offer_of(6, false, 800));
+  offers.push_back(offer_of(7, false, 900));
+  for (int index = 0; index < 3; ++index) offers.push_back(offer_of(5, true, 1000 + 100 * index));
+  const std::vector<RawFate> expected = {kSent, kSkip, kSkip, kSent, kSkip, kSkip, kSent,
+                                         kSkip, kSent, kSent, kSkip, kSent};
+  const auto seen = fates(sampler, offers, params);
+  REQUIRE(seen.size() == expected.size());
+  for (std::size_t index = 0; index < seen.size(); ++index) CHECK_EQ(seen[index], expected[index]);
+}
+
+// ---- Token bucket ---------------------------------------------------------------------
+
+TEST_CASE(token_bucket_credit_and_cap) {
+  ImageParams params;
+  params.prescale.fill(1);
+  // 1,000 tokens a second is one token every 64,000 ticks.
+  RawSampler sampler(RawSettings{1000, 2});
+  const std::vector<RawOffer> offers = {
+      offer_of(0, false, 5000),           // full bucket of 2: sent, 1 left
+      offer_of(1, false, 5010),           // sent, 0 plus 10 ticks of credit left
+      offer_of(2, false, 5020),           // dropped
+      offer_of(3, false, 5000 + 64000),   // 20 + 63,980 ticks of credit: one token, sent
+      offer_of(4, false, 5000 + 64010),   // dropped
+      offer_of(5, false, 5000 + 400000),  // capped at 2: sent
+      offer_of(6, false, 5000 + 400001),  // sent
+      offer_of(7, false, 5000 + 400002),  // dropped
+  };
+  const std::vector<RawFate> expected = {kSent, kSent, kDropped, kSent, kDropped, kSent, kSent, kDropped};
+  const auto seen = fates(sampler, offers, params);
+  REQUIRE(seen.size() == expected.size());
+  for (std::size_t index = 0; index < seen.size(); ++index) CHECK_EQ(seen[index], expected[index]);
+}
+
+// A trigger time behind the previous one gives no credit and leaves t_last in place.
+TEST_CASE(token_bucket_late_trigger) {
+  ImageParams params;
+  params.prescale.fill(1);
+  RawSampler sampler(RawSettings{1000, 1});
+  const std::vector<RawOffer> offers = {
+      offer_of(0, false, 100000),  // sent, empty
+      offer_of(1, false, 90000),   // earlier: no credit, dropped
+      offer_of(2, false, 164000),  // 64,000 ticks after 100,000: sent
+      offer_of(3, false, 4000000000u),
+  };
+  const auto seen = fates(sampler, offers, params);
+  REQUIRE(seen.size() == 4u);
+  CHECK_EQ(seen[0], kSent);
+  CHECK_EQ(seen[1], kDropped);
+  CHECK_EQ(seen[2], kSent);
+  CHECK_EQ(seen[3], kDropped);  // 2^31 or more ahead counts as behind
+}
+
+// ---- Raw payload ----------------------------------------------------------------------
+
+TEST_CASE(raw_payload_round_trip) {
+  RawOffer offer = offer_of(19, true, 123456);
+  offer.hit              = 0x3041;
+  offer.pattern          = 0x0D;
+  offer.bank             = 1;
+  offer.parity           = 1;
+  offer.result.win       = -3;
+  offer.result.runner_up = -7;
+  for (int channel = 0; channel < 16; ++channel) offer.heights[channel] = static_cast<uint16_t>(1000 * channel + 1);
+  for (int energy = 0; energy < 6; ++energy) offer.features.log[energy] = 300 + energy;
+  const RawPacket raw = expected_raw(offer, 0x100000005ull, kSourceB, 0x0B22);
+
+  Packet packet;
+  packet.length = kRawPayload;
+  packet.words  = {0x02010013u, 0, 0, 0};
+  packet.words.push_back(raw.t0);
+  packet.words.push_back(static_cast<uint32_t>(raw.trigger_mtime));
+  packet.words.push_back(static_cast<uint32_t>(raw.trigger_mtime >> 32));
+  packet.words.push_back(uint32_t(raw.hit) | uint32_t(raw.pattern) << 16 | uint32_t(raw.cls) << 24 |
+                         uint32_t(raw.ambiguous) << 29 | uint32_t(raw.bank) << 30 | uint32_t(raw.parity) << 31);
+  packet.words.push_back(static_cast<uint32_t>(raw.win));
+  packet.words.push_back(static_cast<uint32_t>(raw.runner_up));
+  packet.words.push_back(static_cast<uint32_t>(raw.margin));
+  packet.words.push_back(uint32_t(raw.version) | uint32_t(raw.source) << 16);
+  for (int pair = 0; pair < 8; ++pair) packet.words.push_back(raw.heights[2 * pair] | uint32_t(raw.heights[2 * pair + 1]) << 16);
+  for (int pair = 0; pair < 3; ++pair) packet.words.push_back(raw.log[2 * pair] | uint32_t(raw.log[2 * pair + 1]) << 16);
+  packet.words.push_back(0);
+
+  const RawPacket back = decode_raw(packet);
+  CHECK_EQ(back.t0, 123456u);
+  CHECK_EQ(back.trigger_mtime, 0x100000005ull);
+  CHECK_EQ(back.hit, 0x3041);
+  CHECK_EQ(int(back.pattern), 0x0D);
+  CHECK_EQ(back.cls, 19);
+  CHECK(back.ambiguous);
+  CHECK_EQ(back.bank, 1);
+  CHECK_EQ(back.parity, 1);
+  CHECK_EQ(back.win, -3);
+  CHECK_EQ(back.runner_up, -7);
+  CHECK_EQ(back.margin, 4);
+  CHECK_EQ(back.version, 0x0B22);
+  CHECK_EQ(back.source, int(kSourceB));
+  CHECK_EQ(back.heights[15], 15001);
+  CHECK_EQ(back.log[5], 305);
+}
+
+// ---- Uploads --------------------------------------------------------------------------
+
+TEST_CASE(upload_model_erase_program_stage) {
+  std::array<ShaperSetting, 4> lanes{};
+  const Image first  = default_image(1, rng(), lanes);
+  const Image second = default_image(2, rng(), lanes);
+  const Image golden = default_image(9, rng(), lanes);
+  std::vector<uint8_t> flash(1u << 20, 0xFF);
+  const auto first_bytes  = build_image(first);
+  const auto second_bytes = build_image(second);
+  const auto golden_bytes = build_image(golden);
+  std::copy(first_bytes.begin(), first_bytes.end(), flash.begin() + kImageAAddress);
+  std::copy(golden_bytes.begin(), golden_bytes.end(), flash.begin() + kImageBAddress);
+
+  UploadModel upload(flash);
+  CHECK_EQ(int(upload.stage().result), int(kBootGood));
+  CHECK_EQ(upload.stage().image.version, 1);
+
+  const auto pages = image_pages(second_bytes);
+  REQUIRE(pages.size() == 42u);
+  CHECK_EQ(int(pages.back()[second_bytes.size() % kPageBytes]), 0xFF);
+  for (int sector = 0; sector < 3; ++sector) upload.erase(sector);
+  CHECK_EQ(int(upload.stage().result), int(kBootBadHeader));
+  CHECK_EQ(int(upload.slot_a()[3 * kSectorBytes - 1]), 0xFF);
+
+  for (std::size_t page = 0; page < pages.size(); ++page) upload.program(static_cast<int>(page), pages[page]);
+  CHECK_EQ(int(upload.stage().result), int(kBootGood));
+  CHECK_EQ(upload.stage().image.version, 2);
+  CHECK_EQ(upload.crc(0, 42), crc32_bytes(upload.slot_a(), 0, 42 * kPageBytes));
+  CHECK_EQ(upload.crc(0, 41), crc32_bytes(second_bytes, 0, 41 * kPageBytes));
+
+  // A second program of a page can only clear bits.
+  std::vector<uint8_t> again = pages[20];
+  const uint8_t before = again[77];
+  again[77] = static_cast<uint8_t>(~before);
+  again[78] = 0xFF;
+  upload.program(20, again);
+  CHECK_EQ(int(upload.slot_a()[20 * kPageBytes + 77]), 0);
+  CHECK_EQ(int(upload.slot_a()[20 * kPageBytes + 78]), int(pages[20][78]));
+  CHECK_EQ(int(upload.stage().result), int(kBootBadCrc));
+
+  int differing = 0;
+  for (std::size_t index = 0; index < golden_bytes.size(); ++index) differing += upload.slot_b()[index] != golden_bytes[index];
+  CHECK_EQ(differing, 0);
+}
+
+int main(int argc, char** argv) { return brn::run(argc, argv); }
