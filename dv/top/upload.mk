@@ -1,0 +1,40 @@
+# ============================================================================
+# upload.mk : top-level cases of uploads and the stage-time measurement
+# ============================================================================
+
+UPLOAD_CASES   := upload_during_traffic_200k upload_corrupt_page upload_latchup_during_swap \
+                  upload_reset_during_erase upload_reset_during_program upload_page_buffer_first_tick \
+                  upload_buffer_write_during_program upload_refusals upload_stage_while_swap_pending \
+                  upload_boundary_at_stage_end upload_stage_and_reboot_same_tick
+UPLOAD_BINARY  := $(BUILD)/top/tb_upload/tb_upload
+UPLOAD_HARNESS := dv/common/brn_image.cpp dv/common/brn_events.cpp dv/model/brn_model.cpp \
+                  dv/model/brn_model_tlm.cpp
+UPLOAD_DEPENDS := dv/top/tb_upload.cpp $(UPLOAD_HARNESS) dv/top/upload.mk \
+                  $(wildcard dv/common/*.h dv/model/*.h dv/top/*.h) \
+                  $(wildcard $(RTL_ROOT)/*/*.v $(RTL_ROOT)/*/*.sv $(RTL_ROOT)/include/*.vh $(RTL_ROOT)/*.f $(RTL_ROOT)/*/*.f)
+
+# The meeting cases watch named top-level nets, so the binary is built with public access.
+test-top-upload_TOP     = brn_top
+test-top-upload_LISTS   = $(TOP_LIST) $(CHECKER_LIST)
+test-top-upload_SOURCES = dv/top/tb_upload.cpp $(UPLOAD_HARNESS)
+test-top-upload_FLAGS   = $(TOP_CFLAGS) $(TOP_PUBLIC)
+
+$(UPLOAD_BINARY): $(UPLOAD_DEPENDS)
+	@mkdir -p $(dir $@)
+	$(VERILATOR) $(VERILATOR_TEST_FLAGS) $(TOP_CFLAGS) $(TOP_PUBLIC) $(or $(VERILATE_BUILD),--build -j 3) \
+	  --top-module brn_top --Mdir $(dir $@) -o tb_upload \
+	  +incdir+$(RTL_ROOT)/include -f $(TOP_LIST) -f $(CHECKER_LIST) \
+	  $(abspath dv/top/tb_upload.cpp $(UPLOAD_HARNESS))
+
+.PHONY: build-test-top-upload test-top-upload measure-stage
+
+build-test-top-upload: $(UPLOAD_BINARY)
+
+test-top-upload: build-test-top-upload
+	$(call top_run,tb_upload,$(UPLOAD_CASES),test-top-upload,)
+
+# Outside make test: the stage of a full image at the reset value of SPI_DIV.
+measure-stage: build-test-top-upload
+	$(call top_run,tb_upload,measure_stage_time,measure-stage,)
+
+TOP_TESTS += test-top-upload
