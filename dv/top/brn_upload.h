@@ -142,6 +142,11 @@ inline void check_flash_writes(TopEnv& env) {
     CHECK(index > 0 && commands[index - 1].opcode == 0x06);
     if (index + 1 < commands.size()) CHECK_EQ(int(commands[index + 1].opcode), 0x05);
   }
+  for (const FlashWrite& ignored : env.flash().ignored()) {
+    FAIL_CHECK("the part ignored opcode 0x" << std::hex << int(ignored.opcode) << std::dec << " at tick "
+                                            << ignored.tick << ": " << ignored.reason);
+  }
+  for (const FlashWrite& write : env.flash().writes()) CHECK_LT(write.address, kSlotBytes);
   note_check();
   if (writes == 0) std::printf("  no erase or program on the flash pins\n");
 }

@@ -288,6 +288,11 @@ void reset_during_write(bool program) {
   REQUIRE(busy);
   env.run(500);
   REQUIRE(env.flash().busy(env.now()));
+
+  // The engine polls the busy part; reset between two polls so that no byte is cut.
+  REQUIRE(env.run_until([&] { return !env.outputs().cs_n; }, 4000));
+  REQUIRE(env.run_until([&] { return env.outputs().cs_n; }, 4000));
+  REQUIRE(env.flash().busy(env.now()));
   const std::size_t boot_first = env.flash().commands().size();
 
   std::vector<uint8_t> expected_flash = env.flash().memory();
