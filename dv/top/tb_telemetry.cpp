@@ -390,6 +390,10 @@ TEST_CASE(housekeeping_contents) {
   bench.reset_and_configure();
   REQUIRE(bench.boot(false));
   start_telemetry(bench, setup);
+  const model::RawSettings settings{setup.rate, setup.burst};
+  env.epoch().add_counts = [&](std::map<uint32_t, model::Counters>& predicted, const std::vector<model::Boundary>&) {
+    model::add_raw_counts(predicted, predict_raw(env, image, settings).outcomes);
+  };
   CHECK(env.write_ok(reg::kActClear, 1));
   const uint64_t cleared = env.now();
   const std::size_t seconds_before = env.epoch().second_ticks.size();
@@ -491,9 +495,10 @@ TEST_CASE(housekeeping_contents) {
     previous = &packet;
   }
   CHECK_EQ(env.read(reg::kHkSkipped), 0u);
-  const RawCheck check = predict_raw(env, image, model::RawSettings{setup.rate, setup.burst});
+  const RawCheck check = predict_raw(env, image, settings);
   CHECK_EQ(uint64_t{env.read(reg::kRawDroppedTotal)}, check.dropped);
   CHECK_GT(check.dropped, 0u);
+  compare_raw(epoch, check, kSourceA, image.version);
   if (previous) CHECK_LE(uint64_t{previous->payload(reg::kHkRawDropped)}, check.dropped);
   CHECK_GE(bench.compare(), 6);
   env.check_clean();
