@@ -523,10 +523,27 @@ TEST_CASE(upload_stage_while_swap_pending) {
   CHECK_EQ(env.read(reg::kBank1Record), model::bank_record(kSourceA, true, false, kNewVersion));
   const uint64_t staged = env.now();
 
+  // A stage right after the swap waits for bank 0, still used by the period that just
+  // ended; meanwhile every other command is refused.
+  const uint64_t pps = env.now() + 2000;
+  env.pps_at(pps);
+  env.run(pps + 40 - env.now());
+  CHECK(env.read(reg::kStatus) & reg::kStatusBank);
+  CHECK_EQ(int(uploader.command(reg::kCmdStage, 0)), int(kRespOkay));
+  env.run(100);
+  CHECK(env.read(reg::kStatus) & reg::kStatusCfgBusy);
+  CHECK_EQ(int(uploader.command(reg::kCmdProgram, 7)), int(kRespSlverr));
+  CHECK_EQ(int(env.write(reg::kCommand, reg::kCmdReboot)), int(kRespSlverr));
+  CHECK_EQ(env.read(reg::kUploadStatus), reg::upload_status(reg::kUploadStage, true, reg::kResultRunning, 0));
+  const auto third = uploader.wait_done();
+  REQUIRE(third.has_value());
+  CHECK_EQ(*third, reg::upload_status(reg::kUploadStage, false, reg::kResultGood, 0));
+  CHECK_EQ(env.read(reg::kBank0Record), model::bank_record(kSourceA, true, false, kNewVersion));
+
   bench.periods(2, kSpacing);
   check_image_names(env, next_boundary(env.epoch(), staged), bench.image_a(), kNewVersion);
   CHECK_GE(bench.compare(), 3);
-  CHECK_EQ(arguments_of(log_entries(env.epoch()), reg::kLogBootGood).size(), 3u);
+  CHECK_EQ(arguments_of(log_entries(env.epoch()), reg::kLogBootGood).size(), 4u);
   env.check_clean();
 }
 
