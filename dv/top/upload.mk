@@ -13,15 +13,17 @@ UPLOAD_DEPENDS := dv/top/tb_upload.cpp $(UPLOAD_HARNESS) dv/top/upload.mk \
                   $(wildcard dv/common/*.h dv/model/*.h dv/top/*.h) \
                   $(wildcard $(RTL_ROOT)/*/*.v $(RTL_ROOT)/*/*.sv $(RTL_ROOT)/include/*.vh $(RTL_ROOT)/*.f $(RTL_ROOT)/*/*.f)
 
-# The meeting cases watch named top-level nets, so the binary is built with public access.
+# The meeting cases watch nets of brn_top itself, so only the top level is made public.
+UPLOAD_PUBLIC := --public-depth 1 --vpi
+
 test-top-upload_TOP     = brn_top
 test-top-upload_LISTS   = $(TOP_LIST) $(CHECKER_LIST)
 test-top-upload_SOURCES = dv/top/tb_upload.cpp $(UPLOAD_HARNESS)
-test-top-upload_FLAGS   = $(TOP_CFLAGS) $(TOP_PUBLIC)
+test-top-upload_FLAGS   = $(TOP_CFLAGS) $(UPLOAD_PUBLIC)
 
 $(UPLOAD_BINARY): $(UPLOAD_DEPENDS)
 	@mkdir -p $(dir $@)
-	$(VERILATOR) $(VERILATOR_TEST_FLAGS) $(TOP_CFLAGS) $(TOP_PUBLIC) $(or $(VERILATE_BUILD),--build -j 3) \
+	$(VERILATOR) $(VERILATOR_TEST_FLAGS) $(TOP_CFLAGS) $(UPLOAD_PUBLIC) $(or $(VERILATE_BUILD),--build -j 3) \
 	  --top-module brn_top --Mdir $(dir $@) -o tb_upload \
 	  +incdir+$(RTL_ROOT)/include -f $(TOP_LIST) -f $(CHECKER_LIST) \
 	  $(abspath dv/top/tb_upload.cpp $(UPLOAD_HARNESS))
