@@ -302,8 +302,8 @@ mode. ``upl_cmd_accept`` is combinational from the engine state, ``upl_cmd_op`` 
 ``upl_cmd_value``. A command in the tick of a REBOOT or watchdog ``reboot_req`` is
 accepted as well, and runs first.
 
-ERASE and PROGRAM first rewrite the record of every bank whose source is A with
-intact low (source, version and bad unchanged), so no region reload reads the slot
+ERASE and PROGRAM first rewrite the record of every bank whose source is A and whose
+intact flag is set, with intact low (source, version and bad unchanged), so no region reload reads the slot
 while it changes. They then run one write sequence. PROGRAM first reads the 64 buffer
 words once to check them, and a word with an uncorrectable error ends the command
 with result 6 before any flash command is sent. FLASH_CRC runs one read sequence of
@@ -328,7 +328,8 @@ are listed below. It reads 0 after reset.
    ======= ========= ===================================================================
 
 Results 2 to 4 are given by STAGE only, and result 6 by PROGRAM only. Result 7
-follows an illegal state (see Illegal states). When a command ends, ``BUSY``
+follows an illegal state (see Illegal states) and writes no UPLOAD_DONE, because
+FSM_RECOVER is logged for it. When a command ends, ``BUSY``
 clears, ``RESULT`` is written, ``upload_done_pulse`` pulses (IRQ_STATUS bit 9) and a
 log entry is written: UPLOAD_DONE for ERASE, PROGRAM and FLASH_CRC, and BOOT_GOOD or
 IMAGE_BAD for STAGE. A STAGE also pulses ``boot_done_pulse`` and sets
@@ -342,13 +343,16 @@ side reaches it through ``pb_req_valid``, ``pb_req_we``, ``pb_req_addr`` (word 0
 63), ``pb_req_wdata`` and ``pb_req_ready``. A read returns ``pb_rsp_valid`` and
 ``pb_rsp_data`` exactly 2 ticks after the request is taken, with the corrected data.
 A word with an uncorrectable error is returned as decoded and keeps its error until
-software writes it. ``pb_req_ready`` is low during the zero pass after reset and from
-the tick a PROGRAM is accepted until the program has read the last buffer word, so
-the page written to the flash is the buffer content at acceptance.
+software writes it. ``pb_req_ready`` is low during the zero pass after reset, and from
+the tick after a PROGRAM is accepted until the program has read the last buffer
+word or has ended, so the page written to the flash is the buffer content at
+acceptance.
 
 The buffer is scrub client 9 with 64 words. Scrub word ``w`` (0 to 63) is buffer word
 ``w``, and address bits above bit 5 are ignored. A scrub request is taken in a tick
-without a functional request, and its response follows 2 ticks later. A corrected
+without a functional request, and its response follows 2 ticks later. The engine
+reads the buffer at most every other tick and the register side at most once per
+access, so the buffer needs no ``scrub_urgent`` stall. A corrected
 word is written back unless a functional write hits it first. ``fn_corrected`` and
 ``fn_uncorrectable`` count the register reads and program reads of the tick that
 corrected a bit or found an uncorrectable word (0 or 1 each).
@@ -454,9 +458,11 @@ was queued is not lost. An unfinished boot starts again from image A, and an
 unfinished stage or reload starts again from its first step. An unfinished erase,
 program or CRC is not restarted and ends with result 7.
 
-While a 02h or 20h command is on the pins, the restart waits until the byte engine is
+The restart waits until SCLK stays low, so chip select never rises with SCLK high.
+While a 02h or 20h command is on the pins, it also waits until the byte engine is
 inside a byte, so that chip select rises before the eighth bit and the part discards
-the command. The wait is at most 32 (``SPI_DIV`` + 1) ticks. Past that chip select
-rises where the byte engine stands, which can leave a partly programmed page. A
-command that the part has already taken finishes on its own, and the next sequence
-polls until the part is idle.
+the command. If the page data of a program has stopped, the sequencer sends 0xFF
+filler bytes meanwhile, which program nothing. This wait is at most 32
+(``SPI_DIV`` + 1) ticks. Past that chip select rises where the byte engine stands,
+which can leave a partly programmed page. A command that the part has already taken
+finishes on its own, and the next sequence polls until the part is idle.
