@@ -171,7 +171,9 @@ void drain_and_close(Bench& bench) {
   TopEnv& env = bench.env();
   env.generator().pause(env.now(), ~uint64_t{0});
   env.run(30000);
-  bench.periods(1, kSpacing, 1000);
+  const std::size_t before = env.histograms(env.epoch()).size();
+  bench.periods(1, kSpacing);
+  CHECK_GT(env.histograms(env.epoch()).size(), before);
 }
 
 // ---- Housekeeping checks ----------------------------------------------------------
