@@ -59,6 +59,8 @@ make formal   # formal proofs
 make mutants  # planted one-line faults against their catching tests
 make synth    # full-size synthesis at 64 MHz, slow corner (outside CI)
 make measure-top  # loss and activity measurements at the top level
+make measure-stage         # stage of a full image at the reset value of SPI_DIV
+make measure-activity-raw  # activity at 1,000 events/s with raw events and housekeeping on
 ```
 
 `.ci/run` installs the packages the project uses (Debian packages and a Python virtual
@@ -109,6 +111,16 @@ and branch coverage.
   programs a partial page; the command ends with result 7.
 - Raw-event and housekeeping packets are not built; RAW_SENT and RAW_DROPPED read 0 and
   the PRESCALE table is loaded but unused.
+- The top-level upload cases (`make test-top-upload`) and the stage-time measurement
+  (`make measure-stage`) have not been run against a top level in which both the upload
+  path of the configuration engine and the register side of uploads are connected; the
+  cases are listed in `dv/known_failures.txt` until they are.
+- Meetings that need a region reload (a reload request while a stage loads, during its
+  release wait or in the tick an upload command is accepted) and a scrub access to the
+  page buffer in the tick of a register access are not tested at the top level.
+- The raw-event model takes events in the order in which their last member result
+  arrives; two events completed in the same tick are taken in trigger order, which the
+  specification does not fix.
 - Coverage, layout (`make pnr`), equivalence of the routed netlist, the netlist
   top-level test and the start-from-X reset check are not built.
 - Formal proofs cover only the rail-off bound. The proofs that no period mixes images and
