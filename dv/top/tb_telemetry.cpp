@@ -595,9 +595,12 @@ TEST_CASE(reset_mid_log_packet) { reset_mid_packet(kPacketLog); }
 // ---- Activity with raw events and housekeeping on ----------------------------------------------
 
 TEST_CASE(measure_activity_raw_1k) {
+  // The PPS edges come far more often than in flight to give housekeeping packets, so
+  // periods are made long enough that they do not also end a period each.
   BenchOptions options;
-  options.rate   = 1000;
-  options.budget = 400000000;
+  options.rate       = 1000;
+  options.budget     = 400000000;
+  options.period_len = 60;
   Bench bench(options);
   TopEnv& env = bench.env();
   Image image = bench.image_a();
