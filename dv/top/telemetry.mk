@@ -45,6 +45,8 @@ test-top-telemetry: build-test-top-telemetry
 	$(call top_run,tb_telemetry,$(TELEMETRY_CASES),test-top-telemetry,,$(TOP_BUILD)/log/model_tlm)
 
 # Outside make test: activity at 1,000 events/s with raw events and housekeeping on.
+# Sampling every gate and select through public access makes the run long.
+measure-activity-raw: TEST_TIMEOUT = 3600
 measure-activity-raw: build-test-top-telemetry
 	$(call top_run,tb_telemetry,measure_activity_raw_1k,measure-activity-raw,+window=$(ACTIVITY_WINDOW) +names=$(TELEMETRY_DIR)/names.txt)
 
