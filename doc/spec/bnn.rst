@@ -15,7 +15,7 @@ modules, listed below.
    Module               Function
    ==================== ================================================================
    ``brn_bnn``          arrivals, fates, class records, reloads, bank state, event log
-   ``brn_bnn_queue``    16-event input queue on two ECC flop arrays
+   ``brn_bnn_queue``    16-event input queue on three ECC flop arrays
    ``brn_bnn_seq``      staging of the next event, row sequencer, event completion
    ``brn_bnn_netmem``   network memory with row SECDED, initialization, port sharing, scrub
    ``brn_bnn_datapath`` XNOR and popcount lanes, hidden layers, class scores
@@ -38,12 +38,12 @@ list are marked as added.
    init_done                 out 1      network memory, queue and CLASSIFIER table initialized
    busy                      out 1      the unit holds work (gate request)
    s_feat_valid, _ready      --  1, 1   feature records from ``brn_feat``
-   s_feat_data               in  270    {raw[107:0], features[127:0], tag[33:0]}
+   s_feat_data               in  526    {raw[363:0], features[127:0], tag[33:0]}
    s_feat_table_ue           in  2      with ``s_feat_data``: GAIN (bit 0) or THERMO (bit 1) word failed (added)
    m_fate_valid, _ready      --  1, 1   fates to ``brn_hist``
    m_fate_data               out 7      {parity, counter index}
    m_cls_valid, _ready       --  1, 1   class records to ``brn_tlm``
-   m_cls_data                out 184    {raw, runner-up score, winning score, class, ambiguous, tag}
+   m_cls_data                out 440    {raw, runner-up score, winning score, class, ambiguous, tag}
    cfg_wr_*                  --  --     configuration write bus, tables 6 and 8
    bank_usable               in  2      bank b holds a usable image
    reload_req_valid, _ready  --  1, 1   region reload request to ``brn_cfg``
@@ -56,7 +56,23 @@ list are marked as added.
    weight_ue_pulse           out 1      an uncorrectable network or table word was read (added)
    network_select            out 1      network memory chip select (``sram_select`` bit 0)
    queue_select              out 1      queue memory chip select (``sram_select`` bit 1)
+   param_ue                  in  2      a parameter word of bank b was found uncorrectable elsewhere (added)
+   s_scrub_valid, _ready     --  3, 3   scrub clients 4, 5 and 6 in bits 0, 1 and 2 (added)
+   s_scrub_addr              in  12     flat word index, shared by the three clients (added)
+   scrub_rsp_valid           out 3      response of client 4, 5 or 6 (added)
+   scrub_rsp_corrected       out 3      (added)
+   scrub_rsp_uncorrectable   out 3      (added)
+   fn_corrected              out 9      3 bits a client, client 4 in bits 2:0 (added)
+   fn_uncorrectable          out 9      (added)
    ========================= === ====== ===============================================================
+
+``param_ue`` is the OR of the ``param_ue`` reports of the ingress,
+shaper, coincidence and feature units. The gate request of the unit includes it and
+must include ``s_scrub_valid``.
+
+``queue_high_water`` (added port, 5 bits) holds the largest queue count (0 to 16) seen
+since reset or since the tick of the last ``hk_snapshot_pulse`` (added input). In the
+tick after that pulse it restarts from the count of that tick.
 
 Event flow
 ~~~~~~~~~~
@@ -81,7 +97,7 @@ The staged event is then handled by the first matching rule below.
    ENABLE = 0                               end as RELOAD without a pass
    CLASSIFIER word uncorrectable            end as RELOAD without a pass, ``TABLE_UE`` 6
    GAIN or THERMO flag of the record set    end as RELOAD without a pass, ``TABLE_UE`` 4 or 5
-   queue feature word uncorrectable         end as RELOAD without a pass, ``TABLE_UE`` 16
+   queue word uncorrectable                 end as RELOAD without a pass, ``QUEUE_UE``
    bank paused for a reload                 wait in the staging registers
    otherwise                                start the pass when no other pass is reading
    ======================================== ================================================
@@ -195,28 +211,73 @@ dropped. Rows 136 to 255 can be written and are never read by a pass.
 Reads of the pass own the memory port. A row write, a scrub read or a scrub
 write-back takes the first tick without a read. When it has waited 15 ticks
 behind reads, the next tick is given to it and the pass stalls for one tick, so a
-write or scrub access waits at most 16 ticks. The scrub port follows the scrub
-rules of the shared ECC wrappers: one access in flight, response two ticks after
-the read with the row's corrected and uncorrectable flags, write-back of a
+write or scrub access waits at most 16 ticks, which is the ``BRN_SCRUB_MAX_WAIT``
+bound of the shared wrappers kept by the unit itself. The scrub port follows the
+scrub rules of the shared ECC wrappers: one access in flight, response two ticks
+after the grant with the row's corrected and uncorrectable flags, write-back of a
 corrected row only when no codeword of the row is uncorrectable and no write to
-that row came after the read. The unit ties the scrub port off until the scrub
-unit is connected.
+that row came after the read.
 
 Queue and tables
 ~~~~~~~~~~~~~~~~
 
-The queue is split into two ECC flop arrays of 16 words, so that each stays below
+The queue is split into three ECC flop arrays of 16 words, so that each stays below
 4,096 bits. The feature word has 128 data bits (137-bit codeword, 2,192 bits in
-all). The meta word holds the raw record, the tag and the two table flags of the
-feature unit, 144 data bits (153-bit codeword, 2,448 bits). The queue is not
-scrubbed because every word lives only a few microseconds. An uncorrectable
-feature word ends its event as RELOAD. An uncorrectable meta word leaves no
-trustworthy tag, so the event is dropped without a fate and the close time-out of
-the histogram unit accounts for it. Both are logged as ``TABLE_UE`` with the
-argument 16.
+all). The meta word holds the raw record with every channel's height, the tag and
+the two table flags of the feature unit, 400 data bits, kept as two halves of 200
+bits (209-bit codewords, 3,344 bits each). An error in either half counts as an
+error of the meta word. Beside the arrays, a
+flop array holds the bank and period parity of each entry, written with the arrival.
+
+An event whose feature or meta word reads as uncorrectable ends as RELOAD without a
+pass and is counted, never dropped. When the meta word failed, the event takes its
+bank and parity from the flop array, because the tag itself may be in the bad word,
+and its table flags are taken as clear. ``QUEUE_UE`` is logged with the entry in bits 3:0, and the
+read counts in ``fn_uncorrectable`` of client 6. The bank is not paused, since
+a queue word belongs to no image.
 
 The CLASSIFIER table is a two-word ECC flop array (17 data bits). Word 0 of a
 bank is stored, and words 1 to 3 are accepted and dropped.
+
+Scrub clients
+~~~~~~~~~~~~~
+
+The unit holds three scrub clients, which follow the client rules of the Ingress
+details section with the maps below. Each answers a taken request exactly two ticks
+later. Addresses beyond the last word are taken at once and answered with no flag
+set.
+
+.. table:: Classifier scrub address maps
+
+   ====== ================= ======= ================================================
+   Client Memory            Words   Word at flat address ``a``
+   ====== ================= ======= ================================================
+   4      CLASSIFIER table  2       word of bank ``a[0]``
+   5      network memory    512     memory word ``a[8:0]``, that is row ``{bank, row}``
+   6      event queue       48      feature word (``a[5:4]`` = 0) or low (1) or high (2) meta half of entry ``a[3:0]``
+   ====== ================= ======= ================================================
+
+The CLASSIFIER table is a two-bank table primitive. The queue arrays take scrub
+accesses on their write port, which is otherwise used only by arrivals, at most one
+per transfer, so a queue scrub access waits one tick at most when the feature unit
+sends one record every 14 ticks or fewer.
+
+A functional read of the CLASSIFIER table counts a corrected or uncorrectable word
+once until the word is written again, as in the ingress unit. A network row read with
+a corrected codeword counts once until the row is written again by a row write or by
+the scrub's write-back, so a row read by many events before the scrub repairs it
+counts once. An uncorrectable row counts at every read, since the event that reads
+it pauses its bank until the row is rewritten. Queue words are written by every
+arrival, so each read of a queue word counts. The counts of clients 4 and 5 come one
+tick after the read response, those of client 6 in the tick of the response.
+
+An uncorrectable scrub response acts as a read of the same word by an event: a
+CLASSIFIER word pauses its bank with a request for region 0, and a network row
+``r`` below 136 of bank ``b`` pauses bank ``b`` with a request for region
+``r / 8 + 1``, by the rules below. Rows 136 to 255 belong to no region and are only
+counted. An uncorrectable queue word found by the scrub needs no action: an event in
+that entry meets it when it leaves the queue, and a free entry is rewritten by its
+next arrival.
 
 Uncorrectable words and reloads
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -253,12 +314,26 @@ finds a failed word asks again. ``weight_ue_pulse`` is high for one tick, one ti
 uncorrectable network, CLASSIFIER, GAIN or THERMO word ends an event, whether or
 not its log entry is kept. Queue words raise no pulse.
 
+A ``param_ue`` report, or an uncorrectable CLASSIFIER or network word found by the
+scrub, pauses its bank with a reload request under the same conditions: the bank is
+usable, not marked bad and not already waiting for a reload. A report that meets
+none of these is dropped, and the scrub finds the word again in its next pass. No
+log entry is written for these, because the reporting unit or the scrub logs them.
+Events of a paused bank wait in the staging registers, and an event that was
+already in its pass completes with the words it read, which were good.
+
+The bound checker asserts on the network memory output and the datapath that no
+event is classified with a weight word that failed ECC. The uncorrectable flag of a
+decoded row reaches the datapath with the row, a flagged row never enters the
+popcount, no later row of its event is counted, and no class record is made for the
+event.
+
 Event log
 ~~~~~~~~~
 
 The unit keeps one entry waiting for the telemetry unit. Of several entries
 raised in one tick the first in the order ``WEIGHT_UE``, ``TABLE_UE``,
-``FSM_RECOVER`` is kept. An entry that finds the register full, or loses in that
+``QUEUE_UE``, ``FSM_RECOVER`` is kept. An entry that finds the register full, or loses in that
 order, is dropped, and ``log_drop_pulse`` is high one tick later (one pulse a tick
 at most).
 
@@ -276,8 +351,8 @@ Activity
 ~~~~~~~~
 
 ``busy`` is high during initialization and whenever the unit holds an event, a
-fate, a class record, a log entry, a pending pulse, a row write or a reload that
-is needed or outstanding. ``network_select`` is high in every tick with a network
+fate, a class record, a log entry, a pending pulse, a row write, a scrub access
+or response still due, or a reload that is needed or outstanding. ``network_select`` is high in every tick with a network
 memory access (initialization, row read, row write, scrub read, write-back).
 ``queue_select`` is high in every tick with a queue access, including its
 initialization.

@@ -198,6 +198,8 @@ module brn_cfg_upload (
   wire ram_corrected;
   wire ram_uncorrectable;
   wire unused_scrub_waiting;
+  // Buffer accesses come at most one per SPI byte, so the scrub never waits long
+  wire unused_scrub_urgent;
   wire unused_cs_active;
   wire [`BRN_PB_ADDR_W-1:0] unused_scrub_rsp_addr;
   wire unused_scrub_addr = ^s_scrub_addr[`BRN_SCRUB_ADDR_W-1:`BRN_PB_ADDR_W];
@@ -238,6 +240,7 @@ module brn_cfg_upload (
       .scrub_rsp_corrected    (scrub_rsp_corrected),
       .scrub_rsp_uncorrectable(scrub_rsp_uncorrectable),
       .scrub_waiting          (unused_scrub_waiting),
+      .scrub_urgent           (unused_scrub_urgent),
       .cs_active              (unused_cs_active)
   );
 
@@ -383,7 +386,7 @@ module brn_cfg_upload (
       released_next = 1'b0;
     end
 
-    // A stage is run by the jobs; its end closes the command.
+    // A stage runs in the jobs, and its end closes the command.
     if (stage_cmd_done && busy_reg && command_reg == `BRN_UPL_CMD_STAGE) begin
       busy_next       = 1'b0;
       result_next     = stage_cmd_result;

@@ -36,11 +36,23 @@ module brn_coinc #(
     output wire                                     created_parity,
     output wire                                     created_deadtime,
     output wire [                              1:0] holds_parity,
+    input  wire                                     hk_snapshot_pulse,
+    output wire [                              4:0] slot_high_water,
     output wire                                     m_log_valid,
     input  wire                                     m_log_ready,
     output wire [             `BRN_LOG_W_ENTRY-1:0] m_log_data,
     output wire                                     log_drop_pulse,
-    output wire                                     init_done
+    output wire                                     init_done,
+    // Scrub client and error reports
+    input  wire                                     s_scrub_valid,
+    output wire                                     s_scrub_ready,
+    input  wire [            `BRN_SCRUB_ADDR_W-1:0] s_scrub_addr,
+    output wire                                     scrub_rsp_valid,
+    output wire                                     scrub_rsp_corrected,
+    output wire                                     scrub_rsp_uncorrectable,
+    output wire [             `BRN_ERR_COUNT_W-1:0] fn_corrected,
+    output wire [             `BRN_ERR_COUNT_W-1:0] fn_uncorrectable,
+    output wire [                              1:0] param_ue
 );
 
   localparam NUM_SLOTS = 16;
@@ -69,25 +81,34 @@ module brn_coinc #(
   wire                 rule_rsp_ue;
 
   brn_coinc_tables u_tables (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .init_done      (init_done),
-      .rule_ready     (rule_ready),
-      .cfg_wr_valid   (cfg_wr_valid),
-      .cfg_wr_ready   (cfg_wr_ready),
-      .cfg_wr_bank    (cfg_wr_bank),
-      .cfg_wr_table   (cfg_wr_table),
-      .cfg_wr_addr    (cfg_wr_addr),
-      .cfg_wr_data    (cfg_wr_data),
-      .window_flat    (window_flat),
-      .wmax_flat      (wmax_flat),
-      .bank_ue        (bank_ue),
-      .window_ue_event(window_ue_event),
-      .rule_rd_en     (rule_rd_en),
-      .rule_rd_addr   (rule_rd_addr),
-      .rule_rsp_valid (rule_rsp_valid),
-      .rule_rsp_data  (rule_rsp_data),
-      .rule_rsp_ue    (rule_rsp_ue)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .init_done              (init_done),
+      .rule_ready             (rule_ready),
+      .cfg_wr_valid           (cfg_wr_valid),
+      .cfg_wr_ready           (cfg_wr_ready),
+      .cfg_wr_bank            (cfg_wr_bank),
+      .cfg_wr_table           (cfg_wr_table),
+      .cfg_wr_addr            (cfg_wr_addr),
+      .cfg_wr_data            (cfg_wr_data),
+      .window_flat            (window_flat),
+      .wmax_flat              (wmax_flat),
+      .bank_ue                (bank_ue),
+      .window_ue_event        (window_ue_event),
+      .rule_rd_en             (rule_rd_en),
+      .rule_rd_addr           (rule_rd_addr),
+      .rule_rsp_valid         (rule_rsp_valid),
+      .rule_rsp_data          (rule_rsp_data),
+      .rule_rsp_ue            (rule_rsp_ue),
+      .s_scrub_valid          (s_scrub_valid),
+      .s_scrub_ready          (s_scrub_ready),
+      .s_scrub_addr           (s_scrub_addr),
+      .scrub_rsp_valid        (scrub_rsp_valid),
+      .scrub_rsp_corrected    (scrub_rsp_corrected),
+      .scrub_rsp_uncorrectable(scrub_rsp_uncorrectable),
+      .fn_corrected           (fn_corrected),
+      .fn_uncorrectable       (fn_uncorrectable),
+      .param_ue               (param_ue)
   );
 
   // ---- Slot state buses ----------------------------------------------------
@@ -449,5 +470,25 @@ module brn_coinc #(
   assign m_log_valid    = log_valid_reg;
   assign m_log_data     = log_data_reg;
   assign log_drop_pulse = log_drop_reg;
+
+
+  // ---- Slot high-water mark -----------------------------------------------------------
+
+  reg     [4:0] slots_busy;
+  reg     [4:0] slot_high_reg;
+  integer       busy_index;
+
+  always @* begin
+    slots_busy = 5'd0;
+    for (busy_index = 0; busy_index < NUM_SLOTS; busy_index = busy_index + 1)
+    slots_busy = slots_busy + {4'd0, slot_live[busy_index]};
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) slot_high_reg <= 5'd0;
+    else if (hk_snapshot_pulse || slots_busy > slot_high_reg) slot_high_reg <= slots_busy;
+  end
+
+  assign slot_high_water = slot_high_reg;
 
 endmodule

@@ -44,7 +44,7 @@
 `define BRN_NUM_ENERGIES         6
 `define BRN_THERMO_LEVELS        19
 `define BRN_FEATURE_W            128
-`define BRN_RAW_W                (32 + `BRN_NUM_CHANNELS + `BRN_PATTERN_W + `BRN_NUM_ENERGIES * `BRN_LOG_W)
+`define BRN_RAW_W                (32 + `BRN_NUM_CHANNELS + `BRN_PATTERN_W + `BRN_NUM_ENERGIES * `BRN_LOG_W + `BRN_NUM_CHANNELS * `BRN_HEIGHT_W)
 `define BRN_FEAT_LINK_W          (`BRN_RAW_W + `BRN_FEATURE_W + `BRN_TAG_W)
 `define BRN_CLS_LINK_W           (`BRN_RAW_W + 2 * `BRN_SCORE_W + `BRN_CLASS_W + 1 + `BRN_TAG_W)
 `define BRN_PERIOD_RECORD_W      224
@@ -159,14 +159,6 @@
 `define BRN_SECTORS_A            16
 `define BRN_PAGES_A              256
 
-// ---- Scrub client of the page buffer ------------------------------------------
-`ifndef BRN_MEM_CFG
-`define BRN_NUM_MEM_KINDS        10
-`define BRN_MEM_CFG              9
-`define BRN_SCRUB_ADDR_W         12
-`define BRN_ERR_COUNT_W          3
-`endif
-
 // ---- Event log -------------------------------------------------------------
 `define BRN_LOG_CODE_W           8
 `define BRN_LOG_ARG_W            24
@@ -202,7 +194,10 @@
 `define BRN_EV_CLOSE_FLUSH       8'h31
 `define BRN_EV_WEIGHT_UE         8'h40
 `define BRN_EV_TABLE_UE          8'h41
+`define BRN_EV_QUEUE_UE          8'h42
 `define BRN_EV_SCRUB_CE          8'h50
+`define BRN_EV_SCRUB_UE          8'h51
+`define BRN_EV_SCRUB_SLOW        8'h52
 `define BRN_EV_LOG_OVERFLOW      8'hFF
 
 // ---- Packets ------------------------------------------------------------------
@@ -213,6 +208,18 @@
 `define BRN_PKT_FORMAT           8'd1
 `define BRN_HIST_PAYLOAD_WORDS   16'd74
 `define BRN_HIST_HEADER_WORDS    10
+
+`define BRN_RAW_PAYLOAD_WORDS    16'd19
+`define BRN_HK_PAYLOAD_WORDS     16'd39
+`define BRN_HK_DATA_W            (32 * 39)
+`define BRN_RAW_TOKEN            34'd64000000
+`define BRN_RAW_RATE_RESET       10
+`define BRN_RAW_BURST_RESET      16
+`define BRN_RAW_BUFFER_DEPTH     2
+`define BRN_RAW_DEPTH_W          2
+`define BRN_RAW_HEIGHT_LSB       108
+`define BRN_RAW_ENTRY_W          (`BRN_RAW_W + 2 * `BRN_SCORE_W + `BRN_CLASS_W + 3 + 18 + `BRN_MTIME_W)
+`define BRN_BANK_RECORD_W        20
 
 // ---- Clock-gated units ----------------------------------------------------
 `define BRN_NUM_GATES            5
@@ -225,6 +232,42 @@
 `define BRN_SELECT_NETWORK       0
 `define BRN_SELECT_QUEUE         1
 `define BRN_SELECT_COUNTERS      2
+
+// ---- Memory kinds and scrub clients -------------------------------------------
+`define BRN_NUM_MEM_KINDS        10
+`define BRN_MEM_KIND_W           4
+`define BRN_MEM_INGRESS          0
+`define BRN_MEM_SHAPER           1
+`define BRN_MEM_COINC            2
+`define BRN_MEM_FEAT             3
+`define BRN_MEM_CLASSIFIER       4
+`define BRN_MEM_NETWORK          5
+`define BRN_MEM_QUEUE            6
+`define BRN_MEM_COUNTERS         7
+`define BRN_MEM_PRESCALE         8
+`define BRN_MEM_CFG              9
+`define BRN_SCRUB_ADDR_W         12
+`define BRN_ERR_COUNT_W          3
+`define BRN_SCRUB_MAX_WAIT       16
+`define BRN_SCRUB_WORDS_INGRESS  64
+`define BRN_SCRUB_WORDS_SHAPER   32
+`define BRN_SCRUB_WORDS_COINC    24
+`define BRN_SCRUB_WORDS_FEAT     160
+`define BRN_SCRUB_WORDS_CLASSIFIER 2
+`define BRN_SCRUB_WORDS_NETWORK  512
+`define BRN_SCRUB_WORDS_QUEUE    48
+`define BRN_SCRUB_WORDS_COUNTERS 128
+`define BRN_SCRUB_WORDS_PRESCALE 64
+`define BRN_SCRUB_WORDS_CFG      82
+`define BRN_SCRUB_PERIOD_W       16
+`define BRN_SCRUB_PERIOD_SHIFT   16
+`define BRN_SCRUB_PERIOD_MIN     1
+`define BRN_SCRUB_PERIOD_MAX     40
+`define BRN_SCRUB_PERIOD_RESET   32
+`define BRN_SCRUB_SLOW_TICKS     3200000
+`define BRN_SCRUB_TAKE_LIMIT     64
+`define BRN_SCRUB_RSP_MIN        2
+`define BRN_SCRUB_RSP_MAX        8
 
 // ---- SECDED codeword width for up to 247 data bits ------------------------------
 `define BRN_ECC_W(w) ((w) + 1 + (((w) <= 1) ? 2 : ((w) <= 4) ? 3 : ((w) <= 11) ? 4 : ((w) <= 26) ? 5 : ((w) <= 57) ? 6 : ((w) <= 120) ? 7 : 8))

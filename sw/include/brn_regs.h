@@ -60,9 +60,20 @@
 #define BRN_REG_RAIL_MASK_TIME         0x0FCu
 #define BRN_REG_RAIL_WINDOW            0x100u
 #define BRN_REG_RAIL_BASE_SHIFT        0x104u
+#define BRN_REG_SCRUB_PASS_TICKS       0x108u
+#define BRN_REG_SCRUB_PASSES           0x10Cu
+#define BRN_REG_MEM_ERR(k)             (0x110u + 4u * (unsigned)(k))
+#define BRN_REG_SCRUB_PERIOD           0x138u
 
 #define BRN_REG_FLASH_CRC              0x140u
 #define BRN_REG_UPLOAD_STATUS          0x144u
+#define BRN_REG_RAW_RATE               0x150u
+#define BRN_REG_RAW_BURST              0x154u
+#define BRN_REG_HK_PERIOD              0x158u
+#define BRN_REG_RAW_SENT_TOTAL         0x15Cu
+#define BRN_REG_RAW_DROPPED_TOTAL      0x160u
+#define BRN_REG_HK_SKIPPED             0x164u
+#define BRN_REG_HIGH_WATER             0x168u
 
 /* Upload page buffer: one flash page, byte 0 in bits 7:0 of word 0 */
 #define BRN_REG_PAGE_BUFFER            0x400u
@@ -70,6 +81,7 @@
 
 #define BRN_NUM_RAILS                  4u
 #define BRN_NUM_CHAN_STEP_REGS         8u
+#define BRN_NUM_MEM_KINDS              10u
 
 /* ---- Bus responses -------------------------------------------------------- */
 
@@ -102,6 +114,9 @@
 #define BRN_RAIL_MASK_TIME_RESET       500u
 #define BRN_RAIL_WINDOW_RESET          60u
 #define BRN_RAIL_BASE_SHIFT_RESET      4u
+#define BRN_RAW_RATE_RESET             10u
+#define BRN_RAW_BURST_RESET            16u
+#define BRN_HK_PERIOD_RESET            0u
 
 /* ---- Value ranges (a write outside the range returns SLVERR) -------------- */
 
@@ -123,6 +138,12 @@
 #define BRN_RAIL_WINDOW_MAX            255u
 #define BRN_RAIL_BASE_SHIFT_MIN        1u
 #define BRN_RAIL_BASE_SHIFT_MAX        8u
+#define BRN_RAW_RATE_MIN               0u
+#define BRN_RAW_RATE_MAX               65535u
+#define BRN_RAW_BURST_MIN              1u
+#define BRN_RAW_BURST_MAX              255u
+#define BRN_HK_PERIOD_MIN              0u
+#define BRN_HK_PERIOD_MAX              255u
 
 /* ---- STATUS --------------------------------------------------------------- */
 
@@ -137,6 +158,7 @@
 #define BRN_STATUS_BANK                (1u << 8)
 #define BRN_STATUS_SWAP_PENDING        (1u << 9)
 #define BRN_STATUS_DEFERRED            (1u << 10)
+#define BRN_STATUS_SCRUB_SLOW          (1u << 11)
 #define BRN_STATUS_UPLOAD_BUSY         (1u << 12)
 
 /* Image source codes, in STATUS.SOURCE and the bank records */
@@ -149,6 +171,7 @@
 
 #define BRN_CTRL_WDOG_EN               (1u << 0)
 #define BRN_CTRL_LOG_EN                (1u << 1)
+#define BRN_CTRL_RAW_EN                (1u << 2)
 
 /* ---- IRQ_STATUS and IRQ_ENABLE ------------------------------------------------ */
 
@@ -160,8 +183,9 @@
 #define BRN_IRQ_PPS_JUMP               (1u << 5)
 #define BRN_IRQ_WEIGHT_UE              (1u << 6)
 #define BRN_IRQ_HIST_READY             (1u << 7)
+#define BRN_IRQ_SCRUB_SLOW             (1u << 8)
 #define BRN_IRQ_UPLOAD_DONE            (1u << 9)
-#define BRN_IRQ_ALL                    0xFFu
+#define BRN_IRQ_ALL                    0x3FFu
 
 /* ---- COMMAND ------------------------------------------------------------------ */
 
@@ -259,10 +283,36 @@
 #define BRN_BOOT_BAD_CRC               4u
 #define BRN_BOOT_FLASH_TIMEOUT         5u
 
-/* SCRUB_STATUS */
+/* SCRUB_STATUS and MEM_ERRk */
 #define BRN_SCRUB_CORRECTED_MASK       0x0000FFFFu
 #define BRN_SCRUB_UNCORRECTABLE_SHIFT  16u
 #define BRN_SCRUB_UNCORRECTABLE_MASK   0xFFFF0000u
+#define BRN_HIGH_WATER_QUEUE_MASK      0x0000001Fu
+#define BRN_HIGH_WATER_SLOT_SHIFT      8u
+#define BRN_HIGH_WATER_SLOT_MASK       0x00001F00u
+#define BRN_RAW_RATE_MASK              0xFFFFu
+#define BRN_RAW_BURST_MASK             0xFFu
+#define BRN_HK_PERIOD_MASK             0xFFu
+
+/* Memory kinds, the index k of MEM_ERRk */
+#define BRN_NUM_MEM_KINDS              10u
+#define BRN_MEM_INGRESS                0u
+#define BRN_MEM_SHAPER                 1u
+#define BRN_MEM_COINC                  2u
+#define BRN_MEM_FEAT                   3u
+#define BRN_MEM_CLASS                  4u
+#define BRN_MEM_NETWORK                5u
+#define BRN_MEM_QUEUE                  6u
+#define BRN_MEM_COUNTERS               7u
+#define BRN_MEM_PRESCALE               8u
+#define BRN_MEM_CFG                    9u
+
+/* SCRUB_PERIOD: units of 65,536 ticks */
+#define BRN_SCRUB_PERIOD_MASK          0x3Fu
+#define BRN_SCRUB_PERIOD_MIN           1u
+#define BRN_SCRUB_PERIOD_MAX           40u
+#define BRN_SCRUB_PERIOD_RESET         32u
+#define BRN_SCRUB_SLOW_TICKS           3200000u
 
 /* RAIL_*: 12-bit values; CHAN_STEP i holds channel 2i in 11:0 and 2i+1 in 27:16 */
 #define BRN_RAIL_VALUE_MASK            0xFFFu
@@ -302,6 +352,10 @@
 #define BRN_EV_WEIGHT_UE               0x40u
 #define BRN_EV_TABLE_UE                0x41u
 #define BRN_EV_SCRUB_CE                0x50u
+#define BRN_EV_SCRUB_UE                0x51u
+#define BRN_EV_SCRUB_SLOW              0x52u
+#define BRN_SCRUB_LOG_KIND_MASK        0xFu
+#define BRN_SCRUB_LOG_WORD_SHIFT       4u
 #define BRN_EV_LOG_OVERFLOW            0xFFu
 
 #endif /* BRN_REGS_H */

@@ -17,6 +17,7 @@ for one 64 MHz clock on IHP SG13G2.
                  └──────── singles ───────────────────────────────────────────►│
  spi_* ◄──► brn_cfg   boot A, else B, else safe set; banks; configuration write bus to every table
  sense_* ─► brn_sel   four rails: trip, hold-off, repower, permanent off ─► rail_en, chan_en
+           brn_scrub paced pass over every SECDED memory, error counts per memory kind
  s_axil_* ◄─► brn_sys triplicated registers, time and PPS, periods, watchdog, clock gates, activity
 ```
 
@@ -34,8 +35,11 @@ for one 64 MHz clock on IHP SG13G2.
   margin test; network rows protected as four (137,128) and one (72,64) SECDED codewords.
 - Ping-pong 32-bit counters in SECDED memory with a read-modify-write pipeline,
   read-and-clear readout and a half-closing rule that loses no event at a boundary.
-- Histogram and event-log packets on AXI4-Stream with CRC-32; AXI4-Lite register file in
-  self-correcting triplicated registers.
+- Histogram, raw-event, housekeeping and event-log packets on AXI4-Stream with CRC-32.
+  Raw events are selected by a per-class prescale from the image and a token bucket,
+  and every outcome is counted in the event's half. AXI4-Lite register file in
+  self-correcting triplicated registers, with upload commands and the page buffer
+  passed to the configuration engine.
 - Boot from SPI NOR image A with fallback to image B and a rates-only safe mode; reboot
   into the shadow bank for the next boundary; region reload after an uncorrectable
   network word.
@@ -43,6 +47,9 @@ for one 64 MHz clock on IHP SG13G2.
   flash CRC commands, and a stage into the shadow bank that swaps at the next boundary.
 - Latch-up supervisor with expected-step masking of commanded load steps and permanent
   rail-off; all of its state triplicated.
+- Background scrub sequencer over ten memory kinds with paced passes, pass timing, a
+  slow-pass flag and saturating error counts per kind; the ECC RAM wrappers give a
+  waiting scrub access the port after 16 cycles.
 
 The specification is `doc/interface.rst` (it includes the unit sections in `doc/spec/`).
 The design review record is `doc/design_review.rst`. The C register header is
@@ -55,13 +62,17 @@ equivalence tools are kept in `tools/` (see `tools/README.rst`).
 make test     # unit and top-level tests: the test command
 make lint     # Verilator -Wall and slang on every shipped file list
 make elab     # synthesis elaboration check: no latch, loop, undriven or multiply driven net
-make formal   # formal proofs
+make formal   # formal proofs, including the equivalence proofs of mutants
 make mutants  # planted one-line faults against their catching tests
-make synth    # full-size synthesis at 64 MHz, slow corner (outside CI)
-make measure-top  # loss and activity measurements at the top level
-make measure-stage         # stage of a full image at the reset value of SPI_DIV
-make measure-activity-raw  # activity at 1,000 events/s with raw events and housekeeping on
+make synth    # full-size synthesis at 64 MHz, slow corner, proved equal to the RTL (outside CI)
+make synth-tmr      # copies and voters of every triplicated register in the netlist
+make test-netlist   # netlist top-level test with upsets in triplicated copies (outside CI)
+make measure-top  # loss, stress and activity measurements at the top level (outside CI)
+make measure-stage         # stage of a full image at the reset value of SPI_DIV (outside CI)
+make measure-activity-raw  # activity at 1,000 events/s with raw events and housekeeping on (outside CI)
 ```
+
+The formal proofs, their cuts and depths are described in `dv/formal/proofs.rst`.
 
 `.ci/run` installs the packages the project uses (Debian packages and a Python virtual
 environment with numpy, onnx and onnxruntime) and runs lint, elab, formal, mutants and
@@ -74,84 +85,125 @@ each.
 
 | Item | Requirement | Measured | Make target |
 |---|---|---|---|
-| Loss to queues and histogram swaps at 200,000 Poisson coincident events/s | at most 0.1 % | 0 of 11,274 events lost (60 periods, 59 ms of simulated time) | `make measure-loss` |
+| Loss to queues and histogram swaps at 200,000 Poisson coincident events/s | at most 0.1 % | 0 of 209,575 events lost (three seeds of 350.1 ms, 1,050 ms at 199,600 events/s, resolution 0.0005 %) | `make measure-loss` |
+| Loss with an image swap at every boundary (22 swaps, periods of 7 ms) at 200,000 coincident events/s | at most 0.1 % | 0 of 32,077 events lost (161.1 ms at 199,151 events/s, resolution 0.0031 %), 68 of them in the 1,000 ticks before a swap | `make measure-loss-swaps` |
+| Stress at 400,000 particles/s with bursts that fill the slots and the queue | every trigger in one counter, dead time as the model predicts | TRIGGER equal to counters 0 to 36 in all 13 packets (7,765 triggers, 24.1 ms) and no checker assertion, all 16 slots busy for 253 ticks, queue full for 9,371 ticks, 344 dead-time fates; the model predicts none, so the run fails (see known issues) | `make measure-stress` |
 | Feature, classifier, histogram gates at 1,000 events/s | at most 1 % of ticks | 0.03 %, 0.19 %, 0.16 % | `make measure-activity` |
 | Network, queue, counter SRAM selects at 1,000 events/s | at most 1 % of ticks | 0.16 %, 0.002 %, 0.02 % | `make measure-activity` |
 | Rail-off from the first over-threshold sample | at most 320 ticks | worst 130 ticks over 120 latch-ups | `make sel-railoff` |
 | Rail-off bound from the third over-threshold sample | 4 ticks (specified) | proved by k-induction, depth 8 | `make formal` |
+| No period mixes images (period scheduler and bank release tracking) | proved | proved by k-induction, depth 12, 9 s | `make formal-period` |
+| Counter conservation at two channels (coincidence unit) | proved | undecided: base case holds to depth 4, induction fails, so the target fails | `make formal-conservation` |
+| Mutants M023, M027 and M030 equivalent to the design | proved | proved by k-induction, depth 4 (13 s, 16 s, 72 s) | `make formal-mutants` |
 | Peak height against a floating-point model of the same filter, noiseless pulses, every setting | 0.5 LSB RMS, 2 LSB max | 0.288 LSB RMS, 0.500 LSB max over 1,653 settings | `make shaper-accuracy` |
 | Classifier throughput | about 146 ticks an event | 143 ticks, 447,552 events/s | `make test-bnn` (case throughput) |
 | Boot of a 10,524-byte image at 16 MHz SCLK | about 6 ms | 336,994 ticks (5.27 ms) | `make test-cfg` (case boot_time_div1) |
 | Stage of a 10,524-byte image at 16 MHz SCLK, command to end | none stated | 337,001 ticks (5.27 ms) | `make test-cfg` (case stage_time_div1) |
-| Full-size synthesis, slow corner | 64 MHz | worst slack +0.57 ns at 15.625 ns, 392,699 cells, 61,936 registers, 19 SRAM macros | `make synth` |
+| Full-size synthesis, slow corner, units kept as modules | 64 MHz | worst slack +0.38 ns at 15.625 ns, 449,171 cells, 70,720 registers, 19 SRAM macros (synthesis 4 minutes, equivalence 8 minutes) | `make synth` |
+| Equivalence of the synthesized netlist and the RTL, unit by unit | every unit and the top level proved | 10 of 11 units and the top level proved; `brn_cfg` no answer (see known issues) | `make synth` |
+| Copies and voters of triplicated registers in the synthesized netlist | all | 138 registers, 3,972 bits: 11,916 of 11,916 copies and 3,972 of 3,972 majority voters | `make synth-tmr` |
+| Single upsets in triplicated copies, synthesized netlist (rail state, period parity and bank in force, bank records) | no output changes | 4,316 upsets over 531 bits and 5 periods: outputs equal to the run without upsets in every tick, histograms equal to the model | `make test-netlist` |
+
+The loss and swap runs were built before the top-level period and conservation checkers
+were added, so they ran without them. The stress run and `make test-top` ran with them.
 
 The shaper figure compares the design with a double-precision model of the same filter
 fed with the same ADC samples. Fed with the pulse before ADC rounding, the same
 filter gives 0.539 LSB RMS and 2.457 LSB maximum; that comparison is printed for
 information by `make shaper-accuracy` and is not the gated figure.
 
-Not run: layout (`make pnr`), equivalence of the netlist, gate-level simulation, line
-and branch coverage.
+The netlist test runs outside CI (about 5 minutes after `make synth`). Its two cases
+drive the same stimulus, one with single upsets injected into one copy at a time, and
+their output traces are compared tick by tick. A double upset at the end shows that
+the injected values reach the logic.
+
+Not run: layout (`make pnr`), equivalence of a routed netlist, line and branch
+coverage.
 
 ## Known issues
 
-- The scrub unit (`brn_scrub`) is not built: no background scrub runs, `SCRUB_STATUS`
-  reads 0 and every wrapper's scrub port is tied off. The 50 ms scrub pass is not met.
-- The register side of uploads is not connected in this tree: `brn_top` ties the upload
-  links idle until the register file decodes opcodes 0x20 to 0x23, forwards page-buffer
-  accesses and shows FLASH_CRC, UPLOAD_STATUS, STATUS bit 12 and IRQ bit 9. The upload
-  path is tested at unit level only; the top-level upload tests are not run.
-- The scrub vectors of memory kind 9 (the page buffer) are declared in `brn_top` with
-  every request idle, so the page buffer is scrubbed only in its unit test.
+- `MEM_ERRk` and `SCRUB_STATUS` count detections, not distinct words. A word with a
+  single upset is counted by every functional read that finds it before the scrub
+  writes it back, because the wrappers write back only after a scrub read.
 - A reload request for the shadow bank that arrives while a stage loads that bank waits
   for the stage, and is then answered as a released bank: the freshly staged swap is
   cancelled although the stage has rewritten the word.
 - If a recovery from an illegal state finds the byte engine stopped between bytes of a
   02h command for 32 SCLK halves, chip select rises at a byte boundary and the part
   programs a partial page; the command ends with result 7.
-- Raw-event and housekeeping packets are not built; RAW_SENT and RAW_DROPPED read 0 and
-  the PRESCALE table is loaded but unused.
 - The top-level upload cases (`make test-top-upload`) and the stage-time measurement
-  (`make measure-stage`) have not been run against a top level in which both the upload
-  path of the configuration engine and the register side of uploads are connected; the
-  cases are listed in `dv/known_failures.txt` until they are.
+  (`make measure-stage`) have not been run on the integrated top level; the cases are
+  listed in `dv/known_failures.txt` until they are.
 - Meetings that need a region reload (a reload request while a stage loads, during its
   release wait or in the tick an upload command is accepted) and a scrub access to the
   page buffer in the tick of a register access are not tested at the top level.
 - The raw-event model takes events in the order in which their last member result
   arrives; two events completed in the same tick are taken in trigger order, which the
   specification does not fix.
-- Coverage, layout (`make pnr`), equivalence of the routed netlist, the netlist
-  top-level test and the start-from-X reset check are not built.
-- Formal proofs cover only the rail-off bound. The proofs that no period mixes images and
-  of counter conservation at two channels are not written.
-- The keep attributes of the triplicated registers hold in synthesis (all copies and
-  voters were counted in one synthesized netlist by hand), but no make target counts
-  them and no netlist simulation injects upsets.
-- The synthesis self-check reports "simulated", not "proved", for 137 words, 64
-  registers and 24 logic checks; the make gate accepts it.
-- Loss at 200,000 events per second was measured over 11,274 events, so one lost event
-  would read 0.009 %. In these runs at most 5 assembly slots were busy and the classifier
-  queue never filled, so the reference model's dead-time prediction for full slots and a
-  full queue is not exercised at the top level (it is at unit level).
+- An uncorrectable PRESCALE word reads as prescale 0 until the image is loaded again;
+  the telemetry unit sends no reload request for it.
+- A raw event whose trigger comes more than 2^31 ticks (33.5 s) after the previous
+  selected one gets no token credit, as specified, so at very low event rates and a low
+  RAW_RATE it can be dropped with a bucket below one token.
+- The housekeeping snapshot is held in plain flops from the start of its packet until
+  each word is loaded, so an upset in that window (longer while the stream is stalled)
+  changes the copy of a count that the packet carries, though never the count itself.
+- The proof that no period mixes images covers the period scheduler and the bank release
+  tracking. A region reload lies outside its cut (it rewrites the same image), and the
+  tag rule of the ingress is assumed, not proved.
+- The proof of counter conservation at two channels (`make formal-conservation`) ends
+  undecided: its base case holds to depth 4, but the induction step fails on an
+  unreachable start state, so `make formal` fails. It covers only the coincidence unit;
+  the queue, the classifier pause and the close time-out flush are checked by the
+  top-level conservation checker in simulation, not by a proof.
+- The top-level reference model has no assembly slot, overflow-tracker or queue limit,
+  so it never predicts dead time. The stress run (`make measure-stress`) fills all 16
+  slots and the 16-entry queue and keeps every trigger in one counter, but its comparison
+  with the model fails on every period with overflow; the dead-time count is checked
+  against a model only at unit level.
+- The synthesis self-check reports "simulated", not "proved", for some of its checks
+  (84 words, 66 power-up values of registers and 2 logic checks). `make synth` does not
+  take that as a proof: it proves the netlist equal to the RTL unit by unit with the
+  equivalence checker and fails unless every unit and the top level pass. A proof of
+  the whole netlist at once gave no answer within 50 minutes, so units are kept as
+  modules in synthesis.
+- The worst path of synthesis (+0.38 ns) runs inside the triplicated state of a
+  latch-up rail, from the vote of the baseline accumulator through about 50 gates to
+  the next accumulator value.
 - The top-level tests run about 25,000 ticks a second, so each top-level case is short
   (periods are ended by PPS jumps) and `LOCAL_TICK` rollover is reached by writing the
   counter's copies through public signal access.
-- Mutants: the draw gave 20 control and 10 data rows rather than 15 and 15. M016 is
-  waived (a reset value seen only in the first tick after reset). M023, M027 and M030
-  were proved equivalent by k-induction on copies of their units outside the repository
-  with SymbiYosys rather than eqy or mcy; those proofs are not re-run in CI.
+- Mutants: the table holds 20 control and 16 data rows rather than half and half. The
+  first draw gave 20 control and 10 data rows. M022 and M026 left the table when the
+  two-bank table logic moved into a shared primitive, and the draw that replaced them
+  (M037, M038) gave two more control rows. The scrub unit's six rows were drawn from
+  data lines only. M016 is waived (a reset value seen only in the first tick after
+  reset), and M037 is waived (a limit value that is never read while it differs); these
+  are the two waivers allowed. M023, M027 and M030 count as equivalent only when their
+  proofs (`make formal-mutants`, SymbiYosys, see `dv/formal/proofs.rst`) pass. The M023
+  and M027 proofs compare the mutated unit with the design's own value of the mutated
+  register, so the claim that nothing else reads that register rests on the code, not
+  on the proof.
 - CI takes longer than the ten-minute aim (mainly the shaper accuracy test and the
   mutant builds).
-- A single upset in a shaper pipeline register between the delay memories and the
-  running sums offsets that channel's heights until its next filter restart.
-- An uncorrectable INGRESS or SHAPER table word freezes the channel or flags its lane
-  settle until the word is rewritten; nothing requests a reload of the parameter region
-  from those units.
-- Corrected ECC errors found by functional reads are corrected but not counted.
 - Several drops of event-log entries in one tick count as one in `LOG_DROPPED`. The log
   FIFO is not ready in the first tick after reset, so an entry offered then is counted as
   dropped.
+- The shaper's self-heal restarts every channel once per scrub pass, so the triggers of
+  each channel's settle time after a pass start (up to 2k + m samples, 10 us at the
+  longest setting) end as reload pause.
+- A single upset that a functional read finds before the scrub reaches the word is
+  counted twice in the memory error counts, once by the read and once by the scrub.
+- A parameter word reported uncorrectable while its bank already waits for a reload is
+  not kept; the next scrub pass reports it again, and until its reload an ingress
+  channel with a bad word raises no trigger.
+- The unit tests cover every scrub client, the uncorrectable-word actions, the trigger
+  count copies and the shaper self-heal, but no top-level test injects memory errors or
+  count-copy upsets yet.
+- The configuration engine's state machines are not triplicated, and its region CRC store
+  is in plain flops.
+- `brn_cfg.v` (827 lines), `brn_sys_regs.v` (711 lines) and `brn_top.v` (751 lines) are
+  longer than the team's 600-line guide.
 - The created and retired trigger counts of the histogram unit are not triplicated; an
   upset there delays that half's close until the close time-out, which the packet flags.
 - An uncorrectable queue word that holds an event's tag drops the event; the close
