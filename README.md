@@ -90,6 +90,9 @@ each.
 | Stress at 400,000 particles/s with bursts that fill the slots and the queue | every trigger in one counter, dead time as the model predicts | TRIGGER equal to counters 0 to 36 in all 13 packets (7,765 triggers, 24.1 ms) and no checker assertion, all 16 slots busy for 253 ticks, queue full for 9,371 ticks, 344 dead-time fates; the model predicts none, so the run fails (see known issues) | `make measure-stress` |
 | Feature, classifier, histogram gates at 1,000 events/s | at most 1 % of ticks | 0.03 %, 0.19 %, 0.16 % | `make measure-activity` |
 | Network, queue, counter SRAM selects at 1,000 events/s | at most 1 % of ticks | 0.16 %, 0.002 %, 0.02 % | `make measure-activity` |
+| Feature, classifier, histogram gates at 1,000 events/s with raw events and housekeeping on | at most 1 % of ticks | 0.03 %, 0.22 %, 0.04 % (44 raw-event and 8 housekeeping packets in 50 ms) | `make measure-activity-raw` |
+| Network, queue, counter SRAM selects at 1,000 events/s with raw events and housekeeping on | at most 1 % of ticks | 0.19 %, 0.003 %, 0.02 % | `make measure-activity-raw` |
+| Stage of a full image at SPI_DIV 1, command to interrupt | none (boot budget about 6 ms) | not run on the integrated top level | `make measure-stage` |
 | Rail-off from the first over-threshold sample | at most 320 ticks | worst 130 ticks over 120 latch-ups | `make sel-railoff` |
 | Rail-off bound from the third over-threshold sample | 4 ticks (specified) | proved by k-induction, depth 8 | `make formal` |
 | No period mixes images (period scheduler and bank release tracking) | proved | proved by k-induction, depth 12, 9 s | `make formal-period` |
@@ -116,6 +119,10 @@ The netlist test runs outside CI (about 5 minutes after `make synth`). Its two c
 drive the same stimulus, one with single upsets injected into one copy at a time, and
 their output traces are compared tick by tick. A double upset at the end shows that
 the injected values reach the logic.
+
+The raw-event activity run drives a PPS edge every 6.25 ms to give housekeeping
+packets, with 60-second periods so that the edges end no period. With a period ending
+at every edge the histogram gate read 1.14 %, about 4,500 ticks a boundary.
 
 Not run: layout (`make pnr`), equivalence of a routed netlist, line and branch
 coverage.
