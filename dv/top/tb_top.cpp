@@ -135,8 +135,16 @@ TEST_CASE(registers_access) {
   uint8_t response = 0;
   env.read(0x3F0, &response);
   CHECK_EQ(int(response), int(kRespSlverr));
-  env.read(0x400, &response);
+  env.read(0x13C, &response);
   CHECK_EQ(int(response), int(kRespSlverr));
+  env.read(0x500, &response);
+  CHECK_EQ(int(response), int(kRespSlverr));
+
+  // The page buffer is mapped and holds its zero initialization
+  CHECK_EQ(env.read(0x400, &response), 0u);
+  CHECK_EQ(int(response), int(kRespOkay));
+  CHECK_EQ(env.read(0x4FC, &response), 0u);
+  CHECK_EQ(int(response), int(kRespOkay));
   CHECK_EQ(int(env.write(0x3F0, 1)), int(kRespSlverr));
   CHECK_EQ(int(env.write(reg::kId, 0)), int(kRespSlverr));
   CHECK_EQ(int(env.write(reg::kCtrl, 3, 0x7)), int(kRespSlverr));
