@@ -56,7 +56,6 @@ inline uint32_t upload_status(int command, bool busy, int result, uint16_t value
 
 // ---- Event-log codes --------------------------------------------------------
 
-constexpr uint8_t kLogSwapCancelled = 0x15;
 constexpr uint8_t kLogUploadDone    = 0x16;
 
 inline uint32_t upload_done_argument(int command, int result, uint16_t value) {

@@ -12,7 +12,8 @@ NETLIST_CASES   := netlist_clean netlist_upsets
 NETLIST_PERIODS ?= 5
 NETLIST_JOBS    ?= 3
 NETLIST_TIMEOUT ?= 14400
-NETLIST_HARNESS := dv/common/brn_image.cpp dv/common/brn_events.cpp dv/model/brn_model.cpp
+NETLIST_HARNESS := dv/common/brn_image.cpp dv/common/brn_events.cpp dv/model/brn_model.cpp \
+                   dv/model/brn_model_scrub.cpp
 
 # Only the stored state of the flip-flop cells is public, for the upset injection.
 # Warnings of the PDK models and the generated netlist do not stop the build, because

@@ -10,7 +10,7 @@ TELEMETRY_CASES   := raw_selection_200k raw_every_event_1k packets_under_backpre
 TELEMETRY_DIR     := $(BUILD)/top/tb_telemetry
 TELEMETRY_BINARY  := $(TELEMETRY_DIR)/tb_telemetry
 TELEMETRY_HARNESS := dv/common/brn_image.cpp dv/common/brn_events.cpp dv/model/brn_model.cpp \
-                     dv/model/brn_model_tlm.cpp
+                     dv/model/brn_model_scrub.cpp dv/model/brn_model_tlm.cpp
 TELEMETRY_DEPENDS := dv/top/tb_telemetry.cpp $(TELEMETRY_HARNESS) dv/top/telemetry.mk \
                      $(wildcard dv/common/*.h dv/model/*.h dv/top/*.h) \
                      $(wildcard $(RTL_ROOT)/*/*.v $(RTL_ROOT)/*/*.sv $(RTL_ROOT)/include/*.vh $(RTL_ROOT)/*.f $(RTL_ROOT)/*/*.f)

@@ -8,7 +8,7 @@ UPLOAD_CASES   := upload_during_traffic_200k upload_corrupt_page upload_latchup_
                   upload_boundary_at_stage_end upload_stage_and_reboot_same_tick
 UPLOAD_BINARY  := $(BUILD)/top/tb_upload/tb_upload
 UPLOAD_HARNESS := dv/common/brn_image.cpp dv/common/brn_events.cpp dv/model/brn_model.cpp \
-                  dv/model/brn_model_tlm.cpp
+                  dv/model/brn_model_scrub.cpp dv/model/brn_model_tlm.cpp
 UPLOAD_DEPENDS := dv/top/tb_upload.cpp $(UPLOAD_HARNESS) dv/top/upload.mk \
                   $(wildcard dv/common/*.h dv/model/*.h dv/top/*.h) \
                   $(wildcard $(RTL_ROOT)/*/*.v $(RTL_ROOT)/*/*.sv $(RTL_ROOT)/include/*.vh $(RTL_ROOT)/*.f $(RTL_ROOT)/*/*.f)
