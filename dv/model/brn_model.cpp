@@ -319,6 +319,7 @@ EventModel::EventModel(const Image& image, const Image* second) : image_(image),
   for (int channel = 0; channel < 16; ++channel) shaper_[channel].configure(shaper_cfg_[channel / 4]);
   for (int layer = 0; layer < 6; ++layer) wmax_ = std::max<int>(wmax_, image.params.window[layer]);
   pending_trigger_.fill(-1);
+  slot_event_.fill(-1);
   enables_.push_back({0, 0xFFFF});
 }
 
@@ -332,6 +333,7 @@ void EventModel::restart_lanes(uint64_t tick) { restarts_.push_back(tick); }
 void EventModel::push_tick(uint64_t tick, int slot, const std::array<uint16_t, 4>& lane_samples) {
   now_ = tick;
   close_events(tick);
+  advance_coincidence(tick + kIngressDelay + 1);
 
   uint16_t mask = 0;
   for (const auto& entry : enables_) {
@@ -362,6 +364,9 @@ void EventModel::push_tick(uint64_t tick, int slot, const std::array<uint16_t, 4
 
   for (const ShaperResult& result : done_) {
     Trigger& trigger    = triggers_[result.trigger_id];
+    uint64_t& lane_tick = lane_result_tick_[trigger.channel / 4];
+    lane_tick           = std::max(lane_tick + 1, result.ready_tick + kResultDelay);
+    trigger.port_tick   = lane_tick;
     trigger.result      = result;
     trigger.have_result = true;
     if (result.height) ++stats_.heights_nonzero;
@@ -377,27 +382,63 @@ void EventModel::add_trigger(int channel, uint64_t n, uint64_t tick) {
   trigger.tick    = tick;
   ++stats_.triggers;
 
+  // The group is matched in P2, so every transfer up to the tick before it frees its slot.
+  const uint64_t p2 = tick + kIngressDelay + 2;
+  advance_coincidence(p2 - 1);
+
+  // Oldest open slot hit, then the tracker, then the openers of this tick
   const int layer = channel_layer(channel);
   int best        = -1;
-  for (int index : open_events_) {
+  for (int index : slot_event_) {
+    if (index < 0) continue;
     const Event& event = events_[index];
     const uint32_t age = static_cast<uint32_t>(tick - event.t0);
+    if (event.t0 == tick || event.closed) continue;
     if (age <= image_.params.window[layer] && (best < 0 || event.t0 < events_[best].t0)) best = index;
+  }
+  if (best < 0 && tracker_event_ >= 0) {
+    const Event& event = events_[tracker_event_];
+    const uint32_t age = static_cast<uint32_t>(tick - event.t0);
+    if (event.t0 != tick && age <= image_.params.window[layer]) best = tracker_event_;
+  }
+  if (best < 0 && opened_valid_ && opened_tick_ == tick) {
+    best = opened_event_;
+  } else if (best < 0) {
+    opened_valid_ = true;
+    opened_tick_  = tick;
+    opened_event_ = -1;
+    int slot      = -1;
+    for (int index = 0; index < kSlots && slot < 0; ++index) {
+      if (slot_event_[index] < 0 && slot_free_from_[index] <= p2) slot = index;
+    }
+    if (slot >= 0 || tracker_event_ < 0) {
+      Event event;
+      event.id      = static_cast<int>(events_.size());
+      event.t0      = tick;
+      event.wmax    = wmax_;
+      event.slot    = slot;
+      event.tracker = slot < 0;
+      events_.push_back(event);
+      open_events_.push_back(event.id);
+      opened_event_ = event.id;
+      ++stats_.events;
+      if (slot >= 0) {
+        slot_event_[slot] = event.id;
+      } else {
+        tracker_event_ = event.id;
+        ++stats_.tracker_events;
+      }
+      int busy = 0;
+      for (int index : slot_event_) busy += index >= 0;
+      stats_.max_open_slots = std::max(stats_.max_open_slots, busy);
+    }
+    best = opened_event_;
   }
 
   if (best < 0) {
-    Event event;
-    event.id   = static_cast<int>(events_.size());
-    event.t0   = tick;
-    event.wmax = wmax_;
-    events_.push_back(event);
-    open_events_.push_back(event.id);
-    best = event.id;
-    ++stats_.events;
-
-    while (!slot_release_.empty() && slot_release_.front() <= tick) slot_release_.pop_front();
-    const int busy = static_cast<int>(open_events_.size() + pending_events_.size() + slot_release_.size());
-    stats_.max_open_slots = std::max(stats_.max_open_slots, busy);
+    ++stats_.lost_triggers;
+    triggers_.push_back(trigger);
+    return;
   }
 
   Event& event = events_[best];
@@ -417,7 +458,15 @@ void EventModel::close_events(uint64_t tick) {
       event.closed = true;
       event.rule   = image_.params.rule[event.pattern];
       if (event.rule == 3) event.rule = kRuleNone;
-      if (event.rule == kRuleNone) {
+      if (event.tracker) {
+        event.decided = true;
+        if (event.rule != kRuleNone) {
+          event.fate    = Fate::kDeadtime;
+          event.counter = kCntDeadtime;
+          ++stats_.created;
+          ++stats_.tracker_deadtime;
+        }
+      } else if (event.rule == kRuleNone) {
         event.decided      = true;
         event.counter      = kCntNocoinc;
         event.release_tick = tick;
@@ -438,8 +487,105 @@ void EventModel::close_events(uint64_t tick) {
   pending_events_.swap(still_pending);
 }
 
+// ---- Coincidence timing ----------------------------------------------------------
+
+void EventModel::advance_coincidence(uint64_t tick) {
+  while (coinc_tick_ < tick) coincidence_tick(++coinc_tick_);
+}
+
+void EventModel::coincidence_tick(uint64_t tick) {
+  // One close issue a tick, the tracker record first
+  if (tracker_record_ >= 0) {
+    events_[tracker_record_].issue_tick = tick;
+    tracker_record_                     = -1;
+  } else {
+    int oldest = -1;
+    for (int index : slot_event_) {
+      if (index < 0) continue;
+      Event& event = events_[index];
+      if (event.issue_tick || tick < event.t0 + event.wmax + kIngressDelay + 3) continue;
+      bool complete     = true;
+      uint64_t last_in  = 0;
+      for (int member : event.members) {
+        const Trigger& trigger = triggers_[member];
+        complete = complete && trigger.have_result;
+        last_in  = std::max(last_in, trigger.port_tick);
+      }
+      if (!complete || tick < last_in + 3) continue;
+      if (oldest < 0 || event.t0 < events_[oldest].t0) oldest = index;
+    }
+    if (oldest >= 0) events_[oldest].issue_tick = tick;
+  }
+
+  // Tracker close at the end of its last P2 tick
+  if (tracker_event_ >= 0) {
+    const Event& event = events_[tracker_event_];
+    if (tick == event.t0 + event.wmax + kIngressDelay + 2) {
+      tracker_record_ = tracker_event_;
+      tracker_event_  = -1;
+    }
+  }
+
+  // Event and fate links, each presenting its oldest decided slot
+  int event_head = -1;
+  int fate_head  = -1;
+  for (int index : slot_event_) {
+    if (index < 0) continue;
+    const Event& event = events_[index];
+    if (!event.issue_tick || tick < event.issue_tick + 4) continue;
+    int& head = event.classified ? event_head : fate_head;
+    if (head < 0 || event.t0 < events_[head].t0) head = index;
+  }
+  auto release = [&](Event& event) {
+    event.sent_tick                 = tick;
+    slot_event_[event.slot]         = -1;
+    slot_free_from_[event.slot]     = tick + 1;
+  };
+  if (event_head >= 0 && tick >= feature_ready_) {
+    Event& event   = events_[event_head];
+    const int gain = std::popcount(static_cast<unsigned>(event.feature_hit & 0x3FFF));
+    feature_ready_ = tick + std::max(14, gain + 7);
+    last_arrival_  = std::max(last_arrival_ + 1, tick + (gain ? gain + 20 : 15));
+    release(event);
+    classifier_arrival(event, last_arrival_);
+  }
+  if (fate_head >= 0 && tick >= fate_ready_) {
+    fate_ready_ = tick + 2;
+    release(events_[fate_head]);
+  }
+}
+
+// Records go to the queue unless its 16 entries are taken; the head moves to the staging
+// registers in the tick the staged record starts its pass.
+void EventModel::classifier_arrival(Event& event, uint64_t tick) {
+  event.arrival_tick = tick;
+  while (!queue_departures_.empty() && queue_departures_.front() < tick) queue_departures_.pop_front();
+
+  if (static_cast<int>(queue_departures_.size()) >= kQueueEntries) {
+    event.queue_full = true;
+    event.classified = false;
+    event.fate       = Fate::kDeadtime;
+    event.counter    = kCntDeadtime;
+    ++stats_.queue_deadtime;
+    return;
+  }
+
+  const uint64_t departure = std::max(tick + 1, staging_free_);
+  if (image_.params.enable) {
+    const uint64_t row0 = pass_seen_ ? std::max(departure + kStartTicks - 1, last_row0_ + kPassTicks)
+                                     : departure + kStartTicks - 1;
+    last_row0_    = row0;
+    pass_seen_    = true;
+    staging_free_ = row0 - 1;
+  } else {
+    staging_free_ = departure + 2;
+  }
+  queue_departures_.push_back(departure);
+  stats_.max_queue = std::max(stats_.max_queue, static_cast<int>(queue_departures_.size()));
+}
+
 void EventModel::try_decide(Event& event) {
-  if (event.decided || !event.closed) return;
+  if (event.decided || !event.closed || event.tracker) return;
   for (int member : event.members) {
     if (!triggers_[member].have_result) return;
   }
@@ -477,7 +623,6 @@ void EventModel::try_decide(Event& event) {
     event.features = extract_features(image_.params, event.feature_hit, heights);
     event.result   = classify(image_, event.features.bits);
     event.fate     = !image_.params.enable ? Fate::kReload : event.result.ambiguous ? Fate::kAmbiguous : Fate::kClass;
-    estimate_occupancy(event);
   }
 
   switch (event.fate) {
@@ -490,22 +635,14 @@ void EventModel::try_decide(Event& event) {
     case Fate::kNone:      break;
   }
 
-  // Slot hold estimate: the event leaves its slot a few ticks after the last result.
-  slot_release_.push_back(ready + 8);
-  std::sort(slot_release_.begin(), slot_release_.end());
 }
 
-// Queue estimate with 146 ticks a network pass; only a warning figure for the tests.
-void EventModel::estimate_occupancy(Event& event) {
-  const uint64_t arrival = event.release_tick + 16;
-  while (!queue_finish_.empty() && queue_finish_.front() <= arrival) queue_finish_.pop_front();
-  stats_.max_queue = std::max(stats_.max_queue, static_cast<int>(queue_finish_.size()));
-  const uint64_t start = std::max(arrival, queue_busy_until_);
-  queue_busy_until_    = start + 146;
-  queue_finish_.push_back(queue_busy_until_);
+// Closes every event and runs the coincidence timing far enough for the last records to
+// leave their slots. Further ticks after a drain are not modelled.
+void EventModel::drain() {
+  close_events(~uint64_t{0} >> 1);
+  advance_coincidence(now_ + 40000);
 }
-
-void EventModel::drain() { close_events(~uint64_t{0} >> 1); }
 
 std::map<uint32_t, Counters> EventModel::counters(const std::vector<Boundary>& boundaries,
                                                   const std::array<BankState, 2>& banks) const {
@@ -529,6 +666,7 @@ std::map<uint32_t, Counters> EventModel::counters(const std::vector<Boundary>& b
     const Boundary* boundary = find(event.t0);
     if (!boundary) continue;
     Counters& counts = result[boundary->period];
+    if (event.counter < 0) continue;
     if (event.counter == kCntNocoinc) {
       ++counts[kCntNocoinc];
       continue;

@@ -175,6 +175,7 @@ struct Trigger {
   uint64_t tick    = 0;
   int      event   = -1;
   bool     have_result = false;
+  uint64_t port_tick   = 0;  // result on the coincidence result port
   ShaperResult result{};
 };
 
@@ -197,6 +198,12 @@ struct Event {
   ClassResult       result{};
   uint64_t          release_tick = 0;
   bool              classified   = false;  // reached the classifier (no earlier fate)
+  bool              tracker      = false;  // held by the overflow tracker
+  int               slot         = -1;
+  uint64_t          issue_tick   = 0;      // close issued to the rule lookup, 0 before
+  uint64_t          sent_tick    = 0;      // output transfer, 0 before
+  uint64_t          arrival_tick = 0;      // record taken by the classifier queue, 0 if none
+  bool              queue_full   = false;
   uint16_t          feature_hit  = 0;      // members less the channels disabled at the feature start
   std::array<uint16_t, 16> heights{};
 };
@@ -216,10 +223,21 @@ struct BankState {
 
 // ---- Whole event path ---------------------------------------------------------------
 
+constexpr int kSlots         = 16;
+constexpr int kQueueEntries  = 16;
+constexpr int kIngressDelay  = 4;   // ADC port to the trigger link
+constexpr int kResultDelay   = 21;  // ADC port of the ending sample to the result port
+constexpr int kPassTicks     = 143; // row 0 to row 0 of back-to-back passes
+constexpr int kStartTicks    = 8;   // record taken to row 0 of a lone event
+
 struct ModelStats {
   uint64_t triggers          = 0;
   uint64_t events            = 0;
   uint64_t created           = 0;
+  uint64_t lost_triggers     = 0;
+  uint64_t tracker_events    = 0;
+  uint64_t tracker_deadtime  = 0;
+  uint64_t queue_deadtime    = 0;
   int      max_open_slots    = 0;
   int      max_queue         = 0;
   uint64_t heights_nonzero   = 0;
@@ -262,7 +280,9 @@ class EventModel {
   void add_trigger(int channel, uint64_t n, uint64_t tick);
   void close_events(uint64_t tick);
   void try_decide(Event& event);
-  void estimate_occupancy(Event& event);
+  void advance_coincidence(uint64_t tick);
+  void coincidence_tick(uint64_t tick);
+  void classifier_arrival(Event& event, uint64_t tick);
 
   void classify_event(const Event& event, int slot, int& counter) const;
 
@@ -283,10 +303,27 @@ class EventModel {
   std::vector<int>                        pending_events_;
   std::array<int, 16>                     pending_trigger_{};  // per channel, trigger on the sample being filtered
   std::vector<ShaperResult>               done_;
-  std::deque<uint64_t>                    slot_release_;
-  std::deque<uint64_t>                    queue_finish_;
-  uint64_t                                queue_busy_until_ = 0;
   uint64_t                                now_              = 0;
+
+  // Coincidence timing, in testbench ticks of the ADC port
+  std::array<int, kSlots>                 slot_event_{};
+  std::array<uint64_t, kSlots>            slot_free_from_{};
+  int                                     tracker_event_     = -1;
+  int                                     tracker_record_    = -1;
+  uint64_t                                coinc_tick_        = 0;
+  uint64_t                                feature_ready_     = 0;
+  uint64_t                                fate_ready_        = 0;
+  uint64_t                                last_arrival_      = 0;
+  std::array<uint64_t, 4>                 lane_result_tick_{};
+  bool                                    opened_valid_      = false;
+  uint64_t                                opened_tick_       = 0;
+  int                                     opened_event_      = -1;
+
+  // Classifier queue: departures to the staging registers of accepted records
+  std::deque<uint64_t>                    queue_departures_;
+  uint64_t                                last_row0_         = 0;
+  uint64_t                                staging_free_      = 0;
+  bool                                    pass_seen_         = false;
   ModelStats                              stats_{};
   int                                     wmax_             = 0;
   uint64_t                                processing_from_  = 0;

@@ -34,6 +34,26 @@ void feed(EventModel& model, EventGenerator& generator, uint64_t from, uint64_t 
   }
 }
 
+// One sharp step per listed channel on that channel's first sample at or after tick.
+void sharp_hits(EventGenerator& generator, uint64_t tick, std::initializer_list<int> channels) {
+  std::array<double, 16> amplitudes{};
+  std::array<double, 16> delays{};
+  for (int channel : channels) {
+    amplitudes[channel]      = 2500.0;
+    const uint64_t slot_tick = tick + ((channel % 4) - tick % 4 + 4) % 4;
+    delays[channel]          = static_cast<double>(slot_tick - tick) - 0.5;
+  }
+  generator.add_particle(static_cast<double>(tick), amplitudes, delays, 0.1);
+}
+
+GeneratorConfig quiet_config() {
+  GeneratorConfig config;
+  config.rate        = 0;
+  config.noise_sigma = 0;
+  config.drift       = 0;
+  return config;
+}
+
 uint32_t bitwise_crc(const uint8_t* data, std::size_t length) {
   uint32_t crc = 0xFFFFFFFFu;
   for (std::size_t index = 0; index < length; ++index) {
@@ -852,6 +872,115 @@ TEST_CASE(model_two_image_slots) {
   other_front.params.ingress[3].thresh = 70;
   EventModel different(first, &other_front);
   CHECK(!different.same_front_end());
+}
+
+// ---- Slots, tracker and queue -------------------------------------------------------
+
+TEST_CASE(slots_full_tracker_deadtime) {
+  Image image = default_image(1, rng(), plain_lanes());
+  for (auto& window : image.params.window) window = 4;
+  EventGenerator generator(quiet_config());
+  generator.start(0);
+
+  // Sixteen lone hits hold every slot until their results arrive, about 120 ticks later.
+  const uint64_t base = 4000;
+  for (int channel = 0; channel < 16; ++channel) sharp_hits(generator, base + 6 * channel, {channel});
+  // A pair finds no slot and opens the tracker, a lone AC hit in the tracker creates nothing.
+  sharp_hits(generator, base + 100, {2, 8});
+  sharp_hits(generator, base + 112, {14});
+  // Once the slots are free again, a pair is classified.
+  sharp_hits(generator, base + 1000, {3, 9});
+
+  EventModel model(image);
+  model.set_processing_from(100);
+  feed(model, generator, 0, base + 4000);
+  model.drain();
+
+  const auto counts = model.counters({{0, 0, 0}}, {BankState{}, BankState{}}).at(0);
+  CHECK_EQ(model.stats().max_open_slots, kSlots);
+  CHECK_EQ(model.stats().tracker_events, 2u);
+  CHECK_EQ(model.stats().tracker_deadtime, 1u);
+  CHECK_EQ(counts[kCntNocoinc], 16u);
+  CHECK_EQ(counts[kCntDeadtime], 1u);
+  CHECK_EQ(counts[kCntTrigger], 2u);
+  uint32_t classes = counts[kCntAmbiguous];
+  for (int cls = 0; cls < 32; ++cls) classes += counts[cls];
+  CHECK_EQ(classes, 1u);
+  for (const Event& event : model.events()) {
+    if (event.tracker) CHECK_EQ(event.slot, -1);
+    if (!event.tracker) CHECK(event.sent_tick > event.issue_tick + 3);
+  }
+}
+
+TEST_CASE(tracker_busy_trigger_lost) {
+  Image image = default_image(1, rng(), plain_lanes());
+  for (auto& window : image.params.window) window = 4;
+  EventGenerator generator(quiet_config());
+  generator.start(0);
+
+  // AC2 keeps the tracker open for 20 ticks. A front pair outside its own window of 4
+  // then finds the slots and the tracker taken and counts only in singles.
+  image.params.window[5] = 20;
+  const uint64_t base = 4000;
+  sharp_hits(generator, base, {15});
+  for (int channel = 0; channel < 15; ++channel) sharp_hits(generator, base + 6 + 6 * channel, {channel});
+  sharp_hits(generator, base + 100, {2, 8});
+  sharp_hits(generator, base + 110, {5, 11});
+
+  EventModel model(image);
+  model.set_processing_from(100);
+  feed(model, generator, 0, base + 3000);
+  model.drain();
+
+  const auto counts = model.counters({{0, 0, 0}}, {BankState{}, BankState{}}).at(0);
+  CHECK_EQ(model.stats().lost_triggers, 2u);
+  CHECK_EQ(counts[kCntDeadtime], 1u);
+  CHECK_EQ(counts[kCntTrigger], 1u);
+  CHECK_EQ(counts[kCntSingles0 + 5], 2u);
+  CHECK_EQ(counts[kCntSingles0 + 11], 2u);
+}
+
+TEST_CASE(queue_full_deadtime) {
+  Image image = default_image(1, rng(), plain_lanes());
+  for (auto& window : image.params.window) window = 4;
+  EventGenerator generator(quiet_config());
+  generator.start(0);
+
+  // Pairs every 20 ticks arrive seven times faster than a 143-tick pass. Against the
+  // departures to the staging registers, pairs 0 to 19 find an entry and pair 20 the
+  // full queue.
+  const uint64_t base = 4000;
+  for (int index = 0; index < 40; ++index) sharp_hits(generator, base + 20 * index, {index % 6, 6 + index % 6});
+  sharp_hits(generator, base + 20000, {0, 6});
+
+  EventModel model(image);
+  model.set_processing_from(100);
+  feed(model, generator, 0, base + 24000);
+  model.drain();
+
+  std::vector<const Event*> pairs;
+  for (const Event& event : model.events()) {
+    if (event.pattern == 0x03) pairs.push_back(&event);
+  }
+  REQUIRE(pairs.size() == 41u);
+  for (int index = 0; index < 20; ++index) CHECK(!pairs[index]->queue_full);
+  CHECK(pairs[20]->queue_full);
+  CHECK_EQ(pairs[20]->counter, kCntDeadtime);
+  CHECK(!pairs[40]->queue_full);
+  CHECK_EQ(model.stats().max_queue, kQueueEntries);
+
+  // Arrivals 19 to 21 ticks apart, by the sample slots of the pads
+  for (std::size_t index = 1; index < 40; ++index) {
+    CHECK_GE(pairs[index]->arrival_tick - pairs[index - 1]->arrival_tick, 19u);
+    CHECK_LE(pairs[index]->arrival_tick - pairs[index - 1]->arrival_tick, 21u);
+  }
+  const auto counts = model.counters({{0, 0, 0}}, {BankState{}, BankState{}}).at(0);
+  CHECK_EQ(counts[kCntDeadtime], model.stats().queue_deadtime);
+  CHECK_GT(counts[kCntDeadtime], 10u);
+  uint32_t sum = 0;
+  for (int index = 0; index <= kCntReload; ++index) sum += counts[index];
+  CHECK_EQ(sum, counts[kCntTrigger]);
+  CHECK_EQ(counts[kCntTrigger], 41u);
 }
 
 int main(int argc, char** argv) { return brn::run(argc, argv); }

@@ -81,8 +81,7 @@ TEST_CASE(measure_stress_400k) {
   CHECK_GE(bench.compare(), periods);
   check_conservation(env);
 
-  // The reference model has no slot, tracker or queue limit, so it predicts no dead
-  // time; the comparison above fails on every period with overflow until it has them.
+  // Dead time of the packets against the model's slot, tracker and queue limits
   const auto hists        = env.histograms(env.epoch());
   const auto model_counts = env.epoch().model->counters(env.boundaries(env.epoch()), {});
   uint64_t deadtime = 0, model_deadtime = 0, triggers = 0, conserved = 0;
@@ -104,6 +103,12 @@ TEST_CASE(measure_stress_400k) {
               static_cast<unsigned long long>(model_deadtime));
   std::printf("  slots busy at most %u (%llu ticks with all 16), queue at most %u (%llu ticks full)\n", most_slots,
               static_cast<unsigned long long>(slots_full), most_queued, static_cast<unsigned long long>(queue_full));
+  const model::ModelStats& stats = env.epoch().model->stats();
+  std::printf("  model: %llu tracker dead-time triggers, %llu queue-full dead-time triggers, %llu lost triggers\n",
+              static_cast<unsigned long long>(stats.tracker_deadtime),
+              static_cast<unsigned long long>(stats.queue_deadtime),
+              static_cast<unsigned long long>(stats.lost_triggers));
+  CHECK_EQ(model_deadtime, deadtime);
   CHECK_EQ(most_slots, 16u);
   CHECK_EQ(most_queued, 16u);
   CHECK_GT(deadtime, 0u);
