@@ -7,3 +7,19 @@ named test reproduces it with `build/top/tb_top/tb_top +verilator+rand+reset+2
 listed until its test passes.
 
 No case is open.
+
+## Timing details the reference model assumes
+
+The dead-time rules of the reference model follow the Coincidence and Classifier
+sections and the unit details of the coincidence and classifier units. The details
+below are not fixed by the specification, but they decide whether a trigger near a
+slot or queue edge ends as dead time. The model takes the values in the table.
+
+| Detail | Value taken by the model |
+|---|---|
+| Queue entry freed by the head moving to the staging registers | counts as taken for an arrival in the same tick, free from the next tick |
+| Tick in which the head moves to the staging registers | one tick after its own arrival when the unit is idle, otherwise the tick in which the staged event starts its pass (the tick before its row 0) |
+| Arrival of a lone record to its row 0 | 8 ticks, from the 156-tick lone-event latency less 148 ticks from row 0 to the class record |
+| Fate link of the coincidence unit | one fate every two ticks, with no further wait for the histogram arbiter |
+| Event link to the feature unit | taken again `max(14, N + 7)` ticks after the previous transfer, record at the classifier `N + 20` ticks (15 for `N = 0`) after the transfer |
+| Shaper results behind others of the same lane | one tick later per result ahead, in the order the model produces them |
