@@ -83,7 +83,7 @@ each.
 |---|---|---|---|
 | Loss to queues and histogram swaps at 200,000 Poisson coincident events/s | at most 0.1 % | 0 of 209,575 events lost (three seeds of 350.1 ms, 1,050 ms at 199,600 events/s, resolution 0.0005 %) | `make measure-loss` |
 | Loss with an image swap at every boundary (22 swaps, periods of 7 ms) at 200,000 coincident events/s | at most 0.1 % | 0 of 32,077 events lost (161.1 ms at 199,151 events/s, resolution 0.0031 %), 68 of them in the 1,000 ticks before a swap | `make measure-loss-swaps` |
-| Stress at 400,000 particles/s with bursts that fill the slots and the queue | every trigger in one counter, dead time as the model predicts | TRIGGER equal to counters 0 to 36 in all 13 packets (7,765 triggers, 24.1 ms) and no checker assertion, all 16 slots busy for 253 ticks, queue full for 9,371 ticks, 344 dead-time fates; the model predicts none, so the run fails (see known issues) | `make measure-stress` |
+| Stress at 400,000 particles/s with bursts that fill the slots and the queue | every trigger in one counter, dead time as the model predicts | TRIGGER equal to counters 0 to 36 in all 13 packets (7,765 triggers, 24.1 ms) and no checker assertion, all 16 slots busy for 253 ticks, queue full for 9,371 ticks, 344 dead-time fates (34 from the overflow tracker, 310 from the full queue), every counter of every packet equal to the model | `make measure-stress` |
 | Feature, classifier, histogram gates at 1,000 events/s | at most 1 % of ticks | 0.03 %, 0.19 %, 0.16 % | `make measure-activity` |
 | Network, queue, counter SRAM selects at 1,000 events/s | at most 1 % of ticks | 0.16 %, 0.002 %, 0.02 % | `make measure-activity` |
 | Rail-off from the first over-threshold sample | at most 320 ticks | worst 130 ticks over 120 latch-ups | `make sel-railoff` |
@@ -142,11 +142,13 @@ and branch coverage.
   them and no netlist simulation injects upsets.
 - The synthesis self-check reports "simulated", not "proved", for 137 words, 64
   registers and 24 logic checks; the make gate accepts it.
-- The top-level reference model has no assembly slot, overflow-tracker or queue limit,
-  so it never predicts dead time. The stress run (`make measure-stress`) fills all 16
-  slots and the 16-entry queue and keeps every trigger in one counter, but its comparison
-  with the model fails on every period with overflow; the dead-time count is checked
-  against a model only at unit level.
+- The dead-time rules of the reference model rest on a few timing details that the
+  specification leaves open (queue entry freed in the staging tick, lone-event start,
+  fate link spacing, feature unit spacing). They are listed with the top-level failing
+  cases, and a design that differs in one of them can fail the stress comparison by one
+  trigger. The model has no classifier pause, so it never predicts RELOAD for a full
+  queue, and it does not hold the tracker close record while 12 tracker reload fates
+  wait. The stress run was made with seed 1 only.
 - The top-level tests run about 25,000 ticks a second, so each top-level case is short
   (periods are ended by PPS jumps) and `LOCAL_TICK` rollover is reached by writing the
   counter's copies through public signal access.
