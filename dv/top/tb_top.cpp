@@ -78,7 +78,7 @@ void traffic_case(double rate, const std::array<ShaperSetting, 4>& lanes, int pe
   check_lengths(bench.env(), bench.env().epoch());
   bench.summary("traffic");
   const auto& stats = bench.env().epoch().model->stats();
-  std::printf("  model: %llu triggers, %llu events, %d slots at most, queue estimate %d\n",
+  std::printf("  model: %llu triggers, %llu events, %d slots at most, queue at most %d\n",
               static_cast<unsigned long long>(stats.triggers), static_cast<unsigned long long>(stats.events),
               stats.max_open_slots, stats.max_queue);
   bench.env().check_clean();
