@@ -88,7 +88,7 @@ each.
 |---|---|---|---|
 | Loss to queues and histogram swaps at 200,000 Poisson coincident events/s | at most 0.1 % | 0 of 209,575 events lost (three seeds of 350.1 ms, 1,050 ms at 199,600 events/s, resolution 0.0005 %) | `make measure-loss` |
 | Loss with an image swap at every boundary (22 swaps, periods of 7 ms) at 200,000 coincident events/s | at most 0.1 % | 0 of 32,077 events lost (161.1 ms at 199,151 events/s, resolution 0.0031 %), 68 of them in the 1,000 ticks before a swap | `make measure-loss-swaps` |
-| Stress at 400,000 particles/s with bursts that fill the slots and the queue | every trigger in one counter, dead time as the model predicts | TRIGGER equal to counters 0 to 36 in all 13 packets (7,765 triggers, 24.1 ms) and no checker assertion, all 16 slots busy for 253 ticks, queue full for 9,371 ticks, 344 dead-time fates; the model predicts none, so the run fails (see known issues) | `make measure-stress` |
+| Stress at 400,000 particles/s with bursts that fill the slots and the queue | every trigger in one counter, dead time as the model predicts | TRIGGER equal to counters 0 to 36 in all 13 packets (7,765 triggers, 24.1 ms) and no checker assertion, all 16 slots busy for 253 ticks, queue full for 9,371 ticks, 344 dead-time fates (34 from the overflow tracker, 310 from the full queue), every counter of every packet equal to the model | `make measure-stress` |
 | Feature, classifier, histogram gates at 1,000 events/s | at most 1 % of ticks | 0.03 %, 0.19 %, 0.16 % | `make measure-activity` |
 | Network, queue, counter SRAM selects at 1,000 events/s | at most 1 % of ticks | 0.16 %, 0.002 %, 0.02 % | `make measure-activity` |
 | Feature, classifier, histogram gates at 1,000 events/s with raw events and housekeeping on | at most 1 % of ticks | 0.03 %, 0.22 %, 0.04 % (44 raw-event and 8 housekeeping packets in 50 ms) | `make measure-activity-raw` |
@@ -176,6 +176,23 @@ coverage.
 - The worst path of synthesis (+0.38 ns) runs inside the triplicated state of a
   latch-up rail, from the vote of the baseline accumulator through about 50 gates to
   the next accumulator value.
+- The proof of counter conservation at two channels (`make formal-conservation`) ends
+  undecided: its base case holds to depth 4, but the induction step fails on an
+  unreachable start state, so `make formal` fails. It covers only the coincidence unit;
+  the queue, the classifier pause and the close time-out flush are checked by the
+  top-level conservation checker in simulation, not by a proof.
+- The keep attributes of the triplicated registers hold in synthesis (all copies and
+  voters were counted in one synthesized netlist by hand), but no make target counts
+  them and no netlist simulation injects upsets.
+- The synthesis self-check reports "simulated", not "proved", for 137 words, 64
+  registers and 24 logic checks; the make gate accepts it.
+- The dead-time rules of the reference model rest on a few timing details that the
+  specification leaves open (queue entry freed in the staging tick, lone-event start,
+  fate link spacing, feature unit spacing). They are listed with the top-level failing
+  cases, and a design that differs in one of them can fail the stress comparison by one
+  trigger. The model has no classifier pause, so it never predicts RELOAD for a full
+  queue, and it does not hold the tracker close record while 12 tracker reload fates
+  wait. The stress run was made with seed 1 only.
 - The top-level tests run about 25,000 ticks a second, so each top-level case is short
   (periods are ended by PPS jumps) and `LOCAL_TICK` rollover is reached by writing the
   counter's copies through public signal access.
