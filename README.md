@@ -97,10 +97,10 @@ each.
 | Classifier throughput | about 146 ticks an event | 143 ticks, 447,552 events/s | `make test-bnn` (case throughput) |
 | Boot of a 10,524-byte image at 16 MHz SCLK | about 6 ms | 336,994 ticks (5.27 ms) | `make test-cfg` (case boot_time_div1) |
 | Stage of a 10,524-byte image at 16 MHz SCLK, command to end | none stated | 337,001 ticks (5.27 ms) | `make test-cfg` (case stage_time_div1) |
-| Full-size synthesis, slow corner, units kept as modules | 64 MHz | worst slack +0.38 ns at 15.625 ns, 449,171 cells, 70,720 registers, 19 SRAM macros (synthesis 4 minutes, equivalence 8 minutes) | `make synth` |
-| Equivalence of the synthesized netlist and the RTL, unit by unit | every unit and the top level proved | 10 of 11 units and the top level proved; `brn_cfg` no answer (see known issues) | `make synth` |
-| Copies and voters of triplicated registers in the synthesized netlist | all | 138 registers, 3,972 bits: 11,916 of 11,916 copies and 3,972 of 3,972 majority voters | `make synth-tmr` |
-| Single upsets in triplicated copies, synthesized netlist (rail state, period parity and bank in force, bank records) | no output changes | 4,316 upsets over 531 bits and 5 periods: outputs equal to the run without upsets in every tick, histograms equal to the model | `make test-netlist` |
+| Full-size synthesis, slow corner, units kept as modules | 64 MHz | worst slack +0.24 ns at 15.625 ns, 547,884 cells, 89,176 registers, 19 SRAM macros (synthesis 5 minutes) | `make synth` |
+| Equivalence of the synthesized netlist and the RTL, unit by unit | every unit and the top level proved | ingress, shaper, coinc, feat, bnn and hist proved; tlm still running after 4 minutes when this was written, later units not reached (see known issues) | `make synth` |
+| Copies and voters of triplicated registers in the synthesized netlist | all | 157 registers, 4,601 bits: 13,803 of 13,803 copies and 4,601 of 4,601 majority voters | `make synth-tmr` |
+| Single upsets in triplicated copies, synthesized netlist (rail state, period parity and bank in force, bank records) | no output changes | 4,404 upsets over 533 bits and 5 periods: outputs equal to the run without upsets in every tick, histograms equal to the model | `make test-netlist` |
 
 The loss and swap runs were built before the top-level period and conservation checkers
 were added, so they ran without them. The stress run and `make test-top` ran with them.
@@ -156,7 +156,14 @@ coverage.
   equivalence checker and fails unless every unit and the top level pass. A proof of
   the whole netlist at once gave no answer within 50 minutes, so units are kept as
   modules in synthesis.
-- The worst path of synthesis (+0.38 ns) runs inside the triplicated state of a
+- `make synth` has not passed on the integrated design: its equivalence step had proved
+  six units and was still running when this was written. Synthesis warns of reads that
+  can pass the end of an array in `brn_scrub_seq.v` (lines 117 and 118, 10 entries),
+  `brn_sys_read.v` (line 247, `mem_err_counts`) and `brn_tlm_hk.v` (line 50,
+  `snapshot_reg`). Such a read gives x in the RTL and any value in the netlist, and can
+  leave an equivalence check without an answer, as the parser's region-sum array did
+  before it was sized to a power of two.
+- The worst path of synthesis (+0.24 ns) runs inside the triplicated state of a
   latch-up rail, from the vote of the baseline accumulator through about 50 gates to
   the next accumulator value.
 - The top-level tests run about 25,000 ticks a second, so each top-level case is short
