@@ -151,7 +151,7 @@ coverage.
   with the model fails on every period with overflow; the dead-time count is checked
   against a model only at unit level.
 - The synthesis self-check reports "simulated", not "proved", for some of its checks
-  (84 words, 66 power-up values of registers and 2 logic checks). `make synth` does not
+  (63 words, 139 power-up values of registers and 1 logic check). `make synth` does not
   take that as a proof: it proves the netlist equal to the RTL unit by unit with the
   equivalence checker and fails unless every unit and the top level pass. A proof of
   the whole netlist at once gave no answer within 50 minutes, so units are kept as
