@@ -98,7 +98,7 @@ each.
 | Boot of a 10,524-byte image at 16 MHz SCLK | about 6 ms | 336,994 ticks (5.27 ms) | `make test-cfg` (case boot_time_div1) |
 | Stage of a 10,524-byte image at 16 MHz SCLK, command to end | none stated | 337,001 ticks (5.27 ms) | `make test-cfg` (case stage_time_div1) |
 | Full-size synthesis, slow corner, units kept as modules | 64 MHz | worst slack +0.24 ns at 15.625 ns, 547,884 cells, 89,176 registers, 19 SRAM macros (synthesis 5 minutes) | `make synth` |
-| Equivalence of the synthesized netlist and the RTL, unit by unit | every unit and the top level proved | ingress, shaper, coinc, feat, bnn and hist proved; tlm still running after 4 minutes when this was written, later units not reached (see known issues) | `make synth` |
+| Equivalence of the synthesized netlist and the RTL, unit by unit | every unit and the top level proved | ingress, shaper, coinc, feat, bnn and hist proved; tlm without an answer after 8 minutes when the run was stopped at the deadline, later units not reached (see known issues) | `make synth` |
 | Copies and voters of triplicated registers in the synthesized netlist | all | 157 registers, 4,601 bits: 13,803 of 13,803 copies and 4,601 of 4,601 majority voters | `make synth-tmr` |
 | Single upsets in triplicated copies, synthesized netlist (rail state, period parity and bank in force, bank records) | no output changes | 4,404 upsets over 533 bits and 5 periods: outputs equal to the run without upsets in every tick, histograms equal to the model | `make test-netlist` |
 
@@ -157,8 +157,9 @@ coverage.
   the whole netlist at once gave no answer within 50 minutes, so units are kept as
   modules in synthesis.
 - `make synth` has not passed on the integrated design: its equivalence step had proved
-  six units and was still running when this was written. Synthesis warns of reads that
-  can pass the end of an array in `brn_scrub_seq.v` (lines 117 and 118, 10 entries),
+  six units, and `brn_tlm` had no answer after 8 minutes when the run was stopped.
+  Synthesis warns of reads that can pass the end of an array in `brn_scrub_seq.v`
+  (lines 117 and 118, 10 entries),
   `brn_sys_read.v` (line 247, `mem_err_counts`) and `brn_tlm_hk.v` (line 50,
   `snapshot_reg`). Such a read gives x in the RTL and any value in the netlist, and can
   leave an equivalence check without an answer, as the parser's region-sum array did
