@@ -103,10 +103,10 @@ each.
 | Classifier throughput | about 146 ticks an event | 143 ticks, 447,552 events/s | `make test-bnn` (case throughput) |
 | Boot of a 10,524-byte image at 16 MHz SCLK | about 6 ms | 336,994 ticks (5.27 ms) | `make test-cfg` (case boot_time_div1) |
 | Stage of a 10,524-byte image at 16 MHz SCLK, command to end | none stated | 337,001 ticks (5.27 ms) | `make test-cfg` (case stage_time_div1) |
-| Full-size synthesis, slow corner, units kept as modules | 64 MHz | worst slack +0.24 ns at 15.625 ns, 547,884 cells, 89,176 registers, 19 SRAM macros (synthesis 5 minutes) | `make synth` |
-| Equivalence of the synthesized netlist and the RTL, unit by unit | every unit and the top level proved | ingress, shaper, coinc, feat, bnn and hist proved; tlm without an answer after 8 minutes when the run was stopped at the deadline, later units not reached (see known issues) | `make synth` |
+| Full-size synthesis, slow corner, units kept as modules | 64 MHz | worst slack +0.28 ns at 15.625 ns, 547,157 cells, 89,181 registers, 19 SRAM macros (synthesis and equivalence 12 minutes) | `make synth` |
+| Equivalence of the synthesized netlist and the RTL, unit by unit | every unit and the top level proved | all 11 units and `brn_top` proved equivalent (`brn_cfg` with the check of a single clock off, because it runs on two) | `make synth` |
 | Copies and voters of triplicated registers in the synthesized netlist | all | 157 registers, 4,601 bits: 13,803 of 13,803 copies and 4,601 of 4,601 majority voters | `make synth-tmr` |
-| Single upsets in triplicated copies, synthesized netlist (rail state, period parity and bank in force, bank records) | no output changes | 4,404 upsets over 533 bits and 5 periods: outputs equal to the run without upsets in every tick, histograms equal to the model | `make test-netlist` |
+| Single upsets in triplicated copies, synthesized netlist (rail state, period parity and bank in force, bank records) | no output changes | 4,404 upsets over 533 bits and 5 periods: outputs equal to the run without upsets in every tick, histograms equal to the model (run on the netlist of the previous synthesis, before the padded array reads and the classifier drop count) | `make test-netlist` |
 
 The loss and swap runs were built before the top-level period and conservation checkers
 were added, so they ran without them. The stress run and `make test-top` ran with them.
@@ -130,77 +130,66 @@ coverage.
 
 ## Known issues
 
+- The top-level scrub cases (`make test-top-scrub`), upload cases (`make test-top-upload`)
+  and telemetry cases (`make test-top-telemetry`) that fail are listed in
+  `dv/known_failures.txt` with their reasons; the cases found failing on the integrated
+  design are named there and described in `dv/top/CASES.md`.
+- The scrub pass time at 200,000 and 400,000 events/s and the activity at 1,000 events/s
+  with the scrub on (`make measure-scrub`), and the stage time at the top level
+  (`make measure-stage`), have not been run on the integrated design. The pass-time
+  bound of the scrub section (a word revisited within 42.2 ms) is argued, not measured.
 - `MEM_ERRk` and `SCRUB_STATUS` count detections, not distinct words. A word with a
   single upset is counted by every functional read that finds it before the scrub
-  writes it back, because the wrappers write back only after a scrub read.
+  writes it back, and once more by the scrub, because the wrappers write back only
+  after a scrub read.
+- The shaper's self-heal restarts every channel once per scrub pass, so the triggers of
+  each channel's settle time after the restart (up to 2k + m samples, 10 us at the
+  longest setting, once every 32.8 ms at the reset pass period) end as reload pause.
+- A parameter word reported uncorrectable while its bank already waits for a reload is
+  not kept; the next scrub pass reports it again, and until its reload an ingress
+  channel with a bad word raises no trigger.
+- An uncorrectable PRESCALE word reads as prescale 0 until the image is loaded again.
+  The telemetry section says so, against the general rule that every parameter table
+  word starts a reload of region 0.
 - A reload request for the shadow bank that arrives while a stage loads that bank waits
   for the stage, and is then answered as a released bank: the freshly staged swap is
   cancelled although the stage has rewritten the word.
 - If a recovery from an illegal state finds the byte engine stopped between bytes of a
   02h command for 32 SCLK halves, chip select rises at a byte boundary and the part
   programs a partial page; the command ends with result 7.
-- The top-level upload cases (`make test-top-upload`) and the stage-time measurement
-  (`make measure-stage`) have not been run on the integrated top level; the cases are
-  listed in `dv/known_failures.txt` until they are.
 - Meetings that need a region reload (a reload request while a stage loads, during its
   release wait or in the tick an upload command is accepted) and a scrub access to the
-  page buffer in the tick of a register access are not tested at the top level.
+  page buffer in the tick of a register access are not tested at the top level. At the
+  top level a scrub write-back meets a configuration write to the same row only by
+  chance; the exact meetings are covered by the unit tests.
+- In the coincidence and histogram units, two log entries lost in the same tick count as
+  one in `LOG_DROPPED`. The classifier counts every lost entry.
 - The raw-event model takes events in the order in which their last member result
   arrives; two events completed in the same tick are taken in trigger order, which the
-  specification does not fix.
-- An uncorrectable PRESCALE word reads as prescale 0 until the image is loaded again;
-  the telemetry unit sends no reload request for it.
-- A raw event whose trigger comes more than 2^31 ticks (33.5 s) after the previous
-  selected one gets no token credit, as specified, so at very low event rates and a low
-  RAW_RATE it can be dropped with a bucket below one token.
+  specification does not fix. A raw event whose trigger comes more than 2^31 ticks
+  (33.5 s) after the previous selected one gets no token credit, as specified.
 - The housekeeping snapshot is held in plain flops from the start of its packet until
-  each word is loaded, so an upset in that window (longer while the stream is stalled)
-  changes the copy of a count that the packet carries, though never the count itself.
-- The proof that no period mixes images covers the period scheduler and the bank release
-  tracking. A region reload lies outside its cut (it rewrites the same image), and the
-  tag rule of the ingress is assumed, not proved.
-- The conservation proof (`make formal-conservation`) covers only the coincidence unit
-  at two channels. The queue, the classifier pause and the close time-out flush are
-  checked by the top-level conservation checker in simulation, not by a proof.
-- The top-level reference model has no assembly slot, overflow-tracker or queue limit,
-  so it never predicts dead time. The stress run (`make measure-stress`) fills all 16
-  slots and the 16-entry queue and keeps every trigger in one counter, but its comparison
-  with the model fails on every period with overflow; the dead-time count is checked
-  against a model only at unit level.
-- The synthesis self-check reports "simulated", not "proved", for some of its checks
-  (63 words, 139 power-up values of registers and 1 logic check). `make synth` does not
-  take that as a proof: it proves the netlist equal to the RTL unit by unit with the
-  equivalence checker and fails unless every unit and the top level pass. A proof of
-  the whole netlist at once gave no answer within 50 minutes, so units are kept as
-  modules in synthesis.
-- `make synth` has not passed on the integrated design: its equivalence step had proved
-  six units, and `brn_tlm` had no answer after 8 minutes when the run was stopped.
-  Synthesis warns of reads that can pass the end of an array in `brn_scrub_seq.v`
-  (lines 117 and 118, 10 entries),
-  `brn_sys_read.v` (line 247, `mem_err_counts`) and `brn_tlm_hk.v` (line 50,
-  `snapshot_reg`). Such a read gives x in the RTL and any value in the netlist, and can
-  leave an equivalence check without an answer, as the parser's region-sum array did
-  before it was sized to a power of two.
-- The worst path of synthesis (+0.24 ns) runs inside the triplicated state of a
-  latch-up rail, from the vote of the baseline accumulator through about 50 gates to
-  the next accumulator value.
-- The proof of counter conservation at two channels (`make formal-conservation`) ends
-  undecided: its base case holds to depth 4, but the induction step fails on an
-  unreachable start state, so `make formal` fails. It covers only the coincidence unit;
-  the queue, the classifier pause and the close time-out flush are checked by the
-  top-level conservation checker in simulation, not by a proof.
-- The keep attributes of the triplicated registers hold in synthesis (all copies and
-  voters were counted in one synthesized netlist by hand), but no make target counts
-  them and no netlist simulation injects upsets.
-- The synthesis self-check reports "simulated", not "proved", for 137 words, 64
-  registers and 24 logic checks; the make gate accepts it.
+  each word is loaded, so an upset in that window changes the copy of a count that the
+  packet carries, though never the count itself.
 - The dead-time rules of the reference model rest on a few timing details that the
   specification leaves open (queue entry freed in the staging tick, lone-event start,
-  fate link spacing, feature unit spacing). They are listed with the top-level failing
-  cases, and a design that differs in one of them can fail the stress comparison by one
-  trigger. The model has no classifier pause, so it never predicts RELOAD for a full
-  queue, and it does not hold the tracker close record while 12 tracker reload fates
-  wait. The stress run was made with seed 1 only.
+  fate link spacing, feature unit spacing), listed in `dv/top/CASES.md`. The model has
+  no classifier pause, so it never predicts RELOAD for a full queue. The stress run was
+  made with seed 1 only, and the loss runs were made before the model had dead time.
+- The specification does not tie the first sample of a shaper heal to a port tick; the
+  model lets samples from 6 ticks before the pass start take the request.
+- The proof that no period mixes images covers the period scheduler and the bank release
+  tracking. A region reload lies outside its cut (it rewrites the same image), and the
+  tag rule of the ingress is assumed, not proved. The conservation proof covers only
+  the coincidence unit at two channels; the queue, the classifier pause and the close
+  time-out flush are checked by the top-level conservation checker in simulation.
+- The synthesis self-check reports "simulated", not "proved", for some of its checks.
+  `make synth` does not take that as a proof: it proves the netlist equal to the RTL
+  unit by unit with the equivalence checker and fails unless every unit and the top
+  level pass. A proof of the whole netlist at once gave no answer within 50 minutes, so
+  units are kept as modules in synthesis. The worst path (+0.28 ns) runs inside the
+  triplicated state of a latch-up rail, from the vote of the baseline accumulator
+  through about 50 gates to the next accumulator value.
 - The top-level tests run about 25,000 ticks a second, so each top-level case is short
   (periods are ended by PPS jumps) and `LOCAL_TICK` rollover is reached by writing the
   counter's copies through public signal access.
@@ -213,39 +202,8 @@ coverage.
   are the two waivers allowed. M023, M027 and M030 count as equivalent only when their
   proofs (`make formal-mutants`, SymbiYosys, see `dv/formal/proofs.rst`) pass. The M023
   and M027 proofs compare the mutated unit with the design's own value of the mutated
-  register, so the claim that nothing else reads that register rests on the code, not
-  on the proof.
-- CI takes longer than the ten-minute aim (mainly the shaper accuracy test and the
-  mutant builds).
-- Several drops of event-log entries in one tick count as one in `LOG_DROPPED`. The log
-  FIFO is not ready in the first tick after reset, so an entry offered then is counted as
-  dropped.
-- The shaper's self-heal restarts every channel once per scrub pass, so the triggers of
-  each channel's settle time after a pass start (up to 2k + m samples, 10 us at the
-  longest setting) end as reload pause.
-- A single upset that a functional read finds before the scrub reaches the word is
-  counted twice in the memory error counts, once by the read and once by the scrub.
-- A parameter word reported uncorrectable while its bank already waits for a reload is
-  not kept; the next scrub pass reports it again, and until its reload an ingress
-  channel with a bad word raises no trigger.
-- The unit tests cover every scrub client, the uncorrectable-word actions, the trigger
-  count copies and the shaper self-heal, but no top-level test injects memory errors or
-  count-copy upsets yet.
-- The configuration engine's state machines are not triplicated, and its region CRC store
-  is in plain flops.
-- `brn_cfg.v` (827 lines), `brn_sys_regs.v` (711 lines) and `brn_top.v` (751 lines) are
-  longer than the team's 600-line guide.
-- The created and retired trigger counts of the histogram unit are not triplicated; an
-  upset there delays that half's close until the close time-out, which the packet flags.
-- An uncorrectable queue word that holds an event's tag drops the event; the close
-  time-out accounts for it.
-- `brn_sys_regs.v` (711 lines) is longer than the team's 600-line guide.
-- An uncorrectable PRESCALE word is not reloaded (telemetry section), although every
-  other parameter table word starts a reload of region 0.
-- The specification does not tie the first sample of a shaper heal to a port tick. The
-  reference model lets samples on the port from 6 ticks before the pass start take the
-  request (ingress latency and the restart stage of the lane pipeline), so a trigger
-  within a few ticks of a pass start can be predicted one sample off.
-- At the top level a scrub write-back meets a configuration write to the same row only
-  by chance; `writeback_meets_config_write` counts the meetings it sees and checks the
-  outcome, and the exact meetings are covered by the unit tests.
+  register, so the claim that nothing else reads that register rests on the code.
+- CI takes longer than the ten-minute aim (the top-level builds, the shaper accuracy test
+  and the mutant builds).
+- `brn_bnn.v` (671 lines), `brn_tlm.v` (608) and `brn_cfg_jobs.v` (607) are longer than
+  the team's 600-line guide, and `brn_top.v` holds 917 lines of wiring.
