@@ -180,10 +180,10 @@ listed below.
      - One upset in the created or retired trigger count of a half, both plain registers in the histogram unit, keeps that half from closing until the close time-out and changes the flush amount, a telemetered count.
      - high
      - Both counts of each parity are triplicated registers with voters, repaired on the next clock edge. The close rule and the flush use the voted value.
-     - test-hist: count_copy_upset (each copy of both counts of both parities); top level: not run
+     - test-hist: count_copy_upset (each copy of both counts of both parities); test-top-scrub: hist_count_copy_upset
 
    * - C2
      - One upset in a shaper pipeline register between the delay memories and the running sums offsets that channel's heights until its next filter restart, which may be months away.
      - medium
      - Every channel restarts its filter once per scrub pass, at a quiet sample or at the 256th sample after the pass start, so an offset lasts at most one pass interval plus 256 samples.
-     - test-shaper: self_heal
+     - test-shaper: self_heal; test-top-scrub: shaper_pipeline_upset

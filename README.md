@@ -130,10 +130,16 @@ coverage.
 
 ## Known issues
 
-- The top-level scrub cases (`make test-top-scrub`), upload cases (`make test-top-upload`)
-  and telemetry cases (`make test-top-telemetry`) that fail are listed in
-  `dv/known_failures.txt` with their reasons; the cases found failing on the integrated
-  design are named there and described in `dv/top/CASES.md`.
+- At the top level, an uncorrectable parameter table word found by the scrub is
+  reported and counted, but region 0 is not read again from the flash and the
+  classifier stays paused (`test-top-scrub` cases `table_ue_bank_in_force` and
+  `ingress_ue_bank_in_force`). Until that is fixed such a word stops classification of
+  its bank, which is a hang of the event path.
+- Further top-level scrub cases fail on counts and on a reset in mid-pass: the
+  coincidence and network error counts are one above the model in three cases, the
+  queue case sees two uncorrectable reads where it expects three, and the mid-pass
+  reset case sees its first access two ticks late. Each is listed in
+  `dv/known_failures.txt` and described in `dv/top/CASES.md`; none is analysed yet.
 - The scrub pass time at 200,000 and 400,000 events/s and the activity at 1,000 events/s
   with the scrub on (`make measure-scrub`), and the stage time at the top level
   (`make measure-stage`), have not been run on the integrated design. The pass-time

@@ -6,45 +6,48 @@ named test reproduces it with `build/top/tb_top/tb_top +verilator+rand+reset+2
 +verilator+seed+1 +seed=1 NAME` (or `tb_upset` for the public-access cases). A case stays
 listed until its test passes.
 
-## Scrub registers missing from the register file
+## Parameter table word found uncorrectable by the scrub
 
-- Stimulus: read `SCRUB_PERIOD` (0x138) after reset, write it with 1, read `MEM_ERR5`
-  and `MEM_ERR7` (0x124, 0x12C) after an uncorrectable network row and counter word.
-- Expected: `SCRUB_PERIOD` reads 32 and takes 1 to 40; `MEM_ERR5` and `MEM_ERR7` read
-  1 in bits 31:16 (one functional detection each).
-- Seen: `SCRUB_PERIOD` reads 0 and the write is not taken, so the cases run at the
-  reset period; `MEM_ERR5` and `MEM_ERR7` read 0. The rest of both cases passes: the
-  event moves to RELOAD, region 13 is read again and the row repaired, and the counter
-  is flagged invalid with `COUNTER_UE` {half, 61}.
-  With two bits planted in queue feature words at 300,000 events/s, the two events that
-  met them end as RELOAD (two `QUEUE_UE` entries, RELOAD two above the model, nothing
-  lost), but `MEM_ERR6` reads 0 where it should count those two reads.
-- Tests: `tb_scrub scrub_pass_timing`, `weight_ue_mid_event`,
-  `counter_ue_during_readout`, `queue_ue_under_traffic` (`tb_scrub` runs with
-  `+names=build/top/tb_scrub/names.txt`).
+- Stimulus: with traffic paused, two bits flipped in one word of bank 0 (in force) of the
+  SHAPER, WINDOW, RULE, GAIN, THERMO or CLASSIFIER table before a scrub pass.
+- Expected: the scrub reports the word uncorrectable, the classifier pauses bank 0 and
+  requests region 0, the engine reads region 0 again from image A, the word is rewritten
+  and the classifier resumes (`STATUS.PAUSED` low).
+- Seen: the word is reported and counted, but region 0 is not read again from the flash
+  and `STATUS.PAUSED` stays set.
+- Test: `tb_scrub table_ue_bank_in_force`; the INGRESS word of `ingress_ue_bank_in_force`
+  gives the same missing read.
 
-## PRESCALE table and page buffer left out of the scrub pass
+## One detection too many in the coincidence and network counts
 
-- Stimulus: one bit flipped in PRESCALE word 35 (bank 1, word 3) a few thousand ticks
-  before a pass starts, with no particle and no boundary until the pass has ended.
-- Expected: every kind is visited in the pass (`CLIENT_EN` is all ones in the product),
-  so the word is corrected, written back and logged as `SCRUB_CE` {word 35, kind 8}.
-- Seen: the word keeps its flipped bit and no `SCRUB_CE` entry of kind 8 is logged. The
-  page buffer (kind 9) has no memory in this build, so its word could not be planted.
-- Test: `tb_scrub scrub_single_shadow_words`.
+- Stimulus: a single upset (and, in the second case, a double upset) in a WINDOW or RULE
+  word of the shadow bank before a pass; two uncorrectable network rows, the second
+  found during the reload that the first one started.
+- Expected: `MEM_ERR2` and `SCRUB_STATUS` count one detection per reading of the word by
+  the rules of the scrub section; `MEM_ERR5` counts two uncorrectable detections.
+- Seen: `MEM_ERR2` one above the model in both cases; `MEM_ERR5` and the `SCRUB_UE`
+  entries three instead of two. Not yet analysed whether a second functional read of
+  the word or the model's reading of the counting rule is wrong.
+- Tests: `tb_scrub scrub_single_shadow_words`, `scrub_double_shadow_words`,
+  `ue_during_region_reload`.
 
-## INGRESS scrub words logged under another map
+## Uncorrectable queue reads under traffic
 
-- Stimulus: one bit flipped in the INGRESS THRESH word of lane 2, bank 1, slot 1, and in
-  the timing word of lane 1, bank 1, slot 2, before a pass.
-- Expected: by the scrub map of the ingress section (`16 l + 8 t + w`), `SCRUB_CE` with
-  words 37 and 30 of kind 0.
-- Seen: neither entry; the words are corrected and written back, so the scrub reaches
-  them under other addresses. The scrub unit section gives a different map (`w[5]`
-  memory, `w[4:3]` lane), which yields 21 and 46, so one of the two sections must change.
-  The feature and shaper maps of the two sections differ in the same way.
-- Test: `tb_scrub scrub_single_shadow_words`.
-No case is open.
+- Stimulus: two bits flipped in queue feature words at 300,000 events/s.
+- Expected (by the case): at least three uncorrectable queue reads in `MEM_ERR6`.
+- Seen: two. The two events that met the bad words end as RELOAD and nothing is lost;
+  whether the case's bound of three is right is not yet analysed.
+- Test: `tb_scrub queue_ue_under_traffic`.
+
+## Reset in the middle of a scrub pass
+
+- Stimulus: reset in the middle of a scrub pass, then an access offered in the first
+  tick after the reset ends.
+- Expected (by the case): the access is offered in the first tick after reset and the
+  following periods give packets equal to the model.
+- Seen: the offer is recorded two ticks after the epoch origin and no packet is
+  compared. Not yet analysed whether the case or the design is wrong.
+- Test: `tb_scrub reset_mid_pass`.
 
 ## Timing details the reference model assumes
 
