@@ -140,6 +140,10 @@ coverage.
   queue case sees two uncorrectable reads where it expects three, and the mid-pass
   reset case sees its first access two ticks late. Each is listed in
   `dv/known_failures.txt` and described in `dv/top/CASES.md`; none is analysed yet.
+- Three top-level upload cases fail: a page-buffer write during a program, a stage
+  ending in a boundary tick and a STAGE in the tick of a watchdog REBOOT (listed in
+  `dv/known_failures.txt`, described in `dv/top/CASES.md`, not analysed). The other
+  eight upload cases and every telemetry case pass on the integrated design.
 - The scrub pass time at 200,000 and 400,000 events/s and the activity at 1,000 events/s
   with the scrub on (`make measure-scrub`), and the stage time at the top level
   (`make measure-stage`), have not been run on the integrated design. The pass-time
