@@ -140,7 +140,7 @@ for the plan.
      - Synthesis merges the three copies of a triplicated register, and no planned check notices.
      - high
      - The copies and the voter carry keep attributes.
-     - not run: no count of copies in the netlist and no netlist upset test yet (known issue)
+     - synth-tmr (every copy and voter of every triplicated register counted in the netlist); test-netlist (single upsets in one copy at a time on the synthesized netlist)
 
    * - S4
      - An upset in a shaper running sum offsets every later height of that channel until the next setting change.
