@@ -230,10 +230,18 @@ mutants:
 # ---- Formatting -------------------------------------------------------------
 
 .PHONY: format-check
+# The formatter verifies one file a call, so each file is checked on its own and
+# every file that needs formatting is listed before the target fails.
 format-check:
-	@files=$$(find $(RTL_ROOT) -name '*.v' -o -name '*.sv' -o -name '*.vh'); \
+	@files=$$(find $(RTL_ROOT) \( -name '*.v' -o -name '*.sv' -o -name '*.vh' \) | sort); \
 	test -n "$$files" || { echo "error: no RTL files under $(RTL_ROOT)"; exit 1; }; \
-	verible-verilog-format --verify $$files
+	count=0; bad=0; \
+	for file in $$files; do \
+	  count=$$((count + 1)); \
+	  verible-verilog-format --verify "$$file" || bad=$$((bad + 1)); \
+	done; \
+	if [ $$bad -ne 0 ]; then echo "format-check failed: $$bad of $$count files"; exit 1; fi; \
+	echo "format-check passed: $$count files"
 
 .PHONY: clean
 clean:
