@@ -231,14 +231,17 @@ mutants:
 
 .PHONY: format-check
 # The formatter verifies one file a call, so each file is checked on its own and
-# every file that needs formatting is listed before the target fails.
+# every file that needs formatting is listed before the target fails. A file it
+# cannot parse is echoed with exit 0, so any message on stderr also fails the file.
 format-check:
 	@files=$$(find $(RTL_ROOT) \( -name '*.v' -o -name '*.sv' -o -name '*.vh' \) | sort); \
 	test -n "$$files" || { echo "error: no RTL files under $(RTL_ROOT)"; exit 1; }; \
 	count=0; bad=0; \
 	for file in $$files; do \
 	  count=$$((count + 1)); \
-	  verible-verilog-format --verify "$$file" || bad=$$((bad + 1)); \
+	  status=0; \
+	  message=$$(verible-verilog-format --verify "$$file" 2>&1 >/dev/null) || status=$$?; \
+	  if [ $$status -ne 0 ] || [ -n "$$message" ]; then echo "$${message:-$$file: exit $$status}"; bad=$$((bad + 1)); fi; \
 	done; \
 	if [ $$bad -ne 0 ]; then echo "format-check failed: $$bad of $$count files"; exit 1; fi; \
 	echo "format-check passed: $$count files"
