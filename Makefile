@@ -127,6 +127,12 @@ endef
 UNIT_TESTS :=
 TOP_TESTS  :=
 LINT_EXTRA :=
+
+# $(call read_cases,TARGET) gives the cases listed in $(CASE_DIR)/TARGET.txt, one a
+# line, with '#' comments. The summary fails a listed case that printed no result.
+CASE_DIR   := dv/tests/cases
+read_cases = $(or $(shell sed -e 's/\#.*//' $(CASE_DIR)/$(1).txt),$(error no cases in $(CASE_DIR)/$(1).txt))
+
 -include $(sort $(wildcard dv/unit/*/test.mk))
 -include $(sort $(wildcard dv/top/*.mk))
 ALL_TESTS := $(UNIT_TESTS) $(TOP_TESTS)
@@ -156,7 +162,7 @@ test: | $(VENV)/.installed
 	@test -n "$(strip $(ALL_TESTS))" || { echo "error: no test is registered"; exit 1; }
 	@rm -rf $(RESULTS)/test
 	+@$(MAKE) --no-print-directory --output-sync=target $(addprefix record-test-,$(ALL_TESTS))
-	@python3 scripts/test_summary.py --dir $(RESULTS)/test --known $(KNOWN_FAILS) $(ALL_TESTS)
+	@python3 scripts/test_summary.py --dir $(RESULTS)/test --known $(KNOWN_FAILS) --cases $(CASE_DIR) $(ALL_TESTS)
 
 # ---- Tool steps -------------------------------------------------------------
 
@@ -194,7 +200,7 @@ sim:
 	@test -n "$(strip $(ALL_TESTS))" || { echo "error: no test is registered"; exit 1; }
 	@rm -rf $(RESULTS)/sim
 	+@$(MAKE) --no-print-directory --output-sync=target $(addprefix record-sim-,$(ALL_TESTS))
-	@python3 scripts/test_summary.py --dir $(RESULTS)/sim --known $(KNOWN_FAILS) $(ALL_TESTS)
+	@python3 scripts/test_summary.py --dir $(RESULTS)/sim --known $(KNOWN_FAILS) --cases $(CASE_DIR) $(ALL_TESTS)
 
 # ---- Formal proofs ----------------------------------------------------------
 

@@ -28,6 +28,15 @@ def read_known(path):
     return known
 
 
+def read_cases(directory, target):
+    """Case names listed for TARGET, or None for a target without a case list."""
+    path = directory / f"{target}.txt" if directory else None
+    if not path or not path.exists():
+        return None
+    names = [line.partition("#")[0].strip() for line in path.read_text().splitlines()]
+    return [name for name in names if name]
+
+
 def read_target(directory, target):
     """Results (name, passed, reason) of one target, its seconds and a problem, if any."""
     log = directory / f"{target}.log"
@@ -67,6 +76,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--dir", required=True, type=Path)
     parser.add_argument("--known", required=True, type=Path)
+    parser.add_argument("--cases", type=Path, help="folder of TARGET.txt case lists")
     parser.add_argument("targets", nargs="+")
     args = parser.parse_args()
 
@@ -80,6 +90,11 @@ def main():
 
     for target in args.targets:
         results, seconds, problem = read_target(args.dir, target)
+        cases = read_cases(args.cases, target)
+        if cases is not None:
+            reported = {name for name, _, _ in results}
+            results += [(f"{target}/{case}", False, "printed no PASS or FAIL line")
+                        for case in cases if f"{target}/{case}" not in reported]
         target_pass = sum(1 for _, ok, _ in results if ok)
         target_fail = len(results) - target_pass
         for name, ok, reason in results:

@@ -4,7 +4,7 @@
 
 # This file is read before test.mk, so names used in rule lines are set here and the
 # variables of test.mk appear only in recipes and recursive assignments.
-RAILS_CASES   := latchup_during_boot rail_dead_while_counting latchup_during_swap
+RAILS_CASES   := $(call read_cases,test-top-rails)
 RAILS_BINARY  := $(BUILD)/top/tb_rails/tb_rails
 RAILS_HARNESS := dv/common/brn_image.cpp dv/common/brn_events.cpp dv/model/brn_model.cpp \
                  dv/model/brn_model_scrub.cpp

@@ -3,11 +3,7 @@
 # ============================================================================
 
 # Read before test.mk, so rule lines use only names set here.
-SCRUB_CASES   := scrub_pass_timing scrub_single_shadow_words scrub_single_in_use_words \
-                 scrub_double_shadow_words weight_ue_mid_event table_ue_bank_in_force \
-                 ingress_ue_bank_in_force counter_ue_during_readout queue_ue_under_traffic \
-                 ue_during_region_reload ue_during_image_swap writeback_meets_config_write \
-                 reset_mid_pass hist_count_copy_upset shaper_pipeline_upset
+SCRUB_CASES   := $(call read_cases,test-top-scrub)
 SCRUB_MEASURE := measure_scrub_pass_200k measure_scrub_pass_400k measure_activity_scrub_1k
 SCRUB_DIR     := $(BUILD)/top/tb_scrub
 SCRUB_BINARY  := $(SCRUB_DIR)/tb_scrub

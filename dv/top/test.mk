@@ -16,14 +16,8 @@ TOP_CFLAGS   := -CFLAGS -std=gnu++20 -CFLAGS -I$(abspath dv/top) -O3 -MAKEFLAGS 
 TOP_PUBLIC   := --public-flat-rw --vpi
 
 # Cases of make test; the long measurements have targets of their own.
-TOP_CASES    := registers_access boot_good event_path_1k event_path_50k event_path_200k \
-                event_path_backpressure same_tick_triggers boundary_burst boundary_defer \
-                channel_mask_change reset_mid_traffic pps_jump_and_time_load \
-                boot_a_bad_header boot_a_bad_format boot_a_bad_length boot_a_bad_image_crc \
-                boot_a_bad_region_crc boot_a_bad_region_data boot_both_bad_safe_mode \
-                boot_flash_busy boot_traffic_ignored boot_reset_during_boot \
-                reboot_flash_timeout reboot_spi_div_0 reboot_spi_div_15
-TOP_UPSET_CASES := upset_tmr_copies upset_memory_words weight_word_uncorrectable local_tick_rollover
+TOP_CASES    := $(call read_cases,test-top)
+TOP_UPSET_CASES := $(call read_cases,test-top-upset)
 
 # Each of the three loss parts needs LOSS_EVENTS coincident events, so 36 periods of
 # 10 ms give about 0.36 s of simulated time at about 200,000 coincident events/s.

@@ -2,10 +2,7 @@
 # upload.mk : top-level cases of uploads and the stage-time measurement
 # ============================================================================
 
-UPLOAD_CASES   := upload_during_traffic_200k upload_corrupt_page upload_latchup_during_swap \
-                  upload_reset_during_erase upload_reset_during_program upload_page_buffer_first_tick \
-                  upload_buffer_write_during_program upload_refusals upload_stage_while_swap_pending \
-                  upload_boundary_at_stage_end upload_stage_and_reboot_same_tick
+UPLOAD_CASES   := $(call read_cases,test-top-upload)
 UPLOAD_BINARY  := $(BUILD)/top/tb_upload/tb_upload
 UPLOAD_HARNESS := dv/common/brn_image.cpp dv/common/brn_events.cpp dv/model/brn_model.cpp \
                   dv/model/brn_model_scrub.cpp dv/model/brn_model_tlm.cpp
