@@ -135,6 +135,7 @@ read_cases = $(or $(shell sed -e 's/\#.*//' $(CASE_DIR)/$(1).txt),$(error no cas
 
 -include $(sort $(wildcard dv/unit/*/test.mk))
 -include $(sort $(wildcard dv/top/*.mk))
+include dv/tests/test.mk
 ALL_TESTS := $(UNIT_TESTS) $(TOP_TESTS)
 RESULTS   := $(BUILD)/results
 
