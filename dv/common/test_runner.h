@@ -6,6 +6,7 @@
 #define BRN_TEST_RUNNER_H
 
 #include <cerrno>
+#include <chrono>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -208,6 +209,7 @@ inline bool run_one(const TestCase& test) {
   run.rng.seed(run.test_seed);
   std::printf("RUN  %s seed=0x%016llx\n", test.name.c_str(), static_cast<unsigned long long>(run.test_seed));
   std::fflush(stdout);
+  const auto start = std::chrono::steady_clock::now();
 
   std::string reason;
   try {
@@ -239,6 +241,8 @@ inline bool run_one(const TestCase& test) {
     reason = "no check was made";
   }
 
+  const std::chrono::duration<double> elapsed = std::chrono::steady_clock::now() - start;
+  std::printf("  %.1f s\n", elapsed.count());
   if (reason.empty()) {
     std::printf("PASS %s\n", test.name.c_str());
   } else {
