@@ -115,11 +115,29 @@ def make_env():
     return env
 
 
-def run_make(words, log, timeout):
-    """Exit status of make, or None on a time-out."""
+STOPPED = "stopped"
+
+
+def failed_line(paths, pattern, offsets):
+    """True if a line matching pattern was added to one of paths since offsets."""
+    for path in paths:
+        try:
+            with path.open(errors="replace") as text:
+                text.seek(offsets.get(path, 0))
+                if pattern.search(text.read()):
+                    return True
+        except OSError:
+            continue
+    return False
+
+
+def run_make(words, log, timeout, stop_at=None, watch=None):
+    """Exit status of make, None on a time-out, or STOPPED when a line matching the
+    pattern stop_at was written to the log or to a *.log file below watch."""
     with log.open("a") as output:
         output.write(f"$ make {' '.join(words)}\n")
         output.flush()
+        start = output.tell()
         process = subprocess.Popen(
             ["make", "--no-print-directory"] + words,
             stdout=output,
@@ -127,27 +145,47 @@ def run_make(words, log, timeout):
             env=make_env(),
             start_new_session=True,
         )
-        try:
-            return process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return None
+        deadline = time.monotonic() + timeout
+        while True:
+            try:
+                return process.wait(timeout=min(5.0, max(0.0, deadline - time.monotonic())))
+            except subprocess.TimeoutExpired:
+                pass
+            stop = time.monotonic() >= deadline
+            if stop_at and not stop:
+                paths = [log] + (sorted(watch.rglob("*.log")) if watch and watch.exists() else [])
+                if failed_line(paths, stop_at, {log: start}):
+                    os.killpg(process.pid, signal.SIGKILL)
+                    process.wait()
+                    output.write("\nstopped at the first FAIL line\n")
+                    return STOPPED
+            if stop:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                return None
 
 
 RESULT = re.compile(r"^(PASS|FAIL) (\S+?)(?::.*)?$")
 STARTED = re.compile(r"^RUN  (\S+)")
 
 
-def run_test(test, rtl_root, build, log, timeout):
+ANY_FAIL = re.compile(r"^FAIL \S", re.M)
+
+
+def run_test(test, rtl_root, build, log, timeout, stop_on_fail=False):
     """Runs one test target on RTL_ROOT and judges it from its output."""
     target, _, case = test.partition("/")
     words = [f"RTL_ROOT={rtl_root.as_posix()}", f"BUILD={build.as_posix()}", target, f"TEST_ARGS={case}"]
+    stop_at = None
+    if stop_on_fail:
+        stop_at = re.compile(rf"^FAIL {re.escape(case)}(:|$)", re.M) if case else ANY_FAIL
     start = time.monotonic()
-    status = run_make(words, log, timeout)
+    status = run_make(words, log, timeout, stop_at, build)
     seconds = time.monotonic() - start
     if status is None:
         return "timeout", seconds
+    if status == STOPPED:
+        return "failed", seconds
 
     results = {}
     running = None
@@ -189,20 +227,26 @@ def baseline(test, args):
     copy = copy_rtl(args.rtl, work)
     log = work / "make.log"
     state, seconds = run_test(test, copy, work / "build", log, args.build_timeout + args.timeout)
+    # A passing run whose logs still hold a FAIL line (an expected failure inside a
+    # case) cannot be stopped at the first one.
+    logs = [log] + sorted((work / "build").rglob("*.log"))
+    stoppable = state == "passed" and not failed_line(logs, ANY_FAIL, {})
     if state == "passed" and not args.keep:
         shutil.rmtree(work / "build", ignore_errors=True)
-    return test, state, seconds, log
+    return test, state, seconds, log, stoppable
 
 
-def mutant(row, args, limits):
+def mutant(row, args, limits, stoppable):
     work = args.build / row["id"]
     copy = copy_rtl(args.rtl, work)
     log = work / "make.log"
     mutated, problem = apply_mutant(row, copy)
     if problem:
         return row, "stale", problem
+    # The baseline passed without a FAIL line, so the first FAIL line kills the
+    # mutant and the rest of the target need not run.
     limit = limits[row["test"]]
-    state, _ = run_test(row["test"], copy, work / "build", log, limit)
+    state, _ = run_test(row["test"], copy, work / "build", log, limit, stop_on_fail=row["test"] in stoppable)
     if state == "timeout":
         return row, state, f"no result within {limit:.0f} s, see {log}"
     if state in ("build-error", "no-result"):
@@ -281,7 +325,8 @@ def main():
         baselines = list(pool.map(lambda test: baseline(test, args), tests))
     limits = {}
     failed_baselines = []
-    for test, state, seconds, log in baselines:
+    stoppable = {test for test, _, _, _, clean in baselines if clean}
+    for test, state, seconds, log, _ in baselines:
         print(f"baseline {test}: {state} in {seconds:.1f} s")
         if state != "passed":
             failed_baselines.append(test)
@@ -290,7 +335,7 @@ def main():
 
     runnable = [row for row in rows if row["test"] not in failed_baselines]
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda row: mutant(row, args, limits), runnable))
+        results = list(pool.map(lambda row: mutant(row, args, limits, stoppable), runnable))
     results += [(row, "baseline-failed", "") for row in rows if row["test"] in failed_baselines]
     results.sort(key=lambda result: result[0]["id"])
 
