@@ -9,9 +9,6 @@ SCRUB_DIR     := $(BUILD)/top/tb_scrub
 SCRUB_BINARY  := $(SCRUB_DIR)/tb_scrub
 SCRUB_HARNESS := dv/common/brn_image.cpp dv/common/brn_events.cpp dv/model/brn_model.cpp \
                  dv/model/brn_model_scrub.cpp
-SCRUB_DEPENDS := dv/top/tb_scrub.cpp $(SCRUB_HARNESS) dv/top/scrub.mk \
-                 $(wildcard dv/common/*.h dv/model/*.h dv/top/*.h) \
-                 $(wildcard $(RTL_ROOT)/*/*.v $(RTL_ROOT)/*/*.sv $(RTL_ROOT)/include/*.vh $(RTL_ROOT)/*.f $(RTL_ROOT)/*/*.f)
 
 # Pass measurements: passes timed, and the pass period that spaces them
 SCRUB_PASSES_MEASURED ?= 6
@@ -22,15 +19,8 @@ test-top-scrub_LISTS   = $(TOP_LIST) $(CHECKER_LIST)
 test-top-scrub_SOURCES = dv/top/tb_scrub.cpp $(SCRUB_HARNESS)
 test-top-scrub_FLAGS   = $(TOP_CFLAGS) $(TOP_PUBLIC)
 
-# Built with public access for the upsets; the public names go to names.txt.
-$(SCRUB_BINARY): $(SCRUB_DEPENDS)
-	@mkdir -p $(dir $@)
-	$(VERILATOR) $(VERILATOR_TEST_FLAGS) $(TOP_CFLAGS) $(TOP_PUBLIC) $(or $(VERILATE_BUILD),--build -j 0) \
-	  --top-module brn_top --Mdir $(dir $@) -o tb_scrub \
-	  +incdir+$(RTL_ROOT)/include -f $(TOP_LIST) -f $(CHECKER_LIST) \
-	  $(abspath dv/top/tb_scrub.cpp $(SCRUB_HARNESS))
-	@grep -oh 'brn_top__DOT__[A-Za-z0-9_]*' $(dir $@)Vbrn_top*.h | sort -u | \
-	  sed -e 's/__DOT__/./g' -e 's/__BRA__/[/g' -e 's/__KET__/]/g' > $(dir $@)names.txt
+# Public access is for the upsets.
+$(eval $(call top_binary,tb_scrub,public,$(SCRUB_HARNESS)))
 
 .PHONY: build-test-top-scrub test-top-scrub measure-scrub
 

@@ -9,9 +9,6 @@ TELEMETRY_DIR     := $(BUILD)/top/tb_telemetry
 TELEMETRY_BINARY  := $(TELEMETRY_DIR)/tb_telemetry
 TELEMETRY_HARNESS := dv/common/brn_image.cpp dv/common/brn_events.cpp dv/model/brn_model.cpp \
                      dv/model/brn_model_scrub.cpp dv/model/brn_model_tlm.cpp
-TELEMETRY_DEPENDS := dv/top/tb_telemetry.cpp $(TELEMETRY_HARNESS) dv/top/telemetry.mk \
-                     $(wildcard dv/common/*.h dv/model/*.h dv/top/*.h) \
-                     $(wildcard $(RTL_ROOT)/*/*.v $(RTL_ROOT)/*/*.sv $(RTL_ROOT)/include/*.vh $(RTL_ROOT)/*.f $(RTL_ROOT)/*/*.f)
 
 # The activity measurement samples gate enables and memory selects by their public names.
 test-top-telemetry_TOP     = brn_top
@@ -19,14 +16,7 @@ test-top-telemetry_LISTS   = $(TOP_LIST) $(CHECKER_LIST)
 test-top-telemetry_SOURCES = dv/top/tb_telemetry.cpp $(TELEMETRY_HARNESS)
 test-top-telemetry_FLAGS   = $(TOP_CFLAGS) $(TOP_PUBLIC)
 
-$(TELEMETRY_BINARY): $(TELEMETRY_DEPENDS)
-	@mkdir -p $(dir $@)
-	$(VERILATOR) $(VERILATOR_TEST_FLAGS) $(TOP_CFLAGS) $(TOP_PUBLIC) $(or $(VERILATE_BUILD),--build -j 3) \
-	  --top-module brn_top --Mdir $(dir $@) -o tb_telemetry \
-	  +incdir+$(RTL_ROOT)/include -f $(TOP_LIST) -f $(CHECKER_LIST) \
-	  $(abspath dv/top/tb_telemetry.cpp $(TELEMETRY_HARNESS))
-	@grep -oh 'brn_top__DOT__[A-Za-z0-9_]*' $(dir $@)Vbrn_top*.h | sort -u | \
-	  sed -e 's/__DOT__/./g' -e 's/__BRA__/[/g' -e 's/__KET__/]/g' > $(dir $@)names.txt
+$(eval $(call top_binary,tb_telemetry,public,$(TELEMETRY_HARNESS)))
 
 $(TELEMETRY_DIR)/test_model_tlm: dv/model/test_model_tlm.cpp $(TELEMETRY_HARNESS) $(wildcard dv/common/*.h dv/model/*.h)
 	@mkdir -p $(dir $@)

@@ -4,7 +4,6 @@
 
 TOP_BUILD    := $(BUILD)/top
 TOP_JOBS     ?= $(shell nproc)
-TOP_BUILD_JOBS ?= 3
 TOP_SEED     ?= 1
 TOP_PLUSARGS := +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) +seed=$(TOP_SEED)
 
@@ -44,22 +43,11 @@ test-top-upset_FLAGS   := $(TOP_CFLAGS) $(TOP_PUBLIC)
 
 # ---- Builds ---------------------------------------------------------------------
 
-# $(call top_binary,NAME,EXTRA_FLAGS) builds $(TOP_BUILD)/NAME/NAME from dv/top/NAME.cpp.
-define top_binary
-$(TOP_BUILD)/$(1)/$(1): dv/top/$(1).cpp $(TOP_HARNESS) $(TOP_HEADERS) $(TOP_RTL) dv/top/test.mk
-	@mkdir -p $(TOP_BUILD)/$(1)
-	$(VERILATOR) $(VERILATOR_TEST_FLAGS) $(TOP_CFLAGS) $(2) --build -j $(TOP_BUILD_JOBS) \
-	  --top-module brn_top --Mdir $(TOP_BUILD)/$(1) -o $(1) \
-	  +incdir+$(RTL_ROOT)/include -f $(TOP_LIST) -f $(CHECKER_LIST) \
-	  $(abspath dv/top/$(1).cpp $(TOP_HARNESS))
-	@grep -oh 'brn_top__DOT__[A-Za-z0-9_]*' $(TOP_BUILD)/$(1)/Vbrn_top*.h | sort -u | \
-	  sed -e 's/__DOT__/./g' -e 's/__BRA__/[/g' -e 's/__KET__/]/g' > $(TOP_BUILD)/$(1)/names.txt
-endef
-
-$(eval $(call top_binary,tb_top,))
-$(eval $(call top_binary,tb_upset,$(TOP_PUBLIC)))
-$(eval $(call top_binary,tb_measure,$(TOP_PUBLIC)))
-$(eval $(call top_binary,tb_loss,))
+# Each testbench links the shared model of the public flags it needs.
+$(eval $(call top_binary,tb_top,plain,$(TOP_HARNESS)))
+$(eval $(call top_binary,tb_upset,public,$(TOP_HARNESS)))
+$(eval $(call top_binary,tb_measure,public,$(TOP_HARNESS)))
+$(eval $(call top_binary,tb_loss,plain,$(TOP_HARNESS)))
 
 $(TOP_BUILD)/model/test_model: dv/model/test_model.cpp $(TOP_HARNESS) $(TOP_HEADERS)
 	@mkdir -p $(TOP_BUILD)/model

@@ -6,9 +6,6 @@ UPLOAD_CASES   := $(call read_cases,test-top-upload)
 UPLOAD_BINARY  := $(BUILD)/top/tb_upload/tb_upload
 UPLOAD_HARNESS := dv/common/brn_image.cpp dv/common/brn_events.cpp dv/model/brn_model.cpp \
                   dv/model/brn_model_scrub.cpp dv/model/brn_model_tlm.cpp
-UPLOAD_DEPENDS := dv/top/tb_upload.cpp $(UPLOAD_HARNESS) dv/top/upload.mk \
-                  $(wildcard dv/common/*.h dv/model/*.h dv/top/*.h) \
-                  $(wildcard $(RTL_ROOT)/*/*.v $(RTL_ROOT)/*/*.sv $(RTL_ROOT)/include/*.vh $(RTL_ROOT)/*.f $(RTL_ROOT)/*/*.f)
 
 # The meeting cases watch nets of brn_top itself, so only the top level is made public.
 UPLOAD_PUBLIC := --public-depth 1 --vpi
@@ -18,12 +15,7 @@ test-top-upload_LISTS   = $(TOP_LIST) $(CHECKER_LIST)
 test-top-upload_SOURCES = dv/top/tb_upload.cpp $(UPLOAD_HARNESS)
 test-top-upload_FLAGS   = $(TOP_CFLAGS) $(UPLOAD_PUBLIC)
 
-$(UPLOAD_BINARY): $(UPLOAD_DEPENDS)
-	@mkdir -p $(dir $@)
-	$(VERILATOR) $(VERILATOR_TEST_FLAGS) $(TOP_CFLAGS) $(UPLOAD_PUBLIC) $(or $(VERILATE_BUILD),--build -j 3) \
-	  --top-module brn_top --Mdir $(dir $@) -o tb_upload \
-	  +incdir+$(RTL_ROOT)/include -f $(TOP_LIST) -f $(CHECKER_LIST) \
-	  $(abspath dv/top/tb_upload.cpp $(UPLOAD_HARNESS))
+$(eval $(call top_binary,tb_upload,depth1,$(UPLOAD_HARNESS)))
 
 .PHONY: build-test-top-upload test-top-upload measure-stage
 

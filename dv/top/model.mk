@@ -1,0 +1,61 @@
+# ============================================================================
+# model.mk : brn_top models shared by the top-level testbenches
+# ============================================================================
+
+# Read first of dv/top, so the fragments after it can call top_binary in rule lines.
+# The -MAKEFLAGS of TOP_CFLAGS reach only a --build, so the model's own make takes the
+# optimisation levels from TOP_MODEL_OPT.
+TOP_MODEL_ROOT    := $(BUILD)/top/model
+TOP_MODEL_JOBS    ?= 3
+TOP_MODEL_OPT     := OPT_FAST=-O2 OPT_GLOBAL=-O2
+TOP_MODEL_HARNESS := $(sort $(wildcard dv/common/brn_*.cpp dv/model/brn_*.cpp))
+TOP_MODEL_INPUTS  := $(TOP_MODEL_HARNESS) dv/top/model.mk scripts/link_model.mk \
+                     $(wildcard $(RTL_ROOT)/*/*.v $(RTL_ROOT)/*/*.sv $(RTL_ROOT)/include/*.vh \
+                                $(RTL_ROOT)/*.f $(RTL_ROOT)/*/*.f)
+TOP_MODEL_DEPENDS := $(TOP_MODEL_INPUTS) $(wildcard dv/common/*.h dv/model/*.h dv/top/*.h)
+
+# ---- Flavours ---------------------------------------------------------------
+
+# One model per set of public-access flags. A testbench links the model of the
+# flags it needs, so no testbench runs with more public signals than before.
+TOP_MODEL_FLAGS_plain  =
+TOP_MODEL_FLAGS_public = $(TOP_PUBLIC)
+TOP_MODEL_FLAGS_depth1 = $(UPLOAD_PUBLIC)
+
+# ---- Model ------------------------------------------------------------------
+
+# The public names go to names.txt for the upset injection.
+$(TOP_MODEL_ROOT)/%/built: $(TOP_MODEL_INPUTS)
+	@mkdir -p $(dir $@)
+	@rm -f $@
+	$(VERILATOR) $(VERILATOR_TEST_FLAGS) $(TOP_CFLAGS) $(TOP_MODEL_FLAGS_$*) \
+	  --top-module brn_top --Mdir $(dir $@) -o brn_top_model \
+	  +incdir+$(RTL_ROOT)/include -f $(TOP_LIST) -f $(CHECKER_LIST) $(abspath $(TOP_MODEL_HARNESS))
+	@grep -oh 'brn_top__DOT__[A-Za-z0-9_]*' $(dir $@)Vbrn_top*.h | sort -u | \
+	  sed -e 's/__DOT__/./g' -e 's/__BRA__/[/g' -e 's/__KET__/]/g' > $(dir $@)names.txt
+	@touch $@
+
+# The stamp is reached through a pattern rule, so make would delete it as intermediate.
+.PRECIOUS: $(TOP_MODEL_ROOT)/%/built
+
+# Every harness source is compiled with the model, so each testbench compiles only
+# its own file and links the harness objects it names. Their header dependencies are
+# kept by the generated makefile.
+top-model-%: $(TOP_MODEL_ROOT)/%/built
+	+@$(MAKE) -s --no-print-directory -C $(TOP_MODEL_ROOT)/$* -f $(CURDIR)/scripts/link_model.mk \
+	  -j $(TOP_MODEL_JOBS) $(TOP_MODEL_OPT) objects
+
+# ---- Testbenches ------------------------------------------------------------
+
+# $(call top_binary,NAME,FLAVOUR,HARNESS) links $(TOP_BUILD)/NAME/NAME from
+# dv/top/NAME.cpp and the HARNESS sources against the FLAVOUR model. The test
+# targets run as separate make processes, so the model is built under a lock and
+# the second process to take it finds the model done.
+define top_binary
+$(BUILD)/top/$(1)/$(1): dv/top/$(1).cpp $(TOP_MODEL_DEPENDS)
+	@mkdir -p $$(dir $$@) $(TOP_MODEL_ROOT)
+	+flock $(TOP_MODEL_ROOT)/$(2).lock $$(MAKE) --no-print-directory top-model-$(2)
+	+$$(MAKE) -s --no-print-directory -C $(TOP_MODEL_ROOT)/$(2) -f $(CURDIR)/scripts/link_model.mk $(TOP_MODEL_OPT) \
+	  NAME=$(1) SOURCE=$(abspath dv/top/$(1).cpp) HARNESS="$(notdir $(basename $(3)))" OUTPUT=$$(abspath $$@) $$(abspath $$@)
+	@cp $(TOP_MODEL_ROOT)/$(2)/names.txt $$(dir $$@)names.txt
+endef
