@@ -71,13 +71,64 @@ make measure-top  # loss, stress and activity measurements at the top level (out
 make measure-scrub  # scrub pass time at 200,000 and 400,000 events/s, activity with the scrub on (outside CI)
 make measure-stage         # stage of a full image at the reset value of SPI_DIV (outside CI)
 make measure-activity-raw  # activity at 1,000 events/s with raw events and housekeeping on (outside CI)
+make test-fixtures  # image builder and parser against the reference image (part of make test)
+make format-check   # Verible format check of every RTL file, one file at a time
 ```
+
+Each top-level target runs the cases listed in its file in `dv/tests/cases/`, one name
+a line. The test summary fails a listed case that printed no PASS or FAIL line. The
+top-level testbenches do not verilate `brn_top` each on their own: they link one of
+three models in `build/top/model/`, one for each set of public-access flags (none,
+every signal, the top level only), which is verilated and compiled once.
+
+`dv/tests/fixtures/` holds a reference configuration image and its field values, both
+written by `gen_image.py` from the image layout of the interface specification.
+`make test-fixtures` checks that the generator still writes the committed files, and
+that the image builder and parser of the testbenches read every field, rebuild the same
+bytes and report each header, region and image fault as the boot does.
 
 The formal proofs, their cuts and depths are described in `dv/formal/proofs.rst`.
 
 `.ci/run` installs the packages the project uses (Debian packages and a Python virtual
 environment with numpy, onnx and onnxruntime) and runs lint, elab, formal, mutants and
 test.
+
+### CI time
+
+The project aims at ten minutes for CI. The last full CI run took 2,626 s. The steps
+were timed again on a clean clone, one `make -j3` a step with an empty compiler cache,
+on a machine whose load stayed between 20 and 55 on 8 cores, so the wall-clock figures
+below are upper bounds. They are given in the table that follows.
+
+| Step or target | Seconds | Outcome |
+|---|---|---|
+| `make lint` | 126 | passed |
+| `make elab` | 4 | passed |
+| `make formal` | 307 | failed, because `formal-conservation` stopped at its 300 s wall-clock limit after 26 s of process time (the other three proofs passed in 210, 138 and 16 s) |
+| `make mutants` | not measured | stopped after 157 s, because it starts one baseline per CPU on a shared machine |
+| `test-bnn` | 1,714 | passed |
+| `test-cfg` | 1,693 | failed, because the run reached its 1,200 s limit in case `tmr_repair_while_gated` |
+| `test-lib` | 880 | passed |
+| `test-coinc` | 859 | passed |
+| `test-sys` | 428 | passed |
+| `test-feat` | 380 | passed |
+| `test-sel` | 349 | passed |
+| `test-ingress` | 338 | passed |
+| `test-tlm` | 313 | passed |
+| `test-scrub` | 261 | passed |
+| `test-hist` | 216 | passed |
+| `test-flash` | 49 | passed |
+| `test-shaper` | more than 1,380 | still running when the measurement was stopped |
+| one `brn_top` model, verilated and compiled | 1,600 (519 s of CPU) | the model without public access, built once for `test-top` and `test-top-rails` |
+| `test-top-rails`, link and three cases on that model | 344 | passed |
+
+The unit test binaries run their cases one after another in one process, so
+`test-bnn` and `test-cfg` set the length of `make test`. The test runner now prints the
+seconds of every case ahead of its PASS or FAIL line, so the next run names the long
+cases. The top-level targets used to verilate and compile `brn_top` six times. They
+now share three models, so three of those builds are saved. A mutant run now stops at
+the first FAIL line when its baseline printed none, so a killed mutant ends sooner and a
+survivor still runs every case (M010 and M012 were run this way and were killed).
 
 ## Measured results
 
@@ -213,7 +264,18 @@ coverage.
   proofs (`make formal-mutants`, SymbiYosys, see `dv/formal/proofs.rst`) pass. The M023
   and M027 proofs compare the mutated unit with the design's own value of the mutated
   register, so the claim that nothing else reads that register rests on the code.
-- CI takes longer than the ten-minute aim (the top-level builds, the shaper accuracy test
-  and the mutant builds).
+- CI takes longer than the ten-minute aim. The long parts are `test-bnn`, `test-cfg`,
+  the shaper accuracy test, the three `brn_top` model builds and the mutant builds
+  (one unit build a mutant). No CI run was made after the shared models and the early
+  mutant stop were added.
+- `formal-conservation` and the unit test runs have wall-clock limits (300 s and
+  1,200 s), so on a loaded machine they fail without a design fault. Under a load of
+  about 30 on 8 cores the conservation proof used 26 s of process time in 300 s and
+  `test-cfg` reached its limit.
+- `make format-check` reports six files that need formatting: `brn_bnn_queue.v`,
+  `brn_scrub_checker.sv`, `brn_feat.v`, `brn_feat_thermo.v`, `brn_defs.vh` and
+  `brn_top.v`.
+- Only the top-level testbenches have case lists in `dv/tests/cases/`. The unit
+  testbenches run every case they register.
 - `brn_bnn.v` (671 lines), `brn_tlm.v` (608) and `brn_cfg_jobs.v` (607) are longer than
   the team's 600-line guide, and `brn_top.v` holds 917 lines of wiring.
