@@ -106,6 +106,7 @@ below are upper bounds. They are given in the table that follows.
 | `make elab` | 4 | passed |
 | `make formal` | 307 | failed, because `formal-conservation` stopped at its 300 s wall-clock limit after 26 s of process time (the other three proofs passed in 210, 138 and 16 s) |
 | `make mutants` | not measured | stopped after 157 s, because it starts one baseline per CPU on a shared machine |
+| `test-shaper` | 2,178 | passed |
 | `test-bnn` | 1,714 | passed |
 | `test-cfg` | 1,693 | failed, because the run reached its 1,200 s limit in case `tmr_repair_while_gated` |
 | `test-lib` | 880 | passed |
@@ -118,14 +119,16 @@ below are upper bounds. They are given in the table that follows.
 | `test-scrub` | 261 | passed |
 | `test-hist` | 216 | passed |
 | `test-flash` | 49 | passed |
-| `test-shaper` | more than 1,380 | still running when the measurement was stopped |
 | one `brn_top` model, verilated and compiled | 1,600 (519 s of CPU) | the model without public access, built once for `test-top` and `test-top-rails` |
 | `test-top-rails`, link and three cases on that model | 344 | passed |
 
-The unit test binaries run their cases one after another in one process, so
-`test-bnn` and `test-cfg` set the length of `make test`. The test runner now prints the
-seconds of every case ahead of its PASS or FAIL line, so the next run names the long
-cases. The top-level targets used to verilate and compile `brn_top` six times. They
+The unit test binaries run their cases one after another in one process. The cases of
+`test-bnn` took about 100 s in all when run one at a time from the same build (47.9 s
+for `random_networks`), so most of its time is the build with public access and the
+ONNX check. The cases of `test-cfg` took 20 s to 90 s each under the same load, and
+`spi_div_15` took 177 s because it boots a whole image at the slowest SPI clock. Their
+sum exceeds the 1,200 s limit of the target under load. The test runner now prints
+the seconds of every case ahead of its PASS or FAIL line. The top-level targets used to verilate and compile `brn_top` six times. They
 now share three models, so three of those builds are saved. A mutant run now stops at
 the first FAIL line when its baseline printed none, so a killed mutant ends sooner and a
 survivor still runs every case (M010 and M012 were run this way and were killed).
