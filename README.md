@@ -77,9 +77,9 @@ make format-check   # Verible format check of every RTL file, one file at a time
 
 Each top-level target runs the cases listed in its file in `dv/tests/cases/`, one name
 a line. The test summary fails a listed case that printed no PASS or FAIL line. The
-top-level testbenches do not verilate `brn_top` each on their own: they link one of
-three models in `build/top/model/`, one for each set of public-access flags (none,
-every signal, the top level only), which is verilated and compiled once.
+top-level testbenches link one of three models in `build/top/model/` instead of
+verilating `brn_top` each. There is one model for each set of public-access flags
+(none, every signal, the top level only), and it is verilated and compiled once.
 
 `dv/tests/fixtures/` holds a reference configuration image and its field values, both
 written by `gen_image.py` from the image layout of the interface specification.
@@ -123,15 +123,19 @@ below are upper bounds. They are given in the table that follows.
 | `test-top-rails`, link and three cases on that model | 344 | passed |
 
 The unit test binaries run their cases one after another in one process. The cases of
-`test-bnn` took about 100 s in all when run one at a time from the same build (47.9 s
+`test-bnn` took about 100 s in all when run two at a time from the same build (47.9 s
 for `random_networks`), so most of its time is the build with public access and the
-ONNX check. The cases of `test-cfg` took 20 s to 90 s each under the same load, and
-`spi_div_15` took 177 s because it boots a whole image at the slowest SPI clock. Their
-sum exceeds the 1,200 s limit of the target under load. The test runner now prints
-the seconds of every case ahead of its PASS or FAIL line. The top-level targets used to verilate and compile `brn_top` six times. They
-now share three models, so three of those builds are saved. A mutant run now stops at
-the first FAIL line when its baseline printed none, so a killed mutant ends sooner and a
-survivor still runs every case (M010 and M012 were run this way and were killed).
+ONNX check. The cases of `test-cfg` took 20 s to 90 s each when run three at a time,
+and `spi_div_15` took 177 s because it boots a whole image at the slowest SPI clock.
+Their sum exceeds the 1,200 s limit of the target under load. The test runner now
+prints the seconds of every case ahead of its PASS or FAIL line.
+
+The top-level targets used to verilate and compile `brn_top` six times. They now share
+three models, so three of those builds are saved. The former top-level builds were not
+timed to the end. Those of `test-top-rails` and `test-top-scrub` had run for 1,750 s
+and 1,450 s without finishing when the measurement was stopped. A mutant run now stops
+at the first FAIL line when its baseline printed none, so a killed mutant ends sooner
+and a survivor still runs every case (M010 and M012 were run this way and were killed).
 
 ## Measured results
 
