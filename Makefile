@@ -127,8 +127,15 @@ endef
 UNIT_TESTS :=
 TOP_TESTS  :=
 LINT_EXTRA :=
+
+# $(call read_cases,TARGET) gives the cases listed in $(CASE_DIR)/TARGET.txt, one a
+# line, with '#' comments. The summary fails a listed case that printed no result.
+CASE_DIR   := dv/tests/cases
+read_cases = $(or $(shell sed -e 's/\#.*//' $(CASE_DIR)/$(1).txt),$(error no cases in $(CASE_DIR)/$(1).txt))
+
 -include $(sort $(wildcard dv/unit/*/test.mk))
 -include $(sort $(wildcard dv/top/*.mk))
+include dv/tests/test.mk
 ALL_TESTS := $(UNIT_TESTS) $(TOP_TESTS)
 RESULTS   := $(BUILD)/results
 
@@ -156,7 +163,7 @@ test: | $(VENV)/.installed
 	@test -n "$(strip $(ALL_TESTS))" || { echo "error: no test is registered"; exit 1; }
 	@rm -rf $(RESULTS)/test
 	+@$(MAKE) --no-print-directory --output-sync=target $(addprefix record-test-,$(ALL_TESTS))
-	@python3 scripts/test_summary.py --dir $(RESULTS)/test --known $(KNOWN_FAILS) $(ALL_TESTS)
+	@python3 scripts/test_summary.py --dir $(RESULTS)/test --known $(KNOWN_FAILS) --cases $(CASE_DIR) $(ALL_TESTS)
 
 # ---- Tool steps -------------------------------------------------------------
 
@@ -194,7 +201,7 @@ sim:
 	@test -n "$(strip $(ALL_TESTS))" || { echo "error: no test is registered"; exit 1; }
 	@rm -rf $(RESULTS)/sim
 	+@$(MAKE) --no-print-directory --output-sync=target $(addprefix record-sim-,$(ALL_TESTS))
-	@python3 scripts/test_summary.py --dir $(RESULTS)/sim --known $(KNOWN_FAILS) $(ALL_TESTS)
+	@python3 scripts/test_summary.py --dir $(RESULTS)/sim --known $(KNOWN_FAILS) --cases $(CASE_DIR) $(ALL_TESTS)
 
 # ---- Formal proofs ----------------------------------------------------------
 
@@ -230,10 +237,21 @@ mutants:
 # ---- Formatting -------------------------------------------------------------
 
 .PHONY: format-check
+# The formatter verifies one file a call, so each file is checked on its own and
+# every file that needs formatting is listed before the target fails. A file it
+# cannot parse is echoed with exit 0, so any message on stderr also fails the file.
 format-check:
-	@files=$$(find $(RTL_ROOT) -name '*.v' -o -name '*.sv' -o -name '*.vh'); \
+	@files=$$(find $(RTL_ROOT) \( -name '*.v' -o -name '*.sv' -o -name '*.vh' \) | sort); \
 	test -n "$$files" || { echo "error: no RTL files under $(RTL_ROOT)"; exit 1; }; \
-	verible-verilog-format --verify $$files
+	count=0; bad=0; \
+	for file in $$files; do \
+	  count=$$((count + 1)); \
+	  status=0; \
+	  message=$$(verible-verilog-format --verify "$$file" 2>&1 >/dev/null) || status=$$?; \
+	  if [ $$status -ne 0 ] || [ -n "$$message" ]; then echo "$${message:-$$file: exit $$status}"; bad=$$((bad + 1)); fi; \
+	done; \
+	if [ $$bad -ne 0 ]; then echo "format-check failed: $$bad of $$count files"; exit 1; fi; \
+	echo "format-check passed: $$count files"
 
 .PHONY: clean
 clean:

@@ -3,19 +3,12 @@
 # ============================================================================
 
 # Read before test.mk, so rule lines use only names set here.
-SCRUB_CASES   := scrub_pass_timing scrub_single_shadow_words scrub_single_in_use_words \
-                 scrub_double_shadow_words weight_ue_mid_event table_ue_bank_in_force \
-                 ingress_ue_bank_in_force counter_ue_during_readout queue_ue_under_traffic \
-                 ue_during_region_reload ue_during_image_swap writeback_meets_config_write \
-                 reset_mid_pass hist_count_copy_upset shaper_pipeline_upset
+SCRUB_CASES   := $(call read_cases,test-top-scrub)
 SCRUB_MEASURE := measure_scrub_pass_200k measure_scrub_pass_400k measure_activity_scrub_1k
 SCRUB_DIR     := $(BUILD)/top/tb_scrub
 SCRUB_BINARY  := $(SCRUB_DIR)/tb_scrub
 SCRUB_HARNESS := dv/common/brn_image.cpp dv/common/brn_events.cpp dv/model/brn_model.cpp \
                  dv/model/brn_model_scrub.cpp
-SCRUB_DEPENDS := dv/top/tb_scrub.cpp $(SCRUB_HARNESS) dv/top/scrub.mk \
-                 $(wildcard dv/common/*.h dv/model/*.h dv/top/*.h) \
-                 $(wildcard $(RTL_ROOT)/*/*.v $(RTL_ROOT)/*/*.sv $(RTL_ROOT)/include/*.vh $(RTL_ROOT)/*.f $(RTL_ROOT)/*/*.f)
 
 # Pass measurements: passes timed, and the pass period that spaces them
 SCRUB_PASSES_MEASURED ?= 6
@@ -26,15 +19,8 @@ test-top-scrub_LISTS   = $(TOP_LIST) $(CHECKER_LIST)
 test-top-scrub_SOURCES = dv/top/tb_scrub.cpp $(SCRUB_HARNESS)
 test-top-scrub_FLAGS   = $(TOP_CFLAGS) $(TOP_PUBLIC)
 
-# Built with public access for the upsets; the public names go to names.txt.
-$(SCRUB_BINARY): $(SCRUB_DEPENDS)
-	@mkdir -p $(dir $@)
-	$(VERILATOR) $(VERILATOR_TEST_FLAGS) $(TOP_CFLAGS) $(TOP_PUBLIC) $(or $(VERILATE_BUILD),--build -j 0) \
-	  --top-module brn_top --Mdir $(dir $@) -o tb_scrub \
-	  +incdir+$(RTL_ROOT)/include -f $(TOP_LIST) -f $(CHECKER_LIST) \
-	  $(abspath dv/top/tb_scrub.cpp $(SCRUB_HARNESS))
-	@grep -oh 'brn_top__DOT__[A-Za-z0-9_]*' $(dir $@)Vbrn_top*.h | sort -u | \
-	  sed -e 's/__DOT__/./g' -e 's/__BRA__/[/g' -e 's/__KET__/]/g' > $(dir $@)names.txt
+# Public access is for the upsets.
+$(eval $(call top_binary,tb_scrub,public,$(SCRUB_HARNESS)))
 
 .PHONY: build-test-top-scrub test-top-scrub measure-scrub
 

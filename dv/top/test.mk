@@ -4,7 +4,6 @@
 
 TOP_BUILD    := $(BUILD)/top
 TOP_JOBS     ?= $(shell nproc)
-TOP_BUILD_JOBS ?= 3
 TOP_SEED     ?= 1
 TOP_PLUSARGS := +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) +seed=$(TOP_SEED)
 
@@ -16,14 +15,8 @@ TOP_CFLAGS   := -CFLAGS -std=gnu++20 -CFLAGS -I$(abspath dv/top) -O3 -MAKEFLAGS 
 TOP_PUBLIC   := --public-flat-rw --vpi
 
 # Cases of make test; the long measurements have targets of their own.
-TOP_CASES    := registers_access boot_good event_path_1k event_path_50k event_path_200k \
-                event_path_backpressure same_tick_triggers boundary_burst boundary_defer \
-                channel_mask_change reset_mid_traffic pps_jump_and_time_load \
-                boot_a_bad_header boot_a_bad_format boot_a_bad_length boot_a_bad_image_crc \
-                boot_a_bad_region_crc boot_a_bad_region_data boot_both_bad_safe_mode \
-                boot_flash_busy boot_traffic_ignored boot_reset_during_boot \
-                reboot_flash_timeout reboot_spi_div_0 reboot_spi_div_15
-TOP_UPSET_CASES := upset_tmr_copies upset_memory_words weight_word_uncorrectable local_tick_rollover
+TOP_CASES    := $(call read_cases,test-top)
+TOP_UPSET_CASES := $(call read_cases,test-top-upset)
 
 # Each of the three loss parts needs LOSS_EVENTS coincident events, so 36 periods of
 # 10 ms give about 0.36 s of simulated time at about 200,000 coincident events/s.
@@ -50,22 +43,11 @@ test-top-upset_FLAGS   := $(TOP_CFLAGS) $(TOP_PUBLIC)
 
 # ---- Builds ---------------------------------------------------------------------
 
-# $(call top_binary,NAME,EXTRA_FLAGS) builds $(TOP_BUILD)/NAME/NAME from dv/top/NAME.cpp.
-define top_binary
-$(TOP_BUILD)/$(1)/$(1): dv/top/$(1).cpp $(TOP_HARNESS) $(TOP_HEADERS) $(TOP_RTL) dv/top/test.mk
-	@mkdir -p $(TOP_BUILD)/$(1)
-	$(VERILATOR) $(VERILATOR_TEST_FLAGS) $(TOP_CFLAGS) $(2) --build -j $(TOP_BUILD_JOBS) \
-	  --top-module brn_top --Mdir $(TOP_BUILD)/$(1) -o $(1) \
-	  +incdir+$(RTL_ROOT)/include -f $(TOP_LIST) -f $(CHECKER_LIST) \
-	  $(abspath dv/top/$(1).cpp $(TOP_HARNESS))
-	@grep -oh 'brn_top__DOT__[A-Za-z0-9_]*' $(TOP_BUILD)/$(1)/Vbrn_top*.h | sort -u | \
-	  sed -e 's/__DOT__/./g' -e 's/__BRA__/[/g' -e 's/__KET__/]/g' > $(TOP_BUILD)/$(1)/names.txt
-endef
-
-$(eval $(call top_binary,tb_top,))
-$(eval $(call top_binary,tb_upset,$(TOP_PUBLIC)))
-$(eval $(call top_binary,tb_measure,$(TOP_PUBLIC)))
-$(eval $(call top_binary,tb_loss,))
+# Each testbench links the shared model of the public flags it needs.
+$(eval $(call top_binary,tb_top,plain,$(TOP_HARNESS)))
+$(eval $(call top_binary,tb_upset,public,$(TOP_HARNESS)))
+$(eval $(call top_binary,tb_measure,public,$(TOP_HARNESS)))
+$(eval $(call top_binary,tb_loss,plain,$(TOP_HARNESS)))
 
 $(TOP_BUILD)/model/test_model: dv/model/test_model.cpp $(TOP_HARNESS) $(TOP_HEADERS)
 	@mkdir -p $(TOP_BUILD)/model
