@@ -275,9 +275,10 @@ bank and requests a reload of region 0, which rewrites both tables of the bank.
 Event log
 ~~~~~~~~~
 
-The entries of the unit are listed below. One entry waits for ``m_log_ready``. An entry
-that finds it taken, or that arrives in the same tick as a higher entry, is dropped with a
-``log_drop_pulse``. Several drops in one tick give one pulse.
+The entries of the unit are listed below, highest first. One entry waits for
+``m_log_ready``. An entry that finds it taken, or that arrives in the same tick as a
+higher entry, is dropped. Every dropped entry gives one tick of ``log_drop_pulse``. The
+drops wait in a count of up to 63 and leave one a tick, from the tick after the drop.
 
 .. table:: Event-log entries of brn_coinc
 
@@ -324,6 +325,7 @@ the input timing.
    result_match_exact             a result 4,096 ticks later does not match a waiting member
    result_timeout                 a missing result ends the event as RELOAD after 12,288 ticks
    table_ue                       rule and window words with two flipped bits, log backpressure
+   log_drops_same_tick            a slot recovery in the tick of a bad rule lookup, with the port taken (two drops) and free (one drop)
    fsm_recover                    illegal slot state forced, FSM_RECOVER, the slot reused
    random_traffic                 100,000 ticks of particles, double hits, lone AC hits and noise, with bursts and stalls that overflow the slots
    reset_mid_traffic              reset with events held, a trigger and a write in the first tick after it

@@ -217,15 +217,15 @@ The entries of the unit are listed below, all with log source number 3.
 
 One entry waits for ``m_log_ready``. An entry that finds it taken, or that loses to an
 entry of the same tick (order ``FSM_RECOVER``, ``CLOSE_FLUSH``, ``COUNTER_UE``), is
-dropped, and ``log_drop_pulse`` is high in the next tick. Several entries dropped in
-one tick give one pulse.
+dropped. Every dropped entry gives one tick of ``log_drop_pulse``. The drops wait in a
+count of up to 63 and leave one a tick, from the tick after the drop.
 
 Clock request and upsets
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``busy`` is high during memory initialization, while any access is in the pipeline, a
 pending count is non-zero, a fate register is full, a half is closing, offered or read
-out, a counter waits in the readout buffer, or a log entry or drop pulse is held. The
+out, a counter waits in the readout buffer, or a log entry or a drop count is held. The
 gate request of the unit must also include ``boundary_pulse``, ``trig_valid``,
 ``created_valid``, both fate valids and ``s_scrub_valid``; ``holds_parity`` and
 ``classifier_paused`` are read only while the unit is busy.
@@ -242,9 +242,9 @@ Verification
 ~~~~~~~~~~~~
 
 The unit testbench checks every counter against a model of the sections above. The cases
-added for memory errors and upsets are listed below.
+added for memory errors, upsets and log drops are listed below.
 
-.. table:: Memory-error test cases of brn_hist
+.. table:: Memory-error and log test cases of brn_hist
 
    ============================ ================================================================
    Case                         Content
@@ -253,4 +253,6 @@ added for memory errors and upsets are listed below.
                                 flipped during traffic, the half closes without a flush
    scrub_client                 every word scrubbed, a single and a double error, addresses past
                                 the last word, functional error counts
+   log_drops_same_tick          a close-sequencer recovery in the tick of a scrub that finds a
+                                bad counter word, with the port taken (two drops) and free (one)
    ============================ ================================================================

@@ -430,36 +430,42 @@ module brn_coinc #(
 
   // ---- Event log -----------------------------------------------------------
 
+  localparam DROP_W = 6;
+
   // One entry waits at the port; entries that find it taken are dropped
   wire                        recover_event = |slot_recover;
   wire [                 2:0] log_request = {recover_event, rule_ue_event, window_ue_event};
   wire                        log_free = !m_log_valid || m_log_ready;
   reg                         log_valid_reg;
   reg  [`BRN_LOG_W_ENTRY-1:0] log_data_reg;
-  reg                         log_drop_reg;
   reg  [`BRN_LOG_W_ENTRY-1:0] log_entry;
-  reg                         log_more;
+  reg  [          DROP_W-1:0] drop_pending_reg;
+  reg  [          DROP_W-1:0] drop_pending_next;
 
   always @* begin
-    log_more = 1'b0;
-    if (recover_event) begin
-      log_entry = {`BRN_EV_FSM_RECOVER, UNIT_CODE};
-      log_more  = rule_ue_event || window_ue_event;
-    end else if (rule_ue_event) begin
-      log_entry = {`BRN_EV_TABLE_UE, 20'd0, `BRN_TABLE_RULE};
-      log_more  = window_ue_event;
-    end else begin
-      log_entry = {`BRN_EV_TABLE_UE, 20'd0, `BRN_TABLE_WINDOW};
-    end
+    if (recover_event) log_entry = {`BRN_EV_FSM_RECOVER, UNIT_CODE};
+    else if (rule_ue_event) log_entry = {`BRN_EV_TABLE_UE, 20'd0, `BRN_TABLE_RULE};
+    else log_entry = {`BRN_EV_TABLE_UE, 20'd0, `BRN_TABLE_WINDOW};
+  end
+
+  // Losses of one tick wait in a count and leave as one drop pulse a tick
+  wire [1:0] log_count = {1'b0, recover_event} + {1'b0, rule_ue_event} + {1'b0, window_ue_event};
+  wire [1:0] log_lost = (log_free && (|log_request)) ? log_count - 2'd1 : log_count;
+  wire [DROP_W:0] drop_sum = {1'b0, drop_pending_reg} + {{(DROP_W - 1) {1'b0}}, log_lost} -
+      {{DROP_W{1'b0}}, log_drop_pulse};
+
+  always @* begin
+    drop_pending_next = drop_sum[DROP_W-1:0];
+    if (drop_sum[DROP_W]) drop_pending_next = {DROP_W{1'b1}};
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      log_valid_reg <= 1'b0;
-      log_drop_reg  <= 1'b0;
+      log_valid_reg    <= 1'b0;
+      drop_pending_reg <= {DROP_W{1'b0}};
     end else begin
       if (log_free) log_valid_reg <= |log_request;
-      log_drop_reg <= log_free ? log_more : (|log_request);
+      drop_pending_reg <= drop_pending_next;
     end
   end
 
@@ -469,7 +475,7 @@ module brn_coinc #(
 
   assign m_log_valid    = log_valid_reg;
   assign m_log_data     = log_data_reg;
-  assign log_drop_pulse = log_drop_reg;
+  assign log_drop_pulse = drop_pending_reg != {DROP_W{1'b0}};
 
 
   // ---- Slot high-water mark -----------------------------------------------------------

@@ -399,14 +399,17 @@ module brn_hist (
 
   // ---- Event log -------------------------------------------------------------
 
+  localparam DROP_W = 6;
+
   // One entry waits for the telemetry unit. Entries that find it taken, or
   // that lose to another entry of the same tick, are dropped and reported.
   reg log_valid_reg;
   reg [`BRN_LOG_W_ENTRY-1:0] log_data_reg;
-  reg log_drop_reg;
   reg log_load;
   reg [`BRN_LOG_W_ENTRY-1:0] log_entry;
-  reg log_lost;
+  reg [1:0] log_lost;
+  reg [DROP_W-1:0] drop_pending_reg;
+  reg [DROP_W-1:0] drop_pending_next;
 
   wire log_room = !log_valid_reg || m_log_ready;
   wire [1:0] log_extra = {1'b0, log_recover} + {1'b0, log_flush_valid} + {1'b0, ue_valid};
@@ -417,17 +420,26 @@ module brn_hist (
     else if (log_flush_valid) log_entry = {`BRN_EV_CLOSE_FLUSH, log_flush_arg};
 
     log_load = (log_extra != 2'd0) && log_room;
-    log_lost = log_room ? (log_extra > 2'd1) : (log_extra != 2'd0);
+    log_lost = log_load ? log_extra - 2'd1 : log_extra;
+  end
+
+  // Losses of one tick wait in a count and leave as one drop pulse a tick
+  wire [DROP_W:0] drop_sum = {1'b0, drop_pending_reg} + {{(DROP_W - 1) {1'b0}}, log_lost} -
+      {{DROP_W{1'b0}}, log_drop_pulse};
+
+  always @* begin
+    drop_pending_next = drop_sum[DROP_W-1:0];
+    if (drop_sum[DROP_W]) drop_pending_next = {DROP_W{1'b1}};
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      log_valid_reg <= 1'b0;
-      log_drop_reg  <= 1'b0;
+      log_valid_reg    <= 1'b0;
+      drop_pending_reg <= {DROP_W{1'b0}};
     end else begin
       if (log_load) log_valid_reg <= 1'b1;
       else if (m_log_ready) log_valid_reg <= 1'b0;
-      log_drop_reg <= log_lost;
+      drop_pending_reg <= drop_pending_next;
     end
   end
 
@@ -437,12 +449,12 @@ module brn_hist (
 
   assign m_log_valid = log_valid_reg;
   assign m_log_data = log_data_reg;
-  assign log_drop_pulse = log_drop_reg;
+  assign log_drop_pulse = drop_pending_reg != {DROP_W{1'b0}};
 
   // ---- Clock request ---------------------------------------------------------
 
   assign busy = !pipe_init_done || pipe_busy || close_busy || pick_valid || hole_s1_reg || hole_s2_reg ||
       (|pending_parity) || coinc_hold_valid_reg || bnn_hold_valid_reg || log_valid_reg ||
-      log_drop_reg;
+      log_drop_pulse;
 
 endmodule

@@ -595,6 +595,52 @@ TEST_CASE(table_ue) {
   CHECK_EQ(bench.param_ue_pulses[1], 2);
 }
 
+// A slot recovery planted in the tick of a rule lookup that reads a bad word gives two
+// entries in one tick. Every entry that is not kept must reach the drop count.
+TEST_CASE(log_drops_same_tick) {
+  Bench bench;
+  const Tables tables = uniform_tables(10, physics_rule);
+  bench.configure(0, tables);
+  auto* root = bench.dut->rootp;
+  auto* spare_slot = root->__PVT__brn_coinc__DOT__g_slot__BRA__15__KET____DOT__u_slot;
+  root->brn_coinc__DOT__u_tables__DOT__u_rule_ram__DOT__g_mem__BRA__0__KET____DOT__u_ram__DOT__u_ram__DOT__mem[0] ^= 0x3ull;
+
+  // Plants the recovery once the lookup of the next event is seen in the coming tick
+  auto recover_with_lookup = [&](int channel) {
+    bench.trigger(bench.now() + 20, {channel, channel + 12});
+    bench.run_until([&] { return root->brn_coinc__DOT__rule_ue_event != 0; }, 2000, "rule lookup");
+    REQUIRE((root->brn_coinc__DOT__slot_free >> 15 & 1) == 1);
+    spare_slot->state_reg = 7;
+    bench.dut->eval();
+    REQUIRE(root->brn_coinc__DOT__recover_event != 0);
+    REQUIRE(root->brn_coinc__DOT__rule_ue_event != 0);
+    bench.step();
+  };
+
+  // Port taken: an entry waits, both new entries are lost
+  bench.log_ready = [] { return false; };
+  spare_slot->state_reg = 7;
+  bench.run(4);
+  REQUIRE(bench.dut->m_log_valid == 1);
+  recover_with_lookup(0);
+  bench.run(20);
+  CHECK_EQ(bench.log_drops, 2);
+  bench.log_ready = [] { return true; };
+  bench.drain();
+  REQUIRE(bench.logs.size() == 1);
+  CHECK_EQ(bench.logs[0].code, kEvFsmRecover);
+  CHECK_EQ(bench.log_drops, 2);
+
+  // Port free: the recovery is kept and the lookup entry lost
+  bench.clear_observations();
+  recover_with_lookup(1);
+  bench.drain();
+  REQUIRE(bench.logs.size() == 1);
+  CHECK_EQ(bench.logs[0].code, kEvFsmRecover);
+  CHECK_EQ(bench.logs[0].argument, 7u);
+  CHECK_EQ(bench.log_drops, 1);
+}
+
 // Every word of the client, single and double errors, holes, and error counts
 TEST_CASE(scrub_client) {
   Bench bench;

@@ -1013,6 +1013,56 @@ TEST_CASE(fsm_recover) {
   CHECK_EQ(env.logs[0], kLogFsmRecover << 24 | kHistUnitCode);
 }
 
+// A close-sequencer recovery planted in the tick in which a scrub finds a bad counter
+// word gives two entries in one tick. Every entry that is not kept must reach the drop
+// count.
+TEST_CASE(log_drops_same_tick) {
+  Env env;
+  env.knobs.period_len = 20000;
+  env.knobs.log_ready_rate = 0.0;
+  start_periods(env);
+  env.stimulus = false;
+  env.run(200);
+  auto& state = env.root->brn_hist__DOT__u_close__DOT__state_reg;
+
+  auto recover_with_scrub = [&](int addr) {
+    env.memory_word(addr) ^= (1ull << 4) | (1ull << 21);
+    env.scrub_valid = true;
+    env.scrub_addr = static_cast<uint16_t>(addr);
+    brn::Watchdog watchdog(200);
+    while (env.root->brn_hist__DOT__ue_valid == 0) {
+      env.step();
+      watchdog.tick();
+    }
+    REQUIRE(state == 0);
+    state = 0xB;
+    env.dut->eval();
+    REQUIRE(env.root->brn_hist__DOT__log_recover != 0);
+    REQUIRE(env.root->brn_hist__DOT__ue_valid != 0);
+    env.step();
+  };
+
+  // Port taken: an entry waits, both new entries are lost
+  REQUIRE(state == 0);
+  state = 0xB;
+  env.run(4);
+  REQUIRE(env.dut->m_log_valid == 1);
+  recover_with_scrub(env.cur_parity << 6 | kVeto);
+  env.run(20);
+  CHECK_EQ(env.log_drops, 2u);
+  env.knobs.log_ready_rate = 1.0;
+  env.run(20);
+  REQUIRE(env.logs.size() == 1u);
+  CHECK_EQ(env.logs[0], kLogFsmRecover << 24 | kHistUnitCode);
+
+  // Port free: the recovery is kept and the counter entry lost
+  recover_with_scrub(env.cur_parity << 6 | kPileup);
+  env.run(20);
+  REQUIRE(env.logs.size() == 2u);
+  CHECK_EQ(env.logs[1], kLogFsmRecover << 24 | kHistUnitCode);
+  CHECK_EQ(env.log_drops, 3u);
+}
+
 // Raw-event outcomes counted into RAW_SENT and RAW_DROPPED of their own half,
 // with the close held while the telemetry unit holds an event of that parity.
 TEST_CASE(raw_counts_close) {

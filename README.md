@@ -172,8 +172,6 @@ coverage.
   page buffer in the tick of a register access are not tested at the top level. At the
   top level a scrub write-back meets a configuration write to the same row only by
   chance; the exact meetings are covered by the unit tests.
-- In the coincidence and histogram units, two log entries lost in the same tick count as
-  one in `LOG_DROPPED`. The classifier counts every lost entry.
 - The raw-event model takes events in the order in which their last member result
   arrives; two events completed in the same tick are taken in trigger order, which the
   specification does not fix. A raw event whose trigger comes more than 2^31 ticks
