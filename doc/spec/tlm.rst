@@ -4,9 +4,10 @@ Telemetry details
 ``brn_tlm`` sends one packet at a time on ``m_axis``. A packetizer loads the words of
 the packet, one a tick, into a two-entry output buffer whose head drives the stream,
 and updates the CRC with every word it loads. The unit is built from ``brn_tlm`` (the
-packetizer), ``brn_tlm_log`` (event-log intake and FIFO), ``brn_tlm_prescale`` (the
-PRESCALE table), ``brn_tlm_raw`` (raw-event sampler and raw buffer) and ``brn_tlm_hk``
-(housekeeping request and snapshot). A value "in tick n" is the value seen between the clock edge that
+packetizer), ``brn_tlm_payload`` (period record and raw-event payload words),
+``brn_tlm_log`` (event-log intake and FIFO), ``brn_tlm_prescale`` (the PRESCALE table),
+``brn_tlm_raw`` (raw-event sampler and raw buffer) and ``brn_tlm_hk`` (housekeeping
+request and snapshot). A value "in tick n" is the value seen between the clock edge that
 starts tick n and the edge that ends it.
 
 Ports

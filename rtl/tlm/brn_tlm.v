@@ -279,10 +279,10 @@ module brn_tlm (
       log_entry_count[4:0];
   wire [15:0] log_length = {10'd0, log_entries, 1'b0} + {11'd0, log_entries};
 
-  reg [31:0] record_word;
+  wire [31:0] record_word;
   reg [31:0] header_word;
   reg [7:0] packet_type;
-  reg [31:0] raw_word;
+  wire [31:0] raw_word;
 
   always @* begin
     case (kind_reg)
@@ -293,57 +293,15 @@ module brn_tlm (
     endcase
   end
 
-  // Raw buffer entry: {raw record, runner-up, winner, class, ambiguous, bank,
-  // parity, version and source, trigger mission time}
-  localparam RAW_LSB = 126;
-  localparam SCORE_W = `BRN_SCORE_W;
-
-  wire [`BRN_RAW_W-1:0] raw_record = raw_entry[RAW_LSB+:`BRN_RAW_W];
-  wire [SCORE_W-1:0] raw_winner = raw_entry[90+:SCORE_W];
-  wire [SCORE_W-1:0] raw_runner = raw_entry[108+:SCORE_W];
-  wire [     SCORE_W:0] raw_margin = {raw_winner[SCORE_W-1], raw_winner} -
-      {raw_runner[SCORE_W-1], raw_runner};
-  wire [31:0] raw_heights = raw_record[`BRN_RAW_HEIGHT_LSB+32*index_reg[2:0]+:32];
-
-  always @* begin
-    case (index_reg[4:0])
-      5'd0: raw_word = raw_record[31:0];
-      5'd1: raw_word = raw_entry[31:0];
-      5'd2: raw_word = raw_entry[63:32];
-      5'd3:
-      raw_word = {
-        raw_entry[82],
-        raw_entry[83],
-        raw_entry[84],
-        raw_entry[89:85],
-        2'd0,
-        raw_record[53:48],
-        raw_record[47:32]
-      };
-      5'd4: raw_word = {{(32 - SCORE_W) {raw_winner[SCORE_W-1]}}, raw_winner};
-      5'd5: raw_word = {{(32 - SCORE_W) {raw_runner[SCORE_W-1]}}, raw_runner};
-      5'd6: raw_word = {{(31 - SCORE_W) {raw_margin[SCORE_W]}}, raw_margin};
-      5'd7: raw_word = {14'd0, raw_entry[65:64], raw_entry[81:66]};
-      5'd16: raw_word = {7'd0, raw_record[71:63], 7'd0, raw_record[62:54]};
-      5'd17: raw_word = {7'd0, raw_record[89:81], 7'd0, raw_record[80:72]};
-      5'd18: raw_word = {7'd0, raw_record[107:99], 7'd0, raw_record[98:90]};
-      default: raw_word = raw_heights;
-    endcase
-  end
-
-  always @* begin
-    case (index_reg[2:0])
-      3'd0: record_word = hdr_record[31:0];
-      3'd1: record_word = hdr_record[63:32];
-      3'd2: record_word = hdr_record[95:64];
-      3'd3: record_word = hdr_record[127:96];
-      3'd4: record_word = hdr_record[159:128];
-      3'd5: record_word = hdr_record[191:160];
-      3'd6:
-      record_word = {5'd0, flush_reg, hdr_record[211], hdr_record[210], 6'd0, hdr_record[209:192]};
-      default: record_word = {16'd0, hdr_chan_mask};
-    endcase
-  end
+  brn_tlm_payload u_payload (
+      .word_index   (index_reg[4:0]),
+      .raw_entry    (raw_entry),
+      .hdr_record   (hdr_record[211:0]),
+      .hdr_chan_mask(hdr_chan_mask),
+      .flush        (flush_reg),
+      .raw_word     (raw_word),
+      .record_word  (record_word)
+  );
 
   always @* begin
     case (index_reg[1:0])
