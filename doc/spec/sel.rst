@@ -207,8 +207,9 @@ Every rail event sets a pending flag of its kind and rail. One pending entry is 
 into the output register in each tick in which the register is empty or taken, rail
 0 first and, within a rail, in the order FSM_RECOVER, RAIL_TRIP, ACQUIRE_FAIL,
 RAIL_PERM_OFF, RAIL_REPOWER, RAIL_CLEARED. An event whose flag is still set is
-dropped, and ``log_drop_pulse`` is high in the next tick. ``m_log_data`` holds while
-``m_log_valid`` is high and ``m_log_ready`` low.
+dropped. Every dropped event gives one tick of ``log_drop_pulse``. The drops wait in a
+triplicated count of up to 63 and leave one a tick, from the tick after the drop.
+``m_log_data`` holds while ``m_log_valid`` is high and ``m_log_ready`` low.
 
 .. table:: Log arguments
 

@@ -30,6 +30,7 @@ module brn_sel_log (
   localparam NUM_EVENTS = NUM_RAILS * NUM_KINDS;
   localparam ARG_W = NUM_RAILS * SENSE_W;
   localparam [7:0] UNIT_CODE = `BRN_LOG_SRC_SEL;
+  localparam DROP_W = 6;
 
   // ---- Event kinds, in the order they are sent ------------------------------
 
@@ -47,16 +48,16 @@ module brn_sel_log (
   wire [     ARG_W-1:0] mean_arg_q;
   wire                  valid_q;
   wire [   ENTRY_W-1:0] data_q;
-  wire                  drop_q;
+  wire [    DROP_W-1:0] drop_q;
 
   reg  [NUM_EVENTS-1:0] pending_next;
   reg  [     ARG_W-1:0] trip_arg_next;
   reg  [     ARG_W-1:0] mean_arg_next;
   reg                   valid_next;
   reg  [   ENTRY_W-1:0] data_next;
-  reg                   drop_next;
+  reg  [    DROP_W-1:0] drop_next;
 
-  localparam LOG_STATE_W = NUM_EVENTS + 2 * ARG_W + 1 + ENTRY_W + 1;
+  localparam LOG_STATE_W = NUM_EVENTS + 2 * ARG_W + 1 + ENTRY_W + DROP_W;
 
   brn_tmr_reg #(
       .WIDTH      (LOG_STATE_W),
@@ -116,11 +117,24 @@ module brn_sel_log (
 
   // ---- Next state ------------------------------------------------------------
 
-  wire [NUM_EVENTS-1:0] taken = load ? pick : {NUM_EVENTS{1'b0}};
+  wire    [NUM_EVENTS-1:0] taken = load ? pick : {NUM_EVENTS{1'b0}};
+  wire    [NUM_EVENTS-1:0] lost = arrive & pending_q & ~taken;
+
+  // Drops of one tick wait in a count and leave as one drop pulse a tick
+  reg     [    DROP_W-1:0] lost_count;
+  reg     [      DROP_W:0] drop_sum;
+  integer                  lost_index;
+
+  always @* begin
+    lost_count = {DROP_W{1'b0}};
+    for (lost_index = 0; lost_index < NUM_EVENTS; lost_index = lost_index + 1)
+    lost_count = lost_count + {{(DROP_W - 1) {1'b0}}, lost[lost_index]};
+    drop_sum = {1'b0, drop_q} + {1'b0, lost_count} - {{DROP_W{1'b0}}, log_drop_pulse};
+  end
 
   always @* begin
     pending_next  = (pending_q & ~taken) | arrive;
-    drop_next     = |(arrive & pending_q & ~taken);
+    drop_next     = drop_sum[DROP_W] ? {DROP_W{1'b1}} : drop_sum[DROP_W-1:0];
     trip_arg_next = trip_arg_q;
     mean_arg_next = mean_arg_q;
     for (rail = 0; rail < NUM_RAILS; rail = rail + 1) begin
@@ -144,6 +158,6 @@ module brn_sel_log (
 
   assign m_log_valid    = valid_q;
   assign m_log_data     = data_q;
-  assign log_drop_pulse = drop_q;
+  assign log_drop_pulse = drop_q != {DROP_W{1'b0}};
 
 endmodule

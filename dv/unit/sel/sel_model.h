@@ -102,7 +102,7 @@ class Model {
     trip_arg_ = mean_arg_ = {};
     log_valid_ = false;
     log_data_ = 0;
-    log_drop_ = false;
+    drop_pending_ = 0;
     dead_pulse_ = false;
   }
 
@@ -124,7 +124,7 @@ class Model {
     out.dead_pulse = dead_pulse_;
     out.log_valid  = log_valid_;
     out.log_data   = log_data_;
-    out.log_drop   = log_drop_;
+    out.log_drop   = drop_pending_ != 0;
     return out;
   }
 
@@ -359,7 +359,8 @@ class Model {
         default: entry = (kLogCleared << 24) | r; break;
       }
     }
-    log_drop_ = (arrive & pending_ & ~taken) != 0;
+    const int lost = __builtin_popcount(arrive & pending_ & ~taken);
+    drop_pending_ = std::min(63, drop_pending_ + lost - (drop_pending_ != 0 ? 1 : 0));
     if (load) {
       log_valid_ = pending_ != 0;
       log_data_  = entry;
@@ -393,7 +394,7 @@ class Model {
   std::array<int, kRails> mean_arg_{};
   bool     log_valid_  = false;
   uint32_t log_data_   = 0;
-  bool     log_drop_   = false;
+  int      drop_pending_ = 0;
   bool     dead_pulse_ = false;
 };
 

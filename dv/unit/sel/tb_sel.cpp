@@ -605,7 +605,7 @@ std::vector<TmrRef> tmr_registers(Bench& bench) {
       SEL_TMR(brn_sel__DOT__u_steps__DOT__u_stage, 132),
       SEL_TMR(brn_sel__DOT__u_steps__DOT__u_chan_hold, 16),
       SEL_TMR(brn_sel__DOT__u_steps__DOT__u_chan_en, 16),
-      SEL_TMR(brn_sel__DOT__u_log__DOT__u_state, 154),
+      SEL_TMR(brn_sel__DOT__u_log__DOT__u_state, 159),
       SEL_RAIL_TMR(0),
       SEL_RAIL_TMR(1),
       SEL_RAIL_TMR(2),
@@ -661,6 +661,45 @@ TEST_CASE(illegal_state_recovers) {
   REQUIRE(bench.logs.size() == 1u);
   CHECK_EQ(bench.logs[0], (sel::kLogFsmRecover << 24) | (1u << 8) | sel::kUnitCode);
   CHECK_EQ(bench.state(0), int(sel::kOn));
+  CHECK_EQ(bench.mismatches, 0);
+}
+
+// Illegal state in every copy of the rail's state field (bits 110:108) and in the model
+void force_illegal(Bench& bench, int index) {
+  auto* root = bench.dut->rootp;
+  auto* rail = index == 0   ? root->__PVT__brn_sel__DOT__g_rail__BRA__0__KET____DOT__u_rail
+               : index == 1 ? root->__PVT__brn_sel__DOT__g_rail__BRA__1__KET____DOT__u_rail
+               : index == 2 ? root->__PVT__brn_sel__DOT__g_rail__BRA__2__KET____DOT__u_rail
+                            : root->__PVT__brn_sel__DOT__g_rail__BRA__3__KET____DOT__u_rail;
+  for (int bit = 108; bit <= 110; ++bit) {
+    rail->u_state__DOT__copy_a_reg[bit / 32] |= 1u << (bit % 32);
+    rail->u_state__DOT__copy_b_reg[bit / 32] |= 1u << (bit % 32);
+    rail->u_state__DOT__copy_c_reg[bit / 32] |= 1u << (bit % 32);
+  }
+  bench.model.rail_mut(index).state = 7;
+}
+
+// Recoveries of rails 2 and 3 in one tick, while both still have an entry pending
+// behind a stalled port, lose two entries in that tick. The forced rails are off, so
+// that rail_en never meets an illegal state.
+TEST_CASE(log_drops_same_tick) {
+  Bench bench;
+  all_on(bench, 0x1);
+  bench.log_ready_rate = 0.0;
+  for (int r = 1; r < kRails; ++r) force_illegal(bench, r);
+  bench.run(10);
+  REQUIRE(bench.dut->m_log_valid == 1);
+  CHECK_EQ(bench.drops, 0);
+  force_illegal(bench, 2);
+  force_illegal(bench, 3);
+  bench.run(10);
+  CHECK_EQ(bench.drops, 2);
+  bench.log_ready_rate = 1.0;
+  bench.run(20);
+  REQUIRE(bench.logs.size() == 3u);
+  for (int r = 1; r < kRails; ++r)
+    CHECK_EQ(bench.logs[r - 1], (sel::kLogFsmRecover << 24) | (uint32_t(r) << 8) | sel::kUnitCode);
+  CHECK_EQ(bench.drops, 2);
   CHECK_EQ(bench.mismatches, 0);
 }
 
