@@ -172,6 +172,10 @@ coverage.
   page buffer in the tick of a register access are not tested at the top level. At the
   top level a scrub write-back meets a configuration write to the same row only by
   chance; the exact meetings are covered by the unit tests.
+- The ingress and shaper units log one `TABLE_UE` entry for all table words found
+  uncorrectable in the same tick (both ingress tables, or several shaper lanes). The
+  further words are counted in `MEM_ERRk` but give neither an entry nor a count in
+  `LOG_DROPPED`.
 - The raw-event model takes events in the order in which their last member result
   arrives; two events completed in the same tick are taken in trigger order, which the
   specification does not fix. A raw event whose trigger comes more than 2^31 ticks
@@ -213,5 +217,5 @@ coverage.
   register, so the claim that nothing else reads that register rests on the code.
 - CI takes longer than the ten-minute aim (the top-level builds, the shaper accuracy test
   and the mutant builds).
-- `brn_bnn.v` (671 lines), `brn_tlm.v` (608) and `brn_cfg_jobs.v` (607) are longer than
-  the team's 600-line guide, and `brn_top.v` holds 917 lines of wiring.
+- `brn_bnn.v` (671 lines) and `brn_cfg_jobs.v` (607) are longer than the team's
+  600-line guide, and `brn_top.v` holds 917 lines of wiring.
