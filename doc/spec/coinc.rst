@@ -277,7 +277,9 @@ Event log
 
 The entries of the unit are listed below, highest first. One entry waits for
 ``m_log_ready``. An entry that finds it taken, or that arrives in the same tick as a
-higher entry, is dropped. Every dropped entry gives one tick of ``log_drop_pulse``. The
+higher entry, is dropped. Every slot that recovers raises an ``FSM_RECOVER`` entry of its
+own. Of the identical entries of slots that recover in one tick, at most one is kept and
+the others are dropped. Every dropped entry gives one tick of ``log_drop_pulse``. The
 drops wait in a count of up to 63 and leave one a tick, from the tick after the drop.
 
 .. table:: Event-log entries of brn_coinc
@@ -285,7 +287,7 @@ drops wait in a count of up to 63 and leave one a tick, from the tick after the 
    ================= ============================ ===============================================
    Code              Argument                     Written when
    ================= ============================ ===============================================
-   ``FSM_RECOVER``   6 (log source of this unit)  a slot held an illegal state; it becomes free
+   ``FSM_RECOVER``   7 (log source of this unit)  a slot held an illegal state; it becomes free
    ``TABLE_UE``      3                            a rule lookup read an uncorrectable word
    ``TABLE_UE``      2                            a window word turned uncorrectable
    ================= ============================ ===============================================
@@ -325,7 +327,7 @@ the input timing.
    result_match_exact             a result 4,096 ticks later does not match a waiting member
    result_timeout                 a missing result ends the event as RELOAD after 12,288 ticks
    table_ue                       rule and window words with two flipped bits, log backpressure
-   log_drops_same_tick            a slot recovery in the tick of a bad rule lookup, with the port taken (two drops) and free (one drop)
+   log_drops_same_tick            a slot recovery in the tick of a bad rule lookup, with the port taken (two drops) and free (one drop), three slots recovering in one tick (two drops)
    fsm_recover                    illegal slot state forced, FSM_RECOVER, the slot reused
    random_traffic                 100,000 ticks of particles, double hits, lone AC hits and noise, with bursts and stalls that overflow the slots
    reset_mid_traffic              reset with events held, a trigger and a write in the first tick after it

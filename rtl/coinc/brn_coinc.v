@@ -448,10 +448,20 @@ module brn_coinc #(
     else log_entry = {`BRN_EV_TABLE_UE, 20'd0, `BRN_TABLE_WINDOW};
   end
 
+  // Every recovering slot raises an FSM_RECOVER entry of its own. Those of one tick are
+  // identical, so at most one is kept and the others are counted as dropped.
+  reg     [4:0] log_count;
+  integer       recover_index;
+
+  always @* begin
+    log_count = {4'd0, rule_ue_event} + {4'd0, window_ue_event};
+    for (recover_index = 0; recover_index < NUM_SLOTS; recover_index = recover_index + 1)
+    log_count = log_count + {4'd0, slot_recover[recover_index]};
+  end
+
   // Losses of one tick wait in a count and leave as one drop pulse a tick
-  wire [1:0] log_count = {1'b0, recover_event} + {1'b0, rule_ue_event} + {1'b0, window_ue_event};
-  wire [1:0] log_lost = (log_free && (|log_request)) ? log_count - 2'd1 : log_count;
-  wire [DROP_W:0] drop_sum = {1'b0, drop_pending_reg} + {{(DROP_W - 1) {1'b0}}, log_lost} -
+  wire [4:0] log_lost = (log_free && (|log_request)) ? log_count - 5'd1 : log_count;
+  wire [DROP_W:0] drop_sum = {1'b0, drop_pending_reg} + {2'b00, log_lost} -
       {{DROP_W{1'b0}}, log_drop_pulse};
 
   always @* begin

@@ -596,7 +596,8 @@ TEST_CASE(table_ue) {
 }
 
 // A slot recovery planted in the tick of a rule lookup that reads a bad word gives two
-// entries in one tick. Every entry that is not kept must reach the drop count.
+// entries in one tick, and so do slots recovering together. Every entry that is not
+// kept must reach the drop count.
 TEST_CASE(log_drops_same_tick) {
   Bench bench;
   const Tables tables = uniform_tables(10, physics_rule);
@@ -639,6 +640,17 @@ TEST_CASE(log_drops_same_tick) {
   CHECK_EQ(bench.logs[0].code, kEvFsmRecover);
   CHECK_EQ(bench.logs[0].argument, 7u);
   CHECK_EQ(bench.log_drops, 1);
+
+  // Three slots recovering in one tick raise three entries: one kept, two lost
+  bench.clear_observations();
+  REQUIRE((root->brn_coinc__DOT__slot_free >> 13) == 0x7);
+  root->__PVT__brn_coinc__DOT__g_slot__BRA__13__KET____DOT__u_slot->state_reg = 7;
+  root->__PVT__brn_coinc__DOT__g_slot__BRA__14__KET____DOT__u_slot->state_reg = 7;
+  spare_slot->state_reg = 7;
+  bench.drain();
+  REQUIRE(bench.logs.size() == 1);
+  CHECK_EQ(bench.logs[0].code, kEvFsmRecover);
+  CHECK_EQ(bench.log_drops, 2);
 }
 
 // Every word of the client, single and double errors, holes, and error counts
