@@ -89,13 +89,13 @@ are marked as added.
    latchup_mask, rail_status      in  16, 32   from the latch-up supervisor
    rail_dead_pulse                in  1        a rail was turned off for good
    m_log_valid, _ready, _data     --  1, 1, 32 event-log entries of this unit
-   log_drop_pulse                 in  6        one bit per entry dropped elsewhere (added)
+   log_drop_pulse                 in  9        one bit per entry dropped elsewhere (added)
    gate_request                   in  5        gate enables in gate order
    gclk                           out 5        gated clocks in gate order
    sram_select                    in  3        network, queue and counter chip selects
    ============================== === ======== ==========================================================
 
-Bit s of ``log_drop_pulse`` (s = 1 to 5) is the drop pulse of log source s. Bit 0, the
+Bit s of ``log_drop_pulse`` (s = 1 to 8) is the drop pulse of log source s. Bit 0, the
 position of this unit, carries the drop pulse of the telemetry log FIFO, because this
 unit counts its own drops internally. Any number of bits may be high in one tick, and
 each counts one entry.

@@ -49,8 +49,8 @@ are marked as added. The links from the histogram unit arrive on ``s_`` ports.
    hdr_parity                          out 1            parity of the period record to show
    hdr_record, hdr_chan_mask           in  224, 16      period record from ``brn_sys``
    s_cls_valid, _ready, _data          --  1, 1, 440    ``m_cls_*`` of ``brn_bnn``
-   s_log_valid, s_log_ready            --  6, 6         log entries, bit s from log source s
-   s_log_data                          in  192          entry of source s in bits 32s+31:32s
+   s_log_valid, s_log_ready            --  9, 9         log entries, bit s from log source s
+   s_log_data                          in  288          entry of source s in bits 32s+31:32s
    log_drop_pulse                      out 1            a log entry was dropped (added)
    hist_sent                           out 1            a histogram packet was sent (added)
    cfg_wr_valid, _bank, _table         in  1, 1, 4      configuration write bus
@@ -232,7 +232,7 @@ is empty after a reset, and because ``CTRL.RAW_EN`` resets to 0 it is filled bef
 sampling can start again.
 
 The packetizer recovers from an illegal state to idle in the next tick and logs
-``FSM_RECOVER`` with argument 6, the unit code of the telemetry unit, which has no log
+``FSM_RECOVER`` with argument 9, the unit code of the telemetry unit, which has no log
 source number of its own. The packet in progress is cut short and fails its CRC check
 on the ground. In idle, ``s_cnt_ready`` is high and counters are discarded, so a
 histogram readout cut short by the recovery still runs to its end in ``brn_hist``.
