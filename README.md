@@ -230,8 +230,10 @@ coverage.
   page buffer in the tick of a register access are not tested at the top level. At the
   top level a scrub write-back meets a configuration write to the same row only by
   chance; the exact meetings are covered by the unit tests.
-- In the coincidence and histogram units, two log entries lost in the same tick count as
-  one in `LOG_DROPPED`. The classifier counts every lost entry.
+- The ingress and shaper units log one `TABLE_UE` entry for all table words found
+  uncorrectable in the same tick (both ingress tables, or several shaper lanes). The
+  further words are counted in `MEM_ERRk` but give neither an entry nor a count in
+  `LOG_DROPPED`.
 - The raw-event model takes events in the order in which their last member result
   arrives; two events completed in the same tick are taken in trigger order, which the
   specification does not fix. A raw event whose trigger comes more than 2^31 ticks
@@ -284,5 +286,5 @@ coverage.
   `brn_top.v`.
 - Only the top-level testbenches have case lists in `dv/tests/cases/`. The unit
   testbenches run every case they register.
-- `brn_bnn.v` (671 lines), `brn_tlm.v` (608) and `brn_cfg_jobs.v` (607) are longer than
-  the team's 600-line guide, and `brn_top.v` holds 917 lines of wiring.
+- `brn_bnn.v` (671 lines) and `brn_cfg_jobs.v` (607) are longer than the team's
+  600-line guide, and `brn_top.v` holds 917 lines of wiring.
