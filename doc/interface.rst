@@ -282,7 +282,8 @@ unmapped.
 
 ``PAGE_BUFFER`` accesses are passed to the configuration engine. A write completes when
 the engine takes it, and a read returns the word that the engine sends back, so both
-can take longer than a register access (system unit section).
+can take longer than a register access (system unit section). A write is refused with
+SLVERR, and changes nothing, while ``UPLOAD_STATUS`` shows a PROGRAM running.
 
 The high-water marks hold the largest occupancy of the classifier queue (0 to 16) and
 of the assembly slots (0 to 16) since the start of the last housekeeping packet, or
@@ -367,6 +368,7 @@ The outcomes below hold where a software access and a hardware update meet in on
    WDOG_KICK in the tick the watchdog expires       the expiry is taken; the kick restarts the count afterwards
    LOG_DROPPED write and a drop in one tick         the counter reads 1 afterwards
    page-buffer write and read waiting together      the write is passed to the engine first
+   page-buffer write while a PROGRAM runs           refused with SLVERR, nothing is passed
    upload command while the engine cannot take it   refused with SLVERR, no command is passed
    HK_PERIOD write and a second tick in one tick    the second tick is counted against the old period
    housekeeping packet due while one is pending     the new one is skipped and counted in HK_SKIPPED

@@ -139,7 +139,8 @@ tick of ``pb_req_ready``, with ``pb_req_addr`` the word (byte address bits 7:2),
 ``pb_req_we`` and ``pb_req_wdata`` held. The write response is offered from the tick
 after that handshake, and a read response from the tick after ``pb_rsp_valid``, with
 ``pb_rsp_data`` as read data and OKAY. A page-buffer write with a strobe other than
-``4'hF`` is refused with SLVERR and not forwarded. The engine must take a request and
+``4'hF`` is refused with SLVERR and not forwarded, and so is any page-buffer write
+while ``UPLOAD_STATUS`` bit 3 is set with bits 2:0 equal to 2 (a PROGRAM runs). The engine must take a request and
 answer a read within a bounded time, because the bus waits for it.
 
 Both channel state machines are triplicated. An illegal encoding returns the channel

@@ -206,11 +206,12 @@ module brn_cfg_upload (
   reg released_reg;
   reg released_next;
 
-  // A program reads the buffer from its acceptance until its last word is read.
+  // A program reads the buffer from its acceptance until its last word is read, so
+  // writes wait meanwhile. Reads wait at most one tick behind an engine read.
   wire hold = busy_reg && (command_reg == `BRN_UPL_CMD_PROGRAM) && !released_reg;
   wire reg_fire = pb_req_valid && pb_req_ready;
 
-  assign pb_req_ready = pb_init_done && !hold;
+  assign pb_req_ready = pb_init_done && !engine_read && !(hold && pb_req_we);
   assign ram_valid    = engine_read || reg_fire;
   assign ram_addr     = engine_read ? engine_addr : pb_req_addr;
 

@@ -40,5 +40,6 @@ bind brn_cfg brn_cfg_checker u_cfg_checker (
     .upload_busy      (upload_busy),
     .upload_done_pulse(upload_done_pulse),
     .pb_hold          (u_upload.hold),
+    .pb_req_we        (pb_req_we),
     .pb_req_ready     (pb_req_ready)
 );

@@ -40,6 +40,7 @@ module brn_cfg_checker (
     input logic        upload_busy,
     input logic        upload_done_pulse,
     input logic        pb_hold,
+    input logic        pb_req_we,
     input logic        pb_req_ready
 );
 
@@ -185,7 +186,7 @@ module brn_cfg_checker (
   else $error("brn_cfg: upload done with the command still busy");
 
   page_buffer_held :
-  assert property (@(posedge clk) disable iff (!rst_n) pb_hold |-> !pb_req_ready)
-  else $error("brn_cfg: page buffer access taken while a program reads it");
+  assert property (@(posedge clk) disable iff (!rst_n) pb_hold && pb_req_we |-> !pb_req_ready)
+  else $error("brn_cfg: page buffer write taken while a program reads the buffer");
 
 endmodule

@@ -11,11 +11,9 @@ module brn_sys_command #(
     input  wire                    clk,
     input  wire                    rst_n,
     // Access from the bus slave
-    input  wire                    wr_valid,
     input  wire                    wr_ok,
     input  wire [     INDEX_W-1:0] wr_index,
     input  wire [            31:0] wr_data,
-    input  wire [             3:0] wr_strb,
     input  wire                    rd_valid,
     input  wire [     INDEX_W-1:0] rd_index,
     output wire                    wr_hold,
@@ -135,7 +133,7 @@ module brn_sys_command #(
   wire [ADDR_W-1:0] rd_addr = {rd_index, 2'b00};
   wire wr_page = wr_addr >= ADDR_PAGE_FIRST && wr_addr <= ADDR_PAGE_LAST;
   wire rd_page = rd_addr >= ADDR_PAGE_FIRST && rd_addr <= ADDR_PAGE_LAST;
-  wire page_write = wr_valid && wr_page && wr_strb == 4'hF;
+  wire page_write = wr_ok && wr_page;
   wire page_read = rd_valid && rd_page;
   reg read_issued_reg;
 

@@ -231,7 +231,17 @@ module brn_sys_regs #(
     endcase
   end
 
-  wire wr_refused = wr_strb != 4'hF || !mapped(wr_addr) || wr_read_only || wr_out_of_range;
+  // A page-buffer write is refused while a PROGRAM runs, so the bus never waits for the
+  // flash and the page programmed is the buffer as it was at acceptance.
+  localparam UPLOAD_BUSY_BIT = 3;
+
+  wire program_running = upload_status[UPLOAD_BUSY_BIT] &&
+      (upload_status[2:0] == `BRN_UPL_CMD_PROGRAM);
+  wire wr_page_busy = wr_addr >= ADDR_PAGE_FIRST && wr_addr <= ADDR_PAGE_LAST && program_running;
+
+  wire wr_mapped = mapped(wr_addr);
+  wire wr_refused = wr_strb != 4'hF || !wr_mapped || wr_read_only || wr_out_of_range ||
+      wr_page_busy;
   wire wr_ok = wr_valid && !wr_refused;
 
   assign wr_error = wr_valid && wr_refused;
@@ -343,11 +353,9 @@ module brn_sys_regs #(
   ) u_command (
       .clk             (clk),
       .rst_n           (rst_n),
-      .wr_valid        (wr_valid),
       .wr_ok           (wr_ok),
       .wr_index        (wr_index),
       .wr_data         (wr_data),
-      .wr_strb         (wr_strb),
       .rd_valid        (rd_valid),
       .rd_index        (rd_index),
       .wr_hold         (wr_hold),

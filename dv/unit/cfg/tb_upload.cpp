@@ -2,6 +2,7 @@
 // tb_upload.cpp : upload commands, page buffer and engine upsets
 // ============================================================================
 
+#include <algorithm>
 #include <cstdio>
 #include <random>
 #include <string>
@@ -388,6 +389,46 @@ TEST_CASE(page_buffer_write_during_program) {
   bench.page_read(5);
   REQUIRE(bench.run_until([&] { return !bench.page_reads.empty(); }, 100));
   CHECK_EQ(bench.page_reads[0].data, brn::load_le32(&new_page[20]));
+}
+
+// Register reads meet a program that reads the buffer: each is taken at most one
+// tick after it is offered, in the check pass and in the data phase.
+TEST_CASE(page_buffer_read_during_program) {
+  Bench bench;
+  boot_default(bench, 315);
+  const auto page = random_page(316);
+  fill_buffer(bench, page);
+  bench.page_read(0);
+  const uint64_t idle_offer = bench.now();
+  REQUIRE(bench.run_until([&] { return bench.page_reads.size() == 1; }, 100));
+  const uint64_t idle_wait = bench.page_taken.back() - idle_offer;
+  const std::size_t first  = bench.flash().commands().size();
+  REQUIRE(bench.command_now(kOpProgram, 0x91));
+  int reads       = 0;
+  uint64_t worst  = 0;
+  bool data_phase = false;
+  while ((bench.dut().upload_status >> 3 & 1) && reads < 400) {
+    const std::size_t taken = bench.page_taken.size();
+    const int word          = (reads * 7) % 64;
+    bench.page_read(word);
+    const uint64_t offered = bench.now();
+    REQUIRE(bench.run_until([&] { return bench.page_taken.size() > taken; }, 100));
+    worst = std::max(worst, bench.page_taken.back() - offered);
+    const std::size_t answers = bench.page_reads.size();
+    REQUIRE(bench.run_until([&] { return bench.page_reads.size() > answers; }, 10));
+    CHECK_EQ(bench.page_reads.back().data, brn::load_le32(&page[4 * word]));
+    data_phase = data_phase || find_command(bench, first, 0x02) != nullptr;
+    ++reads;
+    bench.run(reads % 3);
+  }
+  std::printf("  %d reads during the program, longest wait %llu ticks, %llu when idle\n", reads,
+              static_cast<unsigned long long>(worst), static_cast<unsigned long long>(idle_wait));
+  CHECK(data_phase);
+  CHECK_GE(reads, 100);
+  CHECK_LE(worst, idle_wait + 1);
+  REQUIRE(bench.wait_upload());
+  CHECK_EQ(bench.dut().upload_status, status_word(kCmdProgram, false, kResultGood, 0x91));
+  for (uint32_t offset = 0; offset < 256; ++offset) CHECK_EQ(bench.flash().memory()[0x9100 + offset], page[offset]);
 }
 
 TEST_CASE(program_refused_page_uncorrectable) {

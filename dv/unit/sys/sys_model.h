@@ -493,7 +493,7 @@ class SysModel {
                         opcode >= 0x20 && opcode <= 0x23 && in.upl_cmd_accept;
 
     // A page-buffer write goes ahead of a read
-    const bool page_write = page_write_now();
+    const bool page_write = page_write_now(in);
     const bool page_read = page_read_now();
     out.pb_req_valid = page_write || (page_read && !read_issued_);
     out.pb_req_we = page_write;
@@ -544,7 +544,7 @@ class SysModel {
     const bool r_fire = out.rvalid && in.rready;
 
     // Page-buffer accesses hold their execution state until the engine answers
-    const bool page_write = page_write_now();
+    const bool page_write = page_write_now(in);
     const bool page_read = page_read_now();
     const bool read_taken = page_read && !read_issued_ && !page_write && in.pb_req_ready;
     const bool read_done = page_read && in.pb_rsp_valid && (read_issued_ || read_taken);
@@ -937,7 +937,7 @@ class SysModel {
         ctx.irq_clear = data & 0x3FF;
         return true;
       case Access::PB:
-        return true;
+        return !program_running(in);
       case Access::CLR:
         ctx.clear_dropped = true;
         return true;
@@ -975,9 +975,12 @@ class SysModel {
     return true;
   }
 
-  bool page_write_now() const {
+  // A PROGRAM that runs (UPLOAD_STATUS.BUSY with command 2) refuses page-buffer writes.
+  static bool program_running(const Inputs& in) { return (in.upload_status & 0xF) == 0xA; }
+
+  bool page_write_now(const Inputs& in) const {
     return w_state_ == kWExec && (aw_addr_ & 0xFFC) >= kPageFirst && (aw_addr_ & 0xFFC) <= kPageLast &&
-           w_strb_ == 0xF;
+           w_strb_ == 0xF && !program_running(in);
   }
 
   bool page_read_now() const {

@@ -1476,6 +1476,24 @@ TEST_CASE(page_buffer_timing) {
     bench.wait(read);
     CHECK_EQ(read->rdata, data);
   }
+
+  // While a PROGRAM runs, writes are refused and never forwarded, reads are served
+  bench.page_buffer.ready_rate = 1.0;
+  bench.in().upload_status = 0x0005000Au;
+  const uint64_t before = bench.page_buffer.writes;
+  const uint32_t kept   = bench.page_buffer.words[7];
+  CHECK_EQ(bench.write(0x41C, ~kept, 0xF), kSlverr);
+  CHECK_EQ(bench.page_buffer.writes, before);
+  auto held = bench.queue_read(0x41C);
+  bench.wait(held);
+  CHECK_EQ(held->resp, kOkay);
+  CHECK_EQ(held->rdata, kept);
+
+  // An erase that runs does not refuse them
+  bench.in().upload_status = 0x00050009u;
+  CHECK_EQ(bench.write(0x41C, ~kept, 0xF), kOkay);
+  CHECK_EQ(bench.page_buffer.words[7], ~kept);
+  bench.in().upload_status = 0;
   CHECK_EQ(bench.mismatches(), uint64_t{0});
 }
 
