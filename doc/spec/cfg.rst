@@ -269,6 +269,11 @@ rewritten with intact low and ``bad`` set, a pending swap to it is cancelled wit
 because the image in force is not affected. Region 0 is reloaded the same way as the
 network regions when a parameter table reports an uncorrectable word.
 
+A request for the bank that a stage is loading is held until the load ends. If the
+stage was good, the request is answered with ``reload_done_ok`` high and nothing else
+happens, because the stage has rewritten every word of the bank and the fresh swap
+must stand. After a bad stage it is answered as for a released bank.
+
 Uploads
 ~~~~~~~
 
@@ -384,6 +389,8 @@ The outcomes below hold where two requests meet in the engine.
    STAGE while a swap is pending                                accepted; the swap is cleared at the start and set again only by a
                                                                 good stage
    reload request while a stage loads                           held (``reload_req_ready`` low) until the load ends, then served
+   reload request for the bank a stage loads                    held until the load ends; after a good stage answered good without
+                                                                a read, and the swap stands
    reload request during the release wait of a stage            the reload is served first, then the stage starts again
    reload request in the tick an upload command is accepted     both are taken and the reload runs first
    scheduled boundary in the tick ``swap_set_valid`` pulses     the boundary takes the swap, so the new period runs on the staged bank

@@ -309,6 +309,7 @@ module brn_cfg (
 
   wire jobs_busy;
   wire jobs_cfg_busy;
+  wire stage_loading;
   wire jobs_seq_valid;
   wire [23:0] jobs_seq_addr;
   wire [16:0] jobs_seq_count;
@@ -370,6 +371,7 @@ module brn_cfg (
       .cfg_wr_valid    (cfg_wr_valid),
       .target          (target),
       .shadow_released (shadow_released),
+      .stage_loading   (stage_loading),
       .rec_wr_valid    (jobs_rec_valid),
       .rec_wr_bank     (jobs_rec_bank),
       .rec_wr_source   (jobs_rec_source),
@@ -425,6 +427,9 @@ module brn_cfg (
       .restart          (restart),
       .recover          (reload_recover),
       .reload_fire      (reload_req_valid && reload_req_ready),
+      .reload_req_valid (reload_req_valid),
+      .stage_loading    (stage_loading),
+      .stage_bank       (target),
       .reload_req_bank  (reload_req_bank),
       .reload_req_region(reload_req_region),
       .reload_done_valid(reload_done_valid),

@@ -39,6 +39,7 @@ module brn_cfg_jobs (
     output wire                        target,
     // Bank records
     input  wire                        shadow_released,
+    output wire                        stage_loading,
     output wire                        rec_wr_valid,
     output wire                        rec_wr_bank,
     output wire [   `BRN_SOURCE_W-1:0] rec_wr_source,
@@ -582,6 +583,7 @@ module brn_cfg_jobs (
       restart_reg || rec_valid_reg || swap_set_reg || swap_clear_reg || boot_pulse_reg ||
       stage_done_reg || !parse_idle || !seq_idle || sub_recover;
   assign target = target_reg;
+  assign stage_loading = (job_reg == JOB_STAGE) && (state_reg >= ST_LOAD) && (state_reg <= ST_LOAD_GOOD);
   assign rec_wr_valid = rec_valid_reg;
   assign rec_wr_bank = target_reg;
   assign rec_wr_source = rec_source_reg;

@@ -20,6 +20,9 @@ module brn_cfg_reload (
     output wire                        recover,
     // Requests
     input  wire                        reload_fire,
+    input  wire                        reload_req_valid,
+    input  wire                        stage_loading,
+    input  wire                        stage_bank,
     input  wire                        reload_req_bank,
     input  wire [                 4:0] reload_req_region,
     output wire                        reload_done_valid,
@@ -166,6 +169,20 @@ module brn_cfg_reload (
   reg [`BRN_LOG_W_ENTRY-1:0] log_data_reg;
   reg [`BRN_LOG_W_ENTRY-1:0] log_data_next;
 
+  // A request held while a stage loads its bank is answered by that stage when it
+  // sets the swap, because the stage has rewritten every word of the bank.
+  reg covered_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      covered_reg <= 1'b0;
+    end else if (state_reg == ST_CHECK) begin
+      covered_reg <= 1'b0;
+    end else if (reload_req_valid && stage_loading && reload_req_bank == stage_bank) begin
+      covered_reg <= 1'b1;
+    end
+  end
+
   wire log_free = !log_valid_reg;
   wire run_idle = seq_idle && parse_idle && !restart;
   wire region_flash = (region_source == `BRN_SOURCE_A) || (region_source == `BRN_SOURCE_B);
@@ -226,7 +243,13 @@ module brn_cfg_reload (
       ST_CHECK: begin
         attempt_next  = 1'b0;
         source_b_next = (region_source == `BRN_SOURCE_B);
-        if (released) state_next = ST_RELEASED;
+        if (released && covered_reg && staged_here) begin
+          done_next     = 1'b1;
+          ok_next       = 1'b1;
+          pending_next  = 1'b0;
+          finished_next = 1'b1;
+          state_next    = ST_IDLE;
+        end else if (released) state_next = ST_RELEASED;
         else if (region_flash && region_intact) state_next = ST_START;
         else state_next = ST_FAIL;
       end

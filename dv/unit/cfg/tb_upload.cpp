@@ -633,6 +633,36 @@ TEST_CASE(reload_of_bank_in_force_during_stage) {
   check_writes(bench.writes, bench.writes.size() - writes.size(), writes, "region 4 of bank 0");
 }
 
+// A request for the bank that a stage is loading waits for the stage, which has
+// rewritten every word, so it is answered good and the fresh swap stands.
+TEST_CASE(reload_of_staged_bank_during_stage) {
+  Bench bench;
+  boot_default(bench, 395);
+  bench.flash().load(brn::kImageAAddress, make_image(0x01A5, 396));
+  const std::size_t writes_before = bench.writes.size();
+  REQUIRE(bench.command_now(kOpStage, 0));
+  REQUIRE(bench.run_until([&] { return bench.writes.size() > writes_before + 500; }, 2000000));
+  bench.request_reload(1, 6);
+  bench.run(1000);
+  CHECK(bench.reload_waiting());
+  REQUIRE(bench.run_until([&] { return !bench.upload_ends.empty(); }, 2000000));
+  const std::size_t after_stage = bench.flash().commands().size();
+  REQUIRE(bench.wait_idle());
+  CHECK(bench.reload_results == std::vector<bool>({true}));
+  CHECK_EQ(bench.flash().commands().size(), after_stage);
+  CHECK(bench.sys_pending);
+  CHECK_EQ(bench.swap_clears.size(), std::size_t{1});
+  check_last_record(bench, 1, brn::kSourceA, 0x01A5, true, false);
+  check_log(bench.logs, {{kLogBootGood, good_arg(brn::kSourceA, 0x01A5)}});
+
+  // A request raised after the stage still finds a released bank and cancels the swap
+  bench.request_reload(1, 6);
+  REQUIRE(bench.wait_idle());
+  CHECK(bench.reload_results == std::vector<bool>({true, false}));
+  CHECK(!bench.sys_pending);
+  check_last_record(bench, 1, brn::kSourceA, 0x01A5, false, true);
+}
+
 TEST_CASE(reload_of_released_bank_cancels_swap) {
   Bench bench;
   boot_default(bench, 401);

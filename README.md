@@ -161,9 +161,6 @@ coverage.
 - An uncorrectable PRESCALE word reads as prescale 0 until the image is loaded again.
   The telemetry section says so, against the general rule that every parameter table
   word starts a reload of region 0.
-- A reload request for the shadow bank that arrives while a stage loads that bank waits
-  for the stage, and is then answered as a released bank: the freshly staged swap is
-  cancelled although the stage has rewritten the word.
 - If a recovery from an illegal state finds the byte engine stopped between bytes of a
   02h command for 32 SCLK halves, chip select rises at a byte boundary and the part
   programs a partial page; the command ends with result 7.
