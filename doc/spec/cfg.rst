@@ -14,6 +14,7 @@ below.
    ================ ===============================================================
    brn_cfg          sub-block wiring, long-lived state, log and register outputs
    brn_cfg_jobs     boot, stage and region reload sequences
+   brn_cfg_load     image read and safe-set write of a boot or stage
    brn_cfg_upload   page buffer, erase, program and CRC commands
    brn_cfg_seq      status polling with time-out, read and write commands
    brn_cfg_spi      SPI mode 0 byte engine with chip-select timing
@@ -475,10 +476,12 @@ unfinished stage or reload starts again from its first step. An unfinished erase
 program or CRC is not restarted and ends with result 7.
 
 The restart waits until SCLK stays low, so chip select never rises with SCLK high.
-While a 02h or 20h command is on the pins, it also waits until the byte engine is
-inside a byte, so that chip select rises before the eighth bit and the part discards
-the command. If the page data of a program has stopped, the sequencer sends 0xFF
-filler bytes meanwhile, which program nothing. This wait is at most 32
-(``SPI_DIV`` + 1) ticks. Past that chip select rises where the byte engine stands,
-which can leave a partly programmed page. A command that the part has already taken
-finishes on its own, and the next sequence polls until the part is idle.
+From the 02h or 20h opcode until chip select rises, it also waits until the byte
+engine is inside a byte, so that chip select rises before the eighth bit and the part
+discards the command. The engine remembers that such a command is on the pins until
+chip select rises, so the rule holds when the sequencer itself has failed. Whenever
+the byte engine would stop between bytes meanwhile, 0xFF filler bytes are sent, which
+program nothing. The wait therefore ends within one byte, 16 (``SPI_DIV`` + 1) ticks,
+and no erase or program is ever left half done. A complete command whose chip select
+has not yet risen is discarded the same way. A command that the part has already
+taken finishes on its own, and the next sequence polls until the part is idle.

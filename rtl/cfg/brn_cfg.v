@@ -109,6 +109,7 @@ module brn_cfg (
   wire        inside_byte;
   wire        sclk_low_next;
   wire        restart_wait;
+  wire        restart_fill;
   wire        spi_recover;
 
   wire        seq_req_valid;
@@ -133,10 +134,10 @@ module brn_cfg (
       .clk            (clk),
       .rst_n          (sub_rst_n),
       .spi_div        (spi_div),
-      .s_byte_valid   (byte_valid),
+      .s_byte_valid   (byte_valid || restart_fill),
       .s_byte_ready   (byte_ready),
-      .s_byte_data    (byte_data),
-      .s_byte_capture (byte_capture),
+      .s_byte_data    (byte_valid ? byte_data : 8'hFF),
+      .s_byte_capture (byte_valid && byte_capture),
       .s_release_valid(release_valid),
       .s_release_ready(release_ready),
       .rx_valid       (rx_valid),
@@ -348,7 +349,6 @@ module brn_cfg (
       .init_done       (init_done),
       .jobs_busy       (jobs_busy),
       .jobs_cfg_busy   (jobs_cfg_busy),
-      .spi_div         (spi_div),
       .cur_bank        (cur_bank),
       .seq_req_valid   (jobs_seq_valid),
       .seq_req_addr    (jobs_seq_addr),
@@ -358,9 +358,11 @@ module brn_cfg (
       .seq_timeout     (seq_timeout),
       .seq_idle        (seq_idle),
       .seq_writing     (seq_writing),
+      .engine_selected (engine_selected),
       .inside_byte     (inside_byte),
       .sclk_low_next   (sclk_low_next),
       .restart_wait    (restart_wait),
+      .restart_fill    (restart_fill),
       .parse_start     (jobs_parse_start),
       .parse_mode      (jobs_parse_mode),
       .parse_abort     (jobs_parse_abort),

@@ -13,24 +13,25 @@ module brn_cfg_jobs (
     input  wire                        init_done,
     output wire                        jobs_busy,
     output wire                        jobs_cfg_busy,
-    input  wire [                 3:0] spi_div,
     input  wire                        cur_bank,
     // Sequencer
-    output reg                         seq_req_valid,
-    output reg  [                23:0] seq_req_addr,
-    output reg  [                16:0] seq_req_count,
-    output reg                         seq_abort,
+    output wire                        seq_req_valid,
+    output wire [                23:0] seq_req_addr,
+    output wire [                16:0] seq_req_count,
+    output wire                        seq_abort,
     input  wire                        seq_done,
     input  wire                        seq_timeout,
     input  wire                        seq_idle,
     input  wire                        seq_writing,
+    input  wire                        engine_selected,
     input  wire                        inside_byte,
     input  wire                        sclk_low_next,
     output wire                        restart_wait,
+    output wire                        restart_fill,
     // Parser
-    output reg                         parse_start,
-    output reg  [                 1:0] parse_mode,
-    output reg                         parse_abort,
+    output wire                        parse_start,
+    output wire [                 1:0] parse_mode,
+    output wire                        parse_abort,
     input  wire                        parse_done,
     input  wire [                 2:0] parse_result,
     input  wire [  `BRN_VERSION_W-1:0] parse_version,
@@ -80,18 +81,13 @@ module brn_cfg_jobs (
 
   // ---- Codes ------------------------------------------------------------------
 
-  localparam [1:0] MODE_IMAGE = 2'd0;
-  localparam [1:0] MODE_SAFE = 2'd2;
-
   localparam [2:0] RESULT_NONE = 3'd0;
   localparam [2:0] RESULT_GOOD = 3'd1;
-  localparam [2:0] RESULT_TIMEOUT = 3'd5;
 
   localparam [1:0] JOB_BOOT = 2'd0;
   localparam [1:0] JOB_STAGE = 2'd1;
   localparam [1:0] JOB_RELOAD = 2'd2;
 
-  localparam [16:0] IMAGE_COUNT = `BRN_IMAGE_BYTES;
   localparam [23:0] LOG_UNIT = `BRN_LOG_SRC_CFG;
 
   // ---- States -----------------------------------------------------------------
@@ -178,59 +174,81 @@ module brn_cfg_jobs (
 
   // ---- Control registers ------------------------------------------------------
 
-  reg [1:0] job_reg;
-  reg [1:0] job_next;
-  reg target_reg;
-  reg target_next;
-  reg [`BRN_SOURCE_W-1:0] source_reg;
-  reg [`BRN_SOURCE_W-1:0] source_next;
-  reg b_only_reg;
-  reg b_only_next;
-  reg a_only_reg;
-  reg a_only_next;
-  reg [2:0] result_reg;
-  reg [2:0] result_next;
-  reg parse_seen_reg;
-  reg parse_seen_next;
-  reg seq_seen_reg;
-  reg seq_seen_next;
-  reg timeout_seen_reg;
-  reg timeout_seen_next;
-  reg abort_sent_reg;
-  reg abort_sent_next;
-  reg boot_pulse_reg;
-  reg boot_pulse_next;
-  reg stage_done_reg;
-  reg stage_done_next;
+  reg  [                 1:0] job_reg;
+  reg  [                 1:0] job_next;
+  reg                         target_reg;
+  reg                         target_next;
+  reg  [   `BRN_SOURCE_W-1:0] source_reg;
+  reg  [   `BRN_SOURCE_W-1:0] source_next;
+  reg                         b_only_reg;
+  reg                         b_only_next;
+  reg                         a_only_reg;
+  reg                         a_only_next;
+  reg                         boot_pulse_reg;
+  reg                         boot_pulse_next;
+  reg                         stage_done_reg;
+  reg                         stage_done_next;
 
-  reg activate_reg;
-  reg activate_next;
-  reg activate_safe_reg;
-  reg activate_safe_next;
+  reg                         activate_reg;
+  reg                         activate_next;
+  reg                         activate_safe_reg;
+  reg                         activate_safe_next;
 
-  reg rec_valid_reg;
-  reg rec_valid_next;
-  reg [`BRN_SOURCE_W-1:0] rec_source_reg;
-  reg [`BRN_SOURCE_W-1:0] rec_source_next;
-  reg [`BRN_VERSION_W-1:0] rec_version_reg;
-  reg [`BRN_VERSION_W-1:0] rec_version_next;
-  reg rec_intact_reg;
-  reg rec_intact_next;
-  reg swap_set_reg;
-  reg swap_set_next;
-  reg swap_clear_reg;
-  reg swap_clear_next;
+  reg                         rec_valid_reg;
+  reg                         rec_valid_next;
+  reg  [   `BRN_SOURCE_W-1:0] rec_source_reg;
+  reg  [   `BRN_SOURCE_W-1:0] rec_source_next;
+  reg  [  `BRN_VERSION_W-1:0] rec_version_reg;
+  reg  [  `BRN_VERSION_W-1:0] rec_version_next;
+  reg                         rec_intact_reg;
+  reg                         rec_intact_next;
+  reg                         swap_set_reg;
+  reg                         swap_set_next;
+  reg                         swap_clear_reg;
+  reg                         swap_clear_next;
 
-  reg log_valid_reg;
-  reg log_valid_next;
-  reg [`BRN_LOG_W_ENTRY-1:0] log_data_reg;
-  reg [`BRN_LOG_W_ENTRY-1:0] log_data_next;
-  reg log_drop_reg;
-  reg log_drop_next;
-  reg restart_reg;
-  reg restart_next;
-  reg [9:0] restart_wait_reg;
-  reg [9:0] restart_wait_next;
+  reg                         log_valid_reg;
+  reg                         log_valid_next;
+  reg  [`BRN_LOG_W_ENTRY-1:0] log_data_reg;
+  reg  [`BRN_LOG_W_ENTRY-1:0] log_data_next;
+  reg                         log_drop_reg;
+  reg                         log_drop_next;
+  reg                         restart_reg;
+  reg                         restart_next;
+  reg                         write_pins_reg;
+
+  // ---- Image read -------------------------------------------------------------
+
+  reg                         load_start;
+  reg                         safe_start;
+  wire                        load_finished;
+  wire                        load_timed_out;
+  wire                        safe_written;
+  wire [                 2:0] load_result;
+
+  brn_cfg_load u_load (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (load_start),
+      .start_safe   (safe_start),
+      .source       (source_reg),
+      .running      (state_reg == ST_LOAD_RUN),
+      .seq_req_valid(seq_req_valid),
+      .seq_req_addr (seq_req_addr),
+      .seq_req_count(seq_req_count),
+      .seq_abort    (seq_abort),
+      .seq_done     (seq_done),
+      .seq_timeout  (seq_timeout),
+      .parse_start  (parse_start),
+      .parse_mode   (parse_mode),
+      .parse_abort  (parse_abort),
+      .parse_done   (parse_done),
+      .parse_result (parse_result),
+      .parsed       (safe_written),
+      .finished     (load_finished),
+      .timed_out    (load_timed_out),
+      .result       (load_result)
+  );
 
   wire log_free = !log_valid_reg;
   wire reload_accept_state = (state_reg == ST_IDLE) || (state_reg == ST_RELEASE);
@@ -238,23 +256,19 @@ module brn_cfg_jobs (
   wire shadow = !cur_bank;
 
   // A restart waits for SCLK to stay low, and inside a 02h or 20h command also for
-  // the byte engine to be inside a byte, so that the part discards the command.
-  // That second wait lasts at most 32 SCLK halves.
-  wire [4:0] half_ticks = {1'b0, spi_div} + 5'd1;
-  wire [9:0] restart_limit = {half_ticks, 5'd0};
-  wire restart_ready = !cfg_wr_valid && sclk_low_next &&
-      (!seq_writing || inside_byte || (restart_wait_reg >= restart_limit));
+  // the byte engine to be inside a byte, so that the part discards the command. The
+  // command is remembered until chip select rises, because a failed sequencer drops
+  // its own flag, and filler bytes keep the byte engine moving meanwhile.
+  wire write_pins = engine_selected && (write_pins_reg || seq_writing);
+  wire restart_ready = !cfg_wr_valid && sclk_low_next && (!write_pins || inside_byte);
 
   // ---- Log entries ------------------------------------------------------------
 
   wire [`BRN_LOG_W_ENTRY-1:0] entry_good = {`BRN_EV_BOOT_GOOD, parse_version, 6'd0, source_reg};
-  wire [`BRN_LOG_W_ENTRY-1:0] entry_bad = {`BRN_EV_IMAGE_BAD, 19'd0, result_reg, source_reg};
+  wire [`BRN_LOG_W_ENTRY-1:0] entry_bad = {`BRN_EV_IMAGE_BAD, 19'd0, load_result, source_reg};
   wire [`BRN_LOG_W_ENTRY-1:0] entry_timeout = {`BRN_EV_FLASH_TIMEOUT, 24'd0};
   wire [`BRN_LOG_W_ENTRY-1:0] entry_safe = {`BRN_EV_SAFE_MODE, 24'd0};
   wire [`BRN_LOG_W_ENTRY-1:0] entry_recover = {`BRN_EV_FSM_RECOVER, LOG_UNIT};
-
-  // Images are read from the start of their slot.
-  wire [23:0] slot_base = (source_reg == `BRN_SOURCE_B) ? `BRN_IMAGE_B_ADDR : `BRN_IMAGE_A_ADDR;
 
   // ---- Next state -------------------------------------------------------------
 
@@ -265,11 +279,6 @@ module brn_cfg_jobs (
     source_next          = source_reg;
     b_only_next          = b_only_reg;
     a_only_next          = a_only_reg;
-    result_next          = result_reg;
-    parse_seen_next      = parse_seen_reg || parse_done;
-    seq_seen_next        = seq_seen_reg || seq_done;
-    timeout_seen_next    = timeout_seen_reg || (seq_done && seq_timeout);
-    abort_sent_next      = abort_sent_reg;
     boot_done_next       = boot_done_reg;
     safe_next            = safe_reg;
     result_a_next        = result_a_reg;
@@ -292,14 +301,8 @@ module brn_cfg_jobs (
     log_data_next        = log_data_reg;
     log_drop_next        = 1'b0;
     restart_next         = 1'b0;
-    restart_wait_next    = 10'd0;
-    seq_req_valid        = 1'b0;
-    seq_req_addr         = slot_base;
-    seq_req_count        = IMAGE_COUNT;
-    seq_abort            = 1'b0;
-    parse_start          = 1'b0;
-    parse_mode           = MODE_IMAGE;
-    parse_abort          = 1'b0;
+    load_start           = 1'b0;
+    safe_start           = 1'b0;
 
     if (reload_stage_b) stage_b_pending_next = 1'b1;
 
@@ -351,33 +354,19 @@ module brn_cfg_jobs (
 
       ST_LOAD: begin
         if (run_idle) begin
-          rec_valid_next    = 1'b1;
-          rec_source_next   = `BRN_SOURCE_NONE;
-          rec_version_next  = {`BRN_VERSION_W{1'b0}};
-          rec_intact_next   = 1'b0;
-          seq_req_valid     = 1'b1;
-          parse_start       = 1'b1;
-          parse_mode        = MODE_IMAGE;
-          parse_seen_next   = 1'b0;
-          seq_seen_next     = 1'b0;
-          timeout_seen_next = 1'b0;
-          abort_sent_next   = 1'b0;
-          state_next        = ST_LOAD_RUN;
+          rec_valid_next   = 1'b1;
+          rec_source_next  = `BRN_SOURCE_NONE;
+          rec_version_next = {`BRN_VERSION_W{1'b0}};
+          rec_intact_next  = 1'b0;
+          load_start       = 1'b1;
+          state_next       = ST_LOAD_RUN;
         end
       end
 
       ST_LOAD_RUN: begin
-        if (parse_done) result_next = parse_result;
-        if (timeout_seen_reg) begin
-          parse_abort = 1'b1;
-          result_next = RESULT_TIMEOUT;
-          state_next  = ST_LOAD_TIMEOUT;
-        end else if (parse_seen_reg && seq_seen_reg) begin
-          state_next = (result_reg == RESULT_GOOD) ? ST_LOAD_GOOD : ST_LOAD_BAD;
-        end else if (parse_seen_reg && result_reg != RESULT_GOOD && !abort_sent_reg) begin
-          seq_abort       = 1'b1;
-          abort_sent_next = 1'b1;
-        end
+        if (load_timed_out) state_next = ST_LOAD_TIMEOUT;
+        else if (load_finished)
+          state_next = (load_result == RESULT_GOOD) ? ST_LOAD_GOOD : ST_LOAD_BAD;
       end
 
       ST_LOAD_TIMEOUT: begin
@@ -392,8 +381,8 @@ module brn_cfg_jobs (
         if (log_free) begin
           log_valid_next = 1'b1;
           log_data_next  = entry_bad;
-          if (source_reg == `BRN_SOURCE_A) result_a_next = result_reg;
-          else result_b_next = result_reg;
+          if (source_reg == `BRN_SOURCE_A) result_a_next = load_result;
+          else result_b_next = load_result;
           if (source_reg == `BRN_SOURCE_A && !a_only_reg) begin
             source_next = `BRN_SOURCE_B;
             state_next  = ST_LOAD;
@@ -430,15 +419,13 @@ module brn_cfg_jobs (
 
       ST_SAFE: begin
         if (parse_idle) begin
-          parse_start     = 1'b1;
-          parse_mode      = MODE_SAFE;
-          parse_seen_next = 1'b0;
-          state_next      = ST_SAFE_RUN;
+          safe_start = 1'b1;
+          state_next = ST_SAFE_RUN;
         end
       end
 
       ST_SAFE_RUN: begin
-        if (parse_seen_reg) state_next = ST_SAFE_LOG;
+        if (safe_written) state_next = ST_SAFE_LOG;
       end
 
       ST_SAFE_LOG: begin
@@ -484,7 +471,6 @@ module brn_cfg_jobs (
       end
 
       ST_RESTART: begin
-        restart_wait_next = restart_wait_reg + {9'd0, restart_wait_reg != 10'h3FF};
         if (restart_ready) begin
           restart_next = 1'b1;
           state_next   = ST_IDLE;
@@ -500,7 +486,6 @@ module brn_cfg_jobs (
 
     // An illegal state anywhere stops the sequence, and pending work starts again from idle.
     if (sub_recover || (state_reg > ST_RESTART)) begin
-      restart_wait_next = 10'd0;
       activate_next = 1'b0;
       state_next    = ST_RESTART;
       log_drop_next = !log_free && !m_log_ready;
@@ -520,11 +505,6 @@ module brn_cfg_jobs (
       source_reg        <= `BRN_SOURCE_NONE;
       b_only_reg        <= 1'b0;
       a_only_reg        <= 1'b0;
-      result_reg        <= RESULT_NONE;
-      parse_seen_reg    <= 1'b0;
-      seq_seen_reg      <= 1'b0;
-      timeout_seen_reg  <= 1'b0;
-      abort_sent_reg    <= 1'b0;
       boot_pulse_reg    <= 1'b0;
       stage_done_reg    <= 1'b0;
       activate_reg      <= 1'b0;
@@ -539,18 +519,13 @@ module brn_cfg_jobs (
       log_data_reg      <= {`BRN_LOG_W_ENTRY{1'b0}};
       log_drop_reg      <= 1'b0;
       restart_reg       <= 1'b0;
-      restart_wait_reg  <= 10'd0;
+      write_pins_reg    <= 1'b0;
     end else begin
       job_reg           <= job_next;
       target_reg        <= target_next;
       source_reg        <= source_next;
       b_only_reg        <= b_only_next;
       a_only_reg        <= a_only_next;
-      result_reg        <= result_next;
-      parse_seen_reg    <= parse_seen_next;
-      seq_seen_reg      <= seq_seen_next;
-      timeout_seen_reg  <= timeout_seen_next;
-      abort_sent_reg    <= abort_sent_next;
       boot_pulse_reg    <= boot_pulse_next;
       stage_done_reg    <= stage_done_next;
       activate_reg      <= activate_next;
@@ -565,7 +540,7 @@ module brn_cfg_jobs (
       log_data_reg      <= log_data_next;
       log_drop_reg      <= log_drop_next;
       restart_reg       <= restart_next;
-      restart_wait_reg  <= restart_wait_next;
+      write_pins_reg    <= write_pins;
     end
   end
 
@@ -602,6 +577,7 @@ module brn_cfg_jobs (
   assign upload_grant = (state_reg == ST_IDLE) && boot_done_reg && !reload_pending && !restart_reg;
   assign restart = restart_reg;
   assign restart_wait = (state_reg == ST_RESTART);
+  assign restart_fill = restart_wait && write_pins;
   assign m_log_valid = log_valid_reg;
   assign m_log_data = log_data_reg;
   assign log_drop_pulse = log_drop_reg;

@@ -6,6 +6,7 @@ rtl/cfg/brn_cfg_seq.v
 rtl/cfg/brn_cfg_safe.v
 rtl/cfg/brn_cfg_parse.v
 rtl/cfg/brn_cfg_banks.v
+rtl/cfg/brn_cfg_load.v
 rtl/cfg/brn_cfg_jobs.v
 rtl/cfg/brn_cfg_reload.v
 rtl/cfg/brn_cfg_upload.v

@@ -795,6 +795,40 @@ TEST_CASE(illegal_upload_state_discards_program) {
   CHECK_EQ(bench.dut().upload_status, status_word(kCmdProgram, false, kResultGood, 0x70));
 }
 
+// A sequencer that fails in the data phase of 02h drops its own state, so it no
+// longer feeds bytes. Whatever tick it fails in, chip select must rise inside a byte,
+// and the part must program nothing.
+TEST_CASE(illegal_sequencer_state_discards_program) {
+  Bench bench;
+  boot_default(bench, 435);
+  const auto page = random_page(436);
+  fill_buffer(bench, page);
+  for (int offset = 0; offset < 32; offset += 3) {
+    const std::size_t first = bench.flash().commands().size();
+    const std::size_t ignored = bench.flash().ignored().size();
+    bench.logs.clear();
+    REQUIRE(bench.command_now(kOpProgram, 0x60 + offset));
+    REQUIRE(bench.run_until([&] {
+      const auto* program = find_command(bench, first, 0x02);
+      return program != nullptr && program->bytes_in >= 40;
+    }, 100000));
+    bench.run(offset);
+    bench.dut().rootp->brn_cfg__DOT__u_seq__DOT__state_reg = 15;
+    REQUIRE(bench.wait_upload());
+    bench.run(100);
+    CHECK_EQ(bench.dut().upload_status, status_word(kCmdProgram, false, kResultAborted, 0x60 + offset));
+    check_log(bench.logs, {{kLogFsmRecover, uint32_t(kLogUnitCfg)}});
+    CHECK(bench.flash().writes().empty());
+    REQUIRE(bench.flash().ignored().size() == ignored + 1);
+    CHECK_EQ(bench.flash().ignored().back().reason, std::string("chip select rose inside a byte"));
+    for (uint32_t byte = 0; byte < 256; ++byte) CHECK_EQ(bench.flash().memory()[(0x60 + offset) * 256 + byte], 0xFF);
+    CHECK(bench.dut().spi_cs_n);
+  }
+  run_command(bench, kOpProgram, 0x5F);
+  CHECK_EQ(bench.dut().upload_status, status_word(kCmdProgram, false, kResultGood, 0x5F));
+  for (uint32_t byte = 0; byte < 256; ++byte) CHECK_EQ(bench.flash().memory()[0x5F00 + byte], page[byte]);
+}
+
 TEST_CASE(illegal_reload_state_restarts_reload) {
   Bench bench;
   boot_default(bench, 441);

@@ -161,9 +161,6 @@ coverage.
 - An uncorrectable PRESCALE word reads as prescale 0 until the image is loaded again.
   The telemetry section says so, against the general rule that every parameter table
   word starts a reload of region 0.
-- If a recovery from an illegal state finds the byte engine stopped between bytes of a
-  02h command for 32 SCLK halves, chip select rises at a byte boundary and the part
-  programs a partial page; the command ends with result 7.
 - Meetings that need a region reload (a reload request while a stage loads, during its
   release wait or in the tick an upload command is accepted) and a scrub access to the
   page buffer in the tick of a register access are not tested at the top level. At the
@@ -212,5 +209,5 @@ coverage.
   register, so the claim that nothing else reads that register rests on the code.
 - CI takes longer than the ten-minute aim (the top-level builds, the shaper accuracy test
   and the mutant builds).
-- `brn_bnn.v` (671 lines), `brn_tlm.v` (608) and `brn_cfg_jobs.v` (607) are longer than
+- `brn_bnn.v` (671 lines) and `brn_tlm.v` (608) are longer than
   the team's 600-line guide, and `brn_top.v` holds 917 lines of wiring.
