@@ -260,7 +260,8 @@ copy is no longer intact, the bank's record is rewritten with ``bad`` set,
 is logged (not in the case without a flash copy), and a stage of B alone is queued
 unless a staged image for the other bank already waits. A good attempt pulses
 ``reload_done_valid`` with ``reload_done_ok`` high. Reload requests are taken only
-after the boot, while the engine is idle or waiting for a release.
+after the boot, while the engine is idle or waiting for a release, and not while an
+accepted upload command waits for its turn or runs.
 
 A reload request for a released bank (not ``cur_bank`` and used by no open period,
 usually the shadow bank holding a staged image) reads nothing. The bank's record is
@@ -394,6 +395,7 @@ The outcomes below hold where two requests meet in the engine.
                                                                 a read, and the swap stands
    reload request during the release wait of a stage            the reload is served first, then the stage starts again
    reload request in the tick an upload command is accepted     both are taken and the reload runs first
+   reload request after an upload command is accepted           held until the command ends, then served
    scheduled boundary in the tick ``swap_set_valid`` pulses     the boundary takes the swap, so the new period runs on the staged bank
    STAGE and ``reboot_req`` in one tick                         the STAGE runs first, then the REBOOT stages A, else B, once more
    ERASE or PROGRAM while a bank is sourced from A              that record loses intact at the start; a later reload of the bank

@@ -572,8 +572,10 @@ module brn_cfg_jobs (
   assign boot_done_pulse = boot_pulse_reg;
   assign stage_cmd_done = stage_done_reg;
   assign stage_cmd_result = result_a_reg;
+  // An accepted upload command is granted the tick after it, so a request must not be
+  // taken beside that grant.
   assign reload_req_ready = reload_accept_state && boot_done_reg && !reload_pending &&
-      !upload_running;
+      !upload_running && !upload_waiting;
   assign upload_grant = (state_reg == ST_IDLE) && boot_done_reg && !reload_pending && !restart_reg;
   assign restart = restart_reg;
   assign restart_wait = (state_reg == ST_RESTART);

@@ -708,6 +708,38 @@ TEST_CASE(reload_in_command_tick_runs_first) {
   CHECK_EQ(bench.dut().upload_status, status_word(kCmdErase, false, kResultGood, 12));
 }
 
+// A reload request one tick after the acceptance meets the upload in the tick of its
+// grant. It must wait for the upload, never run beside it on the sequencer.
+TEST_CASE(reload_in_tick_after_command_waits) {
+  Bench bench;
+  boot_default(bench, 415);
+  const auto page = random_page(416);
+  fill_buffer(bench, page);
+  const std::size_t first = bench.flash().commands().size();
+  REQUIRE(bench.command_now(kOpProgram, 0x8C));
+  bench.request_reload(0, 9);
+  bench.step();
+  REQUIRE(bench.wait_idle(4000000));
+  CHECK_EQ(bench.dut().upload_status, status_word(kCmdProgram, false, kResultGood, 0x8C));
+  for (uint32_t byte = 0; byte < 256; ++byte) CHECK_EQ(bench.flash().memory()[0x8C00 + byte], page[byte]);
+
+  // The program cleared bank 0's intact flag first, so the reload reads nothing,
+  // marks the bank bad and queues a stage of B, which reads after the program.
+  CHECK(bench.reload_results == std::vector<bool>({false}));
+  REQUIRE(bench.upload_ends.size() == 1);
+  const auto codes = opcodes_from(bench, first);
+  std::size_t program = codes.size();
+  for (std::size_t index = 0; index < codes.size(); ++index) {
+    if (codes[index] == 0x02) program = index;
+    if (codes[index] == 0x03) CHECK_GT(index, program);
+  }
+  CHECK_EQ(count_opcode(bench, first, 0x02), std::size_t{1});
+  const auto* read = find_command(bench, first, 0x03);
+  REQUIRE(read != nullptr);
+  CHECK_EQ(read->address, brn::kImageBAddress);
+  CHECK_GT(read->start_tick, bench.upload_ends[0].tick);
+}
+
 // ---- Reset during a write ---------------------------------------------------------------
 
 void run_reset_during_write(bool program) {
