@@ -14,6 +14,7 @@ below.
    ================ ===============================================================
    brn_cfg          sub-block wiring, long-lived state, log and register outputs
    brn_cfg_jobs     boot, stage and region reload sequences
+   brn_cfg_load     image read and safe-set write of a boot or stage
    brn_cfg_upload   page buffer, erase, program and CRC commands
    brn_cfg_seq      status polling with time-out, read and write commands
    brn_cfg_spi      SPI mode 0 byte engine with chip-select timing
@@ -259,7 +260,8 @@ copy is no longer intact, the bank's record is rewritten with ``bad`` set,
 is logged (not in the case without a flash copy), and a stage of B alone is queued
 unless a staged image for the other bank already waits. A good attempt pulses
 ``reload_done_valid`` with ``reload_done_ok`` high. Reload requests are taken only
-after the boot, while the engine is idle or waiting for a release.
+after the boot, while the engine is idle or waiting for a release, and not while an
+accepted upload command waits for its turn or runs.
 
 A reload request for a released bank (not ``cur_bank`` and used by no open period,
 usually the shadow bank holding a staged image) reads nothing. The bank's record is
@@ -268,6 +270,11 @@ rewritten with intact low and ``bad`` set, a pending swap to it is cancelled wit
 ``reload_done_valid`` pulses with ``reload_done_ok`` low. No stage of B is queued,
 because the image in force is not affected. Region 0 is reloaded the same way as the
 network regions when a parameter table reports an uncorrectable word.
+
+A request for the bank that a stage is loading is held until the load ends. If the
+stage was good, the request is answered with ``reload_done_ok`` high and nothing else
+happens, because the stage has rewritten every word of the bank and the fresh swap
+must stand. After a bad stage it is answered as for a released bank.
 
 Uploads
 ~~~~~~~
@@ -343,10 +350,18 @@ side reaches it through ``pb_req_valid``, ``pb_req_we``, ``pb_req_addr`` (word 0
 63), ``pb_req_wdata`` and ``pb_req_ready``. A read returns ``pb_rsp_valid`` and
 ``pb_rsp_data`` exactly 2 ticks after the request is taken, with the corrected data.
 A word with an uncorrectable error is returned as decoded and keeps its error until
-software writes it. ``pb_req_ready`` is low during the zero pass after reset, and from
-the tick after a PROGRAM is accepted until the program has read the last buffer
-word or has ended, so the page written to the flash is the buffer content at
-acceptance.
+software writes it. ``pb_req_ready`` is low during the zero pass after reset and in
+every tick in which the engine reads the buffer, so a read waits at most one tick
+after the zero pass. For a write it is also low from the tick after a PROGRAM is
+accepted until the program has read the last buffer word or has ended, so the page
+written to the flash is the buffer content at acceptance.
+
+The system unit never offers such a write. It refuses a page-buffer write with SLVERR,
+and passes nothing, while ``UPLOAD_STATUS`` shows a PROGRAM running (``BUSY`` set with
+``COMMAND`` 2). Because AXI4-Lite has no time-out, a held write would stall the bus
+for the whole program, which lasts longer than 256 x 16 (``SPI_DIV`` + 1) ticks and
+more if the part is busy. No page-buffer access is therefore held longer than the
+64-tick zero pass after reset.
 
 The buffer is scrub client 9 with 64 words. Scrub word ``w`` (0 to 63) is buffer word
 ``w``, and address bits above bit 5 are ignored. A scrub request is taken in a tick
@@ -367,7 +382,8 @@ The outcomes below hold where two requests meet in the engine.
    ============================================================ =====================================================================
    Case                                                         Outcome
    ============================================================ =====================================================================
-   page-buffer access while a PROGRAM runs                      held (``pb_req_ready`` low) until the last buffer word is read
+   page-buffer write while a PROGRAM runs                       refused with SLVERR by the system unit, the buffer is unchanged
+   page-buffer read while a PROGRAM runs                        served, at most one tick after an engine read of the buffer
    page-buffer access in the first tick after reset             held through the 64-tick zero pass; the buffer then reads 0
    scrub and register access to the buffer in one tick          the register access is served and the scrub request waits
    upload command or REBOOT during boot, stage or release wait  refused with SLVERR
@@ -375,8 +391,11 @@ The outcomes below hold where two requests meet in the engine.
    STAGE while a swap is pending                                accepted; the swap is cleared at the start and set again only by a
                                                                 good stage
    reload request while a stage loads                           held (``reload_req_ready`` low) until the load ends, then served
+   reload request for the bank a stage loads                    held until the load ends; after a good stage answered good without
+                                                                a read, and the swap stands
    reload request during the release wait of a stage            the reload is served first, then the stage starts again
    reload request in the tick an upload command is accepted     both are taken and the reload runs first
+   reload request after an upload command is accepted           held until the command ends, then served
    scheduled boundary in the tick ``swap_set_valid`` pulses     the boundary takes the swap, so the new period runs on the staged bank
    STAGE and ``reboot_req`` in one tick                         the STAGE runs first, then the REBOOT stages A, else B, once more
    ERASE or PROGRAM while a bank is sourced from A              that record loses intact at the start; a later reload of the bank
@@ -459,10 +478,12 @@ unfinished stage or reload starts again from its first step. An unfinished erase
 program or CRC is not restarted and ends with result 7.
 
 The restart waits until SCLK stays low, so chip select never rises with SCLK high.
-While a 02h or 20h command is on the pins, it also waits until the byte engine is
-inside a byte, so that chip select rises before the eighth bit and the part discards
-the command. If the page data of a program has stopped, the sequencer sends 0xFF
-filler bytes meanwhile, which program nothing. This wait is at most 32
-(``SPI_DIV`` + 1) ticks. Past that chip select rises where the byte engine stands,
-which can leave a partly programmed page. A command that the part has already taken
-finishes on its own, and the next sequence polls until the part is idle.
+From the 02h or 20h opcode until chip select rises, it also waits until the byte
+engine is inside a byte, so that chip select rises before the eighth bit and the part
+discards the command. The engine remembers that such a command is on the pins until
+chip select rises, so the rule holds when the sequencer itself has failed. Whenever
+the byte engine would stop between bytes meanwhile, 0xFF filler bytes are sent, which
+program nothing. The wait therefore ends within one byte, 16 (``SPI_DIV`` + 1) ticks,
+and no erase or program is ever left half done. A complete command whose chip select
+has not yet risen is discarded the same way. A command that the part has already
+taken finishes on its own, and the next sequence polls until the part is idle.

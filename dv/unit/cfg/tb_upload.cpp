@@ -2,6 +2,7 @@
 // tb_upload.cpp : upload commands, page buffer and engine upsets
 // ============================================================================
 
+#include <algorithm>
 #include <cstdio>
 #include <random>
 #include <string>
@@ -390,6 +391,46 @@ TEST_CASE(page_buffer_write_during_program) {
   CHECK_EQ(bench.page_reads[0].data, brn::load_le32(&new_page[20]));
 }
 
+// Register reads meet a program that reads the buffer: each is taken at most one
+// tick after it is offered, in the check pass and in the data phase.
+TEST_CASE(page_buffer_read_during_program) {
+  Bench bench;
+  boot_default(bench, 315);
+  const auto page = random_page(316);
+  fill_buffer(bench, page);
+  bench.page_read(0);
+  const uint64_t idle_offer = bench.now();
+  REQUIRE(bench.run_until([&] { return bench.page_reads.size() == 1; }, 100));
+  const uint64_t idle_wait = bench.page_taken.back() - idle_offer;
+  const std::size_t first  = bench.flash().commands().size();
+  REQUIRE(bench.command_now(kOpProgram, 0x91));
+  int reads       = 0;
+  uint64_t worst  = 0;
+  bool data_phase = false;
+  while ((bench.dut().upload_status >> 3 & 1) && reads < 400) {
+    const std::size_t taken = bench.page_taken.size();
+    const int word          = (reads * 7) % 64;
+    bench.page_read(word);
+    const uint64_t offered = bench.now();
+    REQUIRE(bench.run_until([&] { return bench.page_taken.size() > taken; }, 100));
+    worst = std::max(worst, bench.page_taken.back() - offered);
+    const std::size_t answers = bench.page_reads.size();
+    REQUIRE(bench.run_until([&] { return bench.page_reads.size() > answers; }, 10));
+    CHECK_EQ(bench.page_reads.back().data, brn::load_le32(&page[4 * word]));
+    data_phase = data_phase || find_command(bench, first, 0x02) != nullptr;
+    ++reads;
+    bench.run(reads % 3);
+  }
+  std::printf("  %d reads during the program, longest wait %llu ticks, %llu when idle\n", reads,
+              static_cast<unsigned long long>(worst), static_cast<unsigned long long>(idle_wait));
+  CHECK(data_phase);
+  CHECK_GE(reads, 100);
+  CHECK_LE(worst, idle_wait + 1);
+  REQUIRE(bench.wait_upload());
+  CHECK_EQ(bench.dut().upload_status, status_word(kCmdProgram, false, kResultGood, 0x91));
+  for (uint32_t offset = 0; offset < 256; ++offset) CHECK_EQ(bench.flash().memory()[0x9100 + offset], page[offset]);
+}
+
 TEST_CASE(program_refused_page_uncorrectable) {
   Bench bench;
   boot_default(bench, 321);
@@ -592,6 +633,36 @@ TEST_CASE(reload_of_bank_in_force_during_stage) {
   check_writes(bench.writes, bench.writes.size() - writes.size(), writes, "region 4 of bank 0");
 }
 
+// A request for the bank that a stage is loading waits for the stage, which has
+// rewritten every word, so it is answered good and the fresh swap stands.
+TEST_CASE(reload_of_staged_bank_during_stage) {
+  Bench bench;
+  boot_default(bench, 395);
+  bench.flash().load(brn::kImageAAddress, make_image(0x01A5, 396));
+  const std::size_t writes_before = bench.writes.size();
+  REQUIRE(bench.command_now(kOpStage, 0));
+  REQUIRE(bench.run_until([&] { return bench.writes.size() > writes_before + 500; }, 2000000));
+  bench.request_reload(1, 6);
+  bench.run(1000);
+  CHECK(bench.reload_waiting());
+  REQUIRE(bench.run_until([&] { return !bench.upload_ends.empty(); }, 2000000));
+  const std::size_t after_stage = bench.flash().commands().size();
+  REQUIRE(bench.wait_idle());
+  CHECK(bench.reload_results == std::vector<bool>({true}));
+  CHECK_EQ(bench.flash().commands().size(), after_stage);
+  CHECK(bench.sys_pending);
+  CHECK_EQ(bench.swap_clears.size(), std::size_t{1});
+  check_last_record(bench, 1, brn::kSourceA, 0x01A5, true, false);
+  check_log(bench.logs, {{kLogBootGood, good_arg(brn::kSourceA, 0x01A5)}});
+
+  // A request raised after the stage still finds a released bank and cancels the swap
+  bench.request_reload(1, 6);
+  REQUIRE(bench.wait_idle());
+  CHECK(bench.reload_results == std::vector<bool>({true, false}));
+  CHECK(!bench.sys_pending);
+  check_last_record(bench, 1, brn::kSourceA, 0x01A5, false, true);
+}
+
 TEST_CASE(reload_of_released_bank_cancels_swap) {
   Bench bench;
   boot_default(bench, 401);
@@ -635,6 +706,38 @@ TEST_CASE(reload_in_command_tick_runs_first) {
   }
   CHECK_LT(last_read, first_write_enable);
   CHECK_EQ(bench.dut().upload_status, status_word(kCmdErase, false, kResultGood, 12));
+}
+
+// A reload request one tick after the acceptance meets the upload in the tick of its
+// grant. It must wait for the upload, never run beside it on the sequencer.
+TEST_CASE(reload_in_tick_after_command_waits) {
+  Bench bench;
+  boot_default(bench, 415);
+  const auto page = random_page(416);
+  fill_buffer(bench, page);
+  const std::size_t first = bench.flash().commands().size();
+  REQUIRE(bench.command_now(kOpProgram, 0x8C));
+  bench.request_reload(0, 9);
+  bench.step();
+  REQUIRE(bench.wait_idle(4000000));
+  CHECK_EQ(bench.dut().upload_status, status_word(kCmdProgram, false, kResultGood, 0x8C));
+  for (uint32_t byte = 0; byte < 256; ++byte) CHECK_EQ(bench.flash().memory()[0x8C00 + byte], page[byte]);
+
+  // The program cleared bank 0's intact flag first, so the reload reads nothing,
+  // marks the bank bad and queues a stage of B, which reads after the program.
+  CHECK(bench.reload_results == std::vector<bool>({false}));
+  REQUIRE(bench.upload_ends.size() == 1);
+  const auto codes = opcodes_from(bench, first);
+  std::size_t program = codes.size();
+  for (std::size_t index = 0; index < codes.size(); ++index) {
+    if (codes[index] == 0x02) program = index;
+    if (codes[index] == 0x03) CHECK_GT(index, program);
+  }
+  CHECK_EQ(count_opcode(bench, first, 0x02), std::size_t{1});
+  const auto* read = find_command(bench, first, 0x03);
+  REQUIRE(read != nullptr);
+  CHECK_EQ(read->address, brn::kImageBAddress);
+  CHECK_GT(read->start_tick, bench.upload_ends[0].tick);
 }
 
 // ---- Reset during a write ---------------------------------------------------------------
@@ -722,6 +825,40 @@ TEST_CASE(illegal_upload_state_discards_program) {
   // The engine works afterwards
   run_command(bench, kOpProgram, 0x70);
   CHECK_EQ(bench.dut().upload_status, status_word(kCmdProgram, false, kResultGood, 0x70));
+}
+
+// A sequencer that fails in the data phase of 02h drops its own state, so it no
+// longer feeds bytes. Whatever tick it fails in, chip select must rise inside a byte,
+// and the part must program nothing.
+TEST_CASE(illegal_sequencer_state_discards_program) {
+  Bench bench;
+  boot_default(bench, 435);
+  const auto page = random_page(436);
+  fill_buffer(bench, page);
+  for (int offset = 0; offset < 32; offset += 3) {
+    const std::size_t first = bench.flash().commands().size();
+    const std::size_t ignored = bench.flash().ignored().size();
+    bench.logs.clear();
+    REQUIRE(bench.command_now(kOpProgram, 0x60 + offset));
+    REQUIRE(bench.run_until([&] {
+      const auto* program = find_command(bench, first, 0x02);
+      return program != nullptr && program->bytes_in >= 40;
+    }, 100000));
+    bench.run(offset);
+    bench.dut().rootp->brn_cfg__DOT__u_seq__DOT__state_reg = 15;
+    REQUIRE(bench.wait_upload());
+    bench.run(100);
+    CHECK_EQ(bench.dut().upload_status, status_word(kCmdProgram, false, kResultAborted, 0x60 + offset));
+    check_log(bench.logs, {{kLogFsmRecover, uint32_t(kLogUnitCfg)}});
+    CHECK(bench.flash().writes().empty());
+    REQUIRE(bench.flash().ignored().size() == ignored + 1);
+    CHECK_EQ(bench.flash().ignored().back().reason, std::string("chip select rose inside a byte"));
+    for (uint32_t byte = 0; byte < 256; ++byte) CHECK_EQ(bench.flash().memory()[(0x60 + offset) * 256 + byte], 0xFF);
+    CHECK(bench.dut().spi_cs_n);
+  }
+  run_command(bench, kOpProgram, 0x5F);
+  CHECK_EQ(bench.dut().upload_status, status_word(kCmdProgram, false, kResultGood, 0x5F));
+  for (uint32_t byte = 0; byte < 256; ++byte) CHECK_EQ(bench.flash().memory()[0x5F00 + byte], page[byte]);
 }
 
 TEST_CASE(illegal_reload_state_restarts_reload) {
