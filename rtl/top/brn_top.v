@@ -97,30 +97,30 @@ module brn_top (
   localparam KINDS = `BRN_NUM_MEM_KINDS;
   localparam COUNT_W = `BRN_ERR_COUNT_W;
 
-  wire [                    KINDS-1:0] scrub_req_ready;
-  wire [                    KINDS-1:0] scrub_rsp_valid;
-  wire [                    KINDS-1:0] scrub_rsp_corrected;
-  wire [                    KINDS-1:0] scrub_rsp_uncorrectable;
-  wire [            COUNT_W*KINDS-1:0] mem_fn_corrected;
-  wire [            COUNT_W*KINDS-1:0] mem_fn_uncorrectable;
-  wire [                         31:0] scrub_status;
-  wire [      `BRN_SCRUB_PERIOD_W-1:0] scrub_period;
+  wire [              KINDS-1:0] scrub_req_ready;
+  wire [              KINDS-1:0] scrub_rsp_valid;
+  wire [              KINDS-1:0] scrub_rsp_corrected;
+  wire [              KINDS-1:0] scrub_rsp_uncorrectable;
+  wire [      COUNT_W*KINDS-1:0] mem_fn_corrected;
+  wire [      COUNT_W*KINDS-1:0] mem_fn_uncorrectable;
+  wire [                   31:0] scrub_status;
+  wire [`BRN_SCRUB_PERIOD_W-1:0] scrub_period;
 
-  wire [                    KINDS-1:0] scrub_req_valid;
-  wire [        `BRN_SCRUB_ADDR_W-1:0] scrub_req_addr;
+  wire [              KINDS-1:0] scrub_req_valid;
+  wire [  `BRN_SCRUB_ADDR_W-1:0] scrub_req_addr;
   // Ingress, shaper and coincidence run on the free clock, so they need no wake-up
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [                    KINDS-1:0] scrub_req_pending;
+  wire [              KINDS-1:0] scrub_req_pending;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [                 32*KINDS-1:0] mem_err_counts;
-  wire [                         31:0] scrub_pass_ticks;
-  wire [                         31:0] scrub_passes;
-  wire                                 scrub_slow_pulse;
-  wire                                 scrub_pass_pulse;
+  wire [           32*KINDS-1:0] mem_err_counts;
+  wire [                   31:0] scrub_pass_ticks;
+  wire [                   31:0] scrub_passes;
+  wire                           scrub_slow_pulse;
+  wire                           scrub_pass_pulse;
 
   // The counter client answers in order, so its response address goes unread
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [        `BRN_SCRUB_ADDR_W-1:0] hist_scrub_rsp_addr;
+  wire [  `BRN_SCRUB_ADDR_W-1:0] hist_scrub_rsp_addr;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign log_drop_pulse = unit_drop_pulse | {{(`BRN_NUM_LOG_SOURCES - 1) {1'b0}}, tlm_drop_pulse};
@@ -134,23 +134,23 @@ module brn_top (
 
   // ---- Telemetry extras -------------------------------------------------------------
 
-  wire                                 raw_en;
-  wire [                         15:0] raw_rate;
-  wire [                          7:0] raw_burst;
-  wire [   2*`BRN_BANK_RECORD_W-1:0] bank_records;
-  wire                                 hk_due;
-  wire [           `BRN_HK_DATA_W-1:0] hk_data;
-  wire                                 raw_cnt_valid;
-  wire                                 raw_cnt_parity;
-  wire                                 raw_cnt_sent;
-  wire [                          1:0] raw_holds_parity;
-  wire                                 hk_skip_pulse;
-  wire                                 hk_snapshot_pulse;
-  wire [                          4:0] queue_high_water;
-  wire [                          4:0] slot_high_water;
-  wire [                         47:0] rail_current;
-  wire [                         47:0] rail_baseline;
-  wire [                         31:0] rail_trips;
+  wire raw_en;
+  wire [15:0] raw_rate;
+  wire [7:0] raw_burst;
+  wire [2*`BRN_BANK_RECORD_W-1:0] bank_records;
+  wire hk_due;
+  wire [`BRN_HK_DATA_W-1:0] hk_data;
+  wire raw_cnt_valid;
+  wire raw_cnt_parity;
+  wire raw_cnt_sent;
+  wire [1:0] raw_holds_parity;
+  wire hk_skip_pulse;
+  wire hk_snapshot_pulse;
+  wire [4:0] queue_high_water;
+  wire [4:0] slot_high_water;
+  wire [47:0] rail_current;
+  wire [47:0] rail_baseline;
+  wire [31:0] rail_trips;
 
 
   // ---- Initialization ---------------------------------------------------------------
@@ -261,21 +261,21 @@ module brn_top (
 
   // ---- Upload links -----------------------------------------------------------------
 
-  wire                                 upl_cmd_valid;
-  wire [                          7:0] upl_cmd_op;
-  wire [                         15:0] upl_cmd_value;
-  wire                                 upl_cmd_accept;
-  wire                                 pb_req_valid;
-  wire                                 pb_req_ready;
-  wire                                 pb_req_we;
-  wire [           `BRN_PB_ADDR_W-1:0] pb_req_addr;
-  wire [                         31:0] pb_req_wdata;
-  wire                                 pb_rsp_valid;
-  wire [                         31:0] pb_rsp_data;
-  wire [                         31:0] upload_status;
-  wire [                         31:0] flash_crc;
-  wire                                 upload_busy;
-  wire                                 upload_done_pulse;
+  wire upl_cmd_valid;
+  wire [7:0] upl_cmd_op;
+  wire [15:0] upl_cmd_value;
+  wire upl_cmd_accept;
+  wire pb_req_valid;
+  wire pb_req_ready;
+  wire pb_req_we;
+  wire [`BRN_PB_ADDR_W-1:0] pb_req_addr;
+  wire [31:0] pb_req_wdata;
+  wire pb_rsp_valid;
+  wire [31:0] pb_rsp_data;
+  wire [31:0] upload_status;
+  wire [31:0] flash_crc;
+  wire upload_busy;
+  wire upload_done_pulse;
 
   // ---- Latch-up supervisor links -----------------------------------------------------
 
@@ -607,7 +607,7 @@ module brn_top (
       .fn_uncorrectable(mem_fn_uncorrectable[`BRN_MEM_COINC*`BRN_ERR_COUNT_W+:`BRN_ERR_COUNT_W]),
       .param_ue(coinc_param_ue),
       .hk_snapshot_pulse(hk_snapshot_pulse),
-      .slot_high_water (slot_high_water)
+      .slot_high_water(slot_high_water)
   );
 
   brn_feat u_feat (
@@ -686,7 +686,7 @@ module brn_top (
       .fn_corrected           (mem_fn_corrected[`BRN_MEM_QUEUE*`BRN_ERR_COUNT_W+`BRN_ERR_COUNT_W-1:`BRN_MEM_CLASSIFIER*`BRN_ERR_COUNT_W]),
       .fn_uncorrectable       (mem_fn_uncorrectable[`BRN_MEM_QUEUE*`BRN_ERR_COUNT_W+`BRN_ERR_COUNT_W-1:`BRN_MEM_CLASSIFIER*`BRN_ERR_COUNT_W]),
       .hk_snapshot_pulse(hk_snapshot_pulse),
-      .queue_high_water (queue_high_water)
+      .queue_high_water(queue_high_water)
   );
 
   brn_hist u_hist (
@@ -736,145 +736,145 @@ module brn_top (
       .m_log_data(log_data[`BRN_LOG_SRC_HIST*`BRN_LOG_W_ENTRY+:`BRN_LOG_W_ENTRY]),
       .log_drop_pulse(unit_drop_pulse[`BRN_LOG_SRC_HIST]),
       .sram_select(sram_select[`BRN_SELECT_COUNTERS]),
-      .raw_cnt_valid          (raw_cnt_valid),
-      .raw_cnt_parity         (raw_cnt_parity),
-      .raw_cnt_sent           (raw_cnt_sent),
-      .raw_holds_parity       (raw_holds_parity)
+      .raw_cnt_valid(raw_cnt_valid),
+      .raw_cnt_parity(raw_cnt_parity),
+      .raw_cnt_sent(raw_cnt_sent),
+      .raw_holds_parity(raw_holds_parity)
   );
 
   brn_tlm u_tlm (
-      .clk           (clk_tlm),
-      .rst_n         (rst_n),
-      .init_done     (tlm_init_done),
-      .busy          (tlm_busy),
-      .mission_time  (mission_time),
-      .log_en        (log_en),
-      .local_tick    (local_tick),
-      .raw_en        (raw_en),
-      .raw_rate      (raw_rate),
-      .raw_burst     (raw_burst),
-      .bank_records  (bank_records),
-      .raw_cnt_valid (raw_cnt_valid),
+      .clk(clk_tlm),
+      .rst_n(rst_n),
+      .init_done(tlm_init_done),
+      .busy(tlm_busy),
+      .mission_time(mission_time),
+      .log_en(log_en),
+      .local_tick(local_tick),
+      .raw_en(raw_en),
+      .raw_rate(raw_rate),
+      .raw_burst(raw_burst),
+      .bank_records(bank_records),
+      .raw_cnt_valid(raw_cnt_valid),
       .raw_cnt_parity(raw_cnt_parity),
-      .raw_cnt_sent  (raw_cnt_sent),
+      .raw_cnt_sent(raw_cnt_sent),
       .raw_holds_parity(raw_holds_parity),
-      .hk_due        (hk_due),
-      .hk_data       (hk_data),
+      .hk_due(hk_due),
+      .hk_data(hk_data),
       .hk_snapshot_pulse(hk_snapshot_pulse),
-      .hk_skip_pulse (hk_skip_pulse),
-      .m_axis_tvalid (m_axis_tvalid),
-      .m_axis_tready (m_axis_tready),
-      .m_axis_tdata  (m_axis_tdata),
-      .m_axis_tlast  (m_axis_tlast),
-      .s_half_valid  (half_valid),
-      .s_half_ready  (half_ready),
-      .s_half_parity (half_parity),
-      .s_half_flush  (half_flush),
-      .s_cnt_valid   (cnt_valid),
-      .s_cnt_ready   (cnt_ready),
-      .s_cnt_data    (cnt_data),
-      .s_cnt_last    (cnt_last),
-      .s_cnt_invalid (cnt_invalid),
-      .hdr_parity    (hdr_parity),
-      .hdr_record    (hdr_record),
-      .hdr_chan_mask (hdr_chan_mask),
-      .s_cls_valid   (cls_valid),
-      .s_cls_ready   (cls_ready),
-      .s_cls_data    (cls_data),
-      .s_log_valid   (log_valid),
-      .s_log_ready   (log_ready),
-      .s_log_data    (log_data),
+      .hk_skip_pulse(hk_skip_pulse),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tdata(m_axis_tdata),
+      .m_axis_tlast(m_axis_tlast),
+      .s_half_valid(half_valid),
+      .s_half_ready(half_ready),
+      .s_half_parity(half_parity),
+      .s_half_flush(half_flush),
+      .s_cnt_valid(cnt_valid),
+      .s_cnt_ready(cnt_ready),
+      .s_cnt_data(cnt_data),
+      .s_cnt_last(cnt_last),
+      .s_cnt_invalid(cnt_invalid),
+      .hdr_parity(hdr_parity),
+      .hdr_record(hdr_record),
+      .hdr_chan_mask(hdr_chan_mask),
+      .s_cls_valid(cls_valid),
+      .s_cls_ready(cls_ready),
+      .s_cls_data(cls_data),
+      .s_log_valid(log_valid),
+      .s_log_ready(log_ready),
+      .s_log_data(log_data),
       .log_drop_pulse(tlm_drop_pulse),
-      .hist_sent     (hist_sent),
-      .cfg_wr_valid  (cfg_wr_valid),
-      .cfg_wr_bank   (cfg_wr_bank),
-      .cfg_wr_table  (cfg_wr_table),
-      .cfg_wr_addr   (cfg_wr_addr),
-      .cfg_wr_data   (cfg_wr_data),
-      .cfg_wr_ready  (tlm_cfg_ready),
-      .s_scrub_valid (scrub_req_valid[`BRN_MEM_PRESCALE]),
-      .s_scrub_ready (scrub_req_ready[`BRN_MEM_PRESCALE]),
-      .s_scrub_addr  (scrub_req_addr),
+      .hist_sent(hist_sent),
+      .cfg_wr_valid(cfg_wr_valid),
+      .cfg_wr_bank(cfg_wr_bank),
+      .cfg_wr_table(cfg_wr_table),
+      .cfg_wr_addr(cfg_wr_addr),
+      .cfg_wr_data(cfg_wr_data),
+      .cfg_wr_ready(tlm_cfg_ready),
+      .s_scrub_valid(scrub_req_valid[`BRN_MEM_PRESCALE]),
+      .s_scrub_ready(scrub_req_ready[`BRN_MEM_PRESCALE]),
+      .s_scrub_addr(scrub_req_addr),
       .scrub_rsp_valid(scrub_rsp_valid[`BRN_MEM_PRESCALE]),
       .scrub_rsp_corrected(scrub_rsp_corrected[`BRN_MEM_PRESCALE]),
       .scrub_rsp_uncorrectable(scrub_rsp_uncorrectable[`BRN_MEM_PRESCALE]),
-      .fn_corrected  (mem_fn_corrected[`BRN_ERR_COUNT_W*`BRN_MEM_PRESCALE+:`BRN_ERR_COUNT_W]),
+      .fn_corrected(mem_fn_corrected[`BRN_ERR_COUNT_W*`BRN_MEM_PRESCALE+:`BRN_ERR_COUNT_W]),
       .fn_uncorrectable(mem_fn_uncorrectable[`BRN_ERR_COUNT_W*`BRN_MEM_PRESCALE+:`BRN_ERR_COUNT_W])
   );
 
   brn_cfg u_cfg (
-      .clk               (clk_cfg),
-      .clk_free          (clk),
-      .tick_en           (gate_request[`BRN_GATE_CFG]),
-      .rst_n             (rst_n),
-      .init_done         (init_done),
-      .busy              (cfg_gate_busy),
-      .cfg_busy          (cfg_busy),
-      .spi_div           (spi_div),
-      .flash_timeout     (flash_timeout),
-      .cur_bank          (cur_bank),
-      .cur_parity        (cur_parity),
-      .boundary_pulse    (boundary_pulse),
-      .half_closed_valid (half_closed_valid),
+      .clk(clk_cfg),
+      .clk_free(clk),
+      .tick_en(gate_request[`BRN_GATE_CFG]),
+      .rst_n(rst_n),
+      .init_done(init_done),
+      .busy(cfg_gate_busy),
+      .cfg_busy(cfg_busy),
+      .spi_div(spi_div),
+      .flash_timeout(flash_timeout),
+      .cur_bank(cur_bank),
+      .cur_parity(cur_parity),
+      .boundary_pulse(boundary_pulse),
+      .half_closed_valid(half_closed_valid),
       .half_closed_parity(half_closed_parity),
-      .spi_sclk          (spi_sclk),
-      .spi_cs_n          (spi_cs_n),
-      .spi_mosi          (spi_mosi),
-      .spi_miso          (spi_miso),
-      .cfg_wr_valid      (cfg_wr_valid),
-      .cfg_wr_ready      (cfg_wr_ready),
-      .cfg_wr_bank       (cfg_wr_bank),
-      .cfg_wr_table      (cfg_wr_table),
-      .cfg_wr_addr       (cfg_wr_addr),
-      .cfg_wr_data       (cfg_wr_data),
-      .rec_wr_valid      (rec_wr_valid),
-      .rec_wr_bank       (rec_wr_bank),
-      .rec_wr_source     (rec_wr_source),
-      .rec_wr_version    (rec_wr_version),
-      .rec_wr_intact     (rec_wr_intact),
-      .rec_wr_bad        (rec_wr_bad),
-      .activate_valid    (activate_valid),
-      .activate_ready    (activate_ready),
-      .activate_bank     (activate_bank),
-      .activate_safe     (activate_safe),
-      .swap_set_valid    (swap_set_valid),
-      .swap_clear_valid  (swap_clear_valid),
-      .reboot_req        (reboot_req),
-      .boot_status       (boot_status),
-      .boot_done_pulse   (boot_done_pulse),
-      .reload_req_valid  (reload_req_valid),
-      .reload_req_ready  (reload_req_ready),
-      .reload_req_bank   (reload_req_bank),
-      .reload_req_region (reload_req_region),
-      .reload_done_valid (reload_done_valid),
-      .reload_done_ok    (reload_done_ok),
-      .upl_cmd_valid     (upl_cmd_valid),
-      .upl_cmd_op        (upl_cmd_op),
-      .upl_cmd_value     (upl_cmd_value),
-      .upl_cmd_accept    (upl_cmd_accept),
-      .pb_req_valid      (pb_req_valid),
-      .pb_req_ready      (pb_req_ready),
-      .pb_req_we         (pb_req_we),
-      .pb_req_addr       (pb_req_addr),
-      .pb_req_wdata      (pb_req_wdata),
-      .pb_rsp_valid      (pb_rsp_valid),
-      .pb_rsp_data       (pb_rsp_data),
-      .upload_status     (upload_status),
-      .flash_crc         (flash_crc),
-      .upload_busy       (upload_busy),
-      .upload_done_pulse (upload_done_pulse),
-      .s_scrub_valid     (scrub_req_valid[`BRN_MEM_CFG]),
-      .s_scrub_ready     (scrub_req_ready[`BRN_MEM_CFG]),
-      .s_scrub_addr      (scrub_req_addr),
-      .scrub_rsp_valid   (scrub_rsp_valid[`BRN_MEM_CFG]),
+      .spi_sclk(spi_sclk),
+      .spi_cs_n(spi_cs_n),
+      .spi_mosi(spi_mosi),
+      .spi_miso(spi_miso),
+      .cfg_wr_valid(cfg_wr_valid),
+      .cfg_wr_ready(cfg_wr_ready),
+      .cfg_wr_bank(cfg_wr_bank),
+      .cfg_wr_table(cfg_wr_table),
+      .cfg_wr_addr(cfg_wr_addr),
+      .cfg_wr_data(cfg_wr_data),
+      .rec_wr_valid(rec_wr_valid),
+      .rec_wr_bank(rec_wr_bank),
+      .rec_wr_source(rec_wr_source),
+      .rec_wr_version(rec_wr_version),
+      .rec_wr_intact(rec_wr_intact),
+      .rec_wr_bad(rec_wr_bad),
+      .activate_valid(activate_valid),
+      .activate_ready(activate_ready),
+      .activate_bank(activate_bank),
+      .activate_safe(activate_safe),
+      .swap_set_valid(swap_set_valid),
+      .swap_clear_valid(swap_clear_valid),
+      .reboot_req(reboot_req),
+      .boot_status(boot_status),
+      .boot_done_pulse(boot_done_pulse),
+      .reload_req_valid(reload_req_valid),
+      .reload_req_ready(reload_req_ready),
+      .reload_req_bank(reload_req_bank),
+      .reload_req_region(reload_req_region),
+      .reload_done_valid(reload_done_valid),
+      .reload_done_ok(reload_done_ok),
+      .upl_cmd_valid(upl_cmd_valid),
+      .upl_cmd_op(upl_cmd_op),
+      .upl_cmd_value(upl_cmd_value),
+      .upl_cmd_accept(upl_cmd_accept),
+      .pb_req_valid(pb_req_valid),
+      .pb_req_ready(pb_req_ready),
+      .pb_req_we(pb_req_we),
+      .pb_req_addr(pb_req_addr),
+      .pb_req_wdata(pb_req_wdata),
+      .pb_rsp_valid(pb_rsp_valid),
+      .pb_rsp_data(pb_rsp_data),
+      .upload_status(upload_status),
+      .flash_crc(flash_crc),
+      .upload_busy(upload_busy),
+      .upload_done_pulse(upload_done_pulse),
+      .s_scrub_valid(scrub_req_valid[`BRN_MEM_CFG]),
+      .s_scrub_ready(scrub_req_ready[`BRN_MEM_CFG]),
+      .s_scrub_addr(scrub_req_addr),
+      .scrub_rsp_valid(scrub_rsp_valid[`BRN_MEM_CFG]),
       .scrub_rsp_corrected(scrub_rsp_corrected[`BRN_MEM_CFG]),
       .scrub_rsp_uncorrectable(scrub_rsp_uncorrectable[`BRN_MEM_CFG]),
-      .fn_corrected      (mem_fn_corrected[`BRN_MEM_CFG*`BRN_ERR_COUNT_W+:`BRN_ERR_COUNT_W]),
-      .fn_uncorrectable  (mem_fn_uncorrectable[`BRN_MEM_CFG*`BRN_ERR_COUNT_W+:`BRN_ERR_COUNT_W]),
-      .m_log_valid       (log_valid[`BRN_LOG_SRC_CFG]),
-      .m_log_ready       (log_ready[`BRN_LOG_SRC_CFG]),
-      .m_log_data        (log_data[`BRN_LOG_SRC_CFG*`BRN_LOG_W_ENTRY+:`BRN_LOG_W_ENTRY]),
-      .log_drop_pulse    (unit_drop_pulse[`BRN_LOG_SRC_CFG])
+      .fn_corrected(mem_fn_corrected[`BRN_MEM_CFG*`BRN_ERR_COUNT_W+:`BRN_ERR_COUNT_W]),
+      .fn_uncorrectable(mem_fn_uncorrectable[`BRN_MEM_CFG*`BRN_ERR_COUNT_W+:`BRN_ERR_COUNT_W]),
+      .m_log_valid(log_valid[`BRN_LOG_SRC_CFG]),
+      .m_log_ready(log_ready[`BRN_LOG_SRC_CFG]),
+      .m_log_data(log_data[`BRN_LOG_SRC_CFG*`BRN_LOG_W_ENTRY+:`BRN_LOG_W_ENTRY]),
+      .log_drop_pulse(unit_drop_pulse[`BRN_LOG_SRC_CFG])
   );
 
   brn_sel u_sel (
