@@ -67,7 +67,7 @@ list are marked as added.
    ========================= === ====== ===============================================================
 
 ``param_ue`` is the OR of the ``param_ue`` reports of the ingress,
-shaper, coincidence and feature units. The gate request of the unit includes it and
+shaper, coincidence, feature and telemetry units. The gate request of the unit includes it and
 must include ``s_scrub_valid``.
 
 ``queue_high_water`` (added port, 5 bits) holds the largest queue count (0 to 16) seen

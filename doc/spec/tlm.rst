@@ -39,6 +39,7 @@ are marked as added. The links from the histogram unit arrive on ``s_`` ports.
    scrub_rsp_valid                     out 1            scrub result (added)
    scrub_rsp_corrected, _uncorrectable out 1, 1         (added)
    fn_corrected, fn_uncorrectable      out 3, 3         functional PRESCALE reads with an error this tick (added)
+   param_ue                            out 2            an uncorrectable PRESCALE word of bank b was read (added)
    m_axis_tvalid, _tready              --  1, 1         packet stream
    m_axis_tdata, m_axis_tlast          out 32, 1        word, last word of a packet
    s_half_valid, _ready                --  1, 1         ``m_half_*`` of ``brn_hist``
@@ -203,9 +204,11 @@ The table is scrub client 8, with 64 words: word ``a`` of the client is memory w
 ``a`` (bank ``a[5]``, table word ``a[4:0]``), so words 17 to 31 of each bank are scrubbed
 although never written. A scrub request is granted in a tick without a functional
 request and answered two ticks later. ``fn_corrected`` and ``fn_uncorrectable`` count
-the sampler read answered in this tick (0 or 1). An uncorrectable word is neither
-written back nor reloaded by this unit, and it reads as ``N = 0`` until the image is
-loaded again.
+the sampler read answered in this tick (0 or 1). An uncorrectable word is not written
+back and reads as ``N = 0``. Every uncorrectable read, by the sampler or the scrub, sets
+bit ``b`` of ``param_ue`` in the next tick for one tick, where ``b`` is the bank of the
+word. The classifier then pauses bank ``b`` and asks for region 0, whose reload rewrites
+the word, as for every other parameter table.
 
 Clock request and recovery
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -61,7 +61,8 @@ module brn_tlm (
     output wire                                             scrub_rsp_corrected,
     output wire                                             scrub_rsp_uncorrectable,
     output wire [                     `BRN_ERR_COUNT_W-1:0] fn_corrected,
-    output wire [                     `BRN_ERR_COUNT_W-1:0] fn_uncorrectable
+    output wire [                     `BRN_ERR_COUNT_W-1:0] fn_uncorrectable,
+    output wire [                                      1:0] param_ue
 );
 
   localparam [`BRN_LOG_ARG_W-1:0] UNIT_CODE = `BRN_NUM_LOG_SOURCES;
@@ -177,6 +178,7 @@ module brn_tlm (
       .scrub_rsp_uncorrectable(scrub_rsp_uncorrectable),
       .fn_corrected           (fn_corrected),
       .fn_uncorrectable       (fn_uncorrectable),
+      .param_ue               (param_ue),
       .scrub_busy             (scrub_busy)
   );
 

@@ -27,6 +27,7 @@ module brn_tlm_prescale (
     output wire                         scrub_rsp_uncorrectable,
     output wire [ `BRN_ERR_COUNT_W-1:0] fn_corrected,
     output wire [ `BRN_ERR_COUNT_W-1:0] fn_uncorrectable,
+    output wire [                  1:0] param_ue,
     output wire                         scrub_busy
 );
 
@@ -109,7 +110,33 @@ module brn_tlm_prescale (
     end
   end
 
-  assign scrub_busy = scrub_hold_reg != 3'd0;
+  // ---- Uncorrectable words -----------------------------------------------------
+
+  // Every uncorrectable read raises the bank's flag, and the classifier asks for a
+  // region 0 reload unless that bank already waits for one.
+  reg       read_bank_s1_reg;
+  reg       read_bank_s2_reg;
+  reg [1:0] param_ue_reg;
+  reg [1:0] param_ue_next;
+
+  always @(posedge clk) begin
+    read_bank_s1_reg <= address[ADDR_W-1];
+    read_bank_s2_reg <= read_bank_s1_reg;
+  end
+
+  always @* begin
+    param_ue_next = 2'b00;
+    if (rsp_uncorrectable) param_ue_next[read_bank_s2_reg] = 1'b1;
+    if (scrub_rsp_uncorrectable) param_ue_next[scrub_rsp_addr[ADDR_W-1]] = 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) param_ue_reg <= 2'b00;
+    else param_ue_reg <= param_ue_next;
+  end
+
+  assign param_ue = param_ue_reg;
+  assign scrub_busy = (scrub_hold_reg != 3'd0) || (param_ue_reg != 2'b00);
 
   // ---- Functional read errors --------------------------------------------------
 

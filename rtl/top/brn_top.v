@@ -130,7 +130,8 @@ module brn_top (
   wire [1:0] shaper_param_ue;
   wire [1:0] coinc_param_ue;
   wire [1:0] feat_param_ue;
-  wire [1:0] param_ue = ingress_param_ue | shaper_param_ue | coinc_param_ue | feat_param_ue;
+  wire [1:0] tlm_param_ue;
+  wire [1:0] param_ue = ingress_param_ue | shaper_param_ue | coinc_param_ue | feat_param_ue | tlm_param_ue;
 
   // ---- Telemetry extras -------------------------------------------------------------
 
@@ -799,7 +800,8 @@ module brn_top (
       .scrub_rsp_corrected(scrub_rsp_corrected[`BRN_MEM_PRESCALE]),
       .scrub_rsp_uncorrectable(scrub_rsp_uncorrectable[`BRN_MEM_PRESCALE]),
       .fn_corrected(mem_fn_corrected[`BRN_ERR_COUNT_W*`BRN_MEM_PRESCALE+:`BRN_ERR_COUNT_W]),
-      .fn_uncorrectable(mem_fn_uncorrectable[`BRN_ERR_COUNT_W*`BRN_MEM_PRESCALE+:`BRN_ERR_COUNT_W])
+      .fn_uncorrectable(mem_fn_uncorrectable[`BRN_ERR_COUNT_W*`BRN_MEM_PRESCALE+:`BRN_ERR_COUNT_W]),
+      .param_ue(tlm_param_ue)
   );
 
   brn_cfg u_cfg (

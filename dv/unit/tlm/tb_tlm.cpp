@@ -1156,8 +1156,8 @@ TEST_CASE(raw_enable) {
   CHECK_EQ(check_raw_counts(env, model, 0, 3).size(), 3u);
 }
 
-// An uncorrectable PRESCALE word reads as 0: the class is never selected and
-// the read is reported.
+// An uncorrectable PRESCALE word reads as 0: the class is never selected, the read is
+// reported, and every such read raises param_ue of bank 0 for one tick.
 TEST_CASE(raw_prescale_uncorrectable) {
   Env env;
   env.tready_rate = 1.0;
@@ -1178,6 +1178,7 @@ TEST_CASE(raw_prescale_uncorrectable) {
   word ^= 0x5ull;
   model.table[0][3] = 0;
   uint64_t uncorrectable = 0;
+  int reported[2] = {0, 0};
   for (int index = 0; index < 30; ++index) {
     ClassEvent event = make_event(env, 1000 * index);
     event.cls = 6 + (index & 1);
@@ -1187,8 +1188,12 @@ TEST_CASE(raw_prescale_uncorrectable) {
     for (int tick = 0; tick < 40; ++tick) {
       env.step();
       uncorrectable += env.dut->fn_uncorrectable;
+      reported[0] += env.dut->param_ue & 1;
+      reported[1] += (env.dut->param_ue >> 1) & 1;
     }
   }
+  CHECK_EQ(reported[0], 20);
+  CHECK_EQ(reported[1], 0);
   env.run_until_idle();
   const std::vector<ClassEvent> sent = check_raw_counts(env, model, 65535, 255);
   CHECK_EQ(sent.size(), 10u);
@@ -1416,12 +1421,17 @@ TEST_CASE(log_first_tick_after_reset) {
 
 // The PRESCALE scrub client answers two ticks after a grant and reports a
 // single flipped bit as corrected.
+// Words 30 to 44 by the scrub: word 37 (bank 1) corrected, word 41 (bank 1)
+// uncorrectable, which raises param_ue of bank 1 once.
 TEST_CASE(prescale_scrub_client) {
   Env env;
   start(env);
   auto& word = env.root->brn_tlm__DOT__u_prescale__DOT__u_table__DOT__u_ram__DOT__mem[37];
   word ^= 0x10ull;
-  int corrected = 0, responses = 0;
+  auto& bad_word = env.root->brn_tlm__DOT__u_prescale__DOT__u_table__DOT__u_ram__DOT__mem[41];
+  bad_word ^= 0x21ull;
+  int corrected = 0, responses = 0, uncorrectable = 0;
+  int reported[2] = {0, 0};
   for (int address = 30; address < 45; ++address) {
     env.dut->s_scrub_valid = 1;
     env.dut->s_scrub_addr = address;
@@ -1439,14 +1449,20 @@ TEST_CASE(prescale_scrub_client) {
       if (env.dut->scrub_rsp_valid) {
         ++responses;
         corrected += env.dut->scrub_rsp_corrected;
-        CHECK_EQ(int{env.dut->scrub_rsp_uncorrectable}, 0);
+        uncorrectable += env.dut->scrub_rsp_uncorrectable;
+        CHECK_EQ(int{env.dut->scrub_rsp_uncorrectable}, address == 41 ? 1 : 0);
         CHECK_EQ(tick, 1);
       }
       env.step();
+      reported[0] += env.dut->param_ue & 1;
+      reported[1] += (env.dut->param_ue >> 1) & 1;
     }
   }
   CHECK_EQ(responses, 15);
   CHECK_EQ(corrected, 1);
+  CHECK_EQ(uncorrectable, 1);
+  CHECK_EQ(reported[0], 0);
+  CHECK_EQ(reported[1], 1);
 }
 
 int main(int argc, char** argv) { return brn::run(argc, argv); }

@@ -158,9 +158,6 @@ coverage.
 - A parameter word reported uncorrectable while its bank already waits for a reload is
   not kept; the next scrub pass reports it again, and until its reload an ingress
   channel with a bad word raises no trigger.
-- An uncorrectable PRESCALE word reads as prescale 0 until the image is loaded again.
-  The telemetry section says so, against the general rule that every parameter table
-  word starts a reload of region 0.
 - A reload request for the shadow bank that arrives while a stage loads that bank waits
   for the stage, and is then answered as a released bank: the freshly staged swap is
   cancelled although the stage has rewritten the word.
