@@ -171,6 +171,8 @@ In every tick the increment of kind ``k`` is the sum of the scrub response flag 
 ``k`` and the functional count ``mem_fn_*`` of ``k``, so up to 8 per field and tick. A
 count is a detection, not a distinct word: a word with a single upset is counted by
 every read that finds it before it is written back, by the scrub or by a functional read.
+The WINDOW refresh of the coincidence unit reads the words of both banks, so a WINDOW word
+of either bank with an error is counted once by the refresh before the scrub reads it.
 
 .. table:: Count registers
 
