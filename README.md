@@ -130,16 +130,16 @@ coverage.
 
 ## Known issues
 
-- At the top level, an uncorrectable parameter table word found by the scrub is
-  reported and counted, but region 0 is not read again from the flash and the
-  classifier stays paused (`test-top-scrub` cases `table_ue_bank_in_force` and
-  `ingress_ue_bank_in_force`). Until that is fixed such a word stops classification of
-  its bank, which is a hang of the event path.
-- Further top-level scrub cases fail on counts and on a reset in mid-pass: the
-  coincidence and network error counts are one above the model in three cases, the
-  queue case sees two uncorrectable reads where it expects three, and the mid-pass
-  reset case sees its first access two ticks late. Each is listed in
-  `dv/known_failures.txt` and described in `dv/top/CASES.md`; none is analysed yet.
+- Seven top-level scrub cases fail on the side of the cases, not of the design, and wait
+  for corrected cases. The two bank-in-force parameter cases check the region 0 read and
+  `STATUS.PAUSED` while the 640-byte read still runs (traced at the top level, the reload
+  completes and the classifier resumes about 21,000 ticks after the request), and they
+  place PPS edges inside `PPS_TOL`. The two shadow-word cases leave out the WINDOW
+  refresh, which reads both banks and counts a bad word once. The region-reload case
+  expects a second row to be kept, which the classifier section drops until the next
+  pass. The queue case expects at least three bad queue reads, a bound the specification
+  does not give. The mid-pass reset case queues its first read with the random delay of
+  the register master. Each is listed in `dv/known_failures.txt`.
 - Three top-level upload cases fail: a page-buffer write during a program, a stage
   ending in a boundary tick and a STAGE in the tick of a watchdog REBOOT (listed in
   `dv/known_failures.txt`, described in `dv/top/CASES.md`, not analysed). The other
