@@ -316,8 +316,13 @@ not its log entry is kept. Queue words raise no pulse.
 
 A ``param_ue`` report, or an uncorrectable CLASSIFIER or network word found by the
 scrub, pauses its bank with a reload request under the same conditions: the bank is
-usable, not marked bad and not already waiting for a reload. A report that meets
-none of these is dropped, and the scrub finds the word again in its next pass. No
+usable, not marked bad and not already waiting for a reload. A network row report that
+meets none of these is dropped, and the scrub finds the row again in its next pass.
+A ``param_ue`` or CLASSIFIER report for a usable bank that waits for a reload of
+another region, or that meets a network row request for the bank in the same tick, is
+held. Region 0 of that bank is requested once that reload has closed good, and a failed
+reload drops the held report. A report that meets a region 0 reload of the same bank,
+waiting or outstanding, needs no new request, because that reload rewrites the word. No
 log entry is written for these, because the reporting unit or the scrub logs them.
 Events of a paused bank wait in the staging registers, and an event that was
 already in its pass completes with the words it read, which were good.

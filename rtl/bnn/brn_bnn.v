@@ -99,7 +99,7 @@ module brn_bnn (
   wire take_bank = !reload_need_reg[0];
 
   // A failed table word asks for region 0, the parameter section, unless its bank
-  // already waits for a reload. A later event finds the word again after that one.
+  // already waits for a reload.
   wire table_ue_valid;
   wire table_ue_config;
   wire table_ue_bank;
@@ -108,9 +108,25 @@ module brn_bnn (
 
   // Words found bad by the scrub or by the parameter tables of other units ask under
   // the same conditions. A request of the same tick for the same bank from a network
-  // row wins, and the one dropped is found again by the next scrub pass.
+  // row wins.
   wire [1:0] param_ue_all;
-  wire [1:0] param_reload = param_ue_all & bank_ok & ~bank_paused;
+  wire [1:0] param_pending;
+  wire [1:0] param_reload = (param_ue_all | param_pending) & bank_ok & ~bank_paused;
+
+  // A parameter word reported while its bank waits for another region, or in the tick
+  // a row claims the bank, is held, and region 0 is asked for once that reload closes.
+  // A region 0 reload already waiting or running rewrites the word itself.
+  reg [1:0] param_held_reg;
+  wire [1:0] table_ue_flags = {
+    table_ue_valid && table_ue_config && table_ue_bank,
+    table_ue_valid && table_ue_config && !table_ue_bank
+  };
+  wire [1:0] region0_covers;
+  wire [1:0] row_claims;
+  wire [1:0] param_hold = (param_ue_all | table_ue_flags) & bank_ok &
+      (bank_paused | row_claims) & ~region0_covers;
+  assign param_pending = param_held_reg & ~row_claims;
+
   wire net_scrub_ue;
   wire [ADDR_W-1:0] net_scrub_addr;
   wire net_scrub_bank = net_scrub_addr[ADDR_W-1];
@@ -122,6 +138,22 @@ module brn_bnn (
   assign bank_paused[0] = reload_need_reg[0] || (reload_busy && !request_bank_reg);
   assign bank_paused[1] = reload_need_reg[1] || (reload_busy && request_bank_reg);
   assign classifier_paused = (bank_paused != 2'b00);
+
+  assign region0_covers[0] = (reload_need_reg[0] && (need_region0_reg == 5'd0)) ||
+      (reload_busy && !request_bank_reg && (request_region_reg == 5'd0));
+  assign region0_covers[1] = (reload_need_reg[1] && (need_region1_reg == 5'd0)) ||
+      (reload_busy && request_bank_reg && (request_region_reg == 5'd0));
+  assign row_claims[0] = (net_scrub_reload && !net_scrub_bank) || (weight_ue_valid && !ue_bank);
+  assign row_claims[1] = (net_scrub_reload && net_scrub_bank) || (weight_ue_valid && ue_bank);
+
+  // Held reports
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      param_held_reg <= 2'b00;
+    end else begin
+      param_held_reg <= (param_held_reg | param_hold) & bank_ok & ~(param_pending & ~bank_paused);
+    end
+  end
 
   // Reload requests and bad marks
   always @(posedge clk) begin

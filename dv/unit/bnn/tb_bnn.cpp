@@ -1249,6 +1249,65 @@ TEST_CASE(param_ue_reload) {
   bench.check_outcomes();
 }
 
+// A parameter word reported while its bank waits for a row region is held, and region 0
+// is asked for when that reload closes good. After a failed reload nothing is asked.
+TEST_CASE(param_ue_held) {
+  for (const bool good : {true, false}) {
+    Bench bench;
+    auto& rng = brn::rng();
+    bring_up(bench, rng);
+    bench.restart_budget();
+    bench.drain();
+
+    Event first = bench.make_event(0, rng, Expect::kReload);
+    bench.send(first);
+    while (bench.events[first.id].accept_cycle == 0) bench.cycle();
+    bench.run(25);
+    bench.flip_network_bit(0, 70, 137 + 5);
+    bench.flip_network_bit(0, 70, 137 + 90);
+    bench.run(1500);
+    REQUIRE(bench.reloads.size() == 1u);
+    CHECK_EQ(bench.reloads[0].bank, 0);
+    CHECK_EQ(bench.reloads[0].region, 70 / 8 + 1);
+
+    // Reported while the row region is outstanding
+    bench.param_ue_next = 1;
+    bench.run(50);
+    CHECK_EQ(bench.reloads.size(), 1u);
+    CHECK(bench.top()->classifier_paused);
+
+    bench.write_row(0, 70, bench.network(0).rows[70]);
+    bench.finish_cfg();
+    bench.reload_done(good);
+    bench.run(50);
+    if (good) {
+      REQUIRE(bench.reloads.size() == 2u);
+      CHECK_EQ(bench.reloads[1].bank, 0);
+      CHECK_EQ(bench.reloads[1].region, 0);
+      CHECK(bench.top()->classifier_paused);
+      bench.reload_done(true);
+    } else {
+      CHECK_EQ(bench.reloads.size(), 1u);
+    }
+    bench.run(50);
+    CHECK(!bench.top()->classifier_paused);
+
+    // A report during a region 0 reload of the same bank is covered by it
+    if (good) {
+      bench.param_ue_next = 1;
+      bench.run(20);
+      REQUIRE(bench.reloads.size() == 3u);
+      CHECK_EQ(bench.reloads[2].region, 0);
+      bench.param_ue_next = 1;
+      bench.run(20);
+      bench.reload_done(true);
+      bench.run(50);
+      CHECK_EQ(bench.reloads.size(), 3u);
+      CHECK(!bench.top()->classifier_paused);
+    }
+  }
+}
+
 // The three scrub clients: every planted error found, write-backs, holes, a reload from
 // a network row found by the scrub, and rows counted once by the passes
 TEST_CASE(scrub_clients) {

@@ -155,9 +155,11 @@ coverage.
 - The shaper's self-heal restarts every channel once per scrub pass, so the triggers of
   each channel's settle time after the restart (up to 2k + m samples, 10 us at the
   longest setting, once every 32.8 ms at the reset pass period) end as reload pause.
-- A parameter word reported uncorrectable while its bank already waits for a reload is
-  not kept; the next scrub pass reports it again, and until its reload an ingress
-  channel with a bad word raises no trigger.
+- A parameter word reported uncorrectable during a region 0 reload of its bank starts
+  no new reload, because that reload rewrites it. If the word is upset again after the
+  running reload has already rewritten it, only the next scrub pass reports it again.
+  A network row found while its bank waits for a reload is likewise left to the next
+  pass, as the classifier section specifies.
 - A reload request for the shadow bank that arrives while a stage loads that bank waits
   for the stage, and is then answered as a released bank: the freshly staged swap is
   cancelled although the stage has rewritten the word.
