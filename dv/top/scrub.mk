@@ -7,7 +7,8 @@ SCRUB_CASES   := scrub_pass_timing scrub_single_shadow_words scrub_single_in_use
                  scrub_double_shadow_words weight_ue_mid_event table_ue_bank_in_force \
                  ingress_ue_bank_in_force counter_ue_during_readout queue_ue_under_traffic \
                  ue_during_region_reload ue_during_image_swap writeback_meets_config_write \
-                 reset_mid_pass hist_count_copy_upset shaper_pipeline_upset
+                 writeback_meets_functional_write queue_single_under_traffic reset_mid_pass \
+                 hist_count_copy_upset shaper_pipeline_upset
 SCRUB_MEASURE := measure_scrub_pass_200k measure_scrub_pass_400k measure_activity_scrub_1k
 SCRUB_DIR     := $(BUILD)/top/tb_scrub
 SCRUB_BINARY  := $(SCRUB_DIR)/tb_scrub
@@ -29,7 +30,7 @@ test-top-scrub_FLAGS   = $(TOP_CFLAGS) $(TOP_PUBLIC)
 # Built with public access for the upsets; the public names go to names.txt.
 $(SCRUB_BINARY): $(SCRUB_DEPENDS)
 	@mkdir -p $(dir $@)
-	$(VERILATOR) $(VERILATOR_TEST_FLAGS) $(TOP_CFLAGS) $(TOP_PUBLIC) $(or $(VERILATE_BUILD),--build -j 0) \
+	$(VERILATOR) $(VERILATOR_TEST_FLAGS) $(TOP_CFLAGS) $(TOP_PUBLIC) $(or $(VERILATE_BUILD),--build -j 3) \
 	  --top-module brn_top --Mdir $(dir $@) -o tb_scrub \
 	  +incdir+$(RTL_ROOT)/include -f $(TOP_LIST) -f $(CHECKER_LIST) \
 	  $(abspath dv/top/tb_scrub.cpp $(SCRUB_HARNESS))

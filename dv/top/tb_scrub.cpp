@@ -7,6 +7,7 @@
 #include <string>
 
 #include "brn_scrub_bench.h"
+#include "brn_tb_regs_tlm.h"
 
 using namespace brn;
 
@@ -91,6 +92,12 @@ std::vector<LogEntry> entries_with(const Epoch& epoch, uint8_t code) {
   return result;
 }
 
+// WINDOW words of layers 0 to 5 of both banks are read by the flop-copy refresh every
+// 12 ticks, so the refresh finds an error before the scrub does and counts it once.
+int refresh_detections(const MemoryWord& word) {
+  return word.kind == model::kMemCoinc && word.flat < 16 && (word.flat & 7) < 6 ? 1 : 0;
+}
+
 // Words of the bank not in force (bank 1) and words no event reads, one or more per kind.
 std::vector<MemoryWord> unread_words(const WordMap& map) {
   return {
@@ -99,6 +106,7 @@ std::vector<MemoryWord> unread_words(const WordMap& map) {
       map.word(model::kMemShaper, 8 * 1 + 2 * 0 + 1, "SHAPER lane 1 word 0, bank 1"),
       map.word(model::kMemShaper, 8 * 3 + 2 * 1 + 1, "SHAPER lane 3 word 1, bank 1"),
       map.word(model::kMemCoinc, 8 + 2, "WINDOW bank 1 layer 2"),
+      map.word(model::kMemCoinc, 8 + 6, "WINDOW bank 1 word 6 (no layer)"),
       map.word(model::kMemCoinc, 16 + 4 + 1, "RULE bank 1 word 1"),
       map.word(model::kMemFeat, 16 + 3, "GAIN bank 1 channel 3"),
       map.word(model::kMemFeat, 32 + 5 * 16 + 8 + 2, "THERMO lane 5 bank 1 word 2"),
@@ -203,9 +211,9 @@ TEST_CASE(scrub_pass_timing) {
 
 // ---- Single upsets ------------------------------------------------------------------------
 
-// One bit in a word of every kind that no functional read reaches before the scrub: each
-// is found by the next pass, counted once in its kind, logged with its word and written
-// back, and no count moves.
+// One bit in a word of every kind that no event reads: each is found by the next pass,
+// counted once in its kind (twice for a refreshed WINDOW word), logged with its word and
+// written back.
 TEST_CASE(scrub_single_shadow_words) {
   Run run;
   BenchOptions options;
@@ -221,7 +229,7 @@ TEST_CASE(scrub_single_shadow_words) {
     if (!resolve(run.probe, word)) continue;
     if (!valid_codeword(word)) FAIL_CHECK(word.label << ": stored word is not a codeword of the specified code");
     CHECK(upset(run.probe, word, false, 7));
-    expected.add(word.kind, 1, 0);
+    expected.add(word.kind, 1 + refresh_detections(word), 0);
   }
   REQUIRE(next_pass_end(run));
   env.run(8);
@@ -271,7 +279,10 @@ TEST_CASE(scrub_single_in_use_words) {
       map.word(model::kMemCounters, 37, "counter TRIGGER of half 0"),
       map.word(model::kMemCounters, 64 + 45, "counter SINGLES7 of half 1"),
       map.word(model::kMemPrescale, 4, "PRESCALE bank 0 word 4"),
+      map.word(model::kMemCfg, 12, "page buffer word 12"),
   };
+  const uint32_t buffer_value = 0x3C5A9617u;
+  CHECK_EQ(int(env.write(reg::kPageBuffer + 4 * 12, buffer_value)), int(kRespOkay));
   for (MemoryWord& word : words) {
     if (!resolve(run.probe, word)) continue;
     CHECK(upset(run.probe, word, false, 11));
@@ -290,8 +301,9 @@ TEST_CASE(scrub_single_in_use_words) {
   // Ingress and shaper read every word every four ticks, so each counts once by a read and
   // once by the scrub. Events read every network row before the pass, once each by reads.
   // A counter is counted once by whichever access reads it first, because every access
-  // writes it back.
+  // writes it back. Only the scrub reads the page buffer.
   CHECK_EQ(counts[model::kMemIngress] & 0xFFFF, 2u);
+  CHECK_EQ(counts[model::kMemCfg] & 0xFFFF, 1u);
   CHECK_EQ(counts[model::kMemShaper] & 0xFFFF, 2u);
   CHECK_EQ(counts[model::kMemNetwork] & 0xFFFF, 4u);
   CHECK_EQ(counts[model::kMemCounters] & 0xFFFF, 2u);
@@ -311,15 +323,61 @@ TEST_CASE(scrub_single_in_use_words) {
   std::printf("  corrected detections:");
   for (int kind = 0; kind < model::kNumMemKinds; ++kind) std::printf(" %u", counts[kind] & 0xFFFF);
   std::printf("\n");
+  CHECK_EQ(env.read(reg::kPageBuffer + 4 * 12), buffer_value);
+  CHECK_EQ(env.read(reg::mem_err(model::kMemCfg)), 1u);
   finish(run, 3, 4);
   CHECK_EQ(count_code(log_entries(env.epoch()), reg::kLogCounterUe), 0);
+}
+
+// One bit in queue feature and meta words at a high rate: an event that reads a planted
+// word gets the corrected word, so every packet equals the model, each such read counts
+// as corrected in MEM_ERR6 and no event ends as reload pause. Every arrival rewrites its
+// entry, so the words are planted again every 50 ticks.
+TEST_CASE(queue_single_under_traffic) {
+  Run run;
+  BenchOptions options;
+  options.rate = 300000;
+  REQUIRE(start(run, options, model::kScrubPeriodMax));
+  TopEnv& env = run.env();
+  WordMap map(run.probe);
+
+  std::vector<MemoryWord> words;
+  for (uint32_t flat = 0; flat < 48; ++flat) {
+    words.push_back(map.word(model::kMemQueue, flat, "queue word " + std::to_string(flat)));
+    resolve(run.probe, words.back());
+  }
+  const std::size_t passes_before = run.monitor.starts().size();
+  int planted = 0;
+  for (int period = 0; period < 3; ++period) {
+    const uint64_t edge = env.now() + 1000;
+    env.pps_at(edge);
+    while (env.now() < edge + kSpacing) {
+      if (env.now() % 50 == 0) {
+        for (const MemoryWord& word : words) {
+          if (word.handle && decodes_clean(run.probe, word)) planted += upset(run.probe, word, false, planted % 97);
+        }
+      }
+      env.cycle();
+    }
+  }
+  env.pps_at(env.now() + 1000);
+  env.run(31000);
+  if (run.monitor.starts().size() != passes_before) FAIL_CHECK("a scrub pass ran while queue words were planted");
+
+  const uint32_t counts = env.read(reg::mem_err(model::kMemQueue));
+  std::printf("  %d words planted, corrected queue reads %u\n", planted, counts & 0xFFFF);
+  CHECK_GE(counts & 0xFFFF, 3u);
+  CHECK_EQ(counts >> 16, 0u);
+  CHECK_GE(run.bench->compare(), 4);
+  CHECK_EQ(entries_with(env.epoch(), reg::kLogQueueUe).size(), 0u);
+  env.check_clean();
 }
 
 // ---- Double upsets ------------------------------------------------------------------------
 
 // Two bits of one codeword in words of the bank that holds no image (bank 1) and in the
-// page buffer: counted uncorrectable by every pass, logged, never written back, and no
-// reload starts, because no image uses the bank.
+// page buffer: counted uncorrectable by every pass and once by the WINDOW refresh, logged,
+// never written back, and no reload starts, because no image uses the bank.
 TEST_CASE(scrub_double_shadow_words) {
   Run run;
   BenchOptions options;
@@ -351,7 +409,7 @@ TEST_CASE(scrub_double_shadow_words) {
   env.run(8);
 
   model::ScrubCounts expected;
-  for (const MemoryWord& word : words) expected.add(word.kind, 0, passes);
+  for (const MemoryWord& word : words) expected.add(word.kind, 0, passes + refresh_detections(word));
   const auto counts = read_mem_errors(env);
   for (int kind = 0; kind < model::kNumMemKinds; ++kind) {
     if (counts[kind] != expected.mem_err(kind)) {
@@ -585,12 +643,13 @@ TEST_CASE(counter_ue_during_readout) {
 
 // Two bits in every queue feature word at a high rate: each event that reads a bad word
 // ends as reload pause and is logged QUEUE_UE, none is lost, and the counts move from the
-// model only by those events.
+// model only by those events. Every arrival rewrites its entry, so only an event that
+// waits in the queue after a plant meets a bad word, and plants come every 50 ticks.
 TEST_CASE(queue_ue_under_traffic) {
   Run run;
   BenchOptions options;
   options.rate = 300000;
-  REQUIRE(start(run, options, 0));
+  REQUIRE(start(run, options, model::kScrubPeriodMax));
   TopEnv& env = run.env();
   WordMap map(run.probe);
 
@@ -599,13 +658,14 @@ TEST_CASE(queue_ue_under_traffic) {
     words.push_back(map.word(model::kMemQueue, static_cast<uint32_t>(entry), "queue feature entry " + std::to_string(entry)));
     resolve(run.probe, words.back());
   }
-  // Every 300 ticks, two bits in each feature word that reads clean then
+  // Every 50 ticks, two bits in each feature word that reads clean then
+  const std::size_t passes_before = run.monitor.starts().size();
   int planted = 0;
   for (int period = 0; period < 3; ++period) {
     const uint64_t edge = env.now() + 1000;
     env.pps_at(edge);
     while (env.now() < edge + kSpacing) {
-      if (env.now() % 300 == 0) {
+      if (env.now() % 50 == 0) {
         for (const MemoryWord& word : words) {
           if (word.handle && decodes_clean(run.probe, word)) planted += upset(run.probe, word, true, planted % 50);
         }
@@ -630,6 +690,7 @@ TEST_CASE(queue_ue_under_traffic) {
   }
   // Each read of a queue word counts, and no scrub pass runs, so MEM_ERR6 gives the
   // events that met a bad word; log entries can be dropped when several come together.
+  if (run.monitor.starts().size() != passes_before) FAIL_CHECK("a scrub pass ran while queue words were planted");
   const int64_t found  = env.read(reg::mem_err(model::kMemQueue)) >> 16;
   const int64_t logged = static_cast<int64_t>(entries_with(epoch, reg::kLogQueueUe).size());
   std::printf("  uncorrectable queue reads %lld, QUEUE_UE entries %lld, RELOAD difference %lld\n",
@@ -651,9 +712,11 @@ TEST_CASE(queue_ue_under_traffic) {
 // ---- Meetings with reloads, swaps and readouts --------------------------------------------
 
 // Two uncorrectable rows in different regions planted before a pass: the scrub finds
-// row 10 first and its region reload starts, then finds row 90 while that reload runs.
-// Both regions are read again, both rows repaired and the classifier resumes. No particle
-// arrives until then, so every packet equals the model.
+// row 10 first and its region reload starts, then finds row 90 while bank 0 waits for
+// that reload. The report of row 90 is dropped, so a later pass must find it again before
+// its region is read. Every scrub read of a bad row counts once, both rows are repaired
+// and the classifier resumes. No particle arrives until then, so every packet equals the
+// model.
 TEST_CASE(ue_during_region_reload) {
   Run run;
   BenchOptions options;
@@ -667,6 +730,22 @@ TEST_CASE(ue_during_region_reload) {
   REQUIRE(resolve(run.probe, first));
   REQUIRE(resolve(run.probe, second));
   quiet_before_pass(run, 3000, 150000);
+
+  // Scrub reads of each row while it still holds the planted error
+  std::array<std::vector<uint64_t>, 2> bad_reads;
+  run.monitor.keep_requests(true);
+  const std::size_t seen_requests = run.monitor.requests().size();
+  std::size_t checked = seen_requests;
+  env.add_hook([&](uint64_t) {
+    const auto& requests = run.monitor.requests();
+    for (; checked < requests.size(); ++checked) {
+      const auto& request = requests[checked];
+      if (request.kind != model::kMemNetwork) continue;
+      if (request.word == first.flat && !unchanged(run.probe, first)) bad_reads[0].push_back(request.tick);
+      if (request.word == second.flat && !unchanged(run.probe, second)) bad_reads[1].push_back(request.tick);
+    }
+  });
+
   const std::size_t commands = env.flash().commands().size();
   CHECK(upset(run.probe, first, true, 3));
   CHECK(upset(run.probe, second, true, 3));
@@ -679,13 +758,41 @@ TEST_CASE(ue_during_region_reload) {
            (env.read(reg::kStatus) & (reg::kStatusPaused | reg::kStatusCfgBusy)) == 0;
   };
   REQUIRE(env.run_until(settled, 140000));
-  CHECK(flash_read_of(env, commands, kNetOffset + 1 * kRegionRows * kRowBytes, kRegionRows * kRowBytes));
-  CHECK(flash_read_of(env, commands, kNetOffset + 11 * kRegionRows * kRowBytes, kRegionRows * kRowBytes));
+  run.monitor.keep_requests(false);
+
+  // Region of row 10 read after its first bad read, region of row 90 only after its second
+  auto region_read = [&](int region) -> uint64_t {
+    const uint32_t address = kNetOffset + (region - 1) * kRegionRows * kRowBytes;
+    const auto& list = env.flash().commands();
+    for (std::size_t index = commands; index < list.size(); ++index) {
+      if (list[index].opcode == 0x03 && list[index].address == address &&
+          list[index].bytes_out >= uint64_t(kRegionRows * kRowBytes)) {
+        return list[index].start_tick;
+      }
+    }
+    return 0;
+  };
+  const uint64_t region_first  = region_read(10 / kRegionRows + 1);
+  const uint64_t region_second = region_read(90 / kRegionRows + 1);
+  CHECK_GT(region_first, 0u);
+  CHECK_GT(region_second, 0u);
+  CHECK_GE(bad_reads[0].size(), 1u);
+  CHECK_GE(bad_reads[1].size(), 2u);
+  if (!bad_reads[0].empty()) CHECK_GT(region_first, bad_reads[0].front());
+  if (bad_reads[1].size() >= 2) CHECK_GT(region_second, bad_reads[1][1]);
+  std::printf("  bad scrub reads: row 10 %zu, row 90 %zu\n", bad_reads[0].size(), bad_reads[1].size());
+
+  const uint32_t detections = static_cast<uint32_t>(bad_reads[0].size() + bad_reads[1].size());
   CHECK_EQ(env.read(reg::kBank0Record), run.bench->prediction().bank_record());
-  CHECK_EQ(env.read(reg::mem_err(model::kMemNetwork)) >> 16, 2u);
+  CHECK_EQ(env.read(reg::mem_err(model::kMemNetwork)) >> 16, detections);
   CHECK_EQ(entries_with(env.epoch(), reg::kLogWeightUe).size(), 0u);
   finish(run, 2, 3);
-  CHECK_EQ(entries_with(env.epoch(), reg::kLogScrubUe).size(), 2u);
+  std::size_t logged = 0;
+  for (const LogEntry& entry : entries_with(env.epoch(), reg::kLogScrubUe)) {
+    logged += entry.argument == model::scrub_log_argument(model::kMemNetwork, first.flat) ||
+              entry.argument == model::scrub_log_argument(model::kMemNetwork, second.flat);
+  }
+  CHECK_EQ(logged, std::size_t(detections));
 }
 
 // An uncorrectable row in the shadow bank after a REBOOT has staged image A there and the
@@ -798,11 +905,112 @@ TEST_CASE(writeback_meets_config_write) {
   env.check_clean();
 }
 
+// Register writes to page-buffer words with a single error, each offered a little later
+// against the scrub read of its word: wherever the write falls against the read and the
+// write-back, the buffer keeps the written data. A read before the write finds the error
+// and counts it, a read after it finds a clean word.
+TEST_CASE(writeback_meets_functional_write) {
+  Run run;
+  BenchOptions options;
+  options.rate = 20000;
+  REQUIRE(start(run, options, 1));
+  TopEnv& env = run.env();
+  WordMap map(run.probe);
+
+  struct Target {
+    MemoryWord word;
+    uint32_t   value       = 0;
+    int        offset      = 0;
+    uint64_t   read_tick   = 0;
+    uint64_t   write_tick  = 0;
+    uint64_t   due         = 0;
+    bool       offered     = false;
+  };
+  std::vector<Target> targets;
+  for (int index = 0; index < 14; ++index) {
+    const uint32_t flat = 8 + 4 * static_cast<uint32_t>(index);
+    Target target;
+    target.word   = map.word(model::kMemCfg, flat, "page buffer word " + std::to_string(flat));
+    target.value  = 0xA5000000u | flat << 8 | static_cast<uint32_t>(index);
+    target.offset = index;
+    targets.push_back(target);
+  }
+  for (Target& target : targets) {
+    CHECK_EQ(int(env.write(reg::kPageBuffer + 4 * target.word.flat, ~target.value)), int(kRespOkay));
+  }
+
+  vpiHandle valid   = run.probe.handle(find_name(run.probe, "\\.u_cfg\\.pb_req_valid$"));
+  vpiHandle ready   = run.probe.handle(find_name(run.probe, "\\.u_cfg\\.pb_req_ready$"));
+  vpiHandle write   = run.probe.handle(find_name(run.probe, "\\.u_cfg\\.pb_req_we$"));
+  vpiHandle address = run.probe.handle(find_name(run.probe, "\\.u_cfg\\.pb_req_addr$"));
+  REQUIRE(valid && ready && write && address);
+
+  quiet_before_pass(run);
+  for (Target& target : targets) {
+    REQUIRE(resolve(run.probe, target.word));
+    CHECK(upset(run.probe, target.word, false, 5 + target.offset));
+  }
+
+  // A target's write is offered its offset in ticks after the scrub takes the word two
+  // ahead of it, which sweeps the write across the read, the response and the write-back.
+  run.monitor.keep_requests(true);
+  std::size_t checked = run.monitor.requests().size();
+  env.add_hook([&](uint64_t tick) {
+    const auto& requests = run.monitor.requests();
+    for (; checked < requests.size(); ++checked) {
+      const auto& request = requests[checked];
+      if (request.kind != model::kMemCfg) continue;
+      for (Target& target : targets) {
+        if (request.word == target.word.flat) target.read_tick = request.tick;
+        if (request.word + 2 == target.word.flat && !target.due) {
+          target.due       = tick + static_cast<uint64_t>(target.offset);
+          target.read_tick = 0;
+        }
+      }
+    }
+    for (Target& target : targets) {
+      if (target.due && !target.offered && tick + 1 >= target.due) {
+        target.offered = true;
+        env.axil().write(reg::kPageBuffer + 4 * target.word.flat, target.value, 0xF, true);
+      }
+    }
+    if (run.probe.get(valid) && run.probe.get(ready) && run.probe.get(write)) {
+      for (Target& target : targets) {
+        if (run.probe.get(address) == target.word.flat) target.write_tick = tick;
+      }
+    }
+  });
+  REQUIRE(next_pass_end(run));
+  env.run(200);
+  run.monitor.keep_requests(false);
+
+  uint32_t found = 0;
+  int meetings = 0;
+  for (const Target& target : targets) {
+    const std::string label = target.word.label;
+    if (!target.read_tick || !target.write_tick) {
+      FAIL_CHECK(label << ": scrub read or register write not seen");
+      continue;
+    }
+    if (target.read_tick < target.write_tick) ++found;
+    if (target.write_tick > target.read_tick && target.write_tick <= target.read_tick + 4) ++meetings;
+    std::printf("  %s: write %+lld ticks from the scrub read\n", label.c_str(),
+                static_cast<long long>(target.write_tick) - static_cast<long long>(target.read_tick));
+    if (!decodes_clean(run.probe, target.word)) FAIL_CHECK(label << ": stored word does not decode clean");
+    CHECK_EQ(env.read(reg::kPageBuffer + 4 * target.word.flat), target.value);
+  }
+  std::printf("  %d writes between a scrub read and its write-back\n", meetings);
+  CHECK_GE(meetings, 3);
+  CHECK_EQ(env.read(reg::mem_err(model::kMemCfg)), found);
+  finish(run, 1, 1);
+}
+
 // ---- Reset ----------------------------------------------------------------------------------
 
 // Reset in the middle of a pass: every count and pass register returns to 0, a word with a
-// single error is initialized again, a register read in the first tick after reset is
-// answered after initialization, and the first pass starts over from kind 0, word 0.
+// single error is initialized again, a page-buffer read offered in the first tick after
+// reset is accepted after initialization and reads 0, and the first pass starts over from
+// kind 0, word 0.
 TEST_CASE(reset_mid_pass) {
   Run run;
   BenchOptions options;
@@ -820,6 +1028,10 @@ TEST_CASE(reset_mid_pass) {
   REQUIRE(next_pass_end(run));
   CHECK_EQ(env.read(reg::mem_err(model::kMemClass)) & 0xFFFF, 1u);
   CHECK(upset(run.probe, word, false, 9));
+  MemoryWord buffer = map.word(model::kMemCfg, 10, "page buffer word 10");
+  CHECK_EQ(int(env.write(reg::kPageBuffer + 4 * 10, 0x5A5A0F0Fu)), int(kRespOkay));
+  REQUIRE(resolve(run.probe, buffer));
+  CHECK(upset(run.probe, buffer, false, 4));
 
   // Into the next pass, past the first kinds, then reset
   const uint64_t pass = next_start(run);
@@ -827,12 +1039,23 @@ TEST_CASE(reset_mid_pass) {
   REQUIRE(run.monitor.running());
   run.monitor.keep_requests(true);
   env.reset();
-  const int first_read = env.axil().read(reg::mem_err(model::kMemClass));
-  CHECK(env.run_until([&] { return env.axil().done(first_read); }, 5000));
-  const AxilResult& result = env.axil().result(first_read);
-  CHECK_EQ(int(result.resp), int(kRespOkay));
-  CHECK_EQ(result.data, 0u);
-  CHECK_EQ(result.offer_tick, env.epoch().origin);
+
+  // First tick after reset: the page-buffer read and the configuration writes of a boot
+  const int first_read  = env.axil().read(reg::kPageBuffer + 4 * 10, true);
+  const int first_write = env.axil().write(reg::kChanEn, options.chan_en, 0xF, true);
+  env.axil().write(reg::kPeriodLen, options.period_len);
+  env.axil().write(reg::kCtrl, options.ctrl);
+  CHECK(env.run_until([&] { return env.axil().idle(); }, 5000));
+  const AxilResult& read_result = env.axil().result(first_read);
+  CHECK(read_result.done);
+  CHECK_EQ(int(read_result.resp), int(kRespOkay));
+  CHECK_EQ(read_result.data, 0u);
+  CHECK_EQ(read_result.offer_tick, env.epoch().origin);
+  CHECK_GE(read_result.accept_tick, run.monitor.first_init_done());
+  CHECK_LE(read_result.accept_tick, env.epoch().origin + kInitTicks + 2);
+  const AxilResult& write_result = env.axil().result(first_write);
+  CHECK_EQ(int(write_result.resp), int(kRespOkay));
+  CHECK_EQ(write_result.offer_tick, env.epoch().origin);
 
   REQUIRE(env.run_until([&] { return !run.monitor.ends().empty(); }, 20000));
   REQUIRE(!run.monitor.requests().empty());

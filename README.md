@@ -135,11 +135,6 @@ coverage.
   classifier stays paused (`test-top-scrub` cases `table_ue_bank_in_force` and
   `ingress_ue_bank_in_force`). Until that is fixed such a word stops classification of
   its bank, which is a hang of the event path.
-- Further top-level scrub cases fail on counts and on a reset in mid-pass: the
-  coincidence and network error counts are one above the model in three cases, the
-  queue case sees two uncorrectable reads where it expects three, and the mid-pass
-  reset case sees its first access two ticks late. Each is listed in
-  `dv/known_failures.txt` and described in `dv/top/CASES.md`; none is analysed yet.
 - Three top-level upload cases fail: a page-buffer write during a program, a stage
   ending in a boundary tick and a STAGE in the tick of a watchdog REBOOT (listed in
   `dv/known_failures.txt`, described in `dv/top/CASES.md`, not analysed). The other

@@ -18,37 +18,6 @@ listed until its test passes.
 - Test: `tb_scrub table_ue_bank_in_force`; the INGRESS word of `ingress_ue_bank_in_force`
   gives the same missing read.
 
-## One detection too many in the coincidence and network counts
-
-- Stimulus: a single upset (and, in the second case, a double upset) in a WINDOW or RULE
-  word of the shadow bank before a pass; two uncorrectable network rows, the second
-  found during the reload that the first one started.
-- Expected: `MEM_ERR2` and `SCRUB_STATUS` count one detection per reading of the word by
-  the rules of the scrub section; `MEM_ERR5` counts two uncorrectable detections.
-- Seen: `MEM_ERR2` one above the model in both cases; `MEM_ERR5` and the `SCRUB_UE`
-  entries three instead of two. Not yet analysed whether a second functional read of
-  the word or the model's reading of the counting rule is wrong.
-- Tests: `tb_scrub scrub_single_shadow_words`, `scrub_double_shadow_words`,
-  `ue_during_region_reload`.
-
-## Uncorrectable queue reads under traffic
-
-- Stimulus: two bits flipped in queue feature words at 300,000 events/s.
-- Expected (by the case): at least three uncorrectable queue reads in `MEM_ERR6`.
-- Seen: two. The two events that met the bad words end as RELOAD and nothing is lost;
-  whether the case's bound of three is right is not yet analysed.
-- Test: `tb_scrub queue_ue_under_traffic`.
-
-## Reset in the middle of a scrub pass
-
-- Stimulus: reset in the middle of a scrub pass, then an access offered in the first
-  tick after the reset ends.
-- Expected (by the case): the access is offered in the first tick after reset and the
-  following periods give packets equal to the model.
-- Seen: the offer is recorded two ticks after the epoch origin and no packet is
-  compared. Not yet analysed whether the case or the design is wrong.
-- Test: `tb_scrub reset_mid_pass`.
-
 ## Upload meetings at the top level
 
 - Stimulus: a page-buffer write while a PROGRAM reads the buffer; a STAGE arranged to end
