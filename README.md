@@ -166,7 +166,8 @@ coverage.
   release wait or in the tick an upload command is accepted) and a scrub access to the
   page buffer in the tick of a register access are not tested at the top level. At the
   top level a scrub write-back meets a configuration write to the same row only by
-  chance; the exact meetings are covered by the unit tests.
+  chance; the exact meetings are covered by the unit tests. A register write meeting a
+  page-buffer write-back is directed (`writeback_meets_functional_write`).
 - In the coincidence and histogram units, two log entries lost in the same tick count as
   one in `LOG_DROPPED`. The classifier counts every lost entry.
 - The raw-event model takes events in the order in which their last member result
