@@ -7,8 +7,8 @@ SCRUB_CASES   := scrub_pass_timing scrub_single_shadow_words scrub_single_in_use
                  scrub_double_shadow_words weight_ue_mid_event table_ue_bank_in_force \
                  ingress_ue_bank_in_force counter_ue_during_readout queue_ue_under_traffic \
                  ue_during_region_reload ue_during_image_swap writeback_meets_config_write \
-                 writeback_meets_functional_write queue_single_under_traffic reset_mid_pass \
-                 hist_count_copy_upset shaper_pipeline_upset
+                 writeback_meets_row_write writeback_meets_functional_write \
+                 queue_single_under_traffic reset_mid_pass hist_count_copy_upset shaper_pipeline_upset
 SCRUB_MEASURE := measure_scrub_pass_200k measure_scrub_pass_400k measure_activity_scrub_1k
 SCRUB_DIR     := $(BUILD)/top/tb_scrub
 SCRUB_BINARY  := $(SCRUB_DIR)/tb_scrub
@@ -44,7 +44,9 @@ build-test-top-scrub: $(SCRUB_BINARY)
 test-top-scrub: build-test-top-scrub
 	$(call top_run,tb_scrub,$(SCRUB_CASES),test-top-scrub,+names=$(SCRUB_DIR)/names.txt)
 
-# Outside CI: pass time at 200,000 and 400,000 events/s, activity at 1,000 events/s
+# Outside CI: pass time at 200,000 and 400,000 events/s, activity at 1,000 events/s.
+# A measurement runs for many passes, so it gets the long time-out of the other measurements.
+measure-scrub: TEST_TIMEOUT = 14400
 measure-scrub: build-test-top-scrub
 	$(call top_run,tb_scrub,$(SCRUB_MEASURE),measure-scrub,+names=$(SCRUB_DIR)/names.txt \
 	  +passes=$(SCRUB_PASSES_MEASURED) +scrub_period=$(SCRUB_MEASURE_PERIOD))

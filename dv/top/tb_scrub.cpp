@@ -541,6 +541,11 @@ TEST_CASE(table_ue_bank_in_force) {
     REQUIRE(next_pass_end(run));
     const bool repaired = env.run_until([&] { return unchanged(run.probe, word); }, 40000);
     if (!repaired) FAIL_CHECK(word.label << ": not rewritten within 40,000 ticks of the pass end");
+
+    // The parser rewrites the word as its bytes arrive, so the bank stays paused until the
+    // whole region has been read, some 21,000 ticks later.
+    const bool resumed = env.run_until([&] { return (env.read(reg::kStatus) & reg::kStatusPaused) == 0; }, 30000);
+    if (!resumed) FAIL_CHECK(word.label << ": STATUS.PAUSED still set 30,000 ticks after the rewrite");
     env.run(200);
     CHECK_GE(env.read(reg::mem_err(word.kind)) >> 16, (before >> 16) + 1);
     if (!flash_read_of(env, commands, kParamOffset, 4 * kParamWords)) {
@@ -548,7 +553,7 @@ TEST_CASE(table_ue_bank_in_force) {
     }
     CHECK_EQ(env.read(reg::kStatus) & reg::kStatusPaused, 0u);
     CHECK_EQ(env.read(reg::kBank0Record), record);
-    run.bench->periods(1, kSpacing, 2000);
+    run.bench->periods(1, kSpacing, 8000);
   }
   finish(run, 2, 3);
 }
@@ -574,6 +579,8 @@ TEST_CASE(ingress_ue_bank_in_force) {
   CHECK(upset(run.probe, word, true, 4));
   const bool repaired = env.run_until([&] { return unchanged(run.probe, word); }, (run.period + 2) * kUnit);
   CHECK(repaired);
+  const bool resumed = env.run_until([&] { return (env.read(reg::kStatus) & reg::kStatusPaused) == 0; }, 30000);
+  CHECK(resumed);
   CHECK(flash_read_of(env, commands, kParamOffset, 4 * kParamWords));
   CHECK_GE(env.read(reg::mem_err(model::kMemIngress)) >> 16, 1u);
   CHECK_GE(count_code(log_entries(env.epoch()), reg::kLogTableUe) +
@@ -887,6 +894,114 @@ TEST_CASE(writeback_meets_config_write) {
 
   vpiHandle memory = run.probe.handle(rows.front().array);
   REQUIRE(memory != nullptr);
+  int differing = 0;
+  for (int row = 0; row < kNetRows; ++row) {
+    vpiHandle bank0 = run.probe.word(memory, row);
+    vpiHandle bank1 = run.probe.word(memory, 256 + row);
+    for (int bit = 0; bit < 620; ++bit) {
+      if (run.probe.get_bit(bank0, bit) != run.probe.get_bit(bank1, bit)) {
+        ++differing;
+        break;
+      }
+    }
+  }
+  CHECK_EQ(differing, 0);
+  CHECK_EQ(env.read(reg::mem_err(model::kMemNetwork)) >> 16, 0u);
+  run.bench->periods(3, kSpacing);
+  CHECK_GE(run.bench->compare(), 3);
+  env.check_clean();
+}
+
+// A REBOOT writes the bank 1 rows at the SPI rate. Passes are started by shortening
+// SCRUB_PERIOD so that the scrub reads a bank 1 row with a single error two ticks before
+// the engine writes it: the first attempt measures the lead from the register write to
+// the read, and later attempts aim with it. The written data must stand in every row.
+TEST_CASE(writeback_meets_row_write) {
+  Run run;
+  BenchOptions options;
+  options.rate = 1000;
+  REQUIRE(start(run, options, model::kScrubPeriodMax));
+  TopEnv& env = run.env();
+  WordMap map(run.probe);
+
+  MemoryWord first = map.word(model::kMemNetwork, 256, "network bank 1 row 0");
+  REQUIRE(resolve(run.probe, first));
+  const std::string base = first.array.substr(0, first.array.size() - 4);
+  vpiHandle select  = run.probe.handle(base + ".cs");
+  vpiHandle write   = run.probe.handle(base + ".we");
+  vpiHandle address = run.probe.handle(base + ".addr");
+  vpiHandle data    = run.probe.handle(base + ".wdata");
+  vpiHandle memory  = run.probe.handle(first.array);
+  REQUIRE(select && write && address && data && memory);
+
+  // Reads and new-data writes of bank 1 rows on the RAM port. Only the scrub reads bank 1
+  // while bank 0 is in force, and a write-back differs from the stored row in one bit.
+  std::map<uint32_t, uint64_t> read_at;
+  std::map<uint32_t, uint64_t> written_at;
+  uint32_t last_written = 0;
+  env.add_hook([&](uint64_t tick) {
+    if (env.in_reset() || !run.probe.get(select)) return;
+    const uint64_t word = run.probe.get(address);
+    if (word < 256) return;
+    const uint32_t row = static_cast<uint32_t>(word - 256);
+    if (!run.probe.get(write)) {
+      read_at[row] = tick;
+      return;
+    }
+    vpiHandle stored = run.probe.word(memory, static_cast<int>(word));
+    int differing = 0;
+    for (int bit = 0; bit < 620 && differing < 2; ++bit) {
+      differing += run.probe.get_bit(data, bit) != run.probe.get_bit(stored, bit);
+    }
+    if (differing < 2) return;
+    written_at[row] = tick;
+    last_written = row;
+  });
+
+  CHECK(env.write_ok(reg::kCommand, reg::kCmdReboot));
+  REQUIRE(env.run_until([&] { return written_at.size() >= 3; }, 2000000));
+
+  // Lead from the offer of the period write to the scrub read of bank 1 row 0, taken from
+  // the pass order of an unloaded pass until the first attempt measures it.
+  int64_t lead = 1 + 3 * (282 + 256) + 8;
+  int meetings = 0;
+  for (int attempt = 0; attempt < 4 && meetings == 0; ++attempt) {
+    const uint32_t previous = last_written;
+    REQUIRE(written_at.count(previous) && written_at.count(previous - 1));
+    const uint64_t spacing  = written_at[previous] - written_at[previous - 1];
+    const uint64_t earliest = std::max(env.now() + 2000, run.monitor.starts().back() + kUnit + 200);
+    uint32_t target = 0;
+    uint64_t offer  = 0;
+    for (uint32_t row = previous + 1; row < kNetRows; ++row) {
+      const int64_t due = int64_t(written_at[previous] + spacing * (row - previous)) - 2 - lead - 3 * int64_t(row);
+      if (due >= int64_t(earliest)) {
+        target = row;
+        offer  = uint64_t(due);
+        break;
+      }
+    }
+    if (!target) break;
+
+    env.run(offer - 1 - env.now());
+    MemoryWord row = map.word(model::kMemNetwork, 256 + target, "network bank 1 row " + std::to_string(target));
+    REQUIRE(resolve(run.probe, row));
+    if (decodes_clean(run.probe, row)) CHECK(upset(run.probe, row, false, 17 + attempt));
+    const int request = env.axil().write(reg::kScrubPeriod, 1, 0xF, true);
+    REQUIRE(env.run_until([&] { return read_at.count(target) && read_at[target] >= offer; }, 10000));
+    const AxilResult& result = env.axil().result(request);
+    CHECK_EQ(int(result.resp), int(kRespOkay));
+    env.epoch().model->scrub_schedule().set_period(result.accept_tick, 1);
+    CHECK(env.write_ok(reg::kScrubPeriod, model::kScrubPeriodMax));
+    lead = int64_t(read_at[target]) - int64_t(result.offer_tick) - 3 * int64_t(target);
+    REQUIRE(env.run_until([&] { return written_at.count(target) != 0; }, 4 * spacing));
+    const int64_t distance = int64_t(written_at[target]) - int64_t(read_at[target]);
+    std::printf("  attempt %d: row %u written %+lld ticks from its scrub read\n", attempt, target,
+                static_cast<long long>(distance));
+    if (distance >= 1 && distance <= 3) ++meetings;
+  }
+  CHECK_GE(meetings, 1);
+
+  REQUIRE(env.run_until([&] { return (env.read(reg::kStatus) & reg::kStatusSwapPending) != 0; }, 2000000));
   int differing = 0;
   for (int row = 0; row < kNetRows; ++row) {
     vpiHandle bank0 = run.probe.word(memory, row);

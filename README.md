@@ -130,11 +130,10 @@ coverage.
 
 ## Known issues
 
-- At the top level, an uncorrectable parameter table word found by the scrub is
-  reported and counted, but region 0 is not read again from the flash and the
-  classifier stays paused (`test-top-scrub` cases `table_ue_bank_in_force` and
-  `ingress_ue_bank_in_force`). Until that is fixed such a word stops classification of
-  its bank, which is a hang of the event path.
+- At the top level, an uncorrectable PRESCALE word found by the scrub starts no reload
+  of region 0 and stays uncorrectable, and in the same case one event ends as RELOAD
+  where the model gives AMBIGUOUS (`test-top-scrub` case `table_ue_bank_in_force`). The
+  other parameter tables are reloaded and rewritten as specified.
 - Three top-level upload cases fail: a page-buffer write during a program, a stage
   ending in a boundary tick and a STAGE in the tick of a watchdog REBOOT (listed in
   `dv/known_failures.txt`, described in `dv/top/CASES.md`, not analysed). The other

@@ -6,17 +6,18 @@ named test reproduces it with `build/top/tb_top/tb_top +verilator+rand+reset+2
 +verilator+seed+1 +seed=1 NAME` (or `tb_upset` for the public-access cases). A case stays
 listed until its test passes.
 
-## Parameter table word found uncorrectable by the scrub
+## PRESCALE word found uncorrectable by the scrub
 
-- Stimulus: with traffic paused, two bits flipped in one word of bank 0 (in force) of the
-  SHAPER, WINDOW, RULE, GAIN, THERMO or CLASSIFIER table before a scrub pass.
-- Expected: the scrub reports the word uncorrectable, the classifier pauses bank 0 and
-  requests region 0, the engine reads region 0 again from image A, the word is rewritten
-  and the classifier resumes (`STATUS.PAUSED` low).
-- Seen: the word is reported and counted, but region 0 is not read again from the flash
-  and `STATUS.PAUSED` stays set.
-- Test: `tb_scrub table_ue_bank_in_force`; the INGRESS word of `ingress_ue_bank_in_force`
-  gives the same missing read.
+- Stimulus: with traffic paused, two bits flipped in PRESCALE word 6 of bank 0 (in force)
+  before a scrub pass, after the same was done in turn for a SHAPER, WINDOW, RULE, GAIN,
+  THERMO and CLASSIFIER word, each of which is reloaded and rewritten as expected.
+- Expected: as for every parameter table word, the bank pauses, region 0 is read again
+  from image A, the word is rewritten and the classifier resumes. Every packet equals
+  the model.
+- Seen: the PRESCALE word is not rewritten within 40,000 ticks and region 0 is not read
+  again. In period 9 one event ends as RELOAD where the model gives AMBIGUOUS, which is
+  not yet analysed.
+- Test: `tb_scrub table_ue_bank_in_force`.
 
 ## Upload meetings at the top level
 
