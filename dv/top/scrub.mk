@@ -29,7 +29,9 @@ build-test-top-scrub: $(SCRUB_BINARY)
 test-top-scrub: build-test-top-scrub
 	$(call top_run,tb_scrub,$(SCRUB_CASES),test-top-scrub,+names=$(SCRUB_DIR)/names.txt)
 
-# Outside CI: pass time at 200,000 and 400,000 events/s, activity at 1,000 events/s
+# Outside CI: pass time at 200,000 and 400,000 events/s, activity at 1,000 events/s.
+# A measurement runs for many passes, so it gets the long time-out of the other measurements.
+measure-scrub: TEST_TIMEOUT = 14400
 measure-scrub: build-test-top-scrub
 	$(call top_run,tb_scrub,$(SCRUB_MEASURE),measure-scrub,+names=$(SCRUB_DIR)/names.txt \
 	  +passes=$(SCRUB_PASSES_MEASURED) +scrub_period=$(SCRUB_MEASURE_PERIOD))

@@ -188,16 +188,10 @@ coverage.
 
 ## Known issues
 
-- Seven top-level scrub cases fail on the side of the cases, not of the design, and wait
-  for corrected cases. The two bank-in-force parameter cases check the region 0 read and
-  `STATUS.PAUSED` while the 640-byte read still runs (traced at the top level, the reload
-  completes and the classifier resumes about 21,000 ticks after the request), and they
-  place PPS edges inside `PPS_TOL`. The two shadow-word cases leave out the WINDOW
-  refresh, which reads both banks and counts a bad word once. The region-reload case
-  expects a second row to be kept, which the classifier section drops until the next
-  pass. The queue case expects at least three bad queue reads, a bound the specification
-  does not give. The mid-pass reset case queues its first read with the random delay of
-  the register master. Each is listed in `dv/known_failures.txt`.
+- At the top level, an uncorrectable PRESCALE word found by the scrub starts no reload
+  of region 0 and stays uncorrectable, and in the same case one event ends as RELOAD
+  where the model gives AMBIGUOUS (`test-top-scrub` case `table_ue_bank_in_force`). The
+  other parameter tables are reloaded and rewritten as specified.
 - Three top-level upload cases fail: a page-buffer write during a program, a stage
   ending in a boundary tick and a STAGE in the tick of a watchdog REBOOT (listed in
   `dv/known_failures.txt`, described in `dv/top/CASES.md`, not analysed). The other
@@ -222,7 +216,8 @@ coverage.
   release wait or in the tick an upload command is accepted) and a scrub access to the
   page buffer in the tick of a register access are not tested at the top level. At the
   top level a scrub write-back meets a configuration write to the same row only by
-  chance; the exact meetings are covered by the unit tests.
+  chance; the exact meetings are covered by the unit tests. A register write meeting a
+  page-buffer write-back is directed (`writeback_meets_functional_write`).
 - The ingress and shaper units log one `TABLE_UE` entry for all table words found
   uncorrectable in the same tick (both ingress tables, or several shaper lanes). The
   further words are counted in `MEM_ERRk` but give neither an entry nor a count in

@@ -6,48 +6,18 @@ named test reproduces it with `build/top/tb_top/tb_top +verilator+rand+reset+2
 +verilator+seed+1 +seed=1 NAME` (or `tb_upset` for the public-access cases). A case stays
 listed until its test passes.
 
-## Parameter table word found uncorrectable by the scrub
+## PRESCALE word found uncorrectable by the scrub
 
-- Stimulus: with traffic paused, two bits flipped in one word of bank 0 (in force) of the
-  SHAPER, WINDOW, RULE, GAIN, THERMO or CLASSIFIER table before a scrub pass.
-- Expected: the scrub reports the word uncorrectable, the classifier pauses bank 0 and
-  requests region 0, the engine reads region 0 again from image A, the word is rewritten
-  and the classifier resumes (`STATUS.PAUSED` low).
-- Seen: the word is reported and counted, but region 0 is not read again from the flash
-  and `STATUS.PAUSED` stays set.
-- Test: `tb_scrub table_ue_bank_in_force`; the INGRESS word of `ingress_ue_bank_in_force`
-  gives the same missing read.
-
-## One detection too many in the coincidence and network counts
-
-- Stimulus: a single upset (and, in the second case, a double upset) in a WINDOW or RULE
-  word of the shadow bank before a pass; two uncorrectable network rows, the second
-  found during the reload that the first one started.
-- Expected: `MEM_ERR2` and `SCRUB_STATUS` count one detection per reading of the word by
-  the rules of the scrub section; `MEM_ERR5` counts two uncorrectable detections.
-- Seen: `MEM_ERR2` one above the model in both cases; `MEM_ERR5` and the `SCRUB_UE`
-  entries three instead of two. Not yet analysed whether a second functional read of
-  the word or the model's reading of the counting rule is wrong.
-- Tests: `tb_scrub scrub_single_shadow_words`, `scrub_double_shadow_words`,
-  `ue_during_region_reload`.
-
-## Uncorrectable queue reads under traffic
-
-- Stimulus: two bits flipped in queue feature words at 300,000 events/s.
-- Expected (by the case): at least three uncorrectable queue reads in `MEM_ERR6`.
-- Seen: two. The two events that met the bad words end as RELOAD and nothing is lost;
-  whether the case's bound of three is right is not yet analysed.
-- Test: `tb_scrub queue_ue_under_traffic`.
-
-## Reset in the middle of a scrub pass
-
-- Stimulus: reset in the middle of a scrub pass, then an access offered in the first
-  tick after the reset ends.
-- Expected (by the case): the access is offered in the first tick after reset and the
-  following periods give packets equal to the model.
-- Seen: the offer is recorded two ticks after the epoch origin and no packet is
-  compared. Not yet analysed whether the case or the design is wrong.
-- Test: `tb_scrub reset_mid_pass`.
+- Stimulus: with traffic paused, two bits flipped in PRESCALE word 6 of bank 0 (in force)
+  before a scrub pass, after the same was done in turn for a SHAPER, WINDOW, RULE, GAIN,
+  THERMO and CLASSIFIER word, each of which is reloaded and rewritten as expected.
+- Expected: as for every parameter table word, the bank pauses, region 0 is read again
+  from image A, the word is rewritten and the classifier resumes. Every packet equals
+  the model.
+- Seen: the PRESCALE word is not rewritten within 40,000 ticks and region 0 is not read
+  again. In period 9 one event ends as RELOAD where the model gives AMBIGUOUS, which is
+  not yet analysed.
+- Test: `tb_scrub table_ue_bank_in_force`.
 
 ## Upload meetings at the top level
 
