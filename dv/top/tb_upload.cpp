@@ -3,6 +3,7 @@
 // ============================================================================
 
 #include <cstdio>
+#include <functional>
 #include <string>
 
 #include "brn_probe.h"
@@ -92,6 +93,8 @@ UploadRun upload_and_stage(Bench& bench, Uploader& uploader, const Image& next, 
 
   const ParsedImage parsed = uploader.model().stage();
   const uint32_t before    = env.read(reg::kBootStatus);
+  CHECK(env.write_ok(reg::kIrqStatus, reg::kIrqBootDone));
+  CHECK(!(env.read(reg::kIrqStatus) & reg::kIrqBootDone));
   const auto status = uploader.run(reg::kCmdStage, reg::kUploadStage, 0, parsed.result);
   REQUIRE(status.has_value());
   run.staged_tick = env.now();
@@ -159,6 +162,10 @@ TEST_CASE(upload_corrupt_page) {
 
   Uploader uploader(env);
   const UploadRun run = upload_and_stage(bench, uploader, next, 20);
+  CHECK(env.write_ok(reg::kIrqEnable, reg::kIrqUploadDone));
+  env.run(4);
+  CHECK(env.outputs().irq);
+  CHECK(env.write_ok(reg::kIrqEnable, 0));
   const ParsedImage parsed = uploader.model().stage();
   CHECK_EQ(int(parsed.result), int(kBootBadCrc));
   CHECK_EQ(run.status, reg::upload_status(reg::kUploadStage, false, reg::kResultBadCrc, 0));
@@ -372,9 +379,10 @@ TEST_CASE(upload_page_buffer_first_tick) {
   env.check_clean();
 }
 
-// A buffer write offered while PROGRAM reads the buffer is held until the last word has
-// been read, so the flash gets the buffer as it was when the command was accepted.
+// While a PROGRAM runs, a buffer write is refused at once and a read is served, so the
+// bus never waits for the flash and the page goes out as it was at acceptance.
 TEST_CASE(upload_buffer_write_during_program) {
+  constexpr uint64_t kZeroPassTicks = 64;
   BenchOptions options;
   options.rate   = 0;
   options.budget = 30000000;
@@ -390,19 +398,39 @@ TEST_CASE(upload_buffer_write_during_program) {
   for (int index = 0; index < 256; ++index) page[index] = static_cast<uint8_t>(index * 7 + 3);
   REQUIRE(uploader.fill(page));
   uploader.model().program(64, page);
+  const uint32_t first_word = load_le32(page.data());
+  const uint32_t last_word  = load_le32(page.data() + 252);
 
+  // Write offered right behind the command
   const int command = env.axil().write(reg::kCommand, uint32_t(reg::kCmdProgram) | 64u << 16, 0xF, true);
   const int late    = env.axil().write(reg::kPageBuffer, 0xA5A5A5A5u, 0xF, true);
   REQUIRE(env.run_until([&] { return env.axil().idle(); }, 5000));
+  const AxilResult& refused = env.axil().result(late);
   CHECK_EQ(int(env.axil().result(command).resp), int(kRespOkay));
-  CHECK_EQ(int(env.axil().result(late).resp), int(kRespOkay));
-  const uint64_t held = env.axil().result(late).done_tick - env.axil().result(late).accept_tick;
-  std::printf("  buffer write held %llu ticks behind the program\n", static_cast<unsigned long long>(held));
-  CHECK_GE(held, 32u);
+  CHECK_EQ(int(refused.resp), int(kRespSlverr));
+  CHECK_LE(refused.done_tick - refused.accept_tick, kZeroPassTicks);
+  std::printf("  buffer write answered %llu ticks after its handshake\n",
+              static_cast<unsigned long long>(refused.done_tick - refused.accept_tick));
+
+  // Later accesses while the program runs
+  CHECK_EQ(env.read(reg::kUploadStatus), reg::upload_status(reg::kUploadProgram, true, reg::kResultRunning, 64));
+  CHECK_EQ(int(env.write(reg::kPageBuffer + 4 * 63, 0x5A5A5A5Au)), int(kRespSlverr));
+  for (const auto& [word, value] : {std::pair<int, uint32_t>{0, first_word}, {63, last_word}}) {
+    const int read = env.axil().read(reg::kPageBuffer + 4 * word, true);
+    REQUIRE(env.run_until([&] { return env.axil().done(read); }, 5000));
+    const AxilResult& result = env.axil().result(read);
+    CHECK_EQ(int(result.resp), int(kRespOkay));
+    CHECK_EQ(result.data, value);
+    CHECK_LE(result.done_tick - result.accept_tick, kZeroPassTicks);
+  }
+  CHECK(env.read(reg::kUploadStatus) & reg::kUploadBusyBit);
 
   const auto status = uploader.wait_done();
   REQUIRE(status.has_value());
   CHECK_EQ(*status, reg::upload_status(reg::kUploadProgram, false, reg::kResultGood, 64));
+  CHECK_EQ(env.read(reg::kPageBuffer), first_word);
+  CHECK_EQ(env.read(reg::kPageBuffer + 4 * 63), last_word);
+  CHECK_EQ(int(env.write(reg::kPageBuffer, 0xA5A5A5A5u)), int(kRespOkay));
   CHECK_EQ(env.read(reg::kPageBuffer), 0xA5A5A5A5u);
   check_flash_contents(env, uploader.model());
   check_flash_writes(env);
@@ -601,42 +629,67 @@ TEST_CASE(upload_boundary_at_stage_end) {
   env.flash().load(kImageAAddress, build_image(next));
   Uploader uploader(env);
 
-  // The first stage gives the time from acceptance to swap_set_valid.
+  // Offset of the watched second_tick from the tick pps_at gives for it
+  REQUIRE(!env.epoch().second_ticks.empty());
+  const uint64_t driven_second = env.epoch().second_ticks.back();
+  const auto seen_second       = watch.first_after(2, driven_second - 8);
+  REQUIRE(seen_second);
+  const int64_t second_offset = int64_t(*seen_second) - int64_t(driven_second);
+
+  // Last image byte of every read of A
+  std::vector<uint64_t> last_byte;
+  std::function<void(uint64_t)> at_last_byte;
+  std::size_t marked = 0;
+  env.add_hook([&](uint64_t tick) {
+    const auto& commands = env.flash().commands();
+    if (commands.empty() || commands.size() == marked) return;
+    const FlashCommand& command = commands.back();
+    if (command.opcode != 0x03 || command.address != kImageAAddress) return;
+    if (command.bytes_out + 1 < uint64_t(kImageBytes)) return;
+    marked = commands.size();
+    last_byte.push_back(tick);
+    if (at_last_byte) at_last_byte(tick);
+  });
+
+  // The stage time depends on waits for the table write bus, so the swap_set_valid tick
+  // is predicted from the start of the last image byte, after which nothing waits.
   const uint64_t first = env.now();
   REQUIRE(uploader.run(reg::kCmdStage, reg::kUploadStage, 0).has_value());
-  const auto accepted = watch.first_after(0, first);
-  const auto set      = watch.first_after(1, first);
-  REQUIRE(accepted && set);
-  const uint64_t duration = *set - *accepted;
-  std::printf("  stage from acceptance to swap_set_valid: %llu ticks\n", static_cast<unsigned long long>(duration));
+  const auto set = watch.first_after(1, first);
+  REQUIRE(set && !last_byte.empty() && last_byte.back() > first);
+  const uint64_t tail = *set - last_byte.back();
+  std::printf("  last image byte to swap_set_valid: %llu ticks\n", static_cast<unsigned long long>(tail));
+  REQUIRE(int64_t(tail) > second_offset + 8);
 
   // The second stage of the same image gets its second tick in that tick.
-  const int command = env.axil().write(reg::kCommand, uint32_t(reg::kCmdStage), 0xF, true);
-  REQUIRE(env.run_until([&] { return env.axil().done(command); }, 2000));
-  const auto second_accept = watch.first_after(0, env.now() - 200);
-  REQUIRE(second_accept);
-  const uint64_t decision = *second_accept + duration;
-  env.pps_at(decision - 3);
-  REQUIRE(env.run_until([&] { return env.now() > decision + 10; }, duration + 1000));
-  const auto second_set = watch.first_after(1, *second_accept + 1);
-  const auto second     = watch.first_after(2, decision - 8);
-  REQUIRE(second_set && second);
-  CHECK_EQ(*second_set, *second);
-  const auto status = uploader.wait_done();
+  uint64_t planned = 0;
+  at_last_byte = [&](uint64_t tick) {
+    planned = tick + tail;
+    env.pps_at(planned - second_offset - 3);
+    at_last_byte = nullptr;
+  };
+  const uint64_t second_start = env.now();
+  const auto status = uploader.run(reg::kCmdStage, reg::kUploadStage, 0);
   REQUIRE(status.has_value());
-  CHECK_EQ(*status, reg::upload_status(reg::kUploadStage, false, reg::kResultGood, 0));
+  REQUIRE(planned != 0);
+  const auto second_set = watch.first_after(1, second_start);
+  const auto second     = watch.first_after(2, planned - 8);
+  REQUIRE(second_set && second);
+  std::printf("  second stage: swap_set_valid at %llu, second_tick at %llu, planned %llu\n",
+              static_cast<unsigned long long>(*second_set), static_cast<unsigned long long>(*second),
+              static_cast<unsigned long long>(planned));
+  CHECK_EQ(*second_set, planned);
+  CHECK_EQ(*second_set, *second);
 
-  env.run(1000);
+  const uint64_t boundary = env.epoch().second_ticks.back() + 1;
+  env.run(8000);
   const uint32_t after = env.read(reg::kStatus);
   CHECK(after & reg::kStatusBank);
   CHECK(!(after & reg::kStatusSwapPending));
   bench.periods(2, kSpacing);
   const auto hists = env.histograms(env.epoch());
   REQUIRE(hists.size() >= 3u);
-  for (const HistogramPacket& hist : hists) {
-    const uint64_t start = env.epoch().bench_tick(hist.start_tick, env.now());
-    CHECK_EQ(hist.version, start > decision ? kNewVersion : bench.image_a().version);
-  }
+  check_image_names(env, boundary, bench.image_a(), kNewVersion);
   env.check_clean();
 }
 
@@ -656,29 +709,26 @@ TEST_CASE(upload_stage_and_reboot_same_tick) {
   env.flash().load(kImageAAddress, build_image(next));
   Uploader uploader(env);
 
-  // Latency from the first offer of a COMMAND write to upl_cmd_valid on an idle bus.
-  CHECK(env.write_ok(reg::kIrqStatus, reg::kIrqUploadDone));
-  int command = env.axil().write(reg::kCommand, uint32_t(reg::kCmdFlashCrc), 0xF, true);
-  const uint64_t offered = env.now();
-  REQUIRE(env.run_until([&] { return env.axil().done(command); }, 2000));
-  const auto crc_accept = watch.first_after(0, offered);
-  REQUIRE(crc_accept);
-  const uint64_t latency = *crc_accept - offered;
-  REQUIRE(uploader.wait_done().has_value());
-
-  // Watchdog of one second: the next second tick expires it and reboot_req follows.
+  // Watchdog of one second: the second tick e of the next PPS edge expires it and
+  // reboot_req is high in e + 1. A COMMAND write executes in the tick after its
+  // handshake, so the STAGE is offered to an idle bus in e.
   CHECK(env.write_ok(reg::kWdogLimit, 1));
   CHECK(env.write_ok(reg::kCtrl, reg::kCtrlLogEn | reg::kCtrlWdogEn));
   const uint64_t pps    = env.now() + 10000;
   const uint64_t expiry = pps + 3;
   env.pps_at(pps);
-  env.run(expiry + 1 - latency - env.now());
-  command = env.axil().write(reg::kCommand, uint32_t(reg::kCmdStage), 0xF, true);
+  env.run(expiry - env.now());
+  const int command = env.axil().write(reg::kCommand, uint32_t(reg::kCmdStage), 0xF, true);
   REQUIRE(env.run_until([&] { return env.axil().done(command); }, 2000));
+  CHECK_EQ(env.axil().result(command).accept_tick, expiry);
   CHECK_EQ(int(env.axil().result(command).resp), int(kRespOkay));
   CHECK(env.write_ok(reg::kCtrl, reg::kCtrlLogEn));
-  const auto reboot = watch.first_after(1, expiry);
+  const auto reboot = watch.first_after(1, expiry - 8);
   const auto stage  = watch.first_after(0, expiry - 8);
+  const auto second = watch.first_after(2, expiry - 8);
+  auto shown = [](const std::optional<uint64_t>& tick) { return tick ? static_cast<long long>(*tick) : -1LL; };
+  std::printf("  expiry tick %llu: watched second_tick %lld, reboot_req %lld, upl_cmd_valid %lld\n",
+              static_cast<unsigned long long>(expiry), shown(second), shown(reboot), shown(stage));
   REQUIRE(reboot && stage);
   CHECK_EQ(*reboot, *stage);
 

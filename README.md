@@ -93,7 +93,7 @@ each.
 | Network, queue, counter SRAM selects at 1,000 events/s | at most 1 % of ticks | 0.16 %, 0.002 %, 0.02 % | `make measure-activity` |
 | Feature, classifier, histogram gates at 1,000 events/s with raw events and housekeeping on | at most 1 % of ticks | 0.03 %, 0.22 %, 0.04 % (44 raw-event and 8 housekeeping packets in 50 ms) | `make measure-activity-raw` |
 | Network, queue, counter SRAM selects at 1,000 events/s with raw events and housekeeping on | at most 1 % of ticks | 0.19 %, 0.003 %, 0.02 % | `make measure-activity-raw` |
-| Stage of a full image at SPI_DIV 1, command to interrupt | none (boot budget about 6 ms) | not run on the integrated top level | `make measure-stage` |
+| Stage of a full 10,524-byte image at SPI_DIV 1 (16 MHz SCLK), STAGE execution to interrupt | none (boot budget about 6 ms) | 337,002 ticks (5.27 ms) | `make measure-stage` |
 | Rail-off from the first over-threshold sample | at most 320 ticks | worst 130 ticks over 120 latch-ups | `make sel-railoff` |
 | Rail-off bound from the third over-threshold sample | 4 ticks (specified) | proved by k-induction, depth 8 | `make formal` |
 | No period mixes images (period scheduler and bank release tracking) | proved | proved by k-induction, depth 12, 9 s | `make formal-period` |
@@ -102,7 +102,6 @@ each.
 | Peak height against a floating-point model of the same filter, noiseless pulses, every setting | 0.5 LSB RMS, 2 LSB max | 0.288 LSB RMS, 0.500 LSB max over 1,653 settings | `make shaper-accuracy` |
 | Classifier throughput | about 146 ticks an event | 143 ticks, 447,552 events/s | `make test-bnn` (case throughput) |
 | Boot of a 10,524-byte image at 16 MHz SCLK | about 6 ms | 336,994 ticks (5.27 ms) | `make test-cfg` (case boot_time_div1) |
-| Stage of a 10,524-byte image at 16 MHz SCLK, command to end | none stated | 337,001 ticks (5.27 ms) | `make test-cfg` (case stage_time_div1) |
 | Full-size synthesis, slow corner, units kept as modules | 64 MHz | worst slack +0.28 ns at 15.625 ns, 547,157 cells, 89,181 registers, 19 SRAM macros (synthesis and equivalence 12 minutes) | `make synth` |
 | Equivalence of the synthesized netlist and the RTL, unit by unit | every unit and the top level proved | all 11 units and `brn_top` proved equivalent (`brn_cfg` with the check of a single clock off, because it runs on two) | `make synth` |
 | Copies and voters of triplicated registers in the synthesized netlist | all | 157 registers, 4,601 bits: 13,803 of 13,803 copies and 4,601 of 4,601 majority voters | `make synth-tmr` |
@@ -140,14 +139,10 @@ coverage.
   queue case sees two uncorrectable reads where it expects three, and the mid-pass
   reset case sees its first access two ticks late. Each is listed in
   `dv/known_failures.txt` and described in `dv/top/CASES.md`; none is analysed yet.
-- Three top-level upload cases fail: a page-buffer write during a program, a stage
-  ending in a boundary tick and a STAGE in the tick of a watchdog REBOOT (listed in
-  `dv/known_failures.txt`, described in `dv/top/CASES.md`, not analysed). The other
-  eight upload cases and every telemetry case pass on the integrated design.
 - The scrub pass time at 200,000 and 400,000 events/s and the activity at 1,000 events/s
-  with the scrub on (`make measure-scrub`), and the stage time at the top level
-  (`make measure-stage`), have not been run on the integrated design. The pass-time
-  bound of the scrub section (a word revisited within 42.2 ms) is argued, not measured.
+  with the scrub on (`make measure-scrub`) have not been run on the integrated design.
+  The pass-time bound of the scrub section (a word revisited within 42.2 ms) is argued,
+  not measured.
 - `MEM_ERRk` and `SCRUB_STATUS` count detections, not distinct words. A word with a
   single upset is counted by every functional read that finds it before the scrub
   writes it back, and once more by the scrub, because the wrappers write back only

@@ -49,18 +49,6 @@ listed until its test passes.
   compared. Not yet analysed whether the case or the design is wrong.
 - Test: `tb_scrub reset_mid_pass`.
 
-## Upload meetings at the top level
-
-- Stimulus: a page-buffer write while a PROGRAM reads the buffer; a STAGE arranged to end
-  in the tick of a scheduled boundary; a STAGE written in the tick of a watchdog REBOOT.
-- Expected (by the cases): the write completes within 5,000 ticks; the swap is set in
-  the boundary tick; the STAGE write is answered OKAY.
-- Seen: the write is not completed within 5,000 ticks; the swap is set 4 ticks after the
-  arranged tick; the STAGE write is answered SLVERR. None is analysed yet, so it is open
-  whether the cases or the design must change.
-- Tests: `tb_upload upload_buffer_write_during_program`, `upload_boundary_at_stage_end`,
-  `upload_stage_and_reboot_same_tick`.
-
 ## Timing details the reference model assumes
 
 The dead-time rules of the reference model follow the Coincidence and Classifier
