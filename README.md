@@ -159,11 +159,12 @@ coverage.
 - If a recovery from an illegal state finds the byte engine stopped between bytes of a
   02h command for 32 SCLK halves, chip select rises at a byte boundary and the part
   programs a partial page; the command ends with result 7.
-- Meetings that need a region reload (a reload request while a stage loads, during its
-  release wait or in the tick an upload command is accepted) and a scrub access to the
-  page buffer in the tick of a register access are not tested at the top level. At the
-  top level a scrub write-back meets a configuration write to the same row only by
-  chance; the exact meetings are covered by the unit tests.
+- A reload request for the bank in force while a stage loads the shadow bank is tested
+  at the top level (`make test-top-upload-reload`). A reload request during the release
+  wait of a stage or in the tick an upload command is accepted, and a scrub access to
+  the page buffer in the tick of a register access, are not tested at the top level.
+  At the top level a scrub write-back meets a configuration write to the same row only
+  by chance; the exact meetings are covered by the unit tests.
 - In the coincidence and histogram units, two log entries lost in the same tick count as
   one in `LOG_DROPPED`. The classifier counts every lost entry.
 - The raw-event model takes events in the order in which their last member result
