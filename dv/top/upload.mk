@@ -17,15 +17,30 @@ test-top-upload_FLAGS   = $(TOP_CFLAGS) $(UPLOAD_PUBLIC)
 
 $(eval $(call top_binary,tb_upload,depth1,$(UPLOAD_HARNESS)))
 
-.PHONY: build-test-top-upload test-top-upload measure-stage
+# The reload meeting plants upsets in a table memory, so it links the public model.
+UPLOAD_RELOAD_CASES := $(call read_cases,test-top-upload-reload)
+
+test-top-upload-reload_TOP     = brn_top
+test-top-upload-reload_LISTS   = $(TOP_LIST) $(CHECKER_LIST)
+test-top-upload-reload_SOURCES = dv/top/tb_upload_reload.cpp $(UPLOAD_HARNESS)
+test-top-upload-reload_FLAGS   = $(TOP_CFLAGS) $(TOP_PUBLIC)
+
+$(eval $(call top_binary,tb_upload_reload,public,$(UPLOAD_HARNESS)))
+
+.PHONY: build-test-top-upload test-top-upload measure-stage build-test-top-upload-reload test-top-upload-reload
 
 build-test-top-upload: $(UPLOAD_BINARY)
 
 test-top-upload: build-test-top-upload
 	$(call top_run,tb_upload,$(UPLOAD_CASES),test-top-upload,)
 
+build-test-top-upload-reload: $(BUILD)/top/tb_upload_reload/tb_upload_reload
+
+test-top-upload-reload: build-test-top-upload-reload
+	$(call top_run,tb_upload_reload,$(UPLOAD_RELOAD_CASES),test-top-upload-reload,+names=$(BUILD)/top/tb_upload_reload/names.txt)
+
 # Outside make test: the stage of a full image at the reset value of SPI_DIV.
 measure-stage: build-test-top-upload
 	$(call top_run,tb_upload,measure_stage_time,measure-stage,)
 
-TOP_TESTS += test-top-upload
+TOP_TESTS += test-top-upload test-top-upload-reload
