@@ -968,6 +968,7 @@ void measure_pass(double rate, const char* label) {
   const int passes      = static_cast<int>(plusarg_number("passes", 6));
   REQUIRE(start(run, options, period, false));
   TopEnv& env = run.env();
+  const uint64_t traffic_start = env.now();
 
   uint64_t longest = 0;
   uint64_t widest  = 0;
@@ -1000,8 +1001,10 @@ void measure_pass(double rate, const char* label) {
   CHECK_EQ(env.read(reg::kStatus) & reg::kStatusScrubSlow, 0u);
   CHECK_EQ(env.read(reg::kIrqStatus) & reg::kIrqScrubSlow, 0u);
   CHECK_EQ(entries_with(env.epoch(), reg::kLogScrubSlow).size(), 0u);
-  const uint64_t particles = env.generator().particles_between(run.monitor.starts().front(), env.now());
-  const double measured_rate = particles / ((env.now() - run.monitor.starts().front()) / 64.0e6);
+  // The rate is taken from the end of the boot, because the first pass starts at
+  // init_done, about 340,000 ticks before the stimulus.
+  const uint64_t particles = env.generator().particles_between(traffic_start, env.now());
+  const double measured_rate = particles / ((env.now() - traffic_start) / 64.0e6);
   std::printf("  %llu particles, %.0f per second\n", static_cast<unsigned long long>(particles), measured_rate);
   CHECK_GT(measured_rate, 0.8 * rate);
   env.run(30000);
