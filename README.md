@@ -93,12 +93,18 @@ each.
 | Network, queue, counter SRAM selects at 1,000 events/s | at most 1 % of ticks | 0.16 %, 0.002 %, 0.02 % | `make measure-activity` |
 | Feature, classifier, histogram gates at 1,000 events/s with raw events and housekeeping on | at most 1 % of ticks | 0.03 %, 0.22 %, 0.04 % (44 raw-event and 8 housekeeping packets in 50 ms) | `make measure-activity-raw` |
 | Network, queue, counter SRAM selects at 1,000 events/s with raw events and housekeeping on | at most 1 % of ticks | 0.19 %, 0.003 %, 0.02 % | `make measure-activity-raw` |
-| Stage of a full image at SPI_DIV 1, command to interrupt | none (boot budget about 6 ms) | not run on the integrated top level | `make measure-stage` |
+| Scrub pass at 200,000 events/s, SCRUB_PERIOD 2, a boundary and its readout placed on every pass start | full pass within 50 ms (3,200,000 ticks) | longest of 6 passes 4,442 ticks (0.069 ms) | `make measure-scrub` |
+| Scrub pass at 400,000 events/s, same schedule | full pass within 50 ms (3,200,000 ticks) | longest of 6 passes 5,129 ticks (0.080 ms) | `make measure-scrub` |
+| Word revisit at SCRUB_PERIOD 40 (40 x 65,536 ticks plus the longest pass measured) | at most 50 ms | 2,625,882 ticks (41.03 ms) at 200,000 events/s, 2,626,569 ticks (41.04 ms) at 400,000 events/s | `make measure-scrub` |
+| Feature, classifier, histogram gates at 1,000 events/s with the scrub at its reset period | at most 1 % of ticks | no figure yet, the run had not ended when these figures were taken | `make measure-scrub` |
+| Network, queue, counter SRAM selects at 1,000 events/s with the scrub at its reset period | at most 1 % of ticks | no figure yet, the run had not ended when these figures were taken | `make measure-scrub` |
+| Stage of a full image at SPI_DIV 1, command to interrupt | none (boot budget about 6 ms) | 337,002 ticks (5.27 ms) for the 10,524-byte image | `make measure-stage` |
 | Rail-off from the first over-threshold sample | at most 320 ticks | worst 130 ticks over 120 latch-ups | `make sel-railoff` |
 | Rail-off bound from the third over-threshold sample | 4 ticks (specified) | proved by k-induction, depth 8 | `make formal` |
 | No period mixes images (period scheduler and bank release tracking) | proved | proved by k-induction, depth 12, 9 s | `make formal-period` |
 | Counter conservation at two channels (coincidence unit) | proved | proved by k-induction, depth 1, 99 s | `make formal-conservation` |
 | Mutants M023, M027 and M030 equivalent to the design | proved | proved by k-induction, depth 4 (13 s, 16 s, 72 s) | `make formal-mutants` |
+| Planted mutants of the mutant table, each against its catching test | every row killed, proved equivalent or waived | 31 killed, 3 equivalent (proofs passed), 2 waived, no survivor | `make mutants` |
 | Peak height against a floating-point model of the same filter, noiseless pulses, every setting | 0.5 LSB RMS, 2 LSB max | 0.288 LSB RMS, 0.500 LSB max over 1,653 settings | `make shaper-accuracy` |
 | Classifier throughput | about 146 ticks an event | 143 ticks, 447,552 events/s | `make test-bnn` (case throughput) |
 | Boot of a 10,524-byte image at 16 MHz SCLK | about 6 ms | 336,994 ticks (5.27 ms) | `make test-cfg` (case boot_time_div1) |
@@ -125,6 +131,13 @@ The raw-event activity run drives a PPS edge every 6.25 ms to give housekeeping
 packets, with 60-second periods so that the edges end no period. With a period ending
 at every edge the histogram gate read 1.14 %, about 4,500 ticks a boundary.
 
+The scrub pass time is taken from the pass start and end ticks at the scrub unit's
+ports and checked against `SCRUB_PASS_TICKS`. The revisit figure adds the longest pass
+measured to the longest start interval that `SCRUB_PERIOD` allows. Both pass cases meet
+the time limits but fail as a whole on the packet comparison (see the known issues).
+Each case of `make measure-scrub` needs more than the default 1,200 s time-out on a
+loaded machine, so the figures come from a run with `TEST_TIMEOUT=4800`.
+
 Not run: layout (`make pnr`), equivalence of a routed netlist, line and branch
 coverage.
 
@@ -144,10 +157,13 @@ coverage.
   ending in a boundary tick and a STAGE in the tick of a watchdog REBOOT (listed in
   `dv/known_failures.txt`, described in `dv/top/CASES.md`, not analysed). The other
   eight upload cases and every telemetry case pass on the integrated design.
-- The scrub pass time at 200,000 and 400,000 events/s and the activity at 1,000 events/s
-  with the scrub on (`make measure-scrub`), and the stage time at the top level
-  (`make measure-stage`), have not been run on the integrated design. The pass-time
-  bound of the scrub section (a word revisited within 42.2 ms) is argued, not measured.
+- `make measure-scrub` fails although every pass-time figure is within its limit. In
+  both pass cases (SCRUB_PERIOD 2) one event a period ends as reload pause (RELOAD) in
+  the histogram packet where the model gives it VETO (200,000 events/s, period 1) or
+  AMBIGUOUS and PILEUP (400,000 events/s, periods 3 and 4). With a pass every 2 ms the
+  shaper heal at each pass start meets the traffic often, and the heal edge that the
+  model assumes is the first suspect. The difference is not analysed yet (listed in
+  `dv/known_failures.txt`).
 - `MEM_ERRk` and `SCRUB_STATUS` count detections, not distinct words. A word with a
   single upset is counted by every functional read that finds it before the scrub
   writes it back, and once more by the scrub, because the wrappers write back only
