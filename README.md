@@ -93,11 +93,11 @@ each.
 | Network, queue, counter SRAM selects at 1,000 events/s | at most 1 % of ticks | 0.16 %, 0.002 %, 0.02 % | `make measure-activity` |
 | Feature, classifier, histogram gates at 1,000 events/s with raw events and housekeeping on | at most 1 % of ticks | 0.03 %, 0.22 %, 0.04 % (44 raw-event and 8 housekeeping packets in 50 ms) | `make measure-activity-raw` |
 | Network, queue, counter SRAM selects at 1,000 events/s with raw events and housekeeping on | at most 1 % of ticks | 0.19 %, 0.003 %, 0.02 % | `make measure-activity-raw` |
-| Scrub pass at 200,000 events/s, SCRUB_PERIOD 2, a boundary and its readout placed on every pass start | full pass within 50 ms (3,200,000 ticks) | longest of 6 passes 4,442 ticks (0.069 ms) | `make measure-scrub` |
-| Scrub pass at 400,000 events/s, same schedule | full pass within 50 ms (3,200,000 ticks) | longest of 6 passes 5,129 ticks (0.080 ms) | `make measure-scrub` |
+| Scrub pass at 200,000 events/s, SCRUB_PERIOD 2, a boundary and its readout placed on every pass start | full pass within 50 ms (3,200,000 ticks) | longest of 6 passes 4,442 ticks (0.069 ms) at 200,284 events/s | `make measure-scrub` |
+| Scrub pass at 400,000 events/s, same schedule | full pass within 50 ms (3,200,000 ticks) | longest of 6 passes 5,129 ticks (0.080 ms) at 400,949 events/s | `make measure-scrub` |
 | Word revisit at SCRUB_PERIOD 40 (40 x 65,536 ticks plus the longest pass measured) | at most 50 ms | 2,625,882 ticks (41.03 ms) at 200,000 events/s, 2,626,569 ticks (41.04 ms) at 400,000 events/s | `make measure-scrub` |
-| Feature, classifier, histogram gates at 1,000 events/s with the scrub at its reset period | at most 1 % of ticks | no figure yet, the run had not ended when these figures were taken | `make measure-scrub` |
-| Network, queue, counter SRAM selects at 1,000 events/s with the scrub at its reset period | at most 1 % of ticks | no figure yet, the run had not ended when these figures were taken | `make measure-scrub` |
+| Feature, classifier, histogram gates at 1,000 events/s with the scrub at its reset period | at most 1 % of ticks | 0.05 %, 0.27 %, 0.22 % (one scrub pass in 50 ms) | `make measure-scrub` |
+| Network, queue, counter SRAM selects at 1,000 events/s with the scrub at its reset period | at most 1 % of ticks | 0.21 %, 0.004 %, 0.03 % | `make measure-scrub` |
 | Stage of a full image at SPI_DIV 1, command to interrupt | none (boot budget about 6 ms) | 337,002 ticks (5.27 ms) for the 10,524-byte image | `make measure-stage` |
 | Rail-off from the first over-threshold sample | at most 320 ticks | worst 130 ticks over 120 latch-ups | `make sel-railoff` |
 | Rail-off bound from the third over-threshold sample | 4 ticks (specified) | proved by k-induction, depth 8 | `make formal` |
@@ -136,7 +136,9 @@ ports and checked against `SCRUB_PASS_TICKS`. The revisit figure adds the longes
 measured to the longest start interval that `SCRUB_PERIOD` allows. Both pass cases meet
 the time limits but fail as a whole on the packet comparison (see the known issues).
 Each case of `make measure-scrub` needs more than the default 1,200 s time-out on a
-loaded machine, so the figures come from a run with `TEST_TIMEOUT=4800`.
+loaded machine, so the figures come from a run with `TEST_TIMEOUT=4800`. The pass cases
+were run a second time after their load check was corrected to count particles from
+the start of the stimulus rather than from `init_done`, with the same pass figures.
 
 Not run: layout (`make pnr`), equivalence of a routed netlist, line and branch
 coverage.
@@ -164,6 +166,9 @@ coverage.
   shaper heal at each pass start meets the traffic often, and the heal edge that the
   model assumes is the first suspect. The difference is not analysed yet (listed in
   `dv/known_failures.txt`).
+- The cases of `make measure-scrub` keep the default time-out of 1,200 s, unlike the
+  other long measurements, and on a loaded machine all three were stopped by it before
+  a result. Until the target gets a longer time-out, run it with `TEST_TIMEOUT=4800`.
 - `MEM_ERRk` and `SCRUB_STATUS` count detections, not distinct words. A word with a
   single upset is counted by every functional read that finds it before the scrub
   writes it back, and once more by the scrub, because the wrappers write back only
