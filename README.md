@@ -166,9 +166,6 @@ coverage.
   shaper heal at each pass start meets the traffic often, and the heal edge that the
   model assumes is the first suspect. The difference is not analysed yet (listed in
   `dv/known_failures.txt`).
-- The cases of `make measure-scrub` keep the default time-out of 1,200 s, unlike the
-  other long measurements, and on a loaded machine all three were stopped by it before
-  a result. Until the target gets a longer time-out, run it with `TEST_TIMEOUT=4800`.
 - `MEM_ERRk` and `SCRUB_STATUS` count detections, not distinct words. A word with a
   single upset is counted by every functional read that finds it before the scrub
   writes it back, and once more by the scrub, because the wrappers write back only
