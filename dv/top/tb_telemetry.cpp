@@ -592,6 +592,211 @@ TEST_CASE(reset_mid_housekeeping_packet) { reset_mid_packet(kPacketHousekeep); }
 
 TEST_CASE(reset_mid_log_packet) { reset_mid_packet(kPacketLog); }
 
+// ---- Event-log drops ----------------------------------------------------------------------------
+
+namespace {
+
+constexpr int      kLogFifoEntries = 32;
+constexpr int      kCoincSlots     = 16;
+constexpr uint32_t kUnitHist       = 3;
+constexpr uint32_t kUnitBnn        = 4;
+constexpr uint32_t kUnitCoinc      = 7;
+
+// Illegal encodings of the coincidence slots, the histogram close sequencer and the
+// classifier row sequencer, each of which recovers in one tick and logs FSM_RECOVER.
+struct IllegalState {
+  std::string name;
+  uint64_t    value  = 0;
+  vpiHandle   handle = nullptr;
+};
+
+std::vector<IllegalState> illegal_states(const Probe& probe) {
+  std::vector<IllegalState> states;
+  for (int slot = 0; slot < kCoincSlots; ++slot) {
+    states.push_back({"brn_top.u_coinc.g_slot[" + std::to_string(slot) + "].u_slot.state_reg", 7});
+  }
+  states.push_back({"brn_top.u_hist.u_close.state_reg", 0xB});
+  states.push_back({"brn_top.u_bnn.u_seq.seq_state_reg", 3});
+  for (IllegalState& state : states) {
+    state.handle = probe.handle(state.name);
+    if (!state.handle) FAIL_CHECK("no public signal " << state.name);
+  }
+  return states;
+}
+
+// Writes the illegal value, runs one tick and checks that the state has left it.
+bool force_for_one_tick(TopEnv& env, const Probe& probe, const std::vector<const IllegalState*>& states) {
+  for (const IllegalState* state : states) probe.put(state->handle, state->value);
+  env.run(1);
+  bool recovered = true;
+  for (const IllegalState* state : states) {
+    if (probe.get(state->handle) == state->value) {
+      FAIL_CHECK(state->name << " still illegal one tick after it was written");
+      recovered = false;
+    }
+  }
+  return recovered;
+}
+
+std::vector<LogEntry> entries_from(const Epoch& epoch, std::size_t first_packet) {
+  std::vector<LogEntry> entries;
+  for (std::size_t index = first_packet; index < epoch.packets.size(); ++index) {
+    if (epoch.packets[index].type != kPacketLog) continue;
+    for (const LogEntry& entry : decode_log(epoch.packets[index])) entries.push_back(entry);
+  }
+  return entries;
+}
+
+}  // namespace
+
+// The log FIFO is filled behind a stalled stream, then the coincidence, histogram and
+// classifier units log in the same ticks. With the FIFO full every entry raised is lost,
+// at its unit or at the FIFO, and each one must count in LOG_DROPPED.
+TEST_CASE(log_drops_one_tick) {
+  BenchOptions options;
+  options.rate         = 1000;
+  options.backpressure = Backpressure{1.0, 0.0, 0, 0};
+  Bench bench(options);
+  TopEnv& env = bench.env();
+  bench.reset_and_configure();
+  REQUIRE(bench.boot(false));
+  env.run(20000);
+  REQUIRE(!env.sink().mid_packet());
+  REQUIRE(!env.outputs().tvalid);
+  CHECK_EQ(env.read(reg::kLogDropped), 0u);
+  CHECK(env.write_ok(reg::kIrqStatus, reg::kIrqLogDrop));
+
+  Probe probe;
+  const std::vector<IllegalState> states = illegal_states(probe);
+  for (const IllegalState& state : states) REQUIRE(state.handle);
+
+  // Stall and fill
+  const std::size_t first_packet = env.epoch().packets.size();
+  env.sink().hold_off(env.now(), ~uint64_t{0});
+  env.run(10);
+  constexpr int kFills       = kLogFifoEntries + 8;
+  constexpr uint64_t kFillGap = 20;
+  for (int fill = 0; fill < kFills; ++fill) {
+    REQUIRE(force_for_one_tick(env, probe, {&states[fill % kCoincSlots]}));
+    env.run(kFillGap - 1);
+  }
+  env.run(200);
+  const uint32_t fifo_drops = kFills - kLogFifoEntries;
+  CHECK_EQ(env.read(reg::kLogDropped), fifo_drops);
+  CHECK(env.read(reg::kIrqStatus) & reg::kIrqLogDrop);
+
+  // Every slot, the close sequencer and the row sequencer together, twice. A quiet tick
+  // between the two lets the checkers see each recovery end in idle.
+  constexpr int kBurstTicks = 2;
+  std::array<uint32_t, 16> pulses{};
+  vpiHandle pulse_bits = probe.handle("brn_top.u_sys.log_drop_pulse");
+  bool counting        = true;
+  env.add_hook([&](uint64_t) {
+    if (!counting || !pulse_bits) return;
+    const uint64_t bits = probe.get(pulse_bits);
+    for (std::size_t source = 0; source < pulses.size(); ++source) pulses[source] += (bits >> source) & 1;
+  });
+  std::vector<const IllegalState*> all;
+  for (const IllegalState& state : states) all.push_back(&state);
+  for (int tick = 0; tick < kBurstTicks; ++tick) {
+    REQUIRE(force_for_one_tick(env, probe, all));
+    env.run(1);
+  }
+  const uint32_t raised = kBurstTicks * static_cast<uint32_t>(states.size());
+  env.run(500);
+  const uint32_t expected = fifo_drops + raised;
+  const uint32_t dropped  = env.read(reg::kLogDropped);
+  std::printf("  %d entries behind the stall, %u raised in %d ticks with the FIFO full: LOG_DROPPED %u, expected %u\n",
+              kFills, raised, kBurstTicks, dropped, expected);
+  counting = false;
+  std::printf("  drop pulses by source in the burst:");
+  for (uint32_t count : pulses) std::printf(" %u", count);
+  std::printf("\n");
+  CHECK_EQ(dropped, expected);
+  CHECK_EQ(env.outputs().tvalid, true);
+  CHECK(!env.sink().mid_packet() || env.sink().current_type() == kPacketLog);
+
+  // Release: the 32 kept entries, then one LOG_OVERFLOW with the FIFO's own drops
+  env.sink().clear_holds();
+  env.run(5000);
+  const std::vector<LogEntry> entries = entries_from(env.epoch(), first_packet);
+  std::printf("  %zu entries sent after the release\n", entries.size());
+  REQUIRE(entries.size() == std::size_t(kLogFifoEntries + 1));
+  for (int index = 0; index < kLogFifoEntries; ++index) {
+    CHECK_EQ(int(entries[index].code), int(reg::kLogFsmRecover));
+    CHECK_EQ(entries[index].argument, kUnitCoinc);
+    if (index > 0) CHECK_EQ(entries[index].mtime - entries[index - 1].mtime, kFillGap);
+  }
+  const LogEntry& overflow = entries.back();
+  std::printf("  LOG_OVERFLOW argument %u\n", overflow.argument);
+  CHECK_EQ(int(overflow.code), 0xFF);
+  // Each unit hands at least its first entry of the burst to the FIFO, the rest may be
+  // lost in the unit, so only the total is exact.
+  CHECK_GE(overflow.argument, fifo_drops + 3);
+  CHECK_LE(overflow.argument, expected);
+  CHECK_EQ(env.read(reg::kLogDropped), expected);
+  CHECK(env.write_ok(reg::kLogDropped, 0));
+  CHECK_EQ(env.read(reg::kLogDropped), 0u);
+  env.check_clean();
+}
+
+// No unit can raise an entry by itself in the first tick after reset, so the output
+// registers of the histogram and classifier units are written through public access
+// after the last reset edge. The coincidence unit is left out because its checker
+// asserts that it offers nothing in that tick. Each entry must be held and taken in
+// priority order from the second tick on.
+TEST_CASE(log_entry_first_tick) {
+  BenchOptions options;
+  options.rate         = 1000;
+  options.backpressure = Backpressure{1.0, 0.0, 0, 0};
+  Bench bench(options);
+  TopEnv& env = bench.env();
+
+  Probe probe;
+  struct Source {
+    const char* unit;
+    uint32_t    code;
+    vpiHandle   valid = nullptr;
+    vpiHandle   data  = nullptr;
+  };
+  std::array<Source, 2> sources{{{"u_bnn", kUnitBnn}, {"u_hist", kUnitHist}}};
+  for (Source& source : sources) {
+    source.valid = probe.handle(std::string("brn_top.") + source.unit + ".log_valid_reg");
+    source.data  = probe.handle(std::string("brn_top.") + source.unit + ".log_data_reg");
+    REQUIRE(source.valid && source.data);
+  }
+
+  env.reset();
+  const uint64_t origin = env.epoch().origin;
+  for (const Source& source : sources) {
+    probe.put(source.data, uint64_t{reg::kLogFsmRecover} << 24 | source.code);
+    probe.put(source.valid, 1);
+  }
+  const int first = env.axil().write(reg::kCtrl, reg::kCtrlLogEn, 0xF, true);
+  env.run_until([&] { return env.axil().idle(); }, 5000);
+  CHECK_EQ(env.axil().result(first).offer_tick, origin);
+  CHECK_EQ(int(env.axil().result(first).resp), int(kRespOkay));
+  REQUIRE(bench.boot(false));
+  env.run(5000);
+
+  // Histogram, then classifier: taken in the second and third tick
+  const std::vector<LogEntry> entries = log_entries(env.epoch());
+  REQUIRE(entries.size() >= 2u);
+  const uint32_t order[] = {kUnitHist, kUnitBnn};
+  for (int index = 0; index < 2; ++index) {
+    CHECK_EQ(int(entries[index].code), int(reg::kLogFsmRecover));
+    CHECK_EQ(entries[index].argument, order[index]);
+    CHECK_EQ(entries[index].mtime, uint64_t(index + 1));
+  }
+  int recovered = 0;
+  for (const LogEntry& entry : entries) recovered += entry.code == reg::kLogFsmRecover;
+  CHECK_EQ(recovered, 2);
+  CHECK_EQ(env.read(reg::kLogDropped), 0u);
+  CHECK_EQ(env.read(reg::kIrqStatus) & reg::kIrqLogDrop, 0u);
+  CHECK(env.epoch().packets.front().type == kPacketLog);
+  env.check_clean();
+}
+
 // ---- Activity with raw events and housekeeping on ----------------------------------------------
 
 TEST_CASE(measure_activity_raw_1k) {

@@ -6,7 +6,7 @@
 # variables of test.mk appear only in recipes and recursive assignments.
 TELEMETRY_CASES   := raw_selection_200k raw_every_event_1k packets_under_backpressure housekeeping_contents \
                      reset_mid_histogram_packet reset_mid_raw_packet reset_mid_housekeeping_packet \
-                     reset_mid_log_packet
+                     reset_mid_log_packet log_drops_one_tick log_entry_first_tick
 TELEMETRY_DIR     := $(BUILD)/top/tb_telemetry
 TELEMETRY_BINARY  := $(TELEMETRY_DIR)/tb_telemetry
 TELEMETRY_HARNESS := dv/common/brn_image.cpp dv/common/brn_events.cpp dv/model/brn_model.cpp \

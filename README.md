@@ -143,7 +143,8 @@ coverage.
 - Three top-level upload cases fail: a page-buffer write during a program, a stage
   ending in a boundary tick and a STAGE in the tick of a watchdog REBOOT (listed in
   `dv/known_failures.txt`, described in `dv/top/CASES.md`, not analysed). The other
-  eight upload cases and every telemetry case pass on the integrated design.
+  eight upload cases pass on the integrated design. Of the telemetry cases only
+  `log_drops_one_tick` fails (below).
 - The scrub pass time at 200,000 and 400,000 events/s and the activity at 1,000 events/s
   with the scrub on (`make measure-scrub`), and the stage time at the top level
   (`make measure-stage`), have not been run on the integrated design. The pass-time
@@ -173,7 +174,14 @@ coverage.
   top level a scrub write-back meets a configuration write to the same row only by
   chance; the exact meetings are covered by the unit tests.
 - In the coincidence and histogram units, two log entries lost in the same tick count as
-  one in `LOG_DROPPED`. The classifier counts every lost entry.
+  one in `LOG_DROPPED`. The classifier counts every lost entry. The top-level case
+  `log_drops_one_tick` fails on it: with the log FIFO full, 31 entries that the
+  coincidence unit lost in two ticks gave one drop, so `LOG_DROPPED` reads 14 where 44
+  entries were lost.
+- At the top level no unit raises a log entry in the first tick after reset, so the case
+  `log_entry_first_tick` writes the output registers of the histogram and classifier units
+  through public access. The coincidence unit's checker forbids an entry in that tick, so
+  that unit is not used.
 - The raw-event model takes events in the order in which their last member result
   arrives; two events completed in the same tick are taken in trigger order, which the
   specification does not fix. A raw event whose trigger comes more than 2^31 ticks

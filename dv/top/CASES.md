@@ -61,6 +61,21 @@ listed until its test passes.
 - Tests: `tb_upload upload_buffer_write_during_program`, `upload_boundary_at_stage_end`,
   `upload_stage_and_reboot_same_tick`.
 
+## Event-log entries lost with the log FIFO full
+
+- Stimulus: traffic off and `m_axis` held low. Forty single `FSM_RECOVER` entries from the
+  coincidence unit, 20 ticks apart, fill the log FIFO. Then, twice with one tick between,
+  every coincidence slot, the histogram close sequencer and the classifier row sequencer
+  are given an illegal state through public access in the same tick, which raises
+  36 entries.
+- Expected: `LOG_DROPPED` reads 8 after the fill and 44 after the two bursts, because the
+  FIFO holds 32 entries and every entry that is lost counts once, however many are lost
+  in one tick.
+- Seen: 8 after the fill, 14 after the bursts. The coincidence unit gave one drop pulse
+  for the 31 entries it lost in the two burst ticks. The 32 kept entries and the
+  `LOG_OVERFLOW` entry after them are as specified.
+- Test: `tb_telemetry log_drops_one_tick`.
+
 ## Timing details the reference model assumes
 
 The dead-time rules of the reference model follow the Coincidence and Classifier
