@@ -143,8 +143,10 @@ coverage.
 - Three top-level upload cases fail: a page-buffer write during a program, a stage
   ending in a boundary tick and a STAGE in the tick of a watchdog REBOOT (listed in
   `dv/known_failures.txt`, described in `dv/top/CASES.md`, not analysed). The other
-  eight upload cases pass on the integrated design. Of the telemetry cases only
-  `log_drops_one_tick` fails (below).
+  eight upload cases pass on the integrated design. Of the telemetry cases
+  `log_drops_one_tick` fails (below), and `raw_every_event_1k` ran past the 20-minute
+  time-out of `make test-top-telemetry` with the machine loaded far beyond its cores.
+  The other ten telemetry cases pass.
 - The scrub pass time at 200,000 and 400,000 events/s and the activity at 1,000 events/s
   with the scrub on (`make measure-scrub`), and the stage time at the top level
   (`make measure-stage`), have not been run on the integrated design. The pass-time
