@@ -146,7 +146,8 @@ coverage.
   eight upload cases pass on the integrated design. Of the telemetry cases
   `log_drops_one_tick` fails (below), and `raw_every_event_1k` ran past the 20-minute
   time-out of `make test-top-telemetry` with the machine loaded far beyond its cores.
-  The other eight telemetry cases and the model self-test pass.
+  Run alone, `raw_every_event_1k` passed in 12 minutes. The other eight telemetry cases
+  and the model self-test pass.
 - The scrub pass time at 200,000 and 400,000 events/s and the activity at 1,000 events/s
   with the scrub on (`make measure-scrub`), and the stage time at the top level
   (`make measure-stage`), have not been run on the integrated design. The pass-time
