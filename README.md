@@ -236,6 +236,10 @@ coverage.
   uncorrectable in the same tick (both ingress tables, or several shaper lanes). The
   further words are counted in `MEM_ERRk` but give neither an entry nor a count in
   `LOG_DROPPED`.
+- At the top level no unit raises a log entry in the first tick after reset, so the case
+  `log_entry_first_tick` writes the output registers of the histogram and classifier units
+  through public access. The coincidence unit's checker forbids an entry in that tick, so
+  that unit is not used.
 - The raw-event model takes events in the order in which their last member result
   arrives; two events completed in the same tick are taken in trigger order, which the
   specification does not fix. A raw event whose trigger comes more than 2^31 ticks
