@@ -131,7 +131,11 @@ Their sum exceeds the 1,200 s limit of the target under load. The test runner no
 prints the seconds of every case ahead of its PASS or FAIL line.
 
 The top-level targets used to verilate and compile `brn_top` six times. They now share
-three models, so three of those builds are saved. The former top-level builds were not
+three models, so three of those builds are saved. Under the load above, the model
+without public access took 519 s of CPU, the model with every signal public 1,219 s
+and the model with the top level public 620 s, each with the link of its testbenches.
+The saved builds are one model without public access and two with every signal
+public, close to 2,900 s of CPU at these figures. The former top-level builds were not
 timed to the end. Those of `test-top-rails` and `test-top-scrub` had run for 1,750 s
 and 1,450 s without finishing when the measurement was stopped. A mutant run now stops
 at the first FAIL line when its baseline printed none, so a killed mutant ends sooner
