@@ -121,6 +121,8 @@ below are upper bounds. They are given in the table that follows.
 | `test-flash` | 49 | passed |
 | one `brn_top` model, verilated and compiled | 1,600 (519 s of CPU) | the model without public access, built once for `test-top` and `test-top-rails` |
 | `test-top-rails`, link and three cases on that model | 344 | passed |
+| `test-top-upset` on the model with every signal public | 498 | passed, 4 cases |
+| `test-top-upload` on the model with the top level public | 457 | 8 cases passed, and the three known failures failed as listed |
 
 The unit test binaries run their cases one after another in one process. The cases of
 `test-bnn` took about 100 s in all when run two at a time from the same build (47.9 s
