@@ -163,8 +163,7 @@ for the plan.
 Code review
 ===========
 
-The first review of the RTL found two upsets that the plan did not cover. They are
-listed below.
+The first review of the RTL found the faults below, which the plan did not cover.
 
 .. list-table:: Code review findings
    :header-rows: 1
@@ -187,3 +186,28 @@ listed below.
      - medium
      - Every channel restarts its filter once per scrub pass, at a quiet sample or at the 256th sample after the pass start, so an offset lasts at most one pass interval plus 256 samples.
      - test-shaper: self_heal; test-top-scrub: shaper_pipeline_upset
+
+   * - C3
+     - The configuration engine's triplicated records are repaired only while its gated clock runs, so two upsets in different copies of one bit between wake-ups change the value.
+     - high
+     - The long-lived state of the engine is triplicated on the free-running clock and written only in ticks with the gate's enable, so every copy is repaired in every tick.
+     - test-cfg: tmr_repair_while_gated, single_state_upset_outvoted
+
+   * - C4
+     - An illegal state in one of the engine's state machines can leave an erase or a program half done on the flash, and cuts a 02h command between bytes so that the part programs a partial page.
+     - high
+     - Every state machine recovers to idle and logs FSM_RECOVER. Chip select rises only inside a byte of a 02h or 20h command, so the part discards it, and filler bytes keep the byte engine running until then.
+     - test-cfg: illegal_state_recovers, illegal_upload_state_discards_program, illegal_sequencer_state_discards_program, illegal_reload_state_restarts_reload
+
+   * - C5
+     - Several event-log entries lost in one tick by the coincidence, histogram or supervisor unit count as one in LOG_DROPPED.
+     - medium
+     - Each unit keeps its lost entries in a saturating count and gives one drop pulse a tick until the count is empty.
+     - test-coinc, test-hist, test-sel: log_drops_same_tick; test-top-telemetry: log_drops_one_tick
+
+   * - C6
+     - The log FIFO is not ready in the first tick after reset, so an entry offered then would be lost.
+     - medium
+     - A source holds its entry until the FIFO takes it, as the port rule of the telemetry unit requires.
+     - test-tlm: log_first_tick_after_reset; test-top-telemetry: log_entry_first_tick
+
