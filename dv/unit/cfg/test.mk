@@ -27,10 +27,25 @@ build-test-cfg:
 	  $(CFG_CHECKERS) $(abspath $(CFG_TB)/tb_cfg.cpp) $(abspath $(CFG_TB)/tb_upload.cpp) \
 	  $(abspath dv/common/brn_image.cpp)
 
+# The cases run as separate processes, CFG_JOBS at a time, each under the time limit,
+# because their sum at the slow SPI settings comes close to it. A case keeps its seed,
+# which the runner derives from the base seed and the case name.
+CFG_JOBS ?= 4
+
 test-cfg: build-test-cfg
-	@mkdir -p $(BUILD)/test
+	@mkdir -p $(BUILD)/test $(CFG_BUILD)/log
 	@status=0; \
-	timeout $(TEST_TIMEOUT) $(CFG_BUILD)/obj/tb_cfg $(CFG_RUNFLAGS) > $(CFG_BUILD)/test.log 2>&1 || status=$$?; \
+	cases=$$($(CFG_BUILD)/obj/tb_cfg --list) || { echo "FAIL test-cfg: no case list"; exit 1; }; \
+	printf '%s\n' $$cases | xargs -P $(CFG_JOBS) -I{} sh -c \
+	  'timeout $(TEST_TIMEOUT) $(CFG_BUILD)/obj/tb_cfg $(CFG_RUNFLAGS) {} > $(CFG_BUILD)/log/{}.log 2>&1; \
+	   echo $$? > $(CFG_BUILD)/log/{}.rc'; \
+	: > $(CFG_BUILD)/test.log; \
+	for name in $$cases; do \
+	  cat $(CFG_BUILD)/log/$$name.log >> $(CFG_BUILD)/test.log; \
+	  grep -q "^PASS $$name$$\|^FAIL $$name:" $(CFG_BUILD)/log/$$name.log || \
+	    echo "FAIL $$name: exit $$(cat $(CFG_BUILD)/log/$$name.rc) without a result" >> $(CFG_BUILD)/test.log; \
+	  [ "$$(cat $(CFG_BUILD)/log/$$name.rc)" = 0 ] || status=1; \
+	done; \
 	cp $(CFG_BUILD)/test.log $(BUILD)/test/test-cfg.log; \
 	echo $$status > $(BUILD)/test/test-cfg.rc; \
 	cat $(CFG_BUILD)/test.log; \
