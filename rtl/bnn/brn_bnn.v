@@ -65,143 +65,51 @@ module brn_bnn (
   localparam ADDR_W = `BRN_NET_ROW_ADDR_W;
   localparam [5:0] CNT_DEADTIME = `BRN_CNT_DEADTIME;
   localparam [5:0] CNT_RELOAD = `BRN_CNT_RELOAD;
-  localparam [`BRN_LOG_ARG_W-1:0] UNIT_CODE = `BRN_LOG_SRC_BNN;
-  localparam [7:0] LAST_ROW_COUNT = `BRN_NET_ROWS;
   localparam COUNT_W = `BRN_ERR_COUNT_W;
   localparam SCRUB_ADDR_W = `BRN_SCRUB_ADDR_W;
 
-  wire [TAG_W-1:0] feat_tag = s_feat_data[TAG_W-1:0];
+  wire [    TAG_W-1:0] feat_tag = s_feat_data[TAG_W-1:0];
   wire [FEATURE_W-1:0] feat_features = s_feat_data[TAG_W+:FEATURE_W];
-  wire [RAW_W-1:0] feat_raw = s_feat_data[TAG_W+FEATURE_W+:RAW_W];
-  wire feat_bank = feat_tag[`BRN_TAG_BANK];
+  wire [    RAW_W-1:0] feat_raw = s_feat_data[TAG_W+FEATURE_W+:RAW_W];
+  wire                 feat_bank = feat_tag[`BRN_TAG_BANK];
 
-  // ---- Bank state ----------------------------------------------------------------
+  // ---- Reloads and bank state ---------------------------------------------------------
 
-  reg [1:0] bank_bad_reg;
-  reg [1:0] reload_need_reg;
-  reg [4:0] need_region0_reg;
-  reg [4:0] need_region1_reg;
-  reg request_valid_reg;
-  reg request_bank_reg;
-  reg [4:0] request_region_reg;
-  reg outstanding_reg;
-  wire [1:0] bank_ok = bank_usable & ~bank_bad_reg;
-  wire [1:0] bank_paused;
+  wire [          1:0] bank_ok;
+  wire [          1:0] bank_paused;
+  wire                 weight_ue_valid;
+  wire [   ADDR_W-1:0] weight_ue_addr;
+  wire                 table_ue_valid;
+  wire                 table_ue_config;
+  wire                 table_ue_bank;
+  wire [          1:0] param_ue_all;
+  wire                 net_scrub_ue;
+  wire [   ADDR_W-1:0] net_scrub_addr;
+  wire                 reload_active;
 
-  wire weight_ue_valid;
-  wire [ADDR_W-1:0] weight_ue_addr;
-  wire ue_bank = weight_ue_addr[ADDR_W-1];
-  wire [4:0] ue_region = weight_ue_addr[7:3] + 5'd1;
-  wire reload_busy = request_valid_reg || outstanding_reg;
-  wire request_fire = request_valid_reg && reload_req_ready;
-  wire reload_close = reload_done_valid && outstanding_reg;
-  wire request_take = !reload_busy && (reload_need_reg != 2'b00);
-  wire take_bank = !reload_need_reg[0];
-
-  // A failed table word asks for region 0, the parameter section, unless its bank
-  // already waits for a reload.
-  wire table_ue_valid;
-  wire table_ue_config;
-  wire table_ue_bank;
-  wire                 table_reload = table_ue_valid && table_ue_config &&
-      bank_ok[table_ue_bank] && !bank_paused[table_ue_bank];
-
-  // Words found bad by the scrub or by the parameter tables of other units ask under
-  // the same conditions. A request of the same tick for the same bank from a network
-  // row wins.
-  wire [1:0] param_ue_all;
-  wire [1:0] param_pending;
-  wire [1:0] param_reload = (param_ue_all | param_pending) & bank_ok & ~bank_paused;
-
-  // A parameter word reported while its bank waits for another region, or in the tick
-  // a row claims the bank, is held, and region 0 is asked for once that reload closes.
-  // A region 0 reload already waiting or running rewrites the word itself.
-  reg [1:0] param_held_reg;
-  wire [1:0] table_ue_flags = {
-    table_ue_valid && table_ue_config && table_ue_bank,
-    table_ue_valid && table_ue_config && !table_ue_bank
-  };
-  wire [1:0] region0_covers;
-  wire [1:0] row_claims;
-  wire [1:0] param_hold = (param_ue_all | table_ue_flags) & bank_ok &
-      (bank_paused | row_claims) & ~region0_covers;
-  assign param_pending = param_held_reg & ~row_claims;
-
-  wire net_scrub_ue;
-  wire [ADDR_W-1:0] net_scrub_addr;
-  wire net_scrub_bank = net_scrub_addr[ADDR_W-1];
-  wire [4:0] net_scrub_region = net_scrub_addr[7:3] + 5'd1;
-  wire              net_scrub_reload = net_scrub_ue && (net_scrub_addr[7:0] < LAST_ROW_COUNT) &&
-      bank_ok[net_scrub_bank] && !bank_paused[net_scrub_bank];
-
-  // Pause per bank
-  assign bank_paused[0] = reload_need_reg[0] || (reload_busy && !request_bank_reg);
-  assign bank_paused[1] = reload_need_reg[1] || (reload_busy && request_bank_reg);
-  assign classifier_paused = (bank_paused != 2'b00);
-
-  assign region0_covers[0] = (reload_need_reg[0] && (need_region0_reg == 5'd0)) ||
-      (reload_busy && !request_bank_reg && (request_region_reg == 5'd0));
-  assign region0_covers[1] = (reload_need_reg[1] && (need_region1_reg == 5'd0)) ||
-      (reload_busy && request_bank_reg && (request_region_reg == 5'd0));
-  assign row_claims[0] = (net_scrub_reload && !net_scrub_bank) || (weight_ue_valid && !ue_bank);
-  assign row_claims[1] = (net_scrub_reload && net_scrub_bank) || (weight_ue_valid && ue_bank);
-
-  // Held reports
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      param_held_reg <= 2'b00;
-    end else begin
-      param_held_reg <= (param_held_reg | param_hold) & bank_ok & ~(param_pending & ~bank_paused);
-    end
-  end
-
-  // Reload requests and bad marks
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      reload_need_reg   <= 2'b00;
-      request_valid_reg <= 1'b0;
-      outstanding_reg   <= 1'b0;
-      bank_bad_reg      <= 2'b00;
-    end else begin
-      if (request_take) begin
-        reload_need_reg[take_bank] <= 1'b0;
-        request_valid_reg          <= 1'b1;
-      end
-      if (table_reload) reload_need_reg[table_ue_bank] <= 1'b1;
-      if (param_reload[0]) reload_need_reg[0] <= 1'b1;
-      if (param_reload[1]) reload_need_reg[1] <= 1'b1;
-      if (net_scrub_reload) reload_need_reg[net_scrub_bank] <= 1'b1;
-      if (weight_ue_valid) reload_need_reg[ue_bank] <= 1'b1;
-      if (request_fire) begin
-        request_valid_reg <= 1'b0;
-        outstanding_reg   <= 1'b1;
-      end
-      if (reload_close) outstanding_reg <= 1'b0;
-
-      // The local mark holds only until the system record shows the bank unusable
-      if (!bank_usable[0]) bank_bad_reg[0] <= 1'b0;
-      if (!bank_usable[1]) bank_bad_reg[1] <= 1'b0;
-      if (reload_close && !reload_done_ok) bank_bad_reg[request_bank_reg] <= 1'b1;
-    end
-  end
-
-  // Regions to reload
-  always @(posedge clk) begin
-    if ((table_reload && !table_ue_bank) || param_reload[0]) need_region0_reg <= 5'd0;
-    if ((table_reload && table_ue_bank) || param_reload[1]) need_region1_reg <= 5'd0;
-    if (net_scrub_reload && !net_scrub_bank) need_region0_reg <= net_scrub_region;
-    if (net_scrub_reload && net_scrub_bank) need_region1_reg <= net_scrub_region;
-    if (weight_ue_valid && !ue_bank) need_region0_reg <= ue_region;
-    if (weight_ue_valid && ue_bank) need_region1_reg <= ue_region;
-    if (request_take) begin
-      request_bank_reg   <= take_bank;
-      request_region_reg <= take_bank ? need_region1_reg : need_region0_reg;
-    end
-  end
-
-  assign reload_req_valid  = request_valid_reg;
-  assign reload_req_bank   = request_bank_reg;
-  assign reload_req_region = request_region_reg;
+  brn_bnn_reload u_reload (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .bank_usable      (bank_usable),
+      .bank_ok          (bank_ok),
+      .bank_paused      (bank_paused),
+      .classifier_paused(classifier_paused),
+      .reload_req_valid (reload_req_valid),
+      .reload_req_ready (reload_req_ready),
+      .reload_req_bank  (reload_req_bank),
+      .reload_req_region(reload_req_region),
+      .reload_done_valid(reload_done_valid),
+      .reload_done_ok   (reload_done_ok),
+      .weight_ue_valid  (weight_ue_valid),
+      .weight_ue_addr   (weight_ue_addr),
+      .table_ue_valid   (table_ue_valid),
+      .table_ue_config  (table_ue_config),
+      .table_ue_bank    (table_ue_bank),
+      .param_ue_all     (param_ue_all),
+      .net_scrub_ue     (net_scrub_ue),
+      .net_scrub_addr   (net_scrub_addr),
+      .active           (reload_active)
+  );
 
   // ---- Tables and network memory ----------------------------------------------------
 
@@ -552,127 +460,50 @@ module brn_bnn (
 
   // ---- Results ---------------------------------------------------------------------------
 
-  reg               result_fate_pending_reg;
-  reg               result_class_pending_reg;
-  reg  [FATE_W-1:0] result_fate_reg;
-  reg  [ CLS_W-1:0] result_class_reg;
-  wire              fate_fifo_push;
-  wire [FATE_W-1:0] fate_fifo_data;
-  wire              result_fate_push;
+  wire result_busy;
 
-  // Result register
-  assign done_ready = !result_fate_pending_reg && !result_class_pending_reg;
-
-  wire done_fire = done_valid && done_ready;
-
-  // Arrivals take the fate FIFO first, and a finished event pushes in the next free tick
-  assign result_fate_push = result_fate_pending_reg && fate_fifo_ready && !arrival_fate;
-  assign fate_fifo_push   = arrival_fate || result_fate_push;
-  assign fate_fifo_data   = arrival_fate ? arrival_fate_data : result_fate_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      result_fate_pending_reg  <= 1'b0;
-      result_class_pending_reg <= 1'b0;
-    end else if (done_fire) begin
-      result_fate_pending_reg  <= 1'b1;
-      result_class_pending_reg <= done_has_class;
-    end else begin
-      if (result_fate_push) result_fate_pending_reg <= 1'b0;
-      if (m_cls_ready) result_class_pending_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (done_fire) begin
-      result_fate_reg  <= done_fate;
-      result_class_reg <= done_class_data;
-    end
-  end
-
-  assign m_cls_valid = result_class_pending_reg;
-  assign m_cls_data  = result_class_reg;
-
-  wire [3-1:0] fate_count;
-
-  brn_fifo #(
-      .WIDTH  (FATE_W),
-      .DEPTH  (4),
-      .COUNT_W(3)
-  ) u_fate_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(fate_fifo_push),
-      .s_ready(fate_fifo_ready),
-      .s_data (fate_fifo_data),
-      .m_valid(m_fate_valid),
-      .m_ready(m_fate_ready),
-      .m_data (m_fate_data),
-      .count  (fate_count)
+  brn_bnn_result u_result (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .arrival_fate     (arrival_fate),
+      .arrival_fate_data(arrival_fate_data),
+      .done_valid       (done_valid),
+      .done_ready       (done_ready),
+      .done_fate        (done_fate),
+      .done_has_class   (done_has_class),
+      .done_class_data  (done_class_data),
+      .fate_fifo_ready  (fate_fifo_ready),
+      .m_fate_valid     (m_fate_valid),
+      .m_fate_ready     (m_fate_ready),
+      .m_fate_data      (m_fate_data),
+      .m_cls_valid      (m_cls_valid),
+      .m_cls_ready      (m_cls_ready),
+      .m_cls_data       (m_cls_data),
+      .busy             (result_busy)
   );
 
   // ---- Event log ----------------------------------------------------------------------------
 
-  localparam DROP_W = 6;
+  wire log_busy;
 
-  reg log_valid_reg;
-  reg [`BRN_LOG_W_ENTRY-1:0] log_data_reg;
-  reg [`BRN_LOG_W_ENTRY-1:0] log_entry;
-  reg [DROP_W-1:0] drop_pending_reg;
-  reg [DROP_W-1:0] drop_pending_next;
-
-  wire [2:0] log_sources = {2'b00, weight_ue_valid} + {2'b00, table_ue_valid} +
-      {2'b00, queue_ue_valid} + {2'b00, recover_valid};
-  wire log_new = (log_sources != 3'd0);
-  wire log_room = !log_valid_reg || m_log_ready;
-
-  // Entry priority
-  always @* begin
-    if (weight_ue_valid)
-      log_entry = {`BRN_EV_WEIGHT_UE, {(`BRN_LOG_ARG_W - ADDR_W) {1'b0}}, weight_ue_addr};
-    else if (table_ue_valid) log_entry = {`BRN_EV_TABLE_UE, table_ue_arg};
-    else if (queue_ue_valid) log_entry = {`BRN_EV_QUEUE_UE, 20'd0, queue_ue_entry};
-    else log_entry = {`BRN_EV_FSM_RECOVER, UNIT_CODE};
-  end
-
-  // Several entries can be lost in one tick, so the losses wait in a count and leave as
-  // one drop pulse a tick, so that every lost entry reaches LOG_DROPPED
-  wire [2:0] log_lost = !log_new ? 3'd0 : log_room ? log_sources - 3'd1 : log_sources;
-  wire [DROP_W:0] drop_sum = {1'b0, drop_pending_reg} + {{(DROP_W - 2) {1'b0}}, log_lost} -
-      {{DROP_W{1'b0}}, drop_pending_reg != {DROP_W{1'b0}}};
-
-  always @* begin
-    drop_pending_next = drop_sum[DROP_W-1:0];
-    if (drop_sum[DROP_W]) drop_pending_next = {DROP_W{1'b1}};
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      log_valid_reg    <= 1'b0;
-      drop_pending_reg <= {DROP_W{1'b0}};
-    end else begin
-      if (log_new && log_room) log_valid_reg <= 1'b1;
-      else if (m_log_ready) log_valid_reg <= 1'b0;
-      drop_pending_reg <= drop_pending_next;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (log_new && log_room) log_data_reg <= log_entry;
-  end
-
-  // Queue words are not configuration, so they raise no WEIGHT_UE interrupt
-  reg ue_pulse_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) ue_pulse_reg <= 1'b0;
-    else ue_pulse_reg <= weight_ue_valid || (table_ue_valid && table_ue_config);
-  end
-
-  assign weight_ue_pulse = ue_pulse_reg;
-  assign m_log_valid = log_valid_reg;
-  assign m_log_data = log_data_reg;
-  assign log_drop_pulse = drop_pending_reg != {DROP_W{1'b0}};
+  brn_bnn_log u_log (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .weight_ue_valid(weight_ue_valid),
+      .weight_ue_addr (weight_ue_addr),
+      .table_ue_valid (table_ue_valid),
+      .table_ue_arg   (table_ue_arg),
+      .table_ue_config(table_ue_config),
+      .queue_ue_valid (queue_ue_valid),
+      .queue_ue_entry (queue_ue_entry),
+      .recover_valid  (recover_valid),
+      .m_log_valid    (m_log_valid),
+      .m_log_ready    (m_log_ready),
+      .m_log_data     (m_log_data),
+      .log_drop_pulse (log_drop_pulse),
+      .weight_ue_pulse(weight_ue_pulse),
+      .busy           (log_busy)
+  );
 
   // ---- Activity -------------------------------------------------------------------------------
 
@@ -685,8 +516,7 @@ module brn_bnn (
   end
 
   assign busy = !init_done || !queue_empty || seq_busy || dp_busy || argmax_busy || (|scrub_due_reg) ||
-      result_fate_pending_reg || result_class_pending_reg || (fate_count != 3'd0) || row_valid ||
-      log_valid_reg || log_drop_pulse || ue_pulse_reg || reload_busy || (reload_need_reg != 2'b00);
+      result_busy || row_valid || log_busy || reload_active;
 
 
   // ---- Queue high-water mark ---------------------------------------------------------------

@@ -24,7 +24,7 @@ bind brn_bnn brn_bnn_checker u_bnn_checker (
     .reload_req_ready (reload_req_ready),
     .reload_req_bank  (reload_req_bank),
     .reload_req_region(reload_req_region),
-    .outstanding      (outstanding_reg),
+    .outstanding      (u_reload.outstanding_reg),
     .cfg_wr_valid     (cfg_wr_valid),
     .cfg_wr_ready     (cfg_wr_ready),
     .cfg_wr_table     (cfg_wr_table),

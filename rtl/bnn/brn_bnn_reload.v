@@ -1,0 +1,152 @@
+// ============================================================================
+// brn_bnn_reload.v : classifier reload requests, held reports and bank state
+// ============================================================================
+
+`include "brn_defs.vh"
+
+module brn_bnn_reload (
+    input  wire                           clk,
+    input  wire                           rst_n,
+    input  wire [                  2-1:0] bank_usable,
+    output wire [                  2-1:0] bank_ok,
+    output wire [                  2-1:0] bank_paused,
+    output wire                           classifier_paused,
+    output wire                           reload_req_valid,
+    input  wire                           reload_req_ready,
+    output wire                           reload_req_bank,
+    output wire [                  5-1:0] reload_req_region,
+    input  wire                           reload_done_valid,
+    input  wire                           reload_done_ok,
+    input  wire                           weight_ue_valid,
+    input  wire [`BRN_NET_ROW_ADDR_W-1:0] weight_ue_addr,
+    input  wire                           table_ue_valid,
+    input  wire                           table_ue_config,
+    input  wire                           table_ue_bank,
+    input  wire [                  2-1:0] param_ue_all,
+    input  wire                           net_scrub_ue,
+    input  wire [`BRN_NET_ROW_ADDR_W-1:0] net_scrub_addr,
+    output wire                           active
+);
+
+  localparam ADDR_W = `BRN_NET_ROW_ADDR_W;
+  localparam [7:0] LAST_ROW_COUNT = `BRN_NET_ROWS;
+
+  reg [1:0] bank_bad_reg;
+  reg [1:0] reload_need_reg;
+  reg [4:0] need_region0_reg;
+  reg [4:0] need_region1_reg;
+  reg request_valid_reg;
+  reg request_bank_reg;
+  reg [4:0] request_region_reg;
+  reg outstanding_reg;
+  assign bank_ok = bank_usable & ~bank_bad_reg;
+
+  wire ue_bank = weight_ue_addr[ADDR_W-1];
+  wire [4:0] ue_region = weight_ue_addr[7:3] + 5'd1;
+  wire reload_busy = request_valid_reg || outstanding_reg;
+  wire request_fire = request_valid_reg && reload_req_ready;
+  wire reload_close = reload_done_valid && outstanding_reg;
+  wire request_take = !reload_busy && (reload_need_reg != 2'b00);
+  wire take_bank = !reload_need_reg[0];
+
+  // A failed table word asks for region 0, the parameter section, unless its bank
+  // already waits for a reload.
+  wire                 table_reload = table_ue_valid && table_ue_config &&
+      bank_ok[table_ue_bank] && !bank_paused[table_ue_bank];
+
+  // Words found bad by the scrub or by the parameter tables of other units ask under
+  // the same conditions. A request of the same tick for the same bank from a network
+  // row wins.
+  wire [1:0] param_pending;
+  wire [1:0] param_reload = (param_ue_all | param_pending) & bank_ok & ~bank_paused;
+
+  // A parameter word reported while its bank waits for another region, or in the tick
+  // a row claims the bank, is held, and region 0 is asked for once that reload closes.
+  // A region 0 reload already waiting or running rewrites the word itself.
+  reg [1:0] param_held_reg;
+  wire [1:0] table_ue_flags = {
+    table_ue_valid && table_ue_config && table_ue_bank,
+    table_ue_valid && table_ue_config && !table_ue_bank
+  };
+  wire [1:0] region0_covers;
+  wire [1:0] row_claims;
+  wire [1:0] param_hold = (param_ue_all | table_ue_flags) & bank_ok &
+      (bank_paused | row_claims) & ~region0_covers;
+  assign param_pending = param_held_reg & ~row_claims;
+
+  wire net_scrub_bank = net_scrub_addr[ADDR_W-1];
+  wire [4:0] net_scrub_region = net_scrub_addr[7:3] + 5'd1;
+  wire              net_scrub_reload = net_scrub_ue && (net_scrub_addr[7:0] < LAST_ROW_COUNT) &&
+      bank_ok[net_scrub_bank] && !bank_paused[net_scrub_bank];
+
+  // Pause per bank
+  assign bank_paused[0] = reload_need_reg[0] || (reload_busy && !request_bank_reg);
+  assign bank_paused[1] = reload_need_reg[1] || (reload_busy && request_bank_reg);
+  assign classifier_paused = (bank_paused != 2'b00);
+
+  assign region0_covers[0] = (reload_need_reg[0] && (need_region0_reg == 5'd0)) ||
+      (reload_busy && !request_bank_reg && (request_region_reg == 5'd0));
+  assign region0_covers[1] = (reload_need_reg[1] && (need_region1_reg == 5'd0)) ||
+      (reload_busy && request_bank_reg && (request_region_reg == 5'd0));
+  assign row_claims[0] = (net_scrub_reload && !net_scrub_bank) || (weight_ue_valid && !ue_bank);
+  assign row_claims[1] = (net_scrub_reload && net_scrub_bank) || (weight_ue_valid && ue_bank);
+
+  // Held reports
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      param_held_reg <= 2'b00;
+    end else begin
+      param_held_reg <= (param_held_reg | param_hold) & bank_ok & ~(param_pending & ~bank_paused);
+    end
+  end
+
+  // Reload requests and bad marks
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reload_need_reg   <= 2'b00;
+      request_valid_reg <= 1'b0;
+      outstanding_reg   <= 1'b0;
+      bank_bad_reg      <= 2'b00;
+    end else begin
+      if (request_take) begin
+        reload_need_reg[take_bank] <= 1'b0;
+        request_valid_reg          <= 1'b1;
+      end
+      if (table_reload) reload_need_reg[table_ue_bank] <= 1'b1;
+      if (param_reload[0]) reload_need_reg[0] <= 1'b1;
+      if (param_reload[1]) reload_need_reg[1] <= 1'b1;
+      if (net_scrub_reload) reload_need_reg[net_scrub_bank] <= 1'b1;
+      if (weight_ue_valid) reload_need_reg[ue_bank] <= 1'b1;
+      if (request_fire) begin
+        request_valid_reg <= 1'b0;
+        outstanding_reg   <= 1'b1;
+      end
+      if (reload_close) outstanding_reg <= 1'b0;
+
+      // The local mark holds only until the system record shows the bank unusable
+      if (!bank_usable[0]) bank_bad_reg[0] <= 1'b0;
+      if (!bank_usable[1]) bank_bad_reg[1] <= 1'b0;
+      if (reload_close && !reload_done_ok) bank_bad_reg[request_bank_reg] <= 1'b1;
+    end
+  end
+
+  // Regions to reload
+  always @(posedge clk) begin
+    if ((table_reload && !table_ue_bank) || param_reload[0]) need_region0_reg <= 5'd0;
+    if ((table_reload && table_ue_bank) || param_reload[1]) need_region1_reg <= 5'd0;
+    if (net_scrub_reload && !net_scrub_bank) need_region0_reg <= net_scrub_region;
+    if (net_scrub_reload && net_scrub_bank) need_region1_reg <= net_scrub_region;
+    if (weight_ue_valid && !ue_bank) need_region0_reg <= ue_region;
+    if (weight_ue_valid && ue_bank) need_region1_reg <= ue_region;
+    if (request_take) begin
+      request_bank_reg   <= take_bank;
+      request_region_reg <= take_bank ? need_region1_reg : need_region0_reg;
+    end
+  end
+
+  assign reload_req_valid  = request_valid_reg;
+  assign reload_req_bank   = request_bank_reg;
+  assign reload_req_region = request_region_reg;
+  assign active            = reload_busy || (reload_need_reg != 2'b00);
+
+endmodule
