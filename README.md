@@ -288,5 +288,5 @@ coverage.
   `brn_top.v`.
 - Only the top-level testbenches have case lists in `dv/tests/cases/`. The unit
   testbenches run every case they register.
-- `brn_bnn.v` (671 lines) and `brn_cfg_jobs.v` (607) are longer than the team's
-  600-line guide, and `brn_top.v` holds 917 lines of wiring.
+- `brn_cfg_jobs.v` (607 lines) is longer than the team's 600-line guide, and
+  `brn_top.v` holds 917 lines of wiring.
