@@ -54,5 +54,6 @@ bind brn_shaper brn_shaper_checker u_shaper_checker (
     .m_log_ready(m_log_ready),
     .m_log_data(m_log_data),
     .log_drop_pulse(log_drop_pulse),
+    .fn_uncorrectable(fn_uncorrectable),
     .init_done(init_done)
 );

@@ -29,6 +29,7 @@ module brn_shaper_checker #(
     input logic        m_log_ready,
     input logic [31:0] m_log_data,
     input logic        log_drop_pulse,
+    input logic [ 2:0] fn_uncorrectable,
     input logic        init_done
 );
 
@@ -125,9 +126,11 @@ module brn_shaper_checker #(
   ))
   else $error("shaper: log entry dropped or changed while waiting");
 
-  drop_only_while_waiting :
-  assert property (@(posedge clk) disable iff (!rst_n) log_drop_pulse |-> m_log_valid)
-  else $error("shaper: log drop without a waiting entry");
+  drop_follows_loss :
+  assert property (@(posedge clk) disable iff (!rst_n) log_drop_pulse |-> $past(
+      fn_uncorrectable != 0 || log_drop_pulse
+  ))
+  else $error("shaper: log drop without a lost entry");
 
   init_done_sticks :
   assert property (@(posedge clk) disable iff (!rst_n) init_done |=> init_done)

@@ -100,6 +100,7 @@ module brn_ingress (
   wire [      LANES*16-1:0] table_hold;
   wire [         LANES-1:0] table_ue;
   wire                      table_ue_report;
+  wire [`BRN_ERR_COUNT_W:0] table_ue_count;
 
   brn_ingress_table u_table (
       .clk                    (clk),
@@ -130,7 +131,8 @@ module brn_ingress (
       .fn_corrected           (fn_corrected),
       .fn_uncorrectable       (fn_uncorrectable),
       .param_ue               (param_ue),
-      .ue_report              (table_ue_report)
+      .ue_report              (table_ue_report),
+      .ue_count               (table_ue_count)
   );
 
   // ---- Sample pipeline ---------------------------------------------------------
@@ -268,33 +270,38 @@ module brn_ingress (
 
   // ---- Event log -------------------------------------------------------------------
 
-  // One entry waits for the log port, and a report that finds it waiting is dropped
+  localparam COUNT_W = `BRN_ERR_COUNT_W;
+  localparam DROP_W = 6;
+
+  // Each new bad word of a tick raises one entry. One can take the port and the others are
+  // counted, and the count leaves as one drop pulse a tick.
+  reg [DROP_W-1:0] drop_pending_reg;
+  reg [DROP_W-1:0] drop_pending_next;
   reg log_valid_reg;
-  reg log_valid_next;
-  reg log_drop_reg;
-  reg log_drop_next;
+
+  wire log_free = !log_valid_reg || m_log_ready;
+  wire log_request = table_ue_report;
+  wire [COUNT_W:0] log_lost = (log_free && log_request) ? table_ue_count - 1'b1 : table_ue_count;
+  wire [ DROP_W:0] drop_sum = {1'b0, drop_pending_reg} + {{(DROP_W - COUNT_W) {1'b0}}, log_lost}
+      - {{DROP_W{1'b0}}, log_drop_pulse};
 
   always @* begin
-    log_valid_next = log_valid_reg && !m_log_ready;
-    log_drop_next  = 1'b0;
-    if (table_ue_report) begin
-      if (log_valid_next) log_drop_next = 1'b1;
-      else log_valid_next = 1'b1;
-    end
+    drop_pending_next = drop_sum[DROP_W-1:0];
+    if (drop_sum[DROP_W]) drop_pending_next = {DROP_W{1'b1}};
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      log_valid_reg <= 1'b0;
-      log_drop_reg  <= 1'b0;
+      log_valid_reg    <= 1'b0;
+      drop_pending_reg <= {DROP_W{1'b0}};
     end else begin
-      log_valid_reg <= log_valid_next;
-      log_drop_reg  <= log_drop_next;
+      if (log_free) log_valid_reg <= log_request;
+      drop_pending_reg <= drop_pending_next;
     end
   end
 
   assign m_log_valid    = log_valid_reg;
   assign m_log_data     = LOG_ENTRY;
-  assign log_drop_pulse = log_drop_reg;
+  assign log_drop_pulse = drop_pending_reg != {DROP_W{1'b0}};
 
 endmodule

@@ -40,7 +40,8 @@ module brn_ingress_table (
     output wire [            `BRN_ERR_COUNT_W-1:0] fn_uncorrectable,
     output wire [                             1:0] param_ue,
     // A word not reported before read as uncorrectable
-    output wire                                    ue_report
+    output wire                                    ue_report,
+    output wire [              `BRN_ERR_COUNT_W:0] ue_count
 );
 
   localparam LANES = `BRN_NUM_LANES;
@@ -173,6 +174,7 @@ module brn_ingress_table (
   );
   assign fn_uncorrectable = saturated_sum(ue_counts[0+:COUNT_W], ue_counts[COUNT_W+:COUNT_W]);
   assign ue_report = |ue_reports;
+  assign ue_count = {1'b0, ue_counts[0+:COUNT_W]} + {1'b0, ue_counts[COUNT_W+:COUNT_W]};
   assign param_ue = param_ue_flags[1:0] | param_ue_flags[3:2];
 
   function [COUNT_W-1:0] saturated_sum;

@@ -150,33 +150,46 @@ module brn_shaper (
 
   // ---- Event log -------------------------------------------------------------------------
 
-  // One entry waits for the log port, and a report that finds it waiting is dropped
-  reg log_valid_reg;
-  reg log_valid_next;
-  reg log_drop_reg;
-  reg log_drop_next;
+  localparam DROP_W = 6;
+
+  // Each new bad word of a tick raises one entry. One can take the port and the others are
+  // counted, and the count leaves as one drop pulse a tick.
+  reg     [DROP_W-1:0] drop_pending_reg;
+  reg     [DROP_W-1:0] drop_pending_next;
+  reg                  log_valid_reg;
+  reg     [ COUNT_W:0] ue_count;
+  integer              count_index;
+
+  // The lane counts are summed at full width because the MEM_ERR total saturates
+  always @* begin
+    ue_count = {(COUNT_W + 1) {1'b0}};
+    for (count_index = 0; count_index < LANES; count_index = count_index + 1)
+    ue_count = ue_count + {1'b0, lane_fn_ue[count_index*COUNT_W+:COUNT_W]};
+  end
+
+  wire log_free = !log_valid_reg || m_log_ready;
+  wire log_request = |lane_ue_report;
+  wire [COUNT_W:0] log_lost = (log_free && log_request) ? ue_count - 1'b1 : ue_count;
+  wire [ DROP_W:0] drop_sum = {1'b0, drop_pending_reg} + {{(DROP_W - COUNT_W) {1'b0}}, log_lost}
+      - {{DROP_W{1'b0}}, log_drop_pulse};
 
   always @* begin
-    log_valid_next = log_valid_reg && !m_log_ready;
-    log_drop_next  = 1'b0;
-    if (|lane_ue_report) begin
-      if (log_valid_next) log_drop_next = 1'b1;
-      else log_valid_next = 1'b1;
-    end
+    drop_pending_next = drop_sum[DROP_W-1:0];
+    if (drop_sum[DROP_W]) drop_pending_next = {DROP_W{1'b1}};
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      log_valid_reg <= 1'b0;
-      log_drop_reg  <= 1'b0;
+      log_valid_reg    <= 1'b0;
+      drop_pending_reg <= {DROP_W{1'b0}};
     end else begin
-      log_valid_reg <= log_valid_next;
-      log_drop_reg  <= log_drop_next;
+      if (log_free) log_valid_reg <= log_request;
+      drop_pending_reg <= drop_pending_next;
     end
   end
 
   assign m_log_valid    = log_valid_reg;
   assign m_log_data     = LOG_ENTRY;
-  assign log_drop_pulse = log_drop_reg;
+  assign log_drop_pulse = drop_pending_reg != {DROP_W{1'b0}};
 
 endmodule
