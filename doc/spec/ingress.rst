@@ -189,10 +189,16 @@ after reset gives ``v = x`` and ``d = x``.
 Event log
 ~~~~~~~~~
 
-The first uncorrectable read of a table word is logged as TABLE_UE with argument 0. The
+The first uncorrectable read of a table word raises a TABLE_UE entry with argument 0. The
 word is not reported again until it has been rewritten. One entry can wait for
-``m_log_ready``; a report that finds an entry waiting is dropped and signalled on
-``log_drop_pulse``. ``m_log_data`` stays stable while the entry waits.
+``m_log_ready``, and ``m_log_data`` stays stable while it waits.
+
+A read can find several new bad words in one tick (in both tables, or in several lanes).
+Each of them raises its own entry. One entry is logged if the port is free, and every other
+entry of the tick is counted as dropped. Dropped entries are held in a count that saturates
+at 63 and is signalled on ``log_drop_pulse``, one pulse a tick while the count is not zero.
+The words of the two tables are summed at full width for this, so all eight words of a slot
+are counted exactly even though ``fn_uncorrectable`` saturates at 7.
 
 Verification
 ~~~~~~~~~~~~
@@ -202,18 +208,20 @@ and the rules above. Its cases are listed below; all pass.
 
 .. table:: Ingress test cases
 
-   ============================ =================================================================
-   Case                         Content
-   ============================ =================================================================
-   deinterleave_frames          regular frames, markers at random slots and on ten ticks in a row
-   baseline_seed_hold           seed on enable, baseline held from the trigger to the end of HOLD
-   trigger_rearm_hold_random    60,000 ticks, random parameters, bank and enable changes
-   enable_from_next_tick        enable rising with a step, and one tick before it; processing off
-   tags_of_port_tick            parity and bank changes against the tag of every sample
-   cfg_write_shadow_bank        writes into the bank not in force, other tables, bad addresses
-   table_word_uncorrectable     two planted words, log entry, drop while waiting, repair
-   scrub_client                 every address read, single and double errors, write-back,
-                                a configuration write between read and write-back, counts
-   scrub_starvation             configuration writes on every tick, scrub waits at most 16 ticks
-   reset_mid_traffic            reset under traffic, a write in the first tick after reset
-   ============================ =================================================================
+   ===================================== =================================================================
+   Case                                  Content
+   ===================================== =================================================================
+   deinterleave_frames                   regular frames, markers at random slots and on ten ticks in a row
+   baseline_seed_hold                    seed on enable, baseline held from the trigger to the end of HOLD
+   trigger_rearm_hold_random             60,000 ticks, random parameters, bank and enable changes
+   enable_from_next_tick                 enable rising with a step, and one tick before it; processing off
+   tags_of_port_tick                     parity and bank changes against the tag of every sample
+   cfg_write_shadow_bank                 writes into the bank not in force, other tables, bad addresses
+   table_word_uncorrectable              two planted words, log entry, drop while waiting, repair
+   table_words_uncorrectable_same_read   both words of a channel bad in one read, with the log
+                                         port free and with it taken, exact entries and drop pulses
+   scrub_client                          every address read, single and double errors, write-back,
+                                         a configuration write between read and write-back, counts
+   scrub_starvation                      configuration writes on every tick, scrub waits at most 16 ticks
+   reset_mid_traffic                     reset under traffic, a write in the first tick after reset
+   ===================================== =================================================================

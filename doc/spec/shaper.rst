@@ -240,10 +240,15 @@ last trigger.
 Event log
 ~~~~~~~~~
 
-The first uncorrectable read of a settings word is logged as TABLE_UE with argument 1. The
-word is not reported again until it has been rewritten. One entry can wait for
-``m_log_ready``; a report that finds an entry waiting is dropped and signalled on
-``log_drop_pulse``. Uncorrectable delay words are not logged or counted.
+The first uncorrectable read of a settings word raises a TABLE_UE entry with argument 1.
+The word is not reported again until it has been rewritten. One entry can wait for
+``m_log_ready``. Uncorrectable delay words are not logged or counted.
+
+Several lanes can find new bad settings words in the same tick, and each word raises its
+own entry. One entry is logged if the port is free, and every other entry of the tick is
+counted as dropped. Dropped entries are held in a count that saturates at 63 and is
+signalled on ``log_drop_pulse``, one pulse a tick while the count is not zero. The lane
+counts are summed at full width for this, so up to 12 words in one tick are counted exactly.
 
 Scrub client
 ~~~~~~~~~~~~
@@ -264,24 +269,26 @@ three taps of the specification. Its cases are listed below; all pass.
 
 .. table:: Shaper test cases
 
-   ================================== ===========================================================
-   Case                               Content
-   ================================== ===========================================================
-   accuracy_all_settings              noiseless pulses at all 57 x 29 settings, see below
-   exact_random                       60,000 ticks, noise, pile-up, random settings and bank switches
-   exact_irregular_slots              frame markers at random slots, channels on consecutive ticks
-   pileup_edges                       trigger pairs at ``P - 1``, ``P``, ``P + 1``, ``l`` and ``l + 1``
-   setting_change_settle              RISE, FLAT, PZ or only gain changed at a bank switch
-   delay_word_uncorrectable_v_line    double errors planted in a channel's v line words
-   delay_word_uncorrectable_u_line    double errors planted in a channel's u line words
-   four_lanes_one_tick                triggers on all four lanes in one tick, result latency
-   reset_mid_traffic                  reset under traffic, writes in the first tick after reset
-   running_sum_upset                  40 single-copy flips of ``p``, ``q``, count and age
-   table_word_uncorrectable           double error in a PZ word, log entry, repair
-   scrub_client                       every address of all lanes, single and double errors
-   self_heal                          upset in ``e`` and in the ``q`` read value of one channel,
-                                      repaired at the first heal, heal of a busy channel
-   ================================== ===========================================================
+   ===================================== ===========================================================
+   Case                                  Content
+   ===================================== ===========================================================
+   accuracy_all_settings                 noiseless pulses at all 57 x 29 settings, see below
+   exact_random                          60,000 ticks, noise, pile-up, random settings and bank switches
+   exact_irregular_slots                 frame markers at random slots, channels on consecutive ticks
+   pileup_edges                          trigger pairs at ``P - 1``, ``P``, ``P + 1``, ``l`` and ``l + 1``
+   setting_change_settle                 RISE, FLAT, PZ or only gain changed at a bank switch
+   delay_word_uncorrectable_v_line       double errors planted in a channel's v line words
+   delay_word_uncorrectable_u_line       double errors planted in a channel's u line words
+   four_lanes_one_tick                   triggers on all four lanes in one tick, result latency
+   reset_mid_traffic                     reset under traffic, writes in the first tick after reset
+   running_sum_upset                     40 single-copy flips of ``p``, ``q``, count and age
+   table_word_uncorrectable              double error in a PZ word, log entry, repair
+   table_words_uncorrectable_same_read   two and three lanes with a bad settings word in one read,
+                                         log port free and taken, exact entries and drop pulses
+   scrub_client                          every address of all lanes, single and double errors
+   self_heal                             upset in ``e`` and in the ``q`` read value of one channel,
+                                         repaired at the first heal, heal of a busy channel
+   ===================================== ===========================================================
 
 The accuracy case sends two pulses on each channel at every RISE and FLAT setting, four
 settings at a time, with a decay between 12 and 64 samples, a rise time constant of 0.3

@@ -826,4 +826,65 @@ TEST_CASE(scrub_starvation) {
   finish(bench);
 }
 
+// ---- Several bad words in one read ----------------------------------------------------------------------
+
+namespace {
+
+// Double errors in both words of a channel, which are read in the same tick
+void break_channel(Bench& bench, int bank, int channel) {
+  flip_bits(bench, flat_address(bank, channel, 0), 0x11);
+  flip_bits(bench, flat_address(bank, channel, 1), 0x6);
+  bench.model().mark_ue(bank, 2 * channel);
+  bench.model().mark_ue(bank, 2 * channel + 1);
+}
+
+}  // namespace
+
+// Each bad word gives one entry or one drop pulse, with the log port free or taken
+TEST_CASE(table_words_uncorrectable_same_read) {
+  Bench bench;
+  start(bench);
+  random_sources(bench, 30000, 0.03);
+  for (int channel = 0; channel < kChannels; ++channel)
+    bench.program_channel(0, channel, limit_word(80, 20), timing_word(5, 2, 5));
+  bench.finish_writes();
+  bench.port.processing = true;
+  bench.port.active = 0xffff;
+  bench.run(2000);
+
+  // Port free, one entry and one drop
+  bench.log_ready_rate = 1.0;
+  break_channel(bench, 0, 6);
+  bench.run(400);
+  CHECK_EQ(bench.fn_uncorrectable, uint64_t(2));
+  CHECK_EQ(bench.log_entries.size(), size_t(1));
+  CHECK_EQ(bench.log_drops, 1);
+
+  // Port held by the entry of channel 13, so both words of channel 9 are dropped
+  bench.log_ready_rate = 0.0;
+  flip_bits(bench, flat_address(0, 13, 0), 0x11);
+  bench.model().mark_ue(0, 26);
+  bench.run(400);
+  CHECK(bench.dut().m_log_valid);
+  CHECK_EQ(bench.log_drops, 1);
+  break_channel(bench, 0, 9);
+  bench.run(400);
+  CHECK_EQ(bench.fn_uncorrectable, uint64_t(5));
+  CHECK_EQ(bench.log_drops, 3);
+  bench.log_ready_rate = 1.0;
+  bench.run(100);
+  CHECK_EQ(bench.log_entries.size(), size_t(2));
+  for (uint32_t entry : bench.log_entries) CHECK_EQ(entry, kTableUeEntry);
+  CHECK_EQ(uint64_t(bench.log_entries.size()) + uint64_t(bench.log_drops), bench.fn_uncorrectable);
+
+  // All eight words of slot 3 in one read. The error count saturates at 7 there, and the
+  // log still gives one entry and seven drops.
+  for (int lane = 0; lane < kLanes; ++lane) break_channel(bench, 0, 4 * lane + 3);
+  bench.run(400);
+  CHECK_EQ(bench.fn_uncorrectable, uint64_t(12));
+  CHECK_EQ(bench.log_entries.size(), size_t(3));
+  CHECK_EQ(bench.log_drops, 10);
+  finish(bench);
+}
+
 int main(int argc, char** argv) { return brn::run(argc, argv); }

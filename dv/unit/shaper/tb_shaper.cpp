@@ -898,6 +898,72 @@ TEST_CASE(table_word_uncorrectable) {
   check_all_triggers_answered(bench);
 }
 
+// Two and then three lanes find a settings word bad in the same read, with the log port
+// free and then held by an entry. Each bad word gives one entry or one drop pulse.
+TEST_CASE(table_words_uncorrectable_same_read) {
+  Bench bench;
+  start(bench);
+  auto& rng = bench.rng();
+  Stream stream(bench);
+  Words words[kLanes];
+  for (int lane = 0; lane < kLanes; ++lane) {
+    int64_t gain;
+    int shift;
+    const int64_t pz = pz_for_tau(35.0);
+    norm_for(12, pz, 2.0, gain, shift);
+    words[lane] = make_words(12, 6, 0, pz, gain, shift);
+  }
+  program(bench, stream, 0, words);
+  for (int lane = 0; lane < kLanes; ++lane)
+    for (int channel = 0; channel < kChannels; ++channel) {
+      ChannelSource& src = stream.source[lane][channel];
+      src.tau = 35.0;
+      fill_pulses(rng, src, src.index + 5, src.index + 4000, 70.0, 0.0, 0.0);
+    }
+  stream.run(4 * 300);
+  auto& top = bench.root();
+
+  // Port free, two words
+  bench.log_ready_rate = 1.0;
+  SHAPER_LANE(top, 0, u_table__DOT__u_table__DOT__g_mem__BRA__1__KET____DOT__u_ram__DOT__u_ram__DOT__mem)[0] ^= 0x5u;
+  SHAPER_LANE(top, 1, u_table__DOT__u_table__DOT__g_mem__BRA__1__KET____DOT__u_ram__DOT__u_ram__DOT__mem)[0] ^= 0x5u;
+  bench.table_ue[0] = true;
+  bench.table_ue[1] = true;
+  stream.run(4 * 50);
+  CHECK_EQ(bench.fn_uncorrectable, uint64_t(2));
+  CHECK_EQ(bench.log_entries.size(), size_t(1));
+  CHECK_EQ(bench.log_drops, 1);
+
+  // Port free, three words
+  SHAPER_LANE(top, 0, u_table__DOT__u_table__DOT__g_mem__BRA__0__KET____DOT__u_ram__DOT__u_ram__DOT__mem)[0] ^= 0x5u;
+  SHAPER_LANE(top, 1, u_table__DOT__u_table__DOT__g_mem__BRA__0__KET____DOT__u_ram__DOT__u_ram__DOT__mem)[0] ^= 0x5u;
+  SHAPER_LANE(top, 2, u_table__DOT__u_table__DOT__g_mem__BRA__0__KET____DOT__u_ram__DOT__u_ram__DOT__mem)[0] ^= 0x5u;
+  bench.table_ue[2] = true;
+  stream.run(4 * 50);
+  CHECK_EQ(bench.fn_uncorrectable, uint64_t(5));
+  CHECK_EQ(bench.log_entries.size(), size_t(2));
+  CHECK_EQ(bench.log_drops, 3);
+
+  // Port held by the entry of lane 3, then three words
+  bench.log_ready_rate = 0.0;
+  SHAPER_LANE(top, 3, u_table__DOT__u_table__DOT__g_mem__BRA__1__KET____DOT__u_ram__DOT__u_ram__DOT__mem)[0] ^= 0x5u;
+  bench.table_ue[3] = true;
+  stream.run(4 * 50);
+  CHECK(bench.dut().m_log_valid);
+  CHECK_EQ(bench.log_drops, 3);
+  SHAPER_LANE(top, 0, u_table__DOT__u_table__DOT__g_mem__BRA__2__KET____DOT__u_ram__DOT__u_ram__DOT__mem)[0] ^= 0x5u;
+  SHAPER_LANE(top, 1, u_table__DOT__u_table__DOT__g_mem__BRA__2__KET____DOT__u_ram__DOT__u_ram__DOT__mem)[0] ^= 0x5u;
+  SHAPER_LANE(top, 2, u_table__DOT__u_table__DOT__g_mem__BRA__2__KET____DOT__u_ram__DOT__u_ram__DOT__mem)[0] ^= 0x5u;
+  stream.run(4 * 50);
+  CHECK_EQ(bench.fn_uncorrectable, uint64_t(9));
+  CHECK_EQ(bench.log_drops, 6);
+  bench.log_ready_rate = 1.0;
+  stream.run(4 * 50);
+  CHECK_EQ(bench.log_entries.size(), size_t(3));
+  for (uint32_t entry : bench.log_entries) CHECK_EQ(entry, kTableUeEntry);
+  CHECK_EQ(uint64_t(bench.log_entries.size()) + uint64_t(bench.log_drops), bench.fn_uncorrectable);
+}
+
 // ---- Scrub client -----------------------------------------------------------------
 
 // Every address of the four lanes and past them, a single error in a word read by the

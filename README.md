@@ -232,10 +232,6 @@ coverage.
   At the top level a scrub write-back meets a configuration write to the same row only
   by chance; the exact meetings are covered by the unit tests. A register write meeting a
   page-buffer write-back is directed (`writeback_meets_functional_write`).
-- The ingress and shaper units log one `TABLE_UE` entry for all table words found
-  uncorrectable in the same tick (both ingress tables, or several shaper lanes). The
-  further words are counted in `MEM_ERRk` but give neither an entry nor a count in
-  `LOG_DROPPED`.
 - At the top level no unit raises a log entry in the first tick after reset, so the case
   `log_entry_first_tick` writes the output registers of the histogram and classifier units
   through public access. The coincidence unit's checker forbids an entry in that tick, so
