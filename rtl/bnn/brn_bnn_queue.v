@@ -144,8 +144,8 @@ module brn_bnn_queue #(
   wire features_corrected;
   wire meta_low_corrected;
   wire meta_high_corrected;
-  reg  hole_s1_reg;
-  reg  hole_s2_reg;
+  reg hole_s1_reg;
+  reg hole_s2_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -30,16 +30,16 @@ module brn_scrub_checker #(
 
   function automatic int words_of(int kind);
     case (kind)
-      `BRN_MEM_INGRESS:  return `BRN_SCRUB_WORDS_INGRESS;
-      `BRN_MEM_SHAPER:   return `BRN_SCRUB_WORDS_SHAPER;
-      `BRN_MEM_COINC:    return `BRN_SCRUB_WORDS_COINC;
-      `BRN_MEM_FEAT:     return `BRN_SCRUB_WORDS_FEAT;
-      `BRN_MEM_CLASSIFIER:    return `BRN_SCRUB_WORDS_CLASSIFIER;
-      `BRN_MEM_NETWORK:  return `BRN_SCRUB_WORDS_NETWORK;
-      `BRN_MEM_QUEUE:    return `BRN_SCRUB_WORDS_QUEUE;
-      `BRN_MEM_COUNTERS: return `BRN_SCRUB_WORDS_COUNTERS;
-      `BRN_MEM_PRESCALE: return `BRN_SCRUB_WORDS_PRESCALE;
-      default:           return `BRN_SCRUB_WORDS_CFG;
+      `BRN_MEM_INGRESS:    return `BRN_SCRUB_WORDS_INGRESS;
+      `BRN_MEM_SHAPER:     return `BRN_SCRUB_WORDS_SHAPER;
+      `BRN_MEM_COINC:      return `BRN_SCRUB_WORDS_COINC;
+      `BRN_MEM_FEAT:       return `BRN_SCRUB_WORDS_FEAT;
+      `BRN_MEM_CLASSIFIER: return `BRN_SCRUB_WORDS_CLASSIFIER;
+      `BRN_MEM_NETWORK:    return `BRN_SCRUB_WORDS_NETWORK;
+      `BRN_MEM_QUEUE:      return `BRN_SCRUB_WORDS_QUEUE;
+      `BRN_MEM_COUNTERS:   return `BRN_SCRUB_WORDS_COUNTERS;
+      `BRN_MEM_PRESCALE:   return `BRN_SCRUB_WORDS_PRESCALE;
+      default:             return `BRN_SCRUB_WORDS_CFG;
     endcase
   endfunction
 

@@ -392,7 +392,7 @@ module brn_feat (
       .fn_corrected           (thermo_fn_corrected),
       .fn_uncorrectable       (thermo_fn_ue),
       .param_ue               (thermo_param_ue),
-      .s_heights (member_heights)
+      .s_heights              (member_heights)
   );
 
   // A scrub access keeps the clock for its response and a write-back behind it

@@ -4,6 +4,9 @@
 `ifndef BRN_DEFS_VH
 `define BRN_DEFS_VH
 
+// The formatter would undo the column alignment of the values
+// verilog_format: off
+
 // ---- Clock and timebases ---------------------------------------------------
 `define BRN_TICKS_PER_SECOND     32'd64000000
 `define BRN_TICK_W               32
@@ -271,5 +274,7 @@
 
 // ---- SECDED codeword width for up to 247 data bits ------------------------------
 `define BRN_ECC_W(w) ((w) + 1 + (((w) <= 1) ? 2 : ((w) <= 4) ? 3 : ((w) <= 11) ? 4 : ((w) <= 26) ? 5 : ((w) <= 57) ? 6 : ((w) <= 120) ? 7 : 8))
+
+// verilog_format: on
 
 `endif
