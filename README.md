@@ -285,14 +285,14 @@ coverage.
   the shaper accuracy test, the three `brn_top` model builds and the mutant builds
   (one unit build a mutant). No CI run was made after the shared models and the early
   mutant stop were added.
-- `formal-conservation` and the unit test runs have wall-clock limits (300 s and
-  1,200 s), so on a loaded machine they fail without a design fault. Under a load of
-  about 30 on 8 cores the conservation proof used 26 s of process time in 300 s and
-  `test-cfg` reached its limit.
-- `make format-check` reports six files that need formatting: `brn_bnn_queue.v`,
-  `brn_scrub_checker.sv`, `brn_feat.v`, `brn_feat_thermo.v`, `brn_defs.vh` and
-  `brn_top.v`.
+- `formal-conservation` and the test runs have wall-clock limits (300 s for the proof,
+  1,200 s for a test binary or top-level case), so on a loaded machine they can fail
+  without a design fault. Under a load of about 30 on 8 cores the conservation proof
+  used 26 s of process time in 300 s. The configuration engine's cases now run as
+  separate processes, each under the limit, and the top-level telemetry cases have a
+  one-hour limit because `raw_every_event_1k` alone takes about 12 minutes.
 - Only the top-level testbenches have case lists in `dv/tests/cases/`. The unit
   testbenches run every case they register.
-- `brn_cfg_jobs.v` (607 lines) is longer than the team's 600-line guide, and
-  `brn_top.v` holds 917 lines of wiring.
+- `brn_top.v` is 919 lines long, past the team's 600-line guide, because it holds only
+  the wiring of the eleven units and splitting it would add a level of hierarchy
+  without a function of its own.
