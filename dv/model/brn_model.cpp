@@ -326,8 +326,13 @@ EventModel::EventModel(const Image& image, const Image* second) : image_(image),
 
 void EventModel::set_scrub_schedule(const ScrubSchedule& schedule) {
   heal_schedule_ = schedule;
+  heal_revision_ = schedule.revision();
+  last_heal_     = ~uint64_t{0};
   next_heal_     = schedule.first();
-  while (now_ && next_heal_ < now_) next_heal_ = heal_schedule_.next(next_heal_);
+  while (now_ && next_heal_ < now_) {
+    last_heal_ = next_heal_;
+    next_heal_ = heal_schedule_.next(next_heal_);
+  }
 }
 
 void EventModel::set_enable(uint64_t from_tick, uint16_t mask) {
@@ -347,11 +352,19 @@ void EventModel::push_tick(uint64_t tick, int slot, const std::array<uint16_t, 4
     if (entry.first <= tick) mask = entry.second;
   }
 
+  // A SCRUB_PERIOD write or a pass end added after the last pass start moves the next
+  // start, so it is taken again from the schedule whenever the schedule has changed.
+  if (heal_schedule_.revision() != heal_revision_) {
+    heal_revision_ = heal_schedule_.revision();
+    if (last_heal_ != ~uint64_t{0}) next_heal_ = heal_schedule_.next(last_heal_);
+  }
+
   // The restart decision of a sample is taken 7 ticks after it was on the port (ingress
   // latency 4, shaper stage a+3) and the request is set in the tick after the pulse, so
   // samples on the port from 6 ticks before a pass start find it.
   while (next_heal_ <= tick + kHealLeadTicks) {
     heal_samples_.fill(0);
+    last_heal_ = next_heal_;
     next_heal_ = heal_schedule_.next(next_heal_);
   }
 
@@ -376,7 +389,7 @@ void EventModel::push_tick(uint64_t tick, int slot, const std::array<uint16_t, 4
     }
     if (heal_samples_[channel] >= 0) {
       ++heal_samples_[channel];
-      const bool quiet = id < 0 && !shaper_[channel].capture_open();
+      const bool quiet = id < 0 && shaper_[channel].heal_quiet();
       if (quiet || heal_samples_[channel] >= 256) {
         shaper_[channel].restart(shaper_cfg_[lane], tick, done_);
         ++stats_.heals;

@@ -114,6 +114,11 @@ class ShaperChannelModel {
   int64_t q() const { return q_; }
   uint64_t sample_index() const { return n_; }
   bool capture_open() const { return open_; }
+  // The next sample may take a heal: more than l + 1 samples after the last trigger,
+  // counted from the trigger sample, so a pile-up trigger ended at once also holds it off.
+  bool heal_quiet() const {
+    return !have_last_trigger_ || n_ - last_trigger_n_ > static_cast<uint64_t>(config_.l) + 1;
+  }
 
  private:
   struct Capture {
@@ -339,6 +344,8 @@ class EventModel {
   uint64_t                                processing_from_  = 0;
   ScrubSchedule                           heal_schedule_{};
   uint64_t                                next_heal_        = ~uint64_t{0};
+  uint64_t                                last_heal_        = ~uint64_t{0};  // pass start of the last heal request
+  uint64_t                                heal_revision_    = 0;
   std::array<int, 16>                     heal_samples_{};  // samples since the pass start, -1 when healed
 };
 

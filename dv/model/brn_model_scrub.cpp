@@ -32,9 +32,15 @@ ScrubSchedule::ScrubSchedule(uint64_t first_start, uint32_t period_units) : firs
   periods_.push_back({0, period_units});
 }
 
-void ScrubSchedule::set_period(uint64_t from_tick, uint32_t value) { periods_.push_back({from_tick, value}); }
+void ScrubSchedule::set_period(uint64_t from_tick, uint32_t value) {
+  periods_.push_back({from_tick, value});
+  ++revision_;
+}
 
-void ScrubSchedule::set_end(uint64_t start, uint64_t end) { ends_.push_back({start, end}); }
+void ScrubSchedule::set_end(uint64_t start, uint64_t end) {
+  ends_.push_back({start, end});
+  ++revision_;
+}
 
 uint32_t ScrubSchedule::period_at(uint64_t tick) const {
   uint32_t value = kScrubPeriodReset;

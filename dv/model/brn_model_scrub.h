@@ -72,6 +72,8 @@ class ScrubSchedule {
 
   uint64_t first() const { return first_; }
   uint64_t next(uint64_t start) const;
+  // Counts the changes, so a user that keeps a next start knows when to take it again.
+  uint64_t revision() const { return revision_; }
   std::vector<uint64_t> starts(uint64_t until) const;
 
  private:
@@ -80,6 +82,7 @@ class ScrubSchedule {
   uint64_t                                    first_ = ~uint64_t{0};
   std::vector<std::pair<uint64_t, uint32_t>>  periods_;
   std::vector<std::pair<uint64_t, uint64_t>>  ends_;
+  uint64_t                                    revision_ = 0;
 };
 
 // ---- Error counts -----------------------------------------------------------

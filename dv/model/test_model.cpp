@@ -1033,7 +1033,7 @@ TEST_CASE(shaper_heal_at_scrub_pass) {
 
 // A channel that never goes quiet within 256 samples restarts at the 256th, and its open
 // capture ends with the settle flag. With l = P = 12, clean triggers 13 samples apart
-// leave no sample without an open capture or a trigger.
+// leave no sample more than l + 1 samples after a trigger.
 TEST_CASE(shaper_heal_forced_after_256_samples) {
   std::array<ShaperSetting, 4> lanes{};
   for (auto& lane : lanes) {
@@ -1083,6 +1083,66 @@ TEST_CASE(shaper_heal_forced_after_256_samples) {
   CHECK_EQ(model.stats().forced_heals, 1u);
   CHECK_GE(settled, 1);
   CHECK_GT(clean_after, 5);
+}
+
+// A SCRUB_PERIOD write after a pass start moves the next heal to the new period, also
+// when the model had already taken the next start from the old period.
+TEST_CASE(shaper_heal_follows_period_write) {
+  const Image image = default_image(4, rng(), plain_lanes());
+  GeneratorConfig config;
+  config.rate = 0.0;
+  config.seed = 7;
+  EventGenerator generator(config);
+  generator.start(1000);
+  EventModel model(image);
+  model.set_processing_from(100);
+  const uint64_t first = 20000;
+  model.set_scrub_schedule(ScrubSchedule(first, kScrubPeriodReset));
+  feed(model, generator, 0, first + 5000);
+  CHECK_EQ(model.heals(), 16u);
+
+  model.scrub_schedule().set_period(first + 5000, 2);
+  const uint64_t second = first + 2 * kScrubPeriodUnit;
+  feed(model, generator, first + 5000, second - 100);
+  CHECK_EQ(model.heals(), 16u);
+  feed(model, generator, second - 100, second + 2000);
+  CHECK_EQ(model.heals(), 32u);
+  CHECK_EQ(model.stats().forced_heals, 0u);
+}
+
+// A heal waits until more than l + 1 samples have passed since the last trigger, also
+// when that trigger ended at once as pile-up and left no capture open.
+TEST_CASE(shaper_heal_quiet_after_last_trigger) {
+  ShaperLane lane;
+  lane.rise       = 8;
+  lane.flat       = 4;
+  lane.pileup_pre = 30;
+  lane.pz         = pz_for_tau(100);
+  lane.norm_gain  = 1;
+  lane.norm_shift = 0;
+  const ShaperConfig config = shaper_config(lane);  // l = 12, P = 30
+  ShaperChannelModel shaper;
+  shaper.configure(config);
+  std::vector<ShaperResult> done;
+  CHECK(shaper.heal_quiet());
+
+  // Lone trigger at 10, capture closed after sample 22, quiet from sample 24
+  // Pile-up trigger at 30 (inside P), ended at once, quiet again from sample 44
+  std::vector<uint64_t> quiet;
+  for (uint64_t n = 0; n < 60; ++n) {
+    if (n > 0 && shaper.heal_quiet()) quiet.push_back(n);
+    const int id = n == 10 ? 1 : n == 30 ? 2 : -1;
+    shaper.step(0, id, n, done);
+  }
+  REQUIRE(done.size() == 2u);
+  CHECK(done[1].pileup);
+  CHECK(!shaper.capture_open());
+
+  std::vector<uint64_t> expected;
+  for (uint64_t n = 1; n < 60; ++n) {
+    if (n <= 10 || (n >= 24 && n <= 30) || n >= 44) expected.push_back(n);
+  }
+  CHECK(quiet == expected);
 }
 
 // ---- Slots, tracker and queue -------------------------------------------------------
