@@ -191,7 +191,8 @@ at every edge the histogram gate read 1.14 %, about 4,500 ticks a boundary.
 The scrub pass time is taken from the pass start and end ticks at the scrub unit's
 ports and checked against `SCRUB_PASS_TICKS`. The revisit figure adds the longest pass
 measured to the longest start interval that `SCRUB_PERIOD` allows. Both pass cases meet
-the time limits but fail as a whole on the packet comparison (see the known issues).
+the time limits. The 400,000 events/s case also matches the model in every packet,
+and the 200,000 events/s case fails on one event (see the known issues).
 Each case of `make measure-scrub` needs more than the default 1,200 s time-out on a
 loaded machine, so the figures come from a run with `TEST_TIMEOUT=4800`. The pass cases
 were run a second time after their load check was corrected to count particles from
@@ -206,13 +207,13 @@ coverage.
   of region 0 and stays uncorrectable, and in the same case one event ends as RELOAD
   where the model gives AMBIGUOUS (`test-top-scrub` case `table_ue_bank_in_force`). The
   other parameter tables are reloaded and rewritten as specified.
-- `make measure-scrub` fails although every pass-time figure is within its limit. In
-  both pass cases (SCRUB_PERIOD 2) one event a period ends as reload pause (RELOAD) in
-  the histogram packet where the model gives it VETO (200,000 events/s, period 1) or
-  AMBIGUOUS and PILEUP (400,000 events/s, periods 3 and 4). With a pass every 2 ms the
-  shaper heal at each pass start meets the traffic often, and the heal edge that the
-  model assumes is the first suspect. The difference is not analysed yet (listed in
-  `dv/known_failures.txt`).
+- `make measure-scrub` fails in its 200,000 events/s case although every pass-time
+  figure is within its limit. One event of period 5 is CLASS11 in the packet where the
+  model gives RELOAD. The model's pass starts after the SCRUB_PERIOD write are 2 ticks
+  earlier than the design's, so its heal request reaches one more sample, which heals
+  channel 3 just before a trigger and flags that trigger settle. The specification
+  does not give the tick in which a SCRUB_PERIOD write reaches the start decision, and
+  the model takes the tick the write is accepted. The 400,000 events/s case passes.
 - `MEM_ERRk` and `SCRUB_STATUS` count detections, not distinct words. A word with a
   single upset is counted by every functional read that finds it before the scrub
   writes it back, and once more by the scrub, because the wrappers write back only
@@ -252,8 +253,10 @@ coverage.
   fate link spacing, feature unit spacing), listed in `dv/top/CASES.md`. The model has
   no classifier pause, so it never predicts RELOAD for a full queue. The stress run was
   made with seed 1 only, and the loss runs were made before the model had dead time.
-- The specification does not tie the first sample of a shaper heal to a port tick; the
-  model lets samples from 6 ticks before the pass start take the request.
+- Two details of the shaper heal are not fixed by the specification: whether the
+  trigger sample counts in the distance of more than l + 1 samples that makes a channel
+  quiet, and which sample is the first of the 256 before a forced heal. The values the
+  model takes are listed in `dv/top/CASES.md`.
 - The proof that no period mixes images covers the period scheduler and the bank release
   tracking. A region reload lies outside its cut (it rewrites the same image), and the
   tag rule of the ingress is assumed, not proved. The conservation proof covers only

@@ -34,3 +34,27 @@ slot or queue edge ends as dead time. The model takes the values in the table.
 | Fate link of the coincidence unit | one fate every two ticks, with no further wait for the histogram arbiter |
 | Event link to the feature unit | taken again `max(14, N + 7)` ticks after the previous transfer, record at the classifier `N + 20` ticks (15 for `N = 0`) after the transfer |
 | Shaper results behind others of the same lane | one tick later per result ahead, in the order the model produces them |
+
+## Shaper heal timing the reference model assumes
+
+The heal request of the Self-heal rules applies to samples that arrive at the lane from
+two ticks before `scrub_pass_pulse`, which with the ingress latency of 4 ticks is every
+sample on the ADC port from 6 ticks before the pass start. In the pass measurements at
+SCRUB_PERIOD 2 the heal signal of each lane was high in the first four ticks after every
+pass start that was checked, once for each channel that was quiet, which agrees with
+that edge. The details below are not fixed by the specification. For the first two the
+measurements do not show which value the design takes.
+
+| Detail | Value taken by the model |
+|---|---|
+| Distance from the last trigger that counts as quiet | more than `l + 1` samples, counted from the trigger sample (the first quiet sample is `nt + l + 2`) |
+| First of the 256 samples before a forced heal | the first sample that takes the request, which can arrive at the lane up to two ticks before the pulse |
+| Tick from which a SCRUB_PERIOD write counts for the start decision | the tick in which the write is accepted on the register bus |
+
+The last detail fails `tb_scrub measure_scrub_pass_200k` (SCRUB_PERIOD 2, seed 1). The
+design starts every pass after the write 2 ticks later than the model (340,930 against
+340,928, then every 131,072 ticks). At the pass of 996,290 the model's earlier heal edge
+reaches the sample of channel 3 on the port at 996,283, which is quiet, so the model heals
+it there and flags the trigger on its next sample (996,287) settle. The design heals the
+channel later, and the event of period 5 is CLASS11 in the packet where the model gives
+RELOAD.
