@@ -209,17 +209,16 @@ coverage.
 
 ## Known issues
 
-- At the top level, an uncorrectable PRESCALE word found by the scrub starts no reload
-  of region 0 and stays uncorrectable, and in the same case one event ends as RELOAD
-  where the model gives AMBIGUOUS (`test-top-scrub` case `table_ue_bank_in_force`). The
-  other parameter tables are reloaded and rewritten as specified.
 - `make measure-scrub` fails in its 200,000 events/s case although every pass-time
   figure is within its limit. One event of period 5 is CLASS11 in the packet where the
   model gives RELOAD. The model's pass starts after the SCRUB_PERIOD write are 2 ticks
   earlier than the design's, so its heal request reaches one more sample, which heals
   channel 3 just before a trigger and flags that trigger settle. The specification
-  does not give the tick in which a SCRUB_PERIOD write reaches the start decision, and
-  the model takes the tick the write is accepted. The 400,000 events/s case passes.
+  gives the tick in which a SCRUB_PERIOD write reaches the start decision only through
+  the bus timing of the system section (the register holds a write from the second
+  tick after its last handshake), and the model takes the tick of the address
+  handshake, so the model is 2 ticks early. The model is not yet corrected. The
+  400,000 events/s case passes.
 - `MEM_ERRk` and `SCRUB_STATUS` count detections, not distinct words. A word with a
   single upset is counted by every functional read that finds it before the scrub
   writes it back, and once more by the scrub, because the wrappers write back only

@@ -6,19 +6,6 @@ named test reproduces it with `build/top/tb_top/tb_top +verilator+rand+reset+2
 +verilator+seed+1 +seed=1 NAME` (or `tb_upset` for the public-access cases). A case stays
 listed until its test passes.
 
-## PRESCALE word found uncorrectable by the scrub
-
-- Stimulus: with traffic paused, two bits flipped in PRESCALE word 6 of bank 0 (in force)
-  before a scrub pass, after the same was done in turn for a SHAPER, WINDOW, RULE, GAIN,
-  THERMO and CLASSIFIER word, each of which is reloaded and rewritten as expected.
-- Expected: as for every parameter table word, the bank pauses, region 0 is read again
-  from image A, the word is rewritten and the classifier resumes. Every packet equals
-  the model.
-- Seen: the PRESCALE word is not rewritten within 40,000 ticks and region 0 is not read
-  again. In period 9 one event ends as RELOAD where the model gives AMBIGUOUS, which is
-  not yet analysed.
-- Test: `tb_scrub table_ue_bank_in_force`.
-
 ## Timing details the reference model assumes
 
 The dead-time rules of the reference model follow the Coincidence and Classifier
