@@ -199,8 +199,13 @@ ports and checked against `SCRUB_PASS_TICKS`. The revisit figure adds the longes
 measured to the longest start interval that `SCRUB_PERIOD` allows. Both pass cases meet
 the time limits. The 400,000 events/s case also matches the model in every packet,
 and the 200,000 events/s case fails on one event (see the known issues).
-Each case of `make measure-scrub` needs more than the default 1,200 s time-out on a
-loaded machine, so the figures come from a run with `TEST_TIMEOUT=4800`. The pass cases
+The target now sets a four-hour time-out, since each case needs more than the default
+1,200 s on a loaded machine (the figures come from a run with `TEST_TIMEOUT=4800`).
+The scrub, activity-with-scrub, stage and mutant figures were measured on the design
+before the last changes (held parameter reports, the PRESCALE reload, exact log drop
+counts, the classifier split and the page-buffer write refusal) and were not run again
+after them; the two pass cases were run again after the model's scrub schedule was
+corrected. The pass cases
 were run a second time after their load check was corrected to count particles from
 the start of the stimulus rather than from `init_done`, with the same pass figures.
 
