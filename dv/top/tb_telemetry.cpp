@@ -759,7 +759,7 @@ TEST_CASE(log_entry_first_tick) {
     vpiHandle   valid = nullptr;
     vpiHandle   data  = nullptr;
   };
-  std::array<Source, 2> sources{{{"u_bnn", kUnitBnn}, {"u_hist", kUnitHist}}};
+  std::array<Source, 2> sources{{{"u_bnn.u_log", kUnitBnn}, {"u_hist", kUnitHist}}};
   for (Source& source : sources) {
     source.valid = probe.handle(std::string("brn_top.") + source.unit + ".log_valid_reg");
     source.data  = probe.handle(std::string("brn_top.") + source.unit + ".log_data_reg");
