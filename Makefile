@@ -52,6 +52,7 @@ VERILATOR_LINT := verilator --lint-only --quiet -Wall +1364-2005ext+v $(LINT_WAI
 SLANG_LINT     := slang --quiet -Werror --map-keyword-version '1364-2005+.../*.v'
 
 # The synthesis build also reads the PDK models of the SRAM macros and cells.
+PDK_ROOT     ?= /opt/pdk
 PDK_MODELS   := $(PDK_ROOT)/ihp-sg13g2/libs.ref
 SRAM_DIR     := $(PDK_MODELS)/sg13g2_sram/verilog
 SRAM_CORES   := $(wildcard $(SRAM_DIR)/RM_IHPSG13_*behavioral*.v)
