@@ -95,53 +95,29 @@ test.
 
 ### CI time
 
-The project aims at ten minutes for CI. The last full CI run took 2,626 s. The steps
-were timed again on a clean clone, one `make -j3` a step with an empty compiler cache,
-on a machine whose load stayed between 20 and 55 on 8 cores, so the wall-clock figures
-below are upper bounds. They are given in the table that follows.
+The project aims at ten minutes for CI. `.ci/run` on a clean clone, with an empty
+HOME and an empty compiler cache on an 8-core machine, took 2,439 s: about 1 minute of
+packages, 2 minutes of lint, elaboration and proofs, 10 minutes of mutants and 24
+minutes of `make test`. The seconds of each test target in that run are given in the
+table below. The targets run side by side, so the longest top-level target sets the
+test time.
 
-| Step or target | Seconds | Outcome |
-|---|---|---|
-| `make lint` | 126 | passed |
-| `make elab` | 4 | passed |
-| `make formal` | 307 | failed, because `formal-conservation` stopped at its 300 s wall-clock limit after 26 s of process time (the other three proofs passed in 210, 138 and 16 s) |
-| `make mutants` | not measured | stopped after 157 s, because it starts one baseline per CPU on a shared machine |
-| `test-shaper` | 2,178 | passed |
-| `test-bnn` | 1,714 | passed |
-| `test-cfg` | 1,693 | failed, because the run reached its 1,200 s limit in case `tmr_repair_while_gated` |
-| `test-lib` | 880 | passed |
-| `test-coinc` | 859 | passed |
-| `test-sys` | 428 | passed |
-| `test-feat` | 380 | passed |
-| `test-sel` | 349 | passed |
-| `test-ingress` | 338 | passed |
-| `test-tlm` | 313 | passed |
-| `test-scrub` | 261 | passed |
-| `test-hist` | 216 | passed |
-| `test-flash` | 49 | passed |
-| one `brn_top` model, verilated and compiled | 1,600 (519 s of CPU) | the model without public access, built once for `test-top` and `test-top-rails` |
-| `test-top-rails`, link and three cases on that model | 344 | passed |
-| `test-top-upset` on the model with every signal public | 498 | passed, 4 cases |
-| `test-top-upload` on the model with the top level public | 457 | 8 cases passed, and the three known failures failed as listed |
+| Target | Seconds | Target | Seconds |
+|---|---|---|---|
+| `test-bnn` | 306 | `test-top` | 741 |
+| `test-shaper` | 281 | `test-top-scrub` | 1,337 |
+| `test-cfg` | 165 | `test-top-telemetry` | 1,233 |
+| `test-lib` | 167 | `test-top-upset` | 866 |
+| `test-coinc` | 151 | `test-top-upload` | 750 |
+| `test-feat` | 129 | `test-top-upload-reload` | 960 |
+| `test-ingress` | 112 | `test-top-rails` | 301 |
+| `test-sel` | 109 | `formal-conservation` | 85 |
 
-The unit test binaries run their cases one after another in one process. The cases of
-`test-bnn` took about 100 s in all when run two at a time from the same build (47.9 s
-for `random_networks`), so most of its time is the build with public access and the
-ONNX check. The cases of `test-cfg` took 20 s to 90 s each when run three at a time,
-and `spi_div_15` took 177 s because it boots a whole image at the slowest SPI clock.
-Their sum exceeds the 1,200 s limit of the target under load. The test runner now
-prints the seconds of every case ahead of its PASS or FAIL line.
-
-The top-level targets used to verilate and compile `brn_top` six times. They now share
-three models, so three of those builds are saved. Under the load above, the model
-without public access took 519 s of CPU, the model with every signal public 1,219 s
-and the model with the top level public 620 s, each with the link of its testbenches.
-The saved builds are one model without public access and two with every signal
-public, close to 2,900 s of CPU at these figures. The former top-level builds were not
-timed to the end. Those of `test-top-rails` and `test-top-scrub` had run for 1,750 s
-and 1,450 s without finishing when the measurement was stopped. A mutant run now stops
-at the first FAIL line when its baseline printed none, so a killed mutant ends sooner
-and a survivor still runs every case (M010 and M012 were run this way and were killed).
+The top-level testbenches share three `brn_top` models (one for each set of
+public-access flags) instead of six builds. A mutant run stops at the first FAIL line
+when its baseline printed none, so a killed mutant ends sooner, and a survivor still
+runs every case. The test runner prints the seconds of every case ahead of its PASS or
+FAIL line.
 
 ## Measured results
 
@@ -201,8 +177,8 @@ the time limits. The 400,000 events/s case also matches the model in every packe
 and the 200,000 events/s case fails on one event (see the known issues).
 The target now sets a four-hour time-out, since each case needs more than the default
 1,200 s on a loaded machine (the figures come from a run with `TEST_TIMEOUT=4800`).
-The scrub, activity-with-scrub, stage and mutant figures were measured on the design
-before the last changes (held parameter reports, the PRESCALE reload, exact log drop
+The scrub, activity-with-scrub and stage figures were measured on the design before
+the last changes (held parameter reports, the PRESCALE reload, exact log drop
 counts, the classifier split and the page-buffer write refusal) and were not run again
 after them; the two pass cases were run again after the model's scrub schedule was
 corrected. The pass cases
@@ -288,10 +264,9 @@ coverage.
   proofs (`make formal-mutants`, SymbiYosys, see `dv/formal/proofs.rst`) pass. The M023
   and M027 proofs compare the mutated unit with the design's own value of the mutated
   register, so the claim that nothing else reads that register rests on the code.
-- CI takes longer than the ten-minute aim. The long parts are `test-bnn`, `test-cfg`,
-  the shaper accuracy test, the three `brn_top` model builds and the mutant builds
-  (one unit build a mutant). No CI run was made after the shared models and the early
-  mutant stop were added.
+- CI takes 2,439 s, four times the ten-minute aim. The long parts are the top-level
+  scrub and telemetry cases (about 22 and 20 minutes, with `raw_every_event_1k` alone
+  about 12 minutes) and the mutant run (10 minutes).
 - `formal-conservation` and the test runs have wall-clock limits (300 s for the proof,
   1,200 s for a test binary or top-level case), so on a loaded machine they can fail
   without a design fault. Under a load of about 30 on 8 cores the conservation proof
