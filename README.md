@@ -153,6 +153,12 @@ each.
 | Copies and voters of triplicated registers in the synthesized netlist | all | 157 registers, 4,601 bits: 13,803 of 13,803 copies and 4,601 of 4,601 majority voters | `make synth-tmr` |
 | Single upsets in triplicated copies, synthesized netlist (rail state, period parity and bank in force, bank records) | no output changes | 4,404 upsets over 533 bits and 5 periods: outputs equal to the run without upsets in every tick, histograms equal to the model (run on the netlist of the previous synthesis, before the padded array reads and the classifier drop count) | `make test-netlist` |
 
+The synthesis, equivalence, triplicated-register count and netlist upset figures were
+measured on the design before the held parameter reports, the PRESCALE reload, the
+exact log drop counts (which widen the supervisor's triplicated state), the
+page-buffer write refusal and the classifier split. `make synth`, `make synth-tmr` and
+`make test-netlist` were not run again after those changes.
+
 The loss and swap runs were built before the top-level period and conservation checkers
 were added, so they ran without them. The stress run and `make test-top` ran with them.
 
