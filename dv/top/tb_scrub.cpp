@@ -120,6 +120,22 @@ std::vector<MemoryWord> unread_words(const WordMap& map) {
   };
 }
 
+// Image rows whose bank 0 and bank 1 copies differ in any of their 620 stored bits
+int rows_differing_between_banks(Probe& probe, vpiHandle memory) {
+  int differing = 0;
+  for (int row = 0; row < kNetRows; ++row) {
+    vpiHandle bank0 = probe.word(memory, row);
+    vpiHandle bank1 = probe.word(memory, 256 + row);
+    for (int bit = 0; bit < 620; ++bit) {
+      if (probe.get_bit(bank0, bit) != probe.get_bit(bank1, bit)) {
+        ++differing;
+        break;
+      }
+    }
+  }
+  return differing;
+}
+
 }  // namespace
 
 // ---- Pass timing and registers -------------------------------------------------------------
@@ -894,18 +910,7 @@ TEST_CASE(writeback_meets_config_write) {
 
   vpiHandle memory = run.probe.handle(rows.front().array);
   REQUIRE(memory != nullptr);
-  int differing = 0;
-  for (int row = 0; row < kNetRows; ++row) {
-    vpiHandle bank0 = run.probe.word(memory, row);
-    vpiHandle bank1 = run.probe.word(memory, 256 + row);
-    for (int bit = 0; bit < 620; ++bit) {
-      if (run.probe.get_bit(bank0, bit) != run.probe.get_bit(bank1, bit)) {
-        ++differing;
-        break;
-      }
-    }
-  }
-  CHECK_EQ(differing, 0);
+  CHECK_EQ(rows_differing_between_banks(run.probe, memory), 0);
   CHECK_EQ(env.read(reg::mem_err(model::kMemNetwork)) >> 16, 0u);
   run.bench->periods(3, kSpacing);
   CHECK_GE(run.bench->compare(), 3);
@@ -1002,18 +1007,7 @@ TEST_CASE(writeback_meets_row_write) {
   CHECK_GE(meetings, 1);
 
   REQUIRE(env.run_until([&] { return (env.read(reg::kStatus) & reg::kStatusSwapPending) != 0; }, 2000000));
-  int differing = 0;
-  for (int row = 0; row < kNetRows; ++row) {
-    vpiHandle bank0 = run.probe.word(memory, row);
-    vpiHandle bank1 = run.probe.word(memory, 256 + row);
-    for (int bit = 0; bit < 620; ++bit) {
-      if (run.probe.get_bit(bank0, bit) != run.probe.get_bit(bank1, bit)) {
-        ++differing;
-        break;
-      }
-    }
-  }
-  CHECK_EQ(differing, 0);
+  CHECK_EQ(rows_differing_between_banks(run.probe, memory), 0);
   CHECK_EQ(env.read(reg::mem_err(model::kMemNetwork)) >> 16, 0u);
   run.bench->periods(3, kSpacing);
   CHECK_GE(run.bench->compare(), 3);
