@@ -215,12 +215,18 @@ The entries of the unit are listed below, all with log source number 8.
    ``SCRUB_CE``     ``[23:4]`` word, ``[3:0]`` kind    a scrub response with the corrected flag
    ``SCRUB_UE``     ``[23:4]`` word, ``[3:0]`` kind    a scrub response with the uncorrectable flag
    ``SCRUB_SLOW``   ``E - S`` bits 31:8                a pass with ``E - S`` above 3,200,000 ended
+   ``FSM_RECOVER``  ``[7:0]`` 8, ``[8]`` response      a response was given up or the walk
+                    given up, ``[9]`` walk restarted   restarted (section on upsets below)
    ================ ================================== ============================================
 
 Errors found by functional reads are logged by their units, not here. One entry waits
 for ``m_log_ready``. A ``SCRUB_CE`` or ``SCRUB_UE`` entry that finds it taken is dropped,
 and ``log_drop_pulse`` is high in the next tick. A ``SCRUB_SLOW`` entry is never dropped:
 it waits until the waiting entry is free and no response entry is formed in that tick.
+An ``FSM_RECOVER`` entry is never dropped either. Its bits are collected from the tick
+after their event, and the entry is formed in the first tick in which the waiting entry
+is free and neither a response entry nor a ``SCRUB_SLOW`` entry is formed. An event in
+that tick sets its bit for the next entry.
 
 Write-back meetings
 ~~~~~~~~~~~~~~~~~~~
@@ -250,6 +256,60 @@ scrub read of word ``a`` in tick ``t``.
    uncorrectable word                                    no write-back, the owner acts on the word
    ===================================================== ==================================================
 
+Upsets
+~~~~~~
+
+Every register of the sequencer is a self-correcting triplicated register (section on
+the shared primitives): the pass flags, the kind and word of the walk, the response
+timer, the pass timer, ``SCRUB_PASS_TICKS`` and ``SCRUB_PASSES``. The counts are one
+triplicated register as well. An upset in one copy is voted out in its own tick, so the
+pass, the counts and every port behave exactly as without it. In particular the pass
+ends in the same tick, at most 81,468 ticks after its start as the pass-time bound
+gives, and the word in flight is answered and counted as usual.
+
+Two further mechanisms bound the pass when a fault lies outside the voted state, for
+example a response lost in a client or an upset in two copies.
+
+* **Response time-out.** A response that has not come 16 ticks after the taking tick
+  is given up in that tick. The word counts as visited with no finding, the next word
+  is requested in the following tick, and a give-up on the last word ends the pass.
+  A response that comes later is not taken, although its flags are still counted.
+  ``FSM_RECOVER`` is logged with bit 8.
+* **Walk restart.** A running pass that is not waiting for a response and holds a kind
+  of no enabled client (a code of 10 to 15, or a disabled kind) or a word past the last
+  word of its kind presents no request in that tick, the recovery tick ``R``. The walk
+  restarts at the first enabled kind, word 0, with the first request in ``R + 1``.
+  The pass keeps its start tick, so ``E - S``, the slow mark and ``SCRUB_PASS_TICKS``
+  include the time before the restart. ``FSM_RECOVER`` is logged with bit 9. A pass
+  that was waiting when its kind became illegal does not take the response, and it
+  waits out the time-out before the restart.
+
+With a response time-out a word takes at most ``64 + 16 + 1 = 81`` ticks, so a pass
+takes at most ``1,116 x 81 = 90,396`` ticks from its start or from its recovery tick.
+The outcomes are listed below for an upset in tick ``F`` of a pass.
+
+.. table:: Pass outcome after an upset of the sequencer
+
+   ======================================== ======================================== ==============================
+   Upset                                    Word in flight and counts                Pass end
+   ======================================== ======================================== ==============================
+   one copy of any sequencer register       answered and counted as usual            unchanged, ``E - S`` at most
+                                                                                     81,468
+   response of the word in flight lost      no finding counted or logged, the word   unchanged tick plus at most
+                                            is requested again only in the next      14 ticks per lost response
+                                            pass
+   kind (10 to 15) or word past its kind    words before ``F`` are read again and    at most ``F + 90,412``
+   in all copies, between two requests      counted again, ``R = F``
+   same while a response is awaited         the response is counted but not logged,  at most ``F + 90,412``
+                                            ``R`` is 17 ticks after the taking tick
+   kind in all copies between passes        none, the next start sets the kind       unchanged
+   ======================================== ======================================== ==============================
+
+A word visited before and after a walk restart is visited again within the restarted
+pass, and every word is visited within ``40 x 65,536 + 90,396 + 90,412`` ticks
+(2,802,248 ticks, 43.8 ms) after its previous visit, below the 50 ms of the
+requirement.
+
 Reset
 ~~~~~
 
@@ -264,8 +324,12 @@ Checker
 ~~~~~~~
 
 The bound checker of ``brn_scrub`` asserts these rules: at most one request or response
-outstanding, requests only of enabled kinds, the address held with the request and
-within ``WORDS`` of its kind, a request taken within 64 ticks, a response within 2 to 8
-ticks of the taking tick and only from the kind that has one outstanding, the pass
-order, no count ever decreasing, and ``scrub_slow_pulse`` only in tick
-``S + 3,200,001`` of a running pass.
+outstanding, requests only of enabled kinds, the address held with the request (unless
+the walk restarts) and within ``WORDS`` of its kind, a request taken within 64 ticks, a
+response within 2 to 8 ticks of the taking tick and only from the kind that has one
+outstanding, the pass order with the walk restart, no count ever decreasing, and
+``scrub_slow_pulse`` only in tick ``S + 3,200,001`` of a running pass. For the upset
+mechanisms it asserts that a missing response is given up exactly 16 ticks after the
+taking tick and never earlier, that a restart happens only in a running pass with no
+request shown or outstanding, and that a running pass never stays more than 17
+consecutive ticks without a request shown or outstanding.

@@ -16,5 +16,7 @@ bind brn_scrub brn_scrub_checker #(
     .scrub_status           (scrub_status),
     .mem_err_counts         (mem_err_counts),
     .scrub_pass_pulse       (scrub_pass_pulse),
-    .scrub_slow_pulse       (scrub_slow_pulse)
+    .scrub_slow_pulse       (scrub_slow_pulse),
+    .gave_up                (gave_up),
+    .recovered              (recovered)
 );

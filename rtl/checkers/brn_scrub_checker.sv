@@ -19,7 +19,9 @@ module brn_scrub_checker #(
     input logic [                     31:0] scrub_status,
     input logic [32*`BRN_NUM_MEM_KINDS-1:0] mem_err_counts,
     input logic                             scrub_pass_pulse,
-    input logic                             scrub_slow_pulse
+    input logic                             scrub_slow_pulse,
+    input logic                             gave_up,
+    input logic                             recovered
 );
 
   localparam int KINDS = `BRN_NUM_MEM_KINDS;
@@ -27,6 +29,7 @@ module brn_scrub_checker #(
   localparam int RSP_MIN = `BRN_SCRUB_RSP_MIN;
   localparam int RSP_MAX = `BRN_SCRUB_RSP_MAX;
   localparam int SLOW_MARK = `BRN_SCRUB_SLOW_TICKS + 1;
+  localparam int RSP_LIMIT = 16;
 
   function automatic int words_of(int kind);
     case (kind)
@@ -71,7 +74,7 @@ module brn_scrub_checker #(
 
   request_held_until_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
-      |scrub_req_valid && !take |=> scrub_req_valid == $past(
+      |scrub_req_valid && !take |=> recovered || scrub_req_valid == $past(
       scrub_req_valid
   ) && $stable(
       scrub_req_addr
@@ -91,6 +94,10 @@ module brn_scrub_checker #(
   logic outstanding;
   int   outstanding_kind;
   int   age;
+  logic give_up_due;
+
+  // The sequencer gives a response up in tick RSP_LIMIT after the taking tick
+  assign give_up_due = outstanding && !(|scrub_rsp_valid) && age >= RSP_LIMIT;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -104,7 +111,7 @@ module brn_scrub_checker #(
         outstanding      <= 1'b1;
         outstanding_kind <= req_kind;
         age              <= 1;
-      end else if (|scrub_rsp_valid) begin
+      end else if (|scrub_rsp_valid || give_up_due) begin
         outstanding <= 1'b0;
       end else if (outstanding) begin
         age <= age + 1;
@@ -136,6 +143,28 @@ module brn_scrub_checker #(
     end
   endgenerate
 
+  // Ticks since the last taking tick, also after its response
+  int since_take;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      since_take <= RSP_LIMIT + 1;
+    end else if (take) begin
+      since_take <= 1;
+    end else if (since_take <= RSP_LIMIT) begin
+      since_take <= since_take + 1;
+    end
+  end
+
+  missing_response_given_up :
+  assert property (@(posedge clk) disable iff (!rst_n) give_up_due |-> gave_up)
+  else $error("brn_scrub: response missing %0d ticks after taking, not given up", age);
+
+  give_up_only_at_the_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gave_up |-> since_take == RSP_LIMIT && scrub_rsp_valid == '0)
+  else $error("brn_scrub: response given up %0d ticks after taking", since_take);
+
   response_flags_qualified :
   assert property (@(posedge clk) disable iff (!rst_n)
       ((scrub_rsp_corrected | scrub_rsp_uncorrectable) & ~scrub_rsp_valid) == '0 &&
@@ -152,7 +181,8 @@ module brn_scrub_checker #(
   logic [31:0] since_start;
   logic pass_end;
 
-  assign pass_end = running && outstanding && |scrub_rsp_valid && last_kind == outstanding_kind &&
+  assign pass_end = running && outstanding && (|scrub_rsp_valid || give_up_due) &&
+      last_kind == outstanding_kind &&
       next_enabled(
       last_kind
   ) == KINDS && last_addr == words_of(
@@ -175,6 +205,10 @@ module brn_scrub_checker #(
         expected_addr <= 0;
         since_start   <= 32'd1;
       end
+      if (recovered) begin
+        expected_kind <= next_enabled(-1);
+        expected_addr <= 0;
+      end
       if (take) begin
         last_kind <= req_kind;
         last_addr <= int'(scrub_req_addr);
@@ -188,6 +222,27 @@ module brn_scrub_checker #(
       if (pass_end) running <= 1'b0;
     end
   end
+
+  // A running pass is idle, with no request shown and none outstanding, only while the
+  // sequencer waits out a response that went to an illegal kind, and then recovers.
+  int idle_run;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      idle_run <= 0;
+    end else begin
+      idle_run <= (running && !outstanding && !(|scrub_req_valid)) ? idle_run + 1 : 0;
+    end
+  end
+
+  pass_never_stalls_in_the_sequencer :
+  assert property (@(posedge clk) disable iff (!rst_n) idle_run <= RSP_LIMIT + 1)
+  else $error("brn_scrub: running pass idle for %0d ticks", idle_run);
+
+  recovery_only_in_a_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      recovered |-> running && !outstanding && scrub_req_valid == '0)
+  else $error("brn_scrub: recovery outside a pass or with a request");
 
   requests_only_in_a_pass :
   assert property (@(posedge clk) disable iff (!rst_n) |scrub_req_valid |-> running)

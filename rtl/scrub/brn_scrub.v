@@ -45,6 +45,8 @@ module brn_scrub #(
   wire              result_uncorrectable;
   wire              slow_end_valid;
   wire [ ARG_W-1:0] slow_end_arg;
+  wire              gave_up;
+  wire              recovered;
 
   brn_scrub_seq #(
       .CLIENT_EN(CLIENT_EN)
@@ -69,7 +71,9 @@ module brn_scrub #(
       .result_addr            (result_addr),
       .result_uncorrectable   (result_uncorrectable),
       .slow_end_valid         (slow_end_valid),
-      .slow_end_arg           (slow_end_arg)
+      .slow_end_arg           (slow_end_arg),
+      .gave_up                (gave_up),
+      .recovered              (recovered)
   );
 
   // ---- Error counts --------------------------------------------------------
@@ -98,6 +102,8 @@ module brn_scrub #(
   reg [ARG_W-1:0] slow_arg_next;
   reg drop_reg;
   reg drop_next;
+  reg [1:0] recover_pending_reg;
+  reg [1:0] recover_pending_next;
 
   wire [ENTRY_W-1:0] result_entry = {
     result_uncorrectable ? `BRN_EV_SCRUB_UE : `BRN_EV_SCRUB_CE,
@@ -107,13 +113,20 @@ module brn_scrub #(
   };
   wire log_free = !log_valid_reg || m_log_ready;
 
-  // A slow-pass entry waits for a free slot, a word entry that finds none is dropped
+  // Recovery argument: unit code, bit 8 a response given up, bit 9 an illegal kind or word
+  localparam [7:0] UNIT_CODE = `BRN_LOG_SRC_SCRUB;
+  wire [ENTRY_W-1:0] recover_entry = {
+    `BRN_EV_FSM_RECOVER, {(ARG_W - 10) {1'b0}}, recover_pending_reg, UNIT_CODE
+  };
+
+  // Slow-pass and recovery entries wait for a free slot, a word entry that finds none is dropped
   always @* begin
-    log_valid_next    = log_valid_reg && !m_log_ready;
-    log_data_next     = log_data_reg;
-    slow_pending_next = slow_pending_reg;
-    slow_arg_next     = slow_arg_reg;
-    drop_next         = 1'b0;
+    log_valid_next       = log_valid_reg && !m_log_ready;
+    log_data_next        = log_data_reg;
+    slow_pending_next    = slow_pending_reg;
+    slow_arg_next        = slow_arg_reg;
+    recover_pending_next = recover_pending_reg;
+    drop_next            = 1'b0;
 
     if (result_valid) begin
       if (log_free) begin
@@ -126,7 +139,13 @@ module brn_scrub #(
       log_valid_next    = 1'b1;
       log_data_next     = {`BRN_EV_SCRUB_SLOW, slow_arg_reg};
       slow_pending_next = 1'b0;
+    end else if (recover_pending_reg != 2'b00 && log_free) begin
+      log_valid_next       = 1'b1;
+      log_data_next        = recover_entry;
+      recover_pending_next = 2'b00;
     end
+
+    recover_pending_next = recover_pending_next | {recovered, gave_up};
 
     if (slow_end_valid) begin
       slow_pending_next = 1'b1;
@@ -136,17 +155,19 @@ module brn_scrub #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      log_valid_reg    <= 1'b0;
-      log_data_reg     <= {ENTRY_W{1'b0}};
-      slow_pending_reg <= 1'b0;
-      slow_arg_reg     <= {ARG_W{1'b0}};
-      drop_reg         <= 1'b0;
+      log_valid_reg       <= 1'b0;
+      log_data_reg        <= {ENTRY_W{1'b0}};
+      slow_pending_reg    <= 1'b0;
+      slow_arg_reg        <= {ARG_W{1'b0}};
+      drop_reg            <= 1'b0;
+      recover_pending_reg <= 2'b00;
     end else begin
-      log_valid_reg    <= log_valid_next;
-      log_data_reg     <= log_data_next;
-      slow_pending_reg <= slow_pending_next;
-      slow_arg_reg     <= slow_arg_next;
-      drop_reg         <= drop_next;
+      log_valid_reg       <= log_valid_next;
+      log_data_reg        <= log_data_next;
+      slow_pending_reg    <= slow_pending_next;
+      slow_arg_reg        <= slow_arg_next;
+      drop_reg            <= drop_next;
+      recover_pending_reg <= recover_pending_next;
     end
   end
 

@@ -4,6 +4,7 @@
 
 `include "brn_defs.vh"
 
+/* verilator lint_off PINCONNECTEMPTY */  // TMR mismatch flags stay open, the voters self-correct
 module brn_scrub_seq #(
     parameter [`BRN_NUM_MEM_KINDS-1:0] CLIENT_EN = {`BRN_NUM_MEM_KINDS{1'b1}}
 ) (
@@ -27,7 +28,9 @@ module brn_scrub_seq #(
     output wire [  `BRN_SCRUB_ADDR_W-1:0] result_addr,
     output wire                           result_uncorrectable,
     output wire                           slow_end_valid,
-    output wire [     `BRN_LOG_ARG_W-1:0] slow_end_arg
+    output wire [     `BRN_LOG_ARG_W-1:0] slow_end_arg,
+    output wire                           gave_up,
+    output wire                           recovered
 );
 
   localparam KINDS = `BRN_NUM_MEM_KINDS;
@@ -41,6 +44,11 @@ module brn_scrub_seq #(
   localparam [COUNT_W-1:0] SLOW_TICKS = `BRN_SCRUB_SLOW_TICKS;
   localparam [COUNT_W-1:0] SLOW_MARK = SLOW_TICKS + 1'b1;
   localparam [COUNT_W-1:0] COUNT_MAX = {COUNT_W{1'b1}};
+
+  // A response missing this many ticks after the taking tick is given up
+  localparam RSP_LIMIT = 16;
+  localparam TIMER_W = 5;
+  localparam [TIMER_W-1:0] TIMER_LIMIT = RSP_LIMIT;
 
   // ---- Client tables -------------------------------------------------------
 
@@ -74,40 +82,44 @@ module brn_scrub_seq #(
   assign last_word[`BRN_MEM_PRESCALE]   = `BRN_SCRUB_WORDS_PRESCALE - 1;
   assign last_word[`BRN_MEM_CFG]        = `BRN_SCRUB_WORDS_CFG - 1;
 
-  genvar kind;
+  genvar code;
   generate
-    for (kind = 0; kind < KINDS; kind = kind + 1) begin : g_next
-      localparam [KIND_W-1:0] NEXT = next_enabled(kind);
-      assign next_kind[kind] = NEXT;
+    for (code = 0; code < KINDS; code = code + 1) begin : g_next
+      localparam [KIND_W-1:0] NEXT = next_enabled(code);
+      assign next_kind[code] = NEXT;
     end
 
-    for (kind = KINDS; kind < KIND_CODES; kind = kind + 1) begin : g_unused
-      assign last_word[kind] = {ADDR_W{1'b0}};
-      assign next_kind[kind] = NO_KIND;
+    for (code = KINDS; code < KIND_CODES; code = code + 1) begin : g_unused
+      assign last_word[code] = {ADDR_W{1'b0}};
+      assign next_kind[code] = NO_KIND;
     end
   endgenerate
 
   // ---- Pass state ----------------------------------------------------------
 
-  reg                 running_reg;
+  // Every register of the pass lives in a self-correcting triplicated register,
+  // because one flip of waiting or kind would otherwise stop every later pass.
+  wire                running;
   reg                 running_next;
-  reg                 waiting_reg;
+  wire                waiting;
   reg                 waiting_next;
-  reg                 first_reg;
+  wire                first;
   reg                 first_next;
-  reg  [  KIND_W-1:0] kind_reg;
+  wire [  KIND_W-1:0] kind;
   reg  [  KIND_W-1:0] kind_next;
-  reg  [  ADDR_W-1:0] addr_reg;
+  wire [  ADDR_W-1:0] addr;
   reg  [  ADDR_W-1:0] addr_next;
-  reg  [ COUNT_W-1:0] elapsed_reg;
+  wire [ TIMER_W-1:0] timer;
+  reg  [ TIMER_W-1:0] timer_next;
+  wire [ COUNT_W-1:0] elapsed;
   reg  [ COUNT_W-1:0] elapsed_next;
-  reg  [ COUNT_W-1:0] pass_ticks_reg;
+  wire [ COUNT_W-1:0] pass_ticks_q;
   reg  [ COUNT_W-1:0] pass_ticks_next;
-  reg  [ COUNT_W-1:0] passes_reg;
+  wire [ COUNT_W-1:0] passes_q;
   reg  [ COUNT_W-1:0] passes_next;
   reg  [PERIOD_W-1:0] period;
 
-  wire [   KINDS-1:0] kind_select = {{(KINDS - 1) {1'b0}}, 1'b1} << kind_reg;
+  wire [   KINDS-1:0] kind_select = {{(KINDS - 1) {1'b0}}, 1'b1} << kind;
 
   always @* begin
     if (scrub_period < PERIOD_MIN) period = PERIOD_MIN;
@@ -116,24 +128,32 @@ module brn_scrub_seq #(
   end
 
   // Ticks since the last start, so a start needs elapsed >= period x 65,536
-  wire period_over = elapsed_reg[COUNT_W-1:`BRN_SCRUB_PERIOD_SHIFT] >= period;
-  wire start = !running_reg && init_done && (first_reg || period_over) && FIRST_KIND != NO_KIND;
+  wire period_over = elapsed[COUNT_W-1:`BRN_SCRUB_PERIOD_SHIFT] >= period;
+  wire start = !running && init_done && (first || period_over) && FIRST_KIND != NO_KIND;
 
-  wire request = running_reg && !waiting_reg;
+  // A kind of no enabled client, or a word past the end of its kind, restarts the walk
+  wire kind_legal = |(kind_select & CLIENT_EN);
+  wire addr_legal = addr <= last_word[kind];
+  wire illegal = running && !waiting && !(kind_legal && addr_legal);
+
+  wire request = running && !waiting && kind_legal && addr_legal;
   wire taken = request && |(scrub_req_ready & kind_select);
-  wire answered = running_reg && waiting_reg && |(scrub_rsp_valid & kind_select);
-  wire last_of_kind = addr_reg == last_word[kind_reg];
-  wire pass_end = answered && last_of_kind && next_kind[kind_reg] == NO_KIND;
+  wire answered = running && waiting && |(scrub_rsp_valid & kind_select);
+  wire timed_out = running && waiting && !answered && timer >= TIMER_LIMIT;
+  wire advance = answered || (timed_out && kind_legal && addr_legal);
+  wire last_of_kind = addr == last_word[kind];
+  wire pass_end = advance && last_of_kind && next_kind[kind] == NO_KIND;
 
   always @* begin
-    running_next    = running_reg;
-    waiting_next    = waiting_reg;
-    first_next      = first_reg;
-    kind_next       = kind_reg;
-    addr_next       = addr_reg;
-    pass_ticks_next = pass_ticks_reg;
-    passes_next     = passes_reg;
-    elapsed_next    = (elapsed_reg == COUNT_MAX) ? COUNT_MAX : elapsed_reg + 1'b1;
+    running_next    = running;
+    waiting_next    = waiting;
+    first_next      = first;
+    kind_next       = kind;
+    addr_next       = addr;
+    pass_ticks_next = pass_ticks_q;
+    passes_next     = passes_q;
+    timer_next      = (timer >= TIMER_LIMIT) ? TIMER_LIMIT : timer + 1'b1;
+    elapsed_next    = (elapsed == COUNT_MAX) ? COUNT_MAX : elapsed + 1'b1;
 
     if (start) begin
       running_next = 1'b1;
@@ -144,64 +164,164 @@ module brn_scrub_seq #(
       elapsed_next = {{(COUNT_W - 1) {1'b0}}, 1'b1};
     end
 
-    if (taken) waiting_next = 1'b1;
+    if (taken) begin
+      waiting_next = 1'b1;
+      timer_next   = {{(TIMER_W - 1) {1'b0}}, 1'b1};
+    end
 
-    if (answered) begin
+    if (timed_out) waiting_next = 1'b0;
+
+    if (advance) begin
       waiting_next = 1'b0;
       if (!last_of_kind) begin
-        addr_next = addr_reg + 1'b1;
+        addr_next = addr + 1'b1;
       end else begin
-        kind_next = next_kind[kind_reg];
+        kind_next = next_kind[kind];
         addr_next = {ADDR_W{1'b0}};
       end
     end
 
+    // The pass keeps its start tick, so its time and the slow mark still hold
+    if (illegal) begin
+      kind_next = FIRST_KIND;
+      addr_next = {ADDR_W{1'b0}};
+    end
+
     if (pass_end) begin
       running_next    = 1'b0;
-      pass_ticks_next = elapsed_reg;
-      passes_next     = passes_reg + 1'b1;
+      pass_ticks_next = elapsed;
+      passes_next     = passes_q + 1'b1;
     end
   end
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      running_reg    <= 1'b0;
-      waiting_reg    <= 1'b0;
-      first_reg      <= 1'b1;
-      kind_reg       <= {KIND_W{1'b0}};
-      addr_reg       <= {ADDR_W{1'b0}};
-      elapsed_reg    <= {COUNT_W{1'b0}};
-      pass_ticks_reg <= {COUNT_W{1'b0}};
-      passes_reg     <= {COUNT_W{1'b0}};
-    end else begin
-      running_reg    <= running_next;
-      waiting_reg    <= waiting_next;
-      first_reg      <= first_next;
-      kind_reg       <= kind_next;
-      addr_reg       <= addr_next;
-      elapsed_reg    <= elapsed_next;
-      pass_ticks_reg <= pass_ticks_next;
-      passes_reg     <= passes_next;
-    end
-  end
+  brn_tmr_reg #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_running (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (running_next),
+      .q       (running),
+      .mismatch()
+  );
+
+  brn_tmr_reg #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_waiting (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (waiting_next),
+      .q       (waiting),
+      .mismatch()
+  );
+
+  brn_tmr_reg #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b1)
+  ) u_first (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (first_next),
+      .q       (first),
+      .mismatch()
+  );
+
+  brn_tmr_reg #(
+      .WIDTH      (KIND_W),
+      .RESET_VALUE({KIND_W{1'b0}})
+  ) u_kind (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (kind_next),
+      .q       (kind),
+      .mismatch()
+  );
+
+  brn_tmr_reg #(
+      .WIDTH      (ADDR_W),
+      .RESET_VALUE({ADDR_W{1'b0}})
+  ) u_addr (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (addr_next),
+      .q       (addr),
+      .mismatch()
+  );
+
+  brn_tmr_reg #(
+      .WIDTH      (TIMER_W),
+      .RESET_VALUE({TIMER_W{1'b0}})
+  ) u_timer (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (timer_next),
+      .q       (timer),
+      .mismatch()
+  );
+
+  brn_tmr_reg #(
+      .WIDTH      (COUNT_W),
+      .RESET_VALUE({COUNT_W{1'b0}})
+  ) u_elapsed (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (elapsed_next),
+      .q       (elapsed),
+      .mismatch()
+  );
+
+  brn_tmr_reg #(
+      .WIDTH      (COUNT_W),
+      .RESET_VALUE({COUNT_W{1'b0}})
+  ) u_pass_ticks (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (pass_ticks_next),
+      .q       (pass_ticks_q),
+      .mismatch()
+  );
+
+  brn_tmr_reg #(
+      .WIDTH      (COUNT_W),
+      .RESET_VALUE({COUNT_W{1'b0}})
+  ) u_passes (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (passes_next),
+      .q       (passes_q),
+      .mismatch()
+  );
 
   // ---- Outputs -------------------------------------------------------------
 
   assign scrub_req_valid = request ? kind_select : {KINDS{1'b0}};
-  assign scrub_req_addr = addr_reg;
-  assign scrub_req_pending = running_reg ? kind_select : {KINDS{1'b0}};
+  assign scrub_req_addr = addr;
+  assign scrub_req_pending = running ? kind_select : {KINDS{1'b0}};
 
   assign scrub_pass_pulse = start;
-  assign scrub_slow_pulse = running_reg && elapsed_reg == SLOW_MARK;
-  assign pass_ticks = pass_ticks_reg;
-  assign passes = passes_reg;
+  assign scrub_slow_pulse = running && elapsed == SLOW_MARK;
+  assign pass_ticks = pass_ticks_q;
+  assign passes = passes_q;
 
   assign result_valid         = answered && |((scrub_rsp_corrected | scrub_rsp_uncorrectable) & kind_select);
-  assign result_kind = kind_reg;
-  assign result_addr = addr_reg;
+  assign result_kind = kind;
+  assign result_addr = addr;
   assign result_uncorrectable = |(scrub_rsp_uncorrectable & kind_select);
 
-  assign slow_end_valid = pass_end && elapsed_reg > SLOW_TICKS;
-  assign slow_end_arg = elapsed_reg[COUNT_W-1:COUNT_W-`BRN_LOG_ARG_W];
+  assign slow_end_valid = pass_end && elapsed > SLOW_TICKS;
+  assign slow_end_arg = elapsed[COUNT_W-1:COUNT_W-`BRN_LOG_ARG_W];
+
+  assign gave_up = timed_out;
+  assign recovered = illegal;
 
 endmodule

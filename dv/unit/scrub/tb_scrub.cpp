@@ -6,11 +6,13 @@
 #include <cstdint>
 #include <deque>
 #include <map>
+#include <set>
 #include <memory>
 #include <utility>
 #include <vector>
 
 #include "Vbrn_scrub.h"
+#include "Vbrn_scrub___024root.h"
 #include "test_runner.h"
 
 #ifndef TB_CLIENT_EN
@@ -35,6 +37,10 @@ constexpr uint32_t kFieldMax = 0xFFFF;
 constexpr uint32_t kLogCe = 0x50;
 constexpr uint32_t kLogUe = 0x51;
 constexpr uint32_t kLogSlow = 0x52;
+constexpr uint32_t kLogRecover = 0x05;
+constexpr uint32_t kUnitCode = 8;
+constexpr uint64_t kRspLimit = 16;
+constexpr uint64_t kWordBound = 64 + kRspLimit + 1;
 
 enum Fault { kClean = 0, kCorrected = 1, kUncorrectable = 2 };
 
@@ -79,6 +85,7 @@ struct Env {
   Knobs knobs;
   std::vector<Word> order = pass_order();
   std::map<std::pair<int, int>, Fault> faults;
+  std::set<std::pair<int, int>> lost_responses;
   uint64_t now = 0;
   bool init = false;
 
@@ -92,6 +99,7 @@ struct Env {
     Fault fault;
   };
   std::deque<Response> responses;
+  uint64_t take_tick = 0;
 
   // Pass model
   bool running = false;
@@ -104,6 +112,10 @@ struct Env {
   std::vector<uint64_t> starts;
   std::vector<uint64_t> ends;
   std::vector<uint64_t> slow_pulses;
+  bool illegal = false;
+  uint32_t illegal_pending = 0;
+  std::vector<uint64_t> give_ups;
+  std::vector<uint64_t> recoveries;
 
   // Count model
   struct Increment {
@@ -124,6 +136,7 @@ struct Env {
   bool slow_pending = false;
   uint32_t slow_arg = 0;
   bool drop_due = false;
+  uint32_t recover_pending = 0;
   std::vector<uint32_t> logged;
   uint64_t drops = 0;
   uint64_t dropped_entries = 0;
@@ -173,6 +186,8 @@ struct Env {
     total_uncorrectable = 0;
     slot_valid = false;
     slow_pending = false;
+    recover_pending = 0;
+    illegal = false;
     drop_due = false;
     held = 0;
     now = 0;
@@ -251,11 +266,12 @@ struct Env {
 
     const bool start = !running && init && (first || now - start_tick >= uint64_t(period_in_use()) * kPeriodUnit);
     CHECK_EQ(int{dut->scrub_pass_pulse}, int{start});
-    const bool request = running && !waiting;
+    const bool request = running && !waiting && !illegal;
     const Word expected = order[index < order.size() ? index : 0];
     CHECK_EQ(uint32_t{dut->scrub_req_valid}, request ? 1u << expected.kind : 0u);
     if (request) CHECK_EQ(int{dut->scrub_req_addr}, expected.word);
-    CHECK_EQ(uint32_t{dut->scrub_req_pending}, running ? 1u << expected.kind : 0u);
+    const uint32_t pending = illegal ? illegal_pending : 1u << expected.kind;
+    CHECK_EQ(uint32_t{dut->scrub_req_pending}, running ? pending : 0u);
     const bool slow = running && now - start_tick == kSlowTicks + 1;
     CHECK_EQ(int{dut->scrub_slow_pulse}, int{slow});
     if (dut->scrub_slow_pulse) slow_pulses.push_back(now);
@@ -301,8 +317,13 @@ struct Env {
     bool slot_next = slot_valid && !log_ready;
     drop_due = false;
     bool pass_end = false;
-    if (answering) {
-      CHECK(running && waiting);
+
+    // A response to a kind the sequencer no longer holds is counted but not taken
+    const bool accepted = answering && !illegal;
+    const bool give_up = running && waiting && !accepted && now - take_tick >= kRspLimit;
+    const bool recover = running && !waiting && illegal;
+    if (answering) CHECK(running && waiting);
+    if (accepted) {
       CHECK_EQ(answer.kind, expected.kind);
       const Word word = expected;
       if (answer.fault != kClean) {
@@ -316,15 +337,32 @@ struct Env {
           ++dropped_entries;
         }
       }
-      waiting = false;
-      ++index;
-      if (index == order.size()) pass_end = true;
-    } else if (slow_pending && slot_free) {
-      slot_next = true;
-      slot_data = kLogSlow << 24 | slow_arg;
-      slow_pending = false;
+    }
+    if (!(accepted && answer.fault != kClean)) {
+      if (slow_pending && slot_free) {
+        slot_next = true;
+        slot_data = kLogSlow << 24 | slow_arg;
+        slow_pending = false;
+      } else if (recover_pending != 0 && slot_free) {
+        slot_next = true;
+        slot_data = kLogRecover << 24 | recover_pending << 8 | kUnitCode;
+        recover_pending = 0;
+      }
     }
     slot_valid = slot_next;
+    recover_pending |= (recover ? 2u : 0u) | (give_up ? 1u : 0u);
+
+    if (give_up) give_ups.push_back(now);
+    if (accepted || give_up) waiting = false;
+    if (accepted || (give_up && !illegal)) {
+      ++index;
+      if (index == order.size()) pass_end = true;
+    }
+    if (recover) {
+      recoveries.push_back(now);
+      illegal = false;
+      index = 0;
+    }
 
     if (pass_end) {
       const uint64_t ticks = now - start_tick;
@@ -348,7 +386,10 @@ struct Env {
         // A corrected word is written back by its owner
         if (fault == kCorrected) faults.erase(found);
       }
-      responses.push_back({now + latency, expected.kind, fault});
+      if (!lost_responses.erase({expected.kind, expected.word})) {
+        responses.push_back({now + latency, expected.kind, fault});
+      }
+      take_tick = now;
       held = 0;
     } else if (presented) {
       ++held;
@@ -357,6 +398,7 @@ struct Env {
       running = true;
       first = false;
       waiting = false;
+      illegal = false;
       index = 0;
       start_tick = now;
       starts.push_back(now);
@@ -384,6 +426,76 @@ struct Env {
 };
 
 uint64_t idle_pass_ticks() { return 3 * pass_order().size(); }
+
+// ---- Upset injection ------------------------------------------------------------
+
+// Copies of the sequencer registers, reached through the simulator's public access
+#define SEQ_COPY(REG, COPY) root->brn_scrub__DOT__u_seq__DOT__u_##REG##__DOT__copy_##COPY##_reg
+#define SEQ_REGISTER(REG, WIDTH)                                        \
+  SeqRegister {                                                         \
+    #REG, WIDTH, [](Vbrn_scrub___024root* root, int copy, uint64_t mask) { \
+      if (copy == 0) SEQ_COPY(REG, a) ^= mask;                          \
+      if (copy == 1) SEQ_COPY(REG, b) ^= mask;                          \
+      if (copy == 2) SEQ_COPY(REG, c) ^= mask;                          \
+    }                                                                   \
+  }
+
+struct SeqRegister {
+  const char* name;
+  int width;
+  void (*flip)(Vbrn_scrub___024root*, int, uint64_t);
+};
+
+const std::vector<SeqRegister>& seq_registers() {
+  static const std::vector<SeqRegister> registers = {
+      SEQ_REGISTER(running, 1),  SEQ_REGISTER(waiting, 1), SEQ_REGISTER(first, 1),
+      SEQ_REGISTER(kind, 4),     SEQ_REGISTER(addr, 12),   SEQ_REGISTER(timer, 5),
+      SEQ_REGISTER(elapsed, 32), SEQ_REGISTER(pass_ticks, 32), SEQ_REGISTER(passes, 32)};
+  return registers;
+}
+
+// Every bit of one copy is inverted, the largest upset that one copy can take
+void upset_copy(Env& env, const SeqRegister& reg, int copy) {
+  const uint64_t mask = reg.width == 64 ? ~uint64_t{0} : (uint64_t{1} << reg.width) - 1;
+  reg.flip(env.dut->rootp, copy, mask);
+}
+
+// All three copies of the kind, or of the word, take one value
+void force_kind(Env& env, uint8_t kind) {
+  Vbrn_scrub___024root* root = env.dut->rootp;
+  SEQ_COPY(kind, a) = kind;
+  SEQ_COPY(kind, b) = kind;
+  SEQ_COPY(kind, c) = kind;
+  if (env.running) env.illegal = true;
+  env.illegal_pending = 0;
+}
+
+void force_addr(Env& env, uint16_t addr) {
+  Vbrn_scrub___024root* root = env.dut->rootp;
+  SEQ_COPY(addr, a) = addr;
+  SEQ_COPY(addr, b) = addr;
+  SEQ_COPY(addr, c) = addr;
+  if (env.running) env.illegal = true;
+  // The kind is still legal, so its client stays selected
+  env.illegal_pending = 1u << env.order[env.index].kind;
+}
+
+bool enabled(int kind) { return (kClientEn >> kind) & 1; }
+
+std::size_t position(const Env& env, int kind, int word) {
+  for (std::size_t index = 0; index < env.order.size(); ++index)
+    if (env.order[index].kind == kind && env.order[index].word == word) return index;
+  return env.order.size();
+}
+
+// Faults spread over the kinds, so the counts are not trivially zero
+void plant_faults(Env& env) {
+  env.faults[{0, 3}] = kCorrected;
+  env.faults[{3, 100}] = kUncorrectable;
+  env.faults[{5, 300}] = kCorrected;
+  env.faults[{7, 20}] = kUncorrectable;
+  env.faults[{9, 70}] = kCorrected;
+}
 
 }  // namespace
 
@@ -555,6 +667,171 @@ TEST_CASE(reset_mid_pass) {
   env.run(10);
 }
 
+// ---- Upsets of the sequencer -------------------------------------------------------
+
+// A pass that restarts its walk ends within this many ticks of the upset
+constexpr uint64_t kRecoverBound = kRspLimit + kWordBound * 1116;
+
+bool logged_entry(const Env& env, uint32_t entry) {
+  for (uint32_t logged : env.logged)
+    if (logged == entry) return true;
+  return false;
+}
+
+// One copy of any sequencer register, inverted in three phases of a word in
+// mid-pass and again between passes, is voted out: every output keeps to the
+// model, and both passes take the idle pass time.
+TEST_CASE(upset_each_copy_of_each_register) {
+  for (const SeqRegister& reg : seq_registers()) {
+    for (int copy = 0; copy < 3; ++copy) {
+      Env env(200000);
+      env.knobs.period = 1;
+      plant_faults(env);
+      env.start_up();
+      env.run(1000);
+      for (int phase = 0; phase < 3; ++phase) {
+        REQUIRE(env.running);
+        upset_copy(env, reg, copy);
+        env.run(1);
+      }
+      env.run_passes(1, 10000);
+      env.run(100);
+      REQUIRE(!env.running);
+      upset_copy(env, reg, copy);
+      env.run_passes(2, 2 * kPeriodUnit);
+      env.run(10);
+      CHECK_EQ(env.ends[0] - env.starts[0], idle_pass_ticks());
+      CHECK_EQ(env.ends[1] - env.starts[1], idle_pass_ticks());
+      CHECK_EQ(env.starts[1] - env.starts[0], kPeriodUnit);
+      CHECK_EQ(env.pass_ticks, idle_pass_ticks());
+      CHECK(env.recoveries.empty());
+      CHECK(env.give_ups.empty());
+      // A corrected word is found once, an uncorrectable one in each pass
+      CHECK_EQ(env.count_corrected[0], enabled(0) ? 1u : 0u);
+      CHECK_EQ(env.count_uncorrectable[3], enabled(3) ? 2u : 0u);
+      CHECK_EQ(env.count_corrected[5], enabled(5) ? 1u : 0u);
+      CHECK_EQ(env.count_uncorrectable[7], enabled(7) ? 2u : 0u);
+      CHECK_EQ(env.count_corrected[9], enabled(9) ? 1u : 0u);
+    }
+  }
+}
+
+// All three copies of the kind forced to a code of no memory kind between two
+// requests: the walk restarts at kind 0 word 0 from the next tick, the pass keeps
+// its start tick and FSM_RECOVER is logged with bit 9.
+TEST_CASE(illegal_kind_between_requests) {
+  for (uint8_t kind = kKinds; kind < 16; ++kind) {
+    Env env;
+    plant_faults(env);
+    env.start_up();
+    env.run(2000);
+    while (env.waiting) env.step();
+    const uint64_t forced = env.now;
+    const std::size_t visited = env.index;
+    force_kind(env, kind);
+    env.run_passes(1, 20000);
+    env.run(20);
+    REQUIRE(env.recoveries.size() == 1u);
+    CHECK_EQ(env.recoveries[0], forced);
+    CHECK_EQ(env.ends[0], forced + idle_pass_ticks());
+    CHECK_LE(env.ends[0] - forced, kRecoverBound);
+    CHECK_EQ(env.pass_ticks, env.ends[0] - env.starts[0]);
+    CHECK_EQ(env.passes, 1u);
+    CHECK(logged_entry(env, kLogRecover << 24 | 2u << 8 | kUnitCode));
+    // Words before the upset are read twice, and a corrected one is clean the second time
+    for (int kind_with_fault : {3, 7}) {
+      const uint32_t reads = position(env, kind_with_fault, kind_with_fault == 3 ? 100 : 20) < visited ? 2 : 1;
+      CHECK_EQ(env.count_uncorrectable[kind_with_fault], enabled(kind_with_fault) ? reads : 0u);
+    }
+    CHECK_EQ(env.count_corrected[0], enabled(0) ? 1u : 0u);
+    CHECK_EQ(env.count_corrected[5], enabled(5) ? 1u : 0u);
+  }
+}
+
+// The kind forced while a response is awaited: the response is counted but not
+// taken, the wait is given up 16 ticks after the taking tick (bit 8), and the walk
+// restarts in the tick after that (bit 9).
+TEST_CASE(illegal_kind_while_waiting) {
+  for (uint8_t kind = kKinds; kind < 16; ++kind) {
+    Env env;
+    plant_faults(env);
+    env.start_up();
+    env.run(2000);
+    while (!env.waiting) env.step();
+    const uint64_t forced = env.now;
+    const uint64_t taken = env.take_tick;
+    force_kind(env, kind);
+    env.run_passes(1, 20000);
+    env.run(20);
+    REQUIRE(env.give_ups.size() == 1u);
+    REQUIRE(env.recoveries.size() == 1u);
+    CHECK_EQ(env.give_ups[0], taken + kRspLimit);
+    CHECK_EQ(env.recoveries[0], taken + kRspLimit + 1);
+    CHECK_EQ(env.ends[0], env.recoveries[0] + idle_pass_ticks());
+    CHECK_LE(env.ends[0] - forced, kRecoverBound);
+    CHECK(logged_entry(env, kLogRecover << 24 | 1u << 8 | kUnitCode));
+    CHECK(logged_entry(env, kLogRecover << 24 | 2u << 8 | kUnitCode));
+    CHECK_EQ(env.passes, 1u);
+  }
+}
+
+// Clients at their bounds, with the kind forced at random moments: every pass ends
+// within the recovery bound of its upset.
+TEST_CASE(illegal_kind_with_slow_clients) {
+  Env env(2000000);
+  env.knobs.take_max = 63;
+  env.knobs.latency_max = 8;
+  env.knobs.period = 1;
+  plant_faults(env);
+  env.start_up();
+  for (uint32_t pass = 1; pass <= 6; ++pass) {
+    while (env.starts.size() < pass) env.step();
+    env.run(brn::rng()() % 40000);
+    const bool forced_in_pass = env.running;
+    const uint64_t forced = env.now;
+    force_kind(env, static_cast<uint8_t>(kKinds + brn::rng()() % 6));
+    env.run_passes(pass, 200000);
+    if (forced_in_pass) CHECK_LE(env.ends[pass - 1] - forced, kRecoverBound);
+    CHECK_LE(env.ends[pass - 1] - env.starts[pass - 1], 2 * kRecoverBound);
+  }
+  env.run(20);
+  CHECK_GT(env.recoveries.size(), 0u);
+}
+
+// A word past the end of its kind, in all three copies, restarts the walk as an
+// illegal kind does.
+TEST_CASE(word_past_end_of_kind) {
+  Env env;
+  env.start_up();
+  env.run(300);
+  while (env.waiting) env.step();
+  const uint64_t forced = env.now;
+  force_addr(env, 4000);
+  env.run_passes(1, 20000);
+  env.run(20);
+  REQUIRE(env.recoveries.size() == 1u);
+  CHECK_EQ(env.recoveries[0], forced);
+  CHECK_EQ(env.ends[0], forced + idle_pass_ticks());
+  CHECK(logged_entry(env, kLogRecover << 24 | 2u << 8 | kUnitCode));
+}
+
+// Between passes the kind is not used, and the next start sets it again.
+TEST_CASE(illegal_kind_between_passes) {
+  for (uint8_t kind = kKinds; kind < 16; ++kind) {
+    Env env(200000);
+    env.knobs.period = 1;
+    env.start_up();
+    env.run_passes(1, 10000);
+    env.run(100);
+    REQUIRE(!env.running);
+    force_kind(env, kind);
+    env.run_passes(2, 2 * kPeriodUnit);
+    env.run(10);
+    CHECK(env.recoveries.empty());
+    CHECK_EQ(env.ends[1] - env.starts[1], idle_pass_ticks());
+  }
+}
+
 // ---- Slow pass -------------------------------------------------------------------------
 
 // These cases stall a client past its bound, so they run only in the build whose
@@ -575,6 +852,32 @@ TEST_CASE(slow_pass_flagged) {
   CHECK_GT(env.pass_ticks, kSlowTicks);
   REQUIRE(!env.logged.empty());
   CHECK_EQ(env.logged.back(), kLogSlow << 24 | static_cast<uint32_t>(env.pass_ticks >> 8));
+}
+
+// A response that never comes is given up 16 ticks after the taking tick, the word
+// counts as visited without a finding, and the pass goes on. The second lost
+// response is that of the last word, so the give-up ends the pass.
+TEST_CASE(lost_responses) {
+  Env env;
+  env.knobs.period = 1;
+  env.faults[{5, 100}] = kCorrected;
+  env.faults[{7, 20}] = kUncorrectable;
+  env.lost_responses = {{5, 100}, {9, 81}};
+  env.start_up();
+  env.run_passes(1, 20000);
+  env.run(20);
+  REQUIRE(env.give_ups.size() == 2u);
+  CHECK_EQ(env.ends[0] - env.starts[0], idle_pass_ticks() + 2 * (kRspLimit - 2));
+  CHECK_EQ(env.give_ups[1], env.ends[0]);
+  CHECK_EQ(env.passes, 1u);
+  CHECK_EQ(env.count_corrected[5], 0u);
+  CHECK_EQ(env.count_uncorrectable[7], 1u);
+  CHECK(env.recoveries.empty());
+  std::size_t entries = 0;
+  for (uint32_t entry : env.logged) entries += entry == (kLogRecover << 24 | 1u << 8 | kUnitCode);
+  CHECK_EQ(entries, 2u);
+  env.run_passes(2, 2 * kPeriodUnit);
+  CHECK_EQ(env.ends[1] - env.starts[1], idle_pass_ticks());
 }
 
 // A pass of exactly 50 ms is not slow.
