@@ -283,7 +283,9 @@ unmapped.
 ``PAGE_BUFFER`` accesses are passed to the configuration engine. A write completes when
 the engine takes it, and a read returns the word that the engine sends back, so both
 can take longer than a register access (system unit section). A write is refused with
-SLVERR, and changes nothing, while ``UPLOAD_STATUS`` shows a PROGRAM running.
+SLVERR, and changes nothing, while ``UPLOAD_STATUS`` shows a PROGRAM running. An access
+that the engine has not completed 255 ticks after its execution tick ends with SLVERR
+(read data 0), so the bus always answers.
 
 The high-water marks hold the largest occupancy of the classifier queue (0 to 16) and
 of the assembly slots (0 to 16) since the start of the last housekeeping packet, or

@@ -143,9 +143,17 @@ after that handshake, and a read response from the tick after ``pb_rsp_valid``, 
 while ``UPLOAD_STATUS`` bit 3 is set with bits 2:0 equal to 2 (a PROGRAM runs). The engine must take a request and
 answer a read within a bounded time, because the bus waits for it.
 
-Both channel state machines are triplicated. An illegal encoding returns the channel
-to idle in the next tick and writes ``FSM_RECOVER`` with argument bits 7:0 the unit
-code 0 and bit 8 (write channel) or bit 9 (read channel) set.
+The engine answers within a few ticks, so a page-buffer access that is still waiting
+in tick E + 255 (a write not taken, a read not taken or not answered) has lost its
+handshake to a fault. It ends in that tick: ``pb_req_valid`` falls from E + 256, nothing
+is written, and the response is SLVERR with read data 0, offered from E + 256. A read
+answer that arrives after that tick is ignored. Each channel has its own wait count,
+so a read that waits behind a write counts from its own execution tick.
+
+Both channel state machines are triplicated, and so are the ready enable after
+initialization, the page-read issued flag and both page-buffer wait counts. An illegal
+encoding returns the channel to idle in the next tick and writes ``FSM_RECOVER`` with
+argument bits 7:0 the unit code 0 and bit 8 (write channel) or bit 9 (read channel) set.
 
 Register effects
 ~~~~~~~~~~~~~~~~
@@ -332,8 +340,22 @@ self-correcting triplicated register: the bus channel states, the command pulses
 local tick, mission time with its low-word carry, the PPS edge detector, the flywheel
 with the registered second tick, the PPS jump limit ``E - T``, ``PPS_STATUS``, the
 watchdog count, the period state word (number, bank, pending swap, flags), the period
-second count, both bank records, both period records, ``IRQ_STATUS`` and
-``LOG_DROPPED``. One upset in one copy is voted out in the same tick and corrected at
-the next clock edge. The bus holding registers, the log slots, the ``MTIME_HI`` latch
-and the activity counters are not triplicated, because an upset there can change at
-most one transfer, one log entry or one housekeeping count, never a histogram count.
+second count, both bank records, both period records, ``IRQ_STATUS``,
+``LOG_DROPPED`` with the registered drop count of this unit's log, the nine activity
+counters, and the bus state listed in the bus slave section. One upset in one copy is
+voted out in the same tick and corrected at the next clock edge.
+
+The registers below are not triplicated, because each is rewritten for every transfer,
+entry or read, so an upset changes at most that one event and never a count.
+
+.. table:: Registers without triplication
+
+   ======================================= ==================================================
+   Register                                Worst effect of one upset
+   ======================================= ==================================================
+   bus address, data, strobe and response  one transfer writes or returns a wrong value
+   holding registers
+   log slots and the log output register   one entry lost, altered or added
+   ``MTIME_HI`` latch                      one ``MTIME_HI`` read returns a wrong value
+   clock-gate enable latches (library)     one unit misses or gains one clock edge
+   ======================================= ==================================================

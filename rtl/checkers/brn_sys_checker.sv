@@ -59,6 +59,9 @@ module brn_sys_checker #(
   localparam logic [FLY_W-1:0] TICKS_PER_SECOND = FLY_W'(64000000);
   localparam logic [2:0] W_RESP = 3'd4;
   localparam logic [1:0] R_RESP = 2'd2;
+  localparam logic [2:0] W_EXEC = 3'd3;
+  localparam logic [1:0] R_EXEC = 2'd1;
+  localparam int EXEC_LIMIT = 256;
 
   // One tick out of reset before $past is meaningful
   logic past_valid;
@@ -209,5 +212,29 @@ module brn_sys_checker #(
     assert property (@(posedge clk) disable iff (!rst_n) act_counts[32*index+:32] <= act_ticks)
     else $error("brn_sys: activity counter %0d above ACT_TICKS", index);
   end
+
+  // ---- Bus progress --------------------------------------------------------------
+
+  // A page-buffer access ends by tick E + 255 at the latest, so the bus always answers
+  int w_exec_ticks;
+  int r_exec_ticks;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      w_exec_ticks <= 0;
+      r_exec_ticks <= 0;
+    end else begin
+      w_exec_ticks <= (w_state == W_EXEC) ? w_exec_ticks + 1 : 0;
+      r_exec_ticks <= (r_state == R_EXEC) ? r_exec_ticks + 1 : 0;
+    end
+  end
+
+  write_execution_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) w_state == W_EXEC |-> w_exec_ticks < EXEC_LIMIT)
+  else $error("brn_sys: write held in execution for %0d ticks", w_exec_ticks + 1);
+
+  read_execution_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) r_state == R_EXEC |-> r_exec_ticks < EXEC_LIMIT)
+  else $error("brn_sys: read held in execution for %0d ticks", r_exec_ticks + 1);
 
 endmodule

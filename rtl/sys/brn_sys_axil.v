@@ -65,18 +65,23 @@ module brn_sys_axil #(
 
   // ---- Ready after initialization -----------------------------------------
 
-  reg  active_reg;
-  wire active_next = active_reg || init_done;
+  // Triplicated, because a flip to 0 would keep the bus from answering
+  wire active_q;
+  wire active_next = active_q || init_done;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      active_reg <= 1'b0;
-    end else begin
-      active_reg <= active_next;
-    end
-  end
+  brn_tmr_reg #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_active (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (active_next),
+      .q       (active_q),
+      .mismatch()
+  );
 
-  assign active = active_reg;
+  assign active = active_q;
 
   // ---- Write channel ----------------------------------------------------------
 
@@ -150,8 +155,8 @@ module brn_sys_axil #(
     end
   end
 
-  assign s_axil_awready = active_reg && (w_state == W_IDLE || w_state == W_DATA);
-  assign s_axil_wready  = active_reg && (w_state == W_IDLE || w_state == W_ADDR);
+  assign s_axil_awready = active_q && (w_state == W_IDLE || w_state == W_DATA);
+  assign s_axil_wready  = active_q && (w_state == W_IDLE || w_state == W_ADDR);
   assign s_axil_bvalid  = w_state == W_RESP;
   assign s_axil_bresp   = bresp_reg;
 
@@ -219,7 +224,7 @@ module brn_sys_axil #(
     end
   end
 
-  assign s_axil_arready = active_reg && r_state == R_IDLE;
+  assign s_axil_arready = active_q && r_state == R_IDLE;
   assign s_axil_rvalid  = r_state == R_RESP;
   assign s_axil_rdata   = rdata_reg;
   assign s_axil_rresp   = rresp_reg;

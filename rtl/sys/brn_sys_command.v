@@ -18,6 +18,8 @@ module brn_sys_command #(
     input  wire [     INDEX_W-1:0] rd_index,
     output wire                    wr_hold,
     output wire                    rd_hold,
+    output wire                    wr_timeout,
+    output wire                    rd_timeout,
     output reg                     cmd_accepted,
     // Status
     input  wire                    cfg_busy,
@@ -135,28 +137,69 @@ module brn_sys_command #(
   wire rd_page = rd_addr >= ADDR_PAGE_FIRST && rd_addr <= ADDR_PAGE_LAST;
   wire page_write = wr_ok && wr_page;
   wire page_read = rd_valid && rd_page;
-  reg read_issued_reg;
+  wire read_issued;
+  reg read_issued_next;
 
-  wire page_read_request = page_read && !read_issued_reg && !page_write;
+  wire page_read_request = page_read && !read_issued && !page_write;
   wire page_read_taken = page_read_request && pb_req_ready;
-  wire page_read_done = page_read && pb_rsp_valid && (read_issued_reg || page_read_taken);
+  wire page_read_done = page_read && pb_rsp_valid && (read_issued || page_read_taken);
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      read_issued_reg <= 1'b0;
-    end else if (page_read_done || !page_read) begin
-      read_issued_reg <= 1'b0;
-    end else if (page_read_taken) begin
-      read_issued_reg <= 1'b1;
-    end
+  always @* begin
+    if (page_read_done || !page_read) read_issued_next = 1'b0;
+    else if (page_read_taken) read_issued_next = 1'b1;
+    else read_issued_next = read_issued;
   end
+
+  // A flip of this flag before the request is taken would hold the read for ever
+  brn_tmr_reg #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_read_issued (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (read_issued_next),
+      .q       (read_issued),
+      .mismatch()
+  );
+
+  // ---- Page buffer time-out -------------------------------------------------------
+
+  // The engine answers within a few ticks, so an access still waiting in the last
+  // tick of the limit has lost its handshake and ends with SLVERR.
+  localparam WAIT_W = 8;
+  localparam [WAIT_W-1:0] WAIT_LIMIT = {WAIT_W{1'b1}};
+
+  wire write_waits = page_write && !pb_req_ready;
+  wire read_waits = page_read && !page_read_done;
+  wire [WAIT_W-1:0] write_wait;
+  wire [WAIT_W-1:0] read_wait;
+  wire [WAIT_W-1:0] write_wait_next = !write_waits ? {WAIT_W{1'b0}} :
+      (write_wait == WAIT_LIMIT) ? WAIT_LIMIT : write_wait + 1'b1;
+  wire [WAIT_W-1:0] read_wait_next = !read_waits ? {WAIT_W{1'b0}} :
+      (read_wait == WAIT_LIMIT) ? WAIT_LIMIT : read_wait + 1'b1;
+
+  brn_tmr_reg #(
+      .WIDTH      (2 * WAIT_W),
+      .RESET_VALUE({2 * WAIT_W{1'b0}})
+  ) u_page_wait (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   ({read_wait_next, write_wait_next}),
+      .q       ({read_wait, write_wait}),
+      .mismatch()
+  );
+
+  assign wr_timeout   = write_waits && write_wait == WAIT_LIMIT;
+  assign rd_timeout   = read_waits && read_wait == WAIT_LIMIT;
 
   assign pb_req_valid = page_write || page_read_request;
   assign pb_req_we    = page_write;
   assign pb_req_addr  = page_write ? wr_index[5:0] : rd_index[5:0];
   assign pb_req_wdata = wr_data;
 
-  assign wr_hold      = page_write && !pb_req_ready;
-  assign rd_hold      = page_read && !page_read_done;
+  assign wr_hold      = write_waits && !wr_timeout;
+  assign rd_hold      = read_waits && !rd_timeout;
 
 endmodule

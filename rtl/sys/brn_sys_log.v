@@ -4,6 +4,7 @@
 
 `include "brn_defs.vh"
 
+/* verilator lint_off PINCONNECTEMPTY */  // TMR mismatch flags stay open, the voters self-correct
 module brn_sys_log (
     input  wire                        clk,
     input  wire                        rst_n,
@@ -134,18 +135,20 @@ module brn_sys_log (
 
   // Registered to keep the deferral and slot logic out of the LOG_DROPPED adder,
   // so a dropped entry of this unit counts one tick after its event.
-  reg [2:0] drop_count_reg;
+  // Triplicated like LOG_DROPPED itself, which adds it without a check
   wire [2:0] drop_sum = {2'b00, dropped[0]} + {2'b00, dropped[1]} + {2'b00, dropped[2]} +
       {2'b00, dropped[3]} + {2'b00, dropped[4]} + {2'b00, dropped[5]};
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      drop_count_reg <= 3'd0;
-    end else begin
-      drop_count_reg <= drop_sum;
-    end
-  end
-
-  assign drop_count = drop_count_reg;
+  brn_tmr_reg #(
+      .WIDTH      (3),
+      .RESET_VALUE(3'd0)
+  ) u_drop_count (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (drop_sum),
+      .q       (drop_count),
+      .mismatch()
+  );
 
 endmodule

@@ -4,6 +4,7 @@
 
 `include "brn_defs.vh"
 
+/* verilator lint_off PINCONNECTEMPTY */  // TMR mismatch flags stay open, the voters self-correct
 module brn_sys_power (
     input  wire                                            clk,
     input  wire                                            rst_n,
@@ -35,35 +36,47 @@ module brn_sys_power (
 
   // ---- Activity counters ----------------------------------------------------------
 
-  // Counting stops when ACT_TICKS saturates, so every ratio stays exact.
-  reg  [COUNT_W-1:0] ticks_reg;
-  wire               counting = ticks_reg != COUNT_MAX;
+  // Counting stops when ACT_TICKS saturates, so every ratio stays exact. The counters
+  // are triplicated, because one flip would otherwise stay in the count until a clear.
+  wire [COUNT_W-1:0] ticks;
+  wire               counting = ticks != COUNT_MAX;
+  wire [COUNT_W-1:0] ticks_next = act_clear ? {COUNT_W{1'b0}} : counting ? ticks + 1'b1 : ticks;
 
-  always @(posedge clk) begin
-    if (!rst_n || act_clear) begin
-      ticks_reg <= {COUNT_W{1'b0}};
-    end else if (counting) begin
-      ticks_reg <= ticks_reg + 1'b1;
-    end
-  end
+  brn_tmr_reg #(
+      .WIDTH      (COUNT_W),
+      .RESET_VALUE({COUNT_W{1'b0}})
+  ) u_ticks (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (ticks_next),
+      .q       (ticks),
+      .mismatch()
+  );
 
-  assign act_ticks = ticks_reg;
+  assign act_ticks = ticks;
 
   wire [NUM_COUNTS-1:0] active = {sram_select, gate_request};
 
   generate
     for (index = 0; index < NUM_COUNTS; index = index + 1) begin : g_count
-      reg [COUNT_W-1:0] count_reg;
+      wire [COUNT_W-1:0] count;
+      wire [COUNT_W-1:0] count_next = act_clear ? {COUNT_W{1'b0}} :
+          (counting && active[index]) ? count + 1'b1 : count;
 
-      always @(posedge clk) begin
-        if (!rst_n || act_clear) begin
-          count_reg <= {COUNT_W{1'b0}};
-        end else if (counting && active[index]) begin
-          count_reg <= count_reg + 1'b1;
-        end
-      end
+      brn_tmr_reg #(
+          .WIDTH      (COUNT_W),
+          .RESET_VALUE({COUNT_W{1'b0}})
+      ) u_count (
+          .clk     (clk),
+          .rst_n   (rst_n),
+          .we      (1'b1),
+          .wdata   (count_next),
+          .q       (count),
+          .mismatch()
+      );
 
-      assign act_counts[index*COUNT_W+:COUNT_W] = count_reg;
+      assign act_counts[index*COUNT_W+:COUNT_W] = count;
     end
   endgenerate
 

@@ -239,16 +239,20 @@ module brn_sys_regs #(
       (upload_status[2:0] == `BRN_UPL_CMD_PROGRAM);
   wire wr_page_busy = wr_addr >= ADDR_PAGE_FIRST && wr_addr <= ADDR_PAGE_LAST && program_running;
 
+  // Page-buffer accesses that the engine left unanswered
+  wire wr_timeout;
+  wire rd_timeout;
+
   wire wr_mapped = mapped(wr_addr);
   wire wr_refused = wr_strb != 4'hF || !wr_mapped || wr_read_only || wr_out_of_range ||
       wr_page_busy;
   wire wr_ok = wr_valid && !wr_refused;
 
-  assign wr_error = wr_valid && wr_refused;
+  assign wr_error = wr_valid && (wr_refused || wr_timeout);
 
   wire [ADDR_W-1:0] rd_addr = {rd_index, 2'b00};
 
-  assign rd_error = !mapped(rd_addr);
+  assign rd_error = !mapped(rd_addr) || rd_timeout;
 
   // ---- Control and telemetry registers ---------------------------------------------------
 
@@ -360,6 +364,8 @@ module brn_sys_regs #(
       .rd_index        (rd_index),
       .wr_hold         (wr_hold),
       .rd_hold         (rd_hold),
+      .wr_timeout      (wr_timeout),
+      .rd_timeout      (rd_timeout),
       .cmd_accepted    (cmd_accepted),
       .cfg_busy        (cfg_busy),
       .rail_status     (rail_status),

@@ -185,6 +185,7 @@ class PageBuffer {
  public:
   double ready_rate = 1.0;
   int max_latency = 4;
+  int lose_reads = 0;  // taken reads whose answer never comes
   std::array<uint32_t, 64> words{};
   uint64_t writes = 0, reads = 0;
 
@@ -201,10 +202,14 @@ class PageBuffer {
       words[got.pb_req_addr] = got.pb_req_wdata;
       ++writes;
     } else {
+      ++reads;
+      if (lose_reads > 0) {
+        --lose_reads;
+        return;
+      }
       const uint64_t latency = 1 + brn::rng()() % static_cast<uint64_t>(max_latency);
       const uint64_t due = std::max(tick + latency, answers_.empty() ? 0 : answers_.back().first + 1);
       answers_.emplace_back(due, words[got.pb_req_addr]);
-      ++reads;
     }
   }
 

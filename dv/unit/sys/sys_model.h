@@ -128,6 +128,7 @@ inline const std::vector<RegSpec>& register_map() {
 
 constexpr uint32_t kPageFirst = 0x400;
 constexpr uint32_t kPageLast = 0x4FC;
+constexpr int kPageWaitLimit = 255;
 
 inline const RegSpec* find_reg(uint32_t addr) {
   static const RegSpec page = {kPageFirst, "PAGE_BUFFER", Access::PB, 0, 0xFFFFFFFFu, 0, 0};
@@ -398,6 +399,8 @@ class SysModel {
     hk_seconds_ = 0;
     hk_due_ = false;
     read_issued_ = false;
+    write_wait_ = 0;
+    read_wait_ = 0;
   }
 
   // ---- Register values ---------------------------------------------------------
@@ -548,20 +551,28 @@ class SysModel {
     const bool page_read = page_read_now();
     const bool read_taken = page_read && !read_issued_ && !page_write && in.pb_req_ready;
     const bool read_done = page_read && in.pb_rsp_valid && (read_issued_ || read_taken);
-    const bool w_hold = page_write && !in.pb_req_ready;
-    const bool r_hold = page_read && !read_done;
+    const bool write_waits = page_write && !in.pb_req_ready;
+    const bool read_waits = page_read && !read_done;
+    // An access still waiting in tick E + 255 of its execution ends with SLVERR
+    const bool w_timeout = write_waits && write_wait_ == kPageWaitLimit;
+    const bool r_timeout = read_waits && read_wait_ == kPageWaitLimit;
+    const bool w_hold = write_waits && !w_timeout;
+    const bool r_hold = read_waits && !r_timeout;
     read_issued_ = (read_done || !page_read) ? false : (read_issued_ || read_taken);
+    write_wait_ = write_waits ? std::min(write_wait_ + 1, kPageWaitLimit) : 0;
+    read_wait_ = read_waits ? std::min(read_wait_ + 1, kPageWaitLimit) : 0;
 
     // A read sees the values before any write of the same tick
     if (r_state_ == kRExec) {
       bool error = false;
       const uint32_t value = page_read ? in.pb_rsp_data : read_value(ar_addr_, in, error);
+      if (r_timeout) error = true;
       rdata_ = error ? 0 : value;
       rresp_ = error ? kRespSlverr : kRespOkay;
       if ((ar_addr_ & 0xFFC) == kMtimeLo) ctx.latch_mtime = true;
     }
     if (w_state_ == kWExec) {
-      bresp_ = execute_write(aw_addr_, w_data_, w_strb_, in, ctx) ? kRespOkay : kRespSlverr;
+      bresp_ = execute_write(aw_addr_, w_data_, w_strb_, in, ctx) && !w_timeout ? kRespOkay : kRespSlverr;
     }
 
     switch (w_state_) {
@@ -1030,6 +1041,8 @@ class SysModel {
   uint32_t hk_seconds_;
   bool hk_due_;
   bool read_issued_;
+  int write_wait_;
+  int read_wait_;
 };
 
 }  // namespace sysmodel

@@ -1143,8 +1143,8 @@ TEST_CASE(tmr_upsets) {
   bench.run(20);
 
   const std::vector<sysbench::PublicVar> copies = bench.tmr_copies();
-  // 64 triplicated registers in the unit, so the walk must find 192 copies
-  CHECK_EQ(copies.size(), size_t{192});
+  // 77 triplicated registers in the unit, so the walk must find 231 copies
+  CHECK_EQ(copies.size(), size_t{231});
   std::set<std::string> instances;
   for (const auto& copy : copies) instances.insert(copy.scope);
 
@@ -1257,7 +1257,7 @@ TEST_CASE(clock_gates_activity) {
     CHECK_EQ(reads[index + 1]->rdata, counted(cleared + 1, reads[index + 1]->exec_tick(), index));
 
   // Counting stops when ACT_TICKS saturates
-  REQUIRE(bench.preload_var("u_power", "ticks_reg", 0xFFFFFFF0u));
+  preload(bench, "u_power.u_ticks", 0xFFFFFFF0u);
   bench.model().set_act_ticks(0xFFFFFFF0u);
   bench.run(40);
   const uint32_t feat = bench.read(sysmodel::kActFirst);
@@ -1494,6 +1494,46 @@ TEST_CASE(page_buffer_timing) {
   CHECK_EQ(bench.write(0x41C, ~kept, 0xF), kOkay);
   CHECK_EQ(bench.page_buffer.words[7], ~kept);
   bench.in().upload_status = 0;
+  CHECK_EQ(bench.mismatches(), uint64_t{0});
+}
+
+// An engine that never takes a page-buffer access, or loses a read answer, ends the
+// access with SLVERR in tick E + 255, and the bus goes on.
+TEST_CASE(page_buffer_timeout) {
+  Bench bench;
+  bench.reset();
+  bench.run(12);
+
+  bench.page_buffer.ready_rate = 0.0;
+  const uint64_t writes = bench.page_buffer.writes;
+  auto write = bench.queue_write(0x408, 0x55AA55AAu);
+  bench.wait(write);
+  CHECK_EQ(write->resp, kSlverr);
+  CHECK_GE(write->done_tick, write->exec_tick() + 256);
+  CHECK_EQ(bench.page_buffer.writes, writes);
+
+  auto read = bench.queue_read(0x408);
+  bench.wait(read);
+  CHECK_EQ(read->resp, kSlverr);
+  CHECK_EQ(read->rdata, 0u);
+  CHECK_GE(read->done_tick, read->exec_tick() + 256);
+
+  bench.page_buffer.ready_rate = 1.0;
+  bench.page_buffer.lose_reads = 1;
+  const uint64_t reads = bench.page_buffer.reads;
+  auto lost = bench.queue_read(0x40C);
+  bench.wait(lost);
+  CHECK_EQ(bench.page_buffer.reads, reads + 1);
+  CHECK_EQ(lost->resp, kSlverr);
+  CHECK_EQ(lost->rdata, 0u);
+  CHECK_GE(lost->done_tick, lost->exec_tick() + 256);
+
+  // The bus and the buffer work afterwards
+  CHECK_EQ(bench.write(0x40C, 0x12345678u), kOkay);
+  auto again = bench.queue_read(0x40C);
+  bench.wait(again);
+  CHECK_EQ(again->resp, kOkay);
+  CHECK_EQ(again->rdata, 0x12345678u);
   CHECK_EQ(bench.mismatches(), uint64_t{0});
 }
 

@@ -4,4 +4,3 @@
 `verilator_config
 
 public_flat_rw -module "brn_tmr_reg" -var "copy_*_reg"
-public_flat_rw -module "brn_sys_power" -var "ticks_reg"
