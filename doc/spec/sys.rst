@@ -150,8 +150,9 @@ is written, and the response is SLVERR with read data 0, offered from E + 256. A
 answer that arrives after that tick is ignored. Each channel has its own wait count,
 so a read that waits behind a write counts from its own execution tick.
 
-Both channel state machines are triplicated, and so are the ready enable after
-initialization, the page-read issued flag and both page-buffer wait counts. An illegal
+Both channel state machines are triplicated, and so are the write address, data and
+strobe, the ready enable after initialization, the page-read issued flag and both
+page-buffer wait counts. An illegal
 encoding returns the channel to idle in the next tick and writes ``FSM_RECOVER`` with
 argument bits 7:0 the unit code 0 and bit 8 (write channel) or bit 9 (read channel) set.
 
@@ -353,8 +354,8 @@ entry or read, so an upset changes at most that one event and never a count.
    ======================================= ==================================================
    Register                                Worst effect of one upset
    ======================================= ==================================================
-   bus address, data, strobe and response  one transfer writes or returns a wrong value
-   holding registers
+   read address, read data and both        one transfer returns a wrong value or response
+   response holding registers
    log slots and the log output register   one entry lost, altered or added
    ``MTIME_HI`` latch                      one ``MTIME_HI`` read returns a wrong value
    clock-gate enable latches (library)     one unit misses or gains one clock edge

@@ -134,18 +134,36 @@ module brn_sys_axil #(
       .mismatch()
   );
 
-  reg [INDEX_W-1:0] aw_index_reg;
-  reg [       31:0] w_data_reg;
-  reg [        3:0] w_strb_reg;
-  reg [        1:0] bresp_reg;
+  // The write address and data are triplicated too, because one flip there could
+  // turn a register write into a command or a counter clear.
+  wire [INDEX_W-1:0] aw_index_q;
+  wire [       31:0] w_data_q;
+  wire [        3:0] w_strb_q;
+  reg  [        1:0] bresp_reg;
 
-  always @(posedge clk) begin
-    if (aw_fire) aw_index_reg <= s_axil_awaddr[ADDR_W-1:2];
-    if (w_fire) begin
-      w_data_reg <= s_axil_wdata;
-      w_strb_reg <= s_axil_wstrb;
-    end
-  end
+  brn_tmr_reg #(
+      .WIDTH      (INDEX_W),
+      .RESET_VALUE({INDEX_W{1'b0}})
+  ) u_aw_index (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (aw_fire),
+      .wdata   (s_axil_awaddr[ADDR_W-1:2]),
+      .q       (aw_index_q),
+      .mismatch()
+  );
+
+  brn_tmr_reg #(
+      .WIDTH      (36),
+      .RESET_VALUE(36'd0)
+  ) u_w_data (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (w_fire),
+      .wdata   ({s_axil_wstrb, s_axil_wdata}),
+      .q       ({w_strb_q, w_data_q}),
+      .mismatch()
+  );
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -161,9 +179,9 @@ module brn_sys_axil #(
   assign s_axil_bresp   = bresp_reg;
 
   assign wr_valid       = w_state == W_EXEC;
-  assign wr_index       = aw_index_reg;
-  assign wr_data        = w_data_reg;
-  assign wr_strb        = w_strb_reg;
+  assign wr_index       = aw_index_q;
+  assign wr_data        = w_data_q;
+  assign wr_strb        = w_strb_q;
 
   // ---- Read channel -----------------------------------------------------------
 

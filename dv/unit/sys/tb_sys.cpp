@@ -1143,8 +1143,8 @@ TEST_CASE(tmr_upsets) {
   bench.run(20);
 
   const std::vector<sysbench::PublicVar> copies = bench.tmr_copies();
-  // 77 triplicated registers in the unit, so the walk must find 231 copies
-  CHECK_EQ(copies.size(), size_t{231});
+  // 79 triplicated registers in the unit, so the walk must find 237 copies
+  CHECK_EQ(copies.size(), size_t{237});
   std::set<std::string> instances;
   for (const auto& copy : copies) instances.insert(copy.scope);
 
