@@ -286,24 +286,24 @@ example a response lost in a client or an upset in two copies.
 
 With a response time-out a word takes at most ``64 + 16 + 1 = 81`` ticks, so a pass
 takes at most ``1,116 x 81 = 90,396`` ticks from its start or from its recovery tick.
-The outcomes are listed below for an upset in tick ``F`` of a pass.
+The outcomes are listed below for an upset in tick ``F`` of a pass. An illegal kind or
+word is one held in all three copies (a kind of 10 to 15, or a word past the last word
+of its kind).
 
 .. table:: Pass outcome after an upset of the sequencer
 
-   ======================================== ======================================== ==============================
-   Upset                                    Word in flight and counts                Pass end
-   ======================================== ======================================== ==============================
-   one copy of any sequencer register       answered and counted as usual            unchanged, ``E - S`` at most
-                                                                                     81,468
-   response of the word in flight lost      no finding counted or logged, the word   unchanged tick plus at most
-                                            is requested again only in the next      14 ticks per lost response
-                                            pass
-   kind (10 to 15) or word past its kind    words before ``F`` are read again and    at most ``F + 90,412``
-   in all copies, between two requests      counted again, ``R = F``
-   same while a response is awaited         the response is counted but not logged,  at most ``F + 90,412``
-                                            ``R`` is 17 ticks after the taking tick
-   kind in all copies between passes        none, the next start sets the kind       unchanged
-   ======================================== ======================================== ==============================
+   =================================== ========================================== ==================================
+   Upset                               Word in flight and counts                  Pass end
+   =================================== ========================================== ==================================
+   one copy of any sequencer register  answered and counted as usual              unchanged, ``E - S`` at most 81,468
+   lost response                       no finding counted or logged, the word is  unchanged plus at most 14 ticks
+                                       read again only in the next pass           per lost response
+   illegal kind or word, not waiting   words before ``F`` are read and counted    at most ``F + 90,412``
+                                       again, ``R = F``
+   illegal kind or word, waiting       the response is counted but not logged,    at most ``F + 90,412``
+                                       ``R`` is 17 ticks after the taking tick
+   illegal kind between passes         none, the next start sets the kind         unchanged
+   =================================== ========================================== ==================================
 
 A word visited before and after a walk restart is visited again within the restarted
 pass, and every word is visited within ``40 x 65,536 + 90,396 + 90,412`` ticks

@@ -347,16 +347,15 @@ counters, and the bus state listed in the bus slave section. One upset in one co
 voted out in the same tick and corrected at the next clock edge.
 
 The registers below are not triplicated, because each is rewritten for every transfer,
-entry or read, so an upset changes at most that one event and never a count.
+entry, read or clock cycle, so an upset changes at most that one event and never a count.
 
 .. table:: Registers without triplication
 
-   ======================================= ==================================================
-   Register                                Worst effect of one upset
-   ======================================= ==================================================
-   read address, read data and both        one transfer returns a wrong value or response
-   response holding registers
-   log slots and the log output register   one entry lost, altered or added
-   ``MTIME_HI`` latch                      one ``MTIME_HI`` read returns a wrong value
-   clock-gate enable latches (library)     one unit misses or gains one clock edge
-   ======================================= ==================================================
+   ================================================ ================================================
+   Register                                         Worst effect of one upset
+   ================================================ ================================================
+   read address, read data and response registers   one transfer returns a wrong value or response
+   log slots and the log output register            one entry lost, altered or added
+   ``MTIME_HI`` latch                               one ``MTIME_HI`` read returns a wrong value
+   clock-gate enable latches (library)              one unit misses or gains one clock edge
+   ================================================ ================================================
