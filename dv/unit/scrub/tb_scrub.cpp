@@ -775,14 +775,19 @@ TEST_CASE(illegal_kind_while_waiting) {
   }
 }
 
-// Clients at their bounds, with the kind forced at random moments: every pass ends
-// within the recovery bound of its upset.
+// Clients at their bounds and a log that is often busy, with the kind forced at
+// random moments: every pass ends within the recovery bound of its upset, and the
+// recovery entries wait behind the word entries without being dropped.
 TEST_CASE(illegal_kind_with_slow_clients) {
   Env env(2000000);
   env.knobs.take_max = 63;
   env.knobs.latency_max = 8;
   env.knobs.period = 1;
-  plant_faults(env);
+  env.knobs.log_ready = 0.3;
+  for (int count = 0; count < 200; ++count) {
+    const Word word = env.order[brn::rng()() % env.order.size()];
+    env.faults[{word.kind, word.word}] = (brn::rng()() & 3) ? kCorrected : kUncorrectable;
+  }
   env.start_up();
   for (uint32_t pass = 1; pass <= 6; ++pass) {
     while (env.starts.size() < pass) env.step();
@@ -794,8 +799,12 @@ TEST_CASE(illegal_kind_with_slow_clients) {
     if (forced_in_pass) CHECK_LE(env.ends[pass - 1] - forced, kRecoverBound);
     CHECK_LE(env.ends[pass - 1] - env.starts[pass - 1], 2 * kRecoverBound);
   }
-  env.run(20);
+  env.run(200);
   CHECK_GT(env.recoveries.size(), 0u);
+  // A give-up that waits for the log shares its entry with the restart that follows
+  std::size_t entries = 0;
+  for (uint32_t entry : env.logged) entries += (entry >> 24) == kLogRecover && ((entry >> 9) & 1);
+  CHECK_EQ(entries, env.recoveries.size());
 }
 
 // A word past the end of its kind, in all three copies, restarts the walk as an
