@@ -30,3 +30,5 @@ rtl/checkers/brn_period_checker.sv
 rtl/checkers/brn_period_bind.sv
 rtl/checkers/brn_conservation_checker.sv
 rtl/checkers/brn_conservation_bind.sv
+rtl/checkers/brn_feat_conservation_checker.sv
+rtl/checkers/brn_feat_conservation_bind.sv
