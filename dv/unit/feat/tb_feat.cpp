@@ -739,6 +739,57 @@ TEST_CASE(scrub_client) {
   CHECK_EQ(bench.mismatches, 0);
 }
 
+// Corrected words of both tables read in one tick count at most 7, never fewer
+TEST_CASE(corrected_counts_saturate) {
+  Bench bench;
+  auto& rng = brn::rng();
+  bring_up(bench, rng);
+  bench.restart_budget();
+  auto* root = bench.root();
+  auto& gain = root->brn_feat__DOT__u_gain__DOT__g_mem__BRA__0__KET____DOT__u_ram__DOT__u_ram__DOT__mem;
+  auto flip_lane = [&](int lane, int word) {
+    switch (lane) {
+      case 0: root->brn_feat__DOT__u_thermo__DOT__g_lane__BRA__0__KET____DOT__u_lane__DOT__u_ram__DOT__g_mem__BRA__0__KET____DOT__u_ram__DOT__u_ram__DOT__mem[word] ^= 1u << 4; break;
+      case 1: root->brn_feat__DOT__u_thermo__DOT__g_lane__BRA__1__KET____DOT__u_lane__DOT__u_ram__DOT__g_mem__BRA__0__KET____DOT__u_ram__DOT__u_ram__DOT__mem[word] ^= 1u << 4; break;
+      case 2: root->brn_feat__DOT__u_thermo__DOT__g_lane__BRA__2__KET____DOT__u_lane__DOT__u_ram__DOT__g_mem__BRA__0__KET____DOT__u_ram__DOT__u_ram__DOT__mem[word] ^= 1u << 4; break;
+      case 3: root->brn_feat__DOT__u_thermo__DOT__g_lane__BRA__3__KET____DOT__u_lane__DOT__u_ram__DOT__g_mem__BRA__0__KET____DOT__u_ram__DOT__u_ram__DOT__mem[word] ^= 1u << 4; break;
+      case 4: root->brn_feat__DOT__u_thermo__DOT__g_lane__BRA__4__KET____DOT__u_lane__DOT__u_ram__DOT__g_mem__BRA__0__KET____DOT__u_ram__DOT__u_ram__DOT__mem[word] ^= 1u << 4; break;
+      case 5: root->brn_feat__DOT__u_thermo__DOT__g_lane__BRA__5__KET____DOT__u_lane__DOT__u_ram__DOT__g_mem__BRA__0__KET____DOT__u_ram__DOT__u_ram__DOT__mem[word] ^= 1u << 4; break;
+      case 6: root->brn_feat__DOT__u_thermo__DOT__g_lane__BRA__6__KET____DOT__u_lane__DOT__u_ram__DOT__g_mem__BRA__0__KET____DOT__u_ram__DOT__u_ram__DOT__mem[word] ^= 1u << 4; break;
+      default: root->brn_feat__DOT__u_thermo__DOT__g_lane__BRA__7__KET____DOT__u_lane__DOT__u_ram__DOT__g_mem__BRA__0__KET____DOT__u_ram__DOT__u_ram__DOT__mem[word] ^= 1u << 4; break;
+    }
+  };
+
+  // One flipped bit in every GAIN word of channels 0 to 13 and every THERMO word, in
+  // both banks. Lane l holds table word 8 a + l at {bank, a}, and the table has 57 words.
+  for (int bank = 0; bank < 2; ++bank) {
+    for (int channel = 0; channel < 14; ++channel) gain[16 * bank + channel] ^= uint64_t{1} << 11;
+    for (int lane = 0; lane < 8; ++lane)
+      for (int a = 0; a < 8; ++a)
+        if (8 * a + lane < 57) flip_lane(lane, 8 * bank + a);
+  }
+
+  // Two events back to back, one per bank, so that each reads every word once: the
+  // GAIN reads of the second meet the THERMO reads of the first.
+  bench.top()->chan_active = 0xffff;
+  for (int bank = 0; bank < 2; ++bank) {
+    Event ev = random_event(rng, 40 + bank);
+    ev.bank = bank;
+    ev.hit = 0x3fff;
+    bench.send(ev);
+  }
+  bench.drain();
+  CHECK_EQ(bench.outputs, 2);
+  CHECK_EQ(bench.mismatches, 0);
+
+  // Per event, 14 GAIN reads and 8 THERMO read ticks: 7 ticks of eight corrected lanes
+  // (counted 7 each) and one of lane 0 alone. Counts saturate at 7 a tick, so the total
+  // lies between the THERMO ticks alone and one count per corrected word.
+  CHECK_GE(bench.fn_corrected, 2u * (7 * 7 + 1));
+  CHECK_LE(bench.fn_corrected, 2u * (14 + 57));
+  CHECK_EQ(bench.fn_uncorrectable, 0u);
+}
+
 // Writes past the table ends and to other tables change nothing
 TEST_CASE(cfg_addresses) {
   Bench bench;
