@@ -32,3 +32,7 @@ rtl/checkers/brn_conservation_checker.sv
 rtl/checkers/brn_conservation_bind.sv
 rtl/checkers/brn_feat_conservation_checker.sv
 rtl/checkers/brn_feat_conservation_bind.sv
+rtl/checkers/brn_bnn_conservation_checker.sv
+rtl/checkers/brn_bnn_conservation_bind.sv
+rtl/checkers/brn_hist_conservation_checker.sv
+rtl/checkers/brn_hist_conservation_bind.sv
