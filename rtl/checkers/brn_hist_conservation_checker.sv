@@ -110,12 +110,15 @@ module brn_hist_conservation_checker (
       lost_reg          <= '0;
       snapshot_lost_reg <= '0;
     end else begin
-      if (ue_valid) lost_reg[ue_addr] <= 1'b1;
+      if (ue_valid) begin
+        lost_reg[ue_addr]          <= 1'b1;
+        snapshot_lost_reg[ue_addr] <= 1'b1;
+      end
       if (issue_fire && issue_clear) begin
-        snapshot_reg[issue_addr]      <= sum_reg[issue_addr];
-        snapshot_lost_reg[issue_addr] <= lost_reg[issue_addr];
-        sum_reg[issue_addr]           <= '0;
-        lost_reg[issue_addr]          <= 1'b0;
+        snapshot_reg[issue_addr] <= sum_reg[issue_addr];
+        snapshot_lost_reg[issue_addr] <= lost_reg[issue_addr] || (ue_valid && ue_addr == issue_addr);
+        sum_reg[issue_addr] <= '0;
+        lost_reg[issue_addr] <= 1'b0;
       end else if (issue_fire) begin
         sum_reg[issue_addr] <= sum_reg[issue_addr] + issue_amount;
       end
