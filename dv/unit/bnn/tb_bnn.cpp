@@ -1065,6 +1065,48 @@ TEST_CASE(queue_word_ue) {
   bench.check_outcomes();
 }
 
+// A failed meta word keeps the half of its event when the freed entry is refilled at once
+TEST_CASE(queue_meta_ue_refill) {
+  Bench bench;
+  auto& rng = brn::rng();
+  bring_up(bench, rng);
+  bench.restart_budget();
+  bench.drain();
+  auto* root = bench.root();
+
+  // One event in its pass, one staged and 16 queued, all of half 0
+  for (int i = 0; i < 18; ++i) {
+    Event ev = bench.make_event(0, rng, Expect::kClassifyOrReload);
+    ev.parity = 0;
+    bench.send(ev);
+  }
+  int waited = 0;
+  while (!bench.send_queue.empty() || root->brn_bnn__DOT__u_queue__DOT__count_reg != 16) {
+    bench.cycle();
+    REQUIRE(++waited < 2000);
+  }
+
+  // Two flipped bits in the meta word of the oldest entry, then an arrival of half 1 in
+  // the tick after that entry leaves, which refills the same entry
+  const int oldest = root->brn_bnn__DOT__u_queue__DOT__read_ptr_reg;
+  bench.flip_queue_meta_bit(oldest, 40);
+  bench.flip_queue_meta_bit(oldest, 41);
+  while (root->brn_bnn__DOT__u_queue__DOT__count_reg == 16) {
+    bench.cycle();
+    REQUIRE(++waited < 4000);
+  }
+  Event late = bench.make_event(0, rng, Expect::kClassify);
+  late.parity = 1;
+  bench.send(late);
+  bench.drain();
+
+  // Per half, the fates equal the arrivals: 18 of half 0 (one a reload pause) and one
+  // classified event of half 1
+  CHECK_EQ(bench.count_fates(bnn_model::kCounterReload), 1);
+  CHECK_EQ(bench.count_logs(kLogQueueUe), 1);
+  bench.check_outcomes();
+}
+
 // Network writes into the other bank while events run
 TEST_CASE(cfg_write_during_pass) {
   Bench bench;
