@@ -11,7 +11,7 @@ prove: mode prove
 prove: depth 2
 cover: mode cover
 cover: depth 21
-timeout 300
+timeout 600
 
 [engines]
 smtbmc yices

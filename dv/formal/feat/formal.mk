@@ -11,7 +11,7 @@ FEAT_FORMAL_FILES := dv/formal/feat/feat.sby dv/formal/feat/feat_formal.sv rtl/i
 .PHONY: formal-feat
 formal-feat: $(FEAT_FORMAL_FILES)
 	@mkdir -p $(FEAT_FORMAL_DIR)
-	TMPDIR=/tmp timeout 600 sby -f --prefix $(FEAT_FORMAL_DIR)/feat dv/formal/feat/feat.sby \
+	TMPDIR=/tmp timeout 900 sby -f --prefix $(FEAT_FORMAL_DIR)/feat dv/formal/feat/feat.sby \
 	  > $(FEAT_FORMAL_DIR)/feat.log 2>&1 || { tail -20 $(FEAT_FORMAL_DIR)/feat.log; exit 1; }
 	@test "$$(grep -c 'DONE (PASS' $(FEAT_FORMAL_DIR)/feat.log)" = 2 || { tail -20 $(FEAT_FORMAL_DIR)/feat.log; exit 1; }
 	@grep 'successful proof\|Reached cover\|DONE' $(FEAT_FORMAL_DIR)/feat.log

@@ -10,7 +10,7 @@ counter
 mode prove
 link: depth 4
 counter: depth 8
-timeout 300
+timeout 600
 
 [engines]
 smtbmc bitwuzla

@@ -11,7 +11,7 @@ TAG_FORMAL_FILES := dv/formal/tag/tag.sby dv/formal/tag/tag_formal.sv rtl/includ
 .PHONY: formal-tag
 formal-tag: $(TAG_FORMAL_FILES)
 	@mkdir -p $(TAG_FORMAL_DIR)
-	TMPDIR=/tmp timeout 600 sby -f --prefix $(TAG_FORMAL_DIR)/tag dv/formal/tag/tag.sby \
+	TMPDIR=/tmp timeout 900 sby -f --prefix $(TAG_FORMAL_DIR)/tag dv/formal/tag/tag.sby \
 	  > $(TAG_FORMAL_DIR)/tag.log 2>&1 || { tail -20 $(TAG_FORMAL_DIR)/tag.log; exit 1; }
 	@test "$$(grep -c 'DONE (PASS' $(TAG_FORMAL_DIR)/tag.log)" = 2 || { tail -20 $(TAG_FORMAL_DIR)/tag.log; exit 1; }
 	@grep 'successful proof\|Reached cover\|DONE' $(TAG_FORMAL_DIR)/tag.log

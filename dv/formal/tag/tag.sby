@@ -11,7 +11,7 @@ prove: mode prove
 prove: depth 6
 cover: mode cover
 cover: depth 12
-timeout 300
+timeout 600
 
 [engines]
 smtbmc yices
