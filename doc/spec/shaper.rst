@@ -45,8 +45,8 @@ The ports below are those of the module as built.
 The unit also has the scrub client ports of memory kind 1, with the names, widths and
 timing of the Ingress details section (``s_scrub_valid``, ``s_scrub_ready``,
 ``s_scrub_addr``, ``scrub_rsp_valid``, ``scrub_rsp_corrected``,
-``scrub_rsp_uncorrectable``, ``fn_corrected``, ``fn_uncorrectable``, ``param_ue``), and the input ``scrub_pass_pulse``, which is high for one tick when a
-scrub pass starts.
+``scrub_rsp_uncorrectable``, ``fn_corrected``, ``fn_uncorrectable``, ``param_ue``). The
+shaper does not use the scrub pass start.
 
 The shaper needs no system bus signal. The bank of its settings is the bank bit of each
 sample's tag, which is ``cur_bank`` of the tick the sample was on the ADC port.
@@ -193,22 +193,64 @@ word is rewritten.
 Self-heal
 ~~~~~~~~~
 
-The running sums are triplicated, but the pipeline registers that feed them (ticks
-``a+5`` to ``a+10``) are not, and the recursion keeps any error made there. Every channel
-is therefore restarted once per scrub pass while it is quiet. ``scrub_pass_pulse`` sets a
-heal request on all sixteen channels, which applies to every sample that arrives at the
-lane from two ticks before the pulse on. A channel with a heal request restarts at its
-first such sample that raises no trigger and comes more than ``l + 1`` samples after the
-channel's last trigger, so that no capture is open, and the request then clears. The
-count of samples since the last trigger saturates at 255 and is 255 after reset. If no
-sample of the channel qualifies, the 256th sample after the pulse restarts it, and a
-capture open at that moment ends at once with the settle flag. The restart is the filter
-start of the Restart and settle rules, so a trigger on one of the first ``2k + m``
-samples after it is flagged settle and ends as reload pause.
+The running sums, the sample count and the age are triplicated, but the stage registers
+between the delay memories and the running sums are not, and the recursion would keep an
+error made there for good. Each of these registers therefore has a shadow register that is
+loaded from the same input in the same tick, and every register is compared with its
+shadow in every tick. A channel is restarted only when a compare fails, so the heal costs
+no trigger while nothing is upset. The shadows of the widest stages are placed beside the
+product and adder outputs and add no logic to those paths.
 
-An upset in a pipeline register therefore lasts until the first heal of the channel after
-it, which is at most one scrub pass interval (50 ms at most) plus 256 samples (16 us)
-later. The reference model must restart each channel at the same samples.
+The compared registers of each lane are listed below by the tick of the sample they hold.
+Data registers carry values of one sample. Select registers decide which channel's state
+and delay words a sample reaches.
+
+.. table:: Compared filter registers (``u_filter`` of each lane)
+
+   ====== ================================================================ ================================
+   Tick   Data registers                                                   Select registers
+   ====== ================================================================ ================================
+   a+4    ``s4_value_reg``, ``s4_count_reg``, ``s4_rise_reg``,             ``s4_run_reg``, ``s4_slot_reg``
+          ``s4_span_reg``, ``s4_pz_reg``, ``s4_restart_reg``
+   a+5    the same six registers of stage 5                                ``s5_run_reg``, ``s5_slot_reg``
+   a+6    the same six registers of stage 6, ``s6_v_tap_reg``,             ``s6_run_reg``, ``s6_slot_reg``,
+          ``s6_u_tap_reg``, ``s6_v_ue_reg``, ``s6_u_ue_reg``               ``s6_forward_reg``
+   a+7    ``s7_value_reg``, ``s7_count_reg``, ``s7_pz_reg``,               ``s7_run_reg``, ``s7_slot_reg``,
+          ``s7_restart_reg``, ``s7_diff_k_reg``, ``s7_diff_kl_reg``,       ``s7_write_reg``
+          ``s7_tap_k_reg``, ``s7_tap_l_reg``, ``s7_age_reg``,
+          ``s7_p_base_reg`` (the ``p`` read value)
+   a+8    ``s8_count_reg``, ``s8_pz_reg``, ``s8_restart_reg``,             ``s8_run_reg``, ``s8_slot_reg``
+          ``s8_u_reg``, ``s8_e_reg`` (``e``), ``s8_p_reg``
+   a+9    ``s9_restart_reg``, ``s9_product_reg`` (``M e``), ``s9_p_reg``   ``s9_run_reg``, ``s9_slot_reg``,
+                                                                           ``s9_forward_reg``
+   a+10   ``s10_r_reg``, ``s10_q_base_reg`` (the ``q`` read value)         ``s10_write_reg``
+   ====== ================================================================ ================================
+
+A stage holds a filtered sample when the sample in it arrived after ``init_done`` was set.
+Let ``t`` be a tick in which a register of tick ``a+X`` differs from its shadow. The rules
+are as follows:
+
+1. A data register flags the channel of the sample in its stage, the sample that arrived
+   in tick ``t - X``, when that sample is a filtered one. In a stage without a filtered
+   sample the mismatch has no effect.
+2. A select register flags all four channels of the lane, because the update may have
+   reached any of them. A slot register is compared only while its stage holds a filtered
+   sample.
+3. An upset in a shadow register is found in the same way and has the same effect.
+4. A flagged channel restarts at its first sample that arrives at the lane in tick ``t``
+   or later. The restart is the filter start of the Restart and settle rules. A capture
+   open at that sample ends at once with height 0 and the settle flag (and the pile-up
+   flag if the sample triggers), and a trigger on the restart sample or one of the next
+   ``2k + m - 1`` samples is flagged settle and ends as reload pause.
+
+Every stage register is reloaded in every tick, so an upset register differs from its
+shadow for exactly one tick and is found in that tick. The flagged channels reach the
+restart decision two ticks later and are held with the channels waiting for a lane
+restart in one triplicated mask, so a single upset cannot lose a restart. The repair
+therefore comes at the channel's next sample, four ticks after the upset tick with
+regular frames. Results of a flagged channel that end on its samples from tick ``t - X``
+to ``t - 1`` were computed from the upset sums, and their heights and settle flags are
+not defined. Every other result is exact.
 
 Capture and pile-up
 ~~~~~~~~~~~~~~~~~~~
@@ -286,8 +328,10 @@ three taps of the specification. Its cases are listed below; all pass.
    table_words_uncorrectable_same_read   two and three lanes with a bad settings word in one read,
                                          log port free and taken, exact entries and drop pulses
    scrub_client                          every address of all lanes, single and double errors
-   self_heal                             upset in ``e`` and in the ``q`` read value of one channel,
-                                         repaired at the first heal, heal of a busy channel
+   no_upset_no_restart                   240,000 ticks of traffic with fixed settings, no channel
+                                         flagged or restarted, no late settle flag
+   upset_each_stage_register             every compared register and three shadows flipped twice,
+                                         flagged channels, restart sample and settle flags
    ===================================== ===========================================================
 
 The accuracy case sends two pulses on each channel at every RISE and FLAT setting, four
@@ -313,8 +357,9 @@ the ADC rather than to the filter.
 Limitations
 ~~~~~~~~~~~
 
-A single upset in a pipeline register between the delay memories and the running sums
-(ticks ``a+5`` to ``a+10``, including the values of ``p`` and ``q`` read for the update)
-offsets that channel's heights until the next heal, at most one scrub pass interval
-later. The heal itself flags the triggers of its settle time, about 10 us per channel and
-pass at the longest setting.
+Registers that carry only the fate of one sample are not compared. These are the settle
+flags of ticks ``a+7`` to ``a+11``, the side band (trigger, tag and normalization), ``q``
+of tick ``a+11``, the capture and normalization stages and the result queue. An upset in
+one of them changes the result of at most the captures open at that moment. The result
+queue is the FIFO primitive of the library, and an upset in its pointers can repeat or lose
+up to eight queued results once.

@@ -28,26 +28,34 @@ bind brn_shaper brn_shaper_checker u_shaper_checker (
     }),
     .p_read_match({
       g_lane[3].u_lane.u_filter.s7_write_reg == 4'd0 || g_lane[3].u_lane.u_filter.s7_restart_reg ||
+          g_lane[3].u_lane.u_filter.upset_seen ||
           (g_lane[3].u_lane.u_filter.s7_p_base_reg == g_lane[3].u_lane.u_filter.p_vote[g_lane[3].u_lane.u_filter.s7_slot_reg] &&
            g_lane[3].u_lane.u_filter.s7_age_reg == g_lane[3].u_lane.u_filter.age_vote[g_lane[3].u_lane.u_filter.s7_slot_reg]),
       g_lane[2].u_lane.u_filter.s7_write_reg == 4'd0 || g_lane[2].u_lane.u_filter.s7_restart_reg ||
+          g_lane[2].u_lane.u_filter.upset_seen ||
           (g_lane[2].u_lane.u_filter.s7_p_base_reg == g_lane[2].u_lane.u_filter.p_vote[g_lane[2].u_lane.u_filter.s7_slot_reg] &&
            g_lane[2].u_lane.u_filter.s7_age_reg == g_lane[2].u_lane.u_filter.age_vote[g_lane[2].u_lane.u_filter.s7_slot_reg]),
       g_lane[1].u_lane.u_filter.s7_write_reg == 4'd0 || g_lane[1].u_lane.u_filter.s7_restart_reg ||
+          g_lane[1].u_lane.u_filter.upset_seen ||
           (g_lane[1].u_lane.u_filter.s7_p_base_reg == g_lane[1].u_lane.u_filter.p_vote[g_lane[1].u_lane.u_filter.s7_slot_reg] &&
            g_lane[1].u_lane.u_filter.s7_age_reg == g_lane[1].u_lane.u_filter.age_vote[g_lane[1].u_lane.u_filter.s7_slot_reg]),
       g_lane[0].u_lane.u_filter.s7_write_reg == 4'd0 || g_lane[0].u_lane.u_filter.s7_restart_reg ||
+          g_lane[0].u_lane.u_filter.upset_seen ||
           (g_lane[0].u_lane.u_filter.s7_p_base_reg == g_lane[0].u_lane.u_filter.p_vote[g_lane[0].u_lane.u_filter.s7_slot_reg] &&
            g_lane[0].u_lane.u_filter.s7_age_reg == g_lane[0].u_lane.u_filter.age_vote[g_lane[0].u_lane.u_filter.s7_slot_reg])
     }),
     .q_read_match({
       g_lane[3].u_lane.u_filter.s10_write_reg == 4'd0 || g_lane[3].u_lane.u_filter.s10_restart_reg ||
+          g_lane[3].u_lane.u_filter.upset_seen ||
           g_lane[3].u_lane.u_filter.s10_q_base_reg == g_lane[3].u_lane.u_filter.q_vote[g_lane[3].u_lane.u_filter.s10_slot_reg],
       g_lane[2].u_lane.u_filter.s10_write_reg == 4'd0 || g_lane[2].u_lane.u_filter.s10_restart_reg ||
+          g_lane[2].u_lane.u_filter.upset_seen ||
           g_lane[2].u_lane.u_filter.s10_q_base_reg == g_lane[2].u_lane.u_filter.q_vote[g_lane[2].u_lane.u_filter.s10_slot_reg],
       g_lane[1].u_lane.u_filter.s10_write_reg == 4'd0 || g_lane[1].u_lane.u_filter.s10_restart_reg ||
+          g_lane[1].u_lane.u_filter.upset_seen ||
           g_lane[1].u_lane.u_filter.s10_q_base_reg == g_lane[1].u_lane.u_filter.q_vote[g_lane[1].u_lane.u_filter.s10_slot_reg],
       g_lane[0].u_lane.u_filter.s10_write_reg == 4'd0 || g_lane[0].u_lane.u_filter.s10_restart_reg ||
+          g_lane[0].u_lane.u_filter.upset_seen ||
           g_lane[0].u_lane.u_filter.s10_q_base_reg == g_lane[0].u_lane.u_filter.q_vote[g_lane[0].u_lane.u_filter.s10_slot_reg]
     }),
     .m_log_valid(m_log_valid),

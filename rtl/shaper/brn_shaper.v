@@ -33,7 +33,7 @@ module brn_shaper (
     output wire [                `BRN_LOG_W_ENTRY-1:0] m_log_data,
     output wire                                        log_drop_pulse,
     output wire                                        init_done,
-    // Scrub client, error reports and the heal request
+    // Scrub client and error reports
     input  wire                                        s_scrub_valid,
     output wire                                        s_scrub_ready,
     input  wire [               `BRN_SCRUB_ADDR_W-1:0] s_scrub_addr,
@@ -42,8 +42,7 @@ module brn_shaper (
     output wire                                        scrub_rsp_uncorrectable,
     output wire [                `BRN_ERR_COUNT_W-1:0] fn_corrected,
     output wire [                `BRN_ERR_COUNT_W-1:0] fn_uncorrectable,
-    output wire [                                 1:0] param_ue,
-    input  wire                                        scrub_pass_pulse
+    output wire [                                 1:0] param_ue
 );
 
   localparam LANES = `BRN_NUM_LANES;
@@ -135,7 +134,6 @@ module brn_shaper (
           .fn_corrected           (lane_fn_corrected[lane*COUNT_W+:COUNT_W]),
           .fn_uncorrectable       (lane_fn_ue[lane*COUNT_W+:COUNT_W]),
           .param_ue               (lane_param_ue[2*lane+:2]),
-          .scrub_pass_pulse       (scrub_pass_pulse),
           .pk_valid               (pk_valid[lane]),
           .pk_slot                (result_slot),
           .pk_tag                 (pk_tag[lane*TAG_W+:TAG_W]),

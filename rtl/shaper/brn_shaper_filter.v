@@ -25,7 +25,9 @@ module brn_shaper_filter #(
     output wire signed [      47:0] out_q,
     output wire                     out_restart,
     output wire                     out_settle,
-    output wire        [SIDE_W-1:0] out_side
+    output wire        [SIDE_W-1:0] out_side,
+    // Channels whose filter stages held an upset, one tick after it was seen
+    output wire        [       3:0] out_upset
 );
 
   localparam CHANNELS = 4;
@@ -206,10 +208,15 @@ module brn_shaper_filter #(
   // A channel's age, p and q are read one tick before they are updated. When the same
   // channel sits in the update stage at that moment, its new value is forwarded
   // instead of the stored one, because the store is written only at the end of the tick.
-  reg [CHANNELS-1:0] s7_write_reg;
-  reg [CHANNELS-1:0] s10_write_reg;
-  reg                s6_forward_reg;
-  reg                s9_forward_reg;
+  reg  [CHANNELS-1:0] s7_write_reg;
+  reg  [CHANNELS-1:0] s10_write_reg;
+  reg                 s6_forward_reg;
+  reg                 s9_forward_reg;
+
+  wire [CHANNELS-1:0] s7_write_now = {{(CHANNELS - 1) {1'b0}}, s6_run_reg} << s6_slot_reg;
+  wire [CHANNELS-1:0] s10_write_now = {{(CHANNELS - 1) {1'b0}}, s9_run_reg} << s9_slot_reg;
+  wire                s6_forward_now = s6_run_reg && (s6_slot_reg == s5_slot_reg);
+  wire                s9_forward_now = s9_run_reg && (s9_slot_reg == s8_slot_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -218,10 +225,10 @@ module brn_shaper_filter #(
       s6_forward_reg <= 1'b0;
       s9_forward_reg <= 1'b0;
     end else begin
-      s7_write_reg   <= {{(CHANNELS - 1) {1'b0}}, s6_run_reg} << s6_slot_reg;
-      s10_write_reg  <= {{(CHANNELS - 1) {1'b0}}, s9_run_reg} << s9_slot_reg;
-      s6_forward_reg <= s6_run_reg && (s6_slot_reg == s5_slot_reg);
-      s9_forward_reg <= s9_run_reg && (s9_slot_reg == s8_slot_reg);
+      s7_write_reg   <= s7_write_now;
+      s10_write_reg  <= s10_write_now;
+      s6_forward_reg <= s6_forward_now;
+      s9_forward_reg <= s9_forward_now;
     end
   end
 
@@ -474,13 +481,17 @@ module brn_shaper_filter #(
   reg  [AGE_W-1:0] s7_age_reg;
   reg  [  P_W-1:0] s7_p_base_reg;
 
+  wire             tap_k_now = k_live && !restart;
+  wire             tap_l_now = l_live && !restart;
+  wire [  P_W-1:0] p_base_now = restart ? {P_W{1'b0}} : p_old;
+
   always @(posedge clk) begin
     s7_restart_reg <= restart;
-    s7_tap_k_reg   <= k_live && !restart;
-    s7_tap_l_reg   <= l_live && !restart;
+    s7_tap_k_reg   <= tap_k_now;
+    s7_tap_l_reg   <= tap_l_now;
     s7_age_reg     <= age_now;
     s7_settle_reg  <= (age_now < settle_len);
-    s7_p_base_reg  <= restart ? {P_W{1'b0}} : p_old;
+    s7_p_base_reg  <= p_base_now;
   end
 
   // ---- Masking and p (s7 to s8) -----------------------------------------------------
@@ -521,13 +532,14 @@ module brn_shaper_filter #(
   wire signed [R_W-1:0] r_now = p_scaled + s9_product_reg;
 
   wire [Q_W-1:0] q_old = s9_forward_reg ? q_new : q_vote[s9_slot_reg];
+  wire [Q_W-1:0] q_base_now = s9_restart_reg ? {Q_W{1'b0}} : q_old;
 
   reg [R_W-1:0] s10_r_reg;
   reg [Q_W-1:0] s10_q_base_reg;
 
   always @(posedge clk) begin
     s10_r_reg      <= r_now;
-    s10_q_base_reg <= s9_restart_reg ? {Q_W{1'b0}} : q_old;
+    s10_q_base_reg <= q_base_now;
   end
 
   // ---- q (s10 to s11) -----------------------------------------------------------------
@@ -539,6 +551,113 @@ module brn_shaper_filter #(
   always @(posedge clk) begin
     s11_q_reg <= q_new;
   end
+
+  // ---- Upset detection -----------------------------------------------------------------
+
+  // Every stage register from tick a+4 to a+10 that reaches the running sums or the delay
+  // lines is compared with a shadow. A data mismatch in a stage that holds a filtered
+  // sample flags that sample's channel. A mismatch in the fields that choose the channel
+  // flags all four, because the update may have reached any of them.
+  localparam SETTINGS_W = 7 + 7 + PZ_W;
+  localparam S4_DATA_W = V_W + COUNT_W + SETTINGS_W + 1;
+  localparam S6_DATA_W = S4_DATA_W + V_W + U_W + 2;
+  localparam S7_DATA_W = V_W + COUNT_W + PZ_W + 1 + U_W + E_W + 2 + AGE_W + P_W;
+  localparam S8_DATA_W = COUNT_W + PZ_W + 1 + U_W + E_W + P_W;
+  localparam S9_DATA_W = 1 + ME_W + P_W;
+  localparam S10_DATA_W = R_W + Q_W;
+
+  wire [S4_DATA_W-1:0] s4_data_now = {in_value, count, in_rise, in_span, in_pz, in_restart};
+  wire [S4_DATA_W-1:0] s4_data = {
+    s4_value_reg, s4_count_reg, s4_rise_reg, s4_span_reg, s4_pz_reg, s4_restart_reg
+  };
+  wire [S4_DATA_W-1:0] s5_data = {
+    s5_value_reg, s5_count_reg, s5_rise_reg, s5_span_reg, s5_pz_reg, s5_restart_reg
+  };
+  wire [S6_DATA_W-1:0] s6_data_now = {s5_data, v_tap, u_tap, v_tap_ue, u_tap_ue};
+  wire [S6_DATA_W-1:0] s6_data = {
+    s6_value_reg,
+    s6_count_reg,
+    s6_rise_reg,
+    s6_span_reg,
+    s6_pz_reg,
+    s6_restart_reg,
+    s6_v_tap_reg,
+    s6_u_tap_reg,
+    s6_v_ue_reg,
+    s6_u_ue_reg
+  };
+  wire [S7_DATA_W-1:0] s7_data_now = {
+    s6_value_reg,
+    s6_count_reg,
+    s6_pz_reg,
+    restart,
+    diff_k,
+    diff_kl,
+    tap_k_now,
+    tap_l_now,
+    age_now,
+    p_base_now
+  };
+  wire [S7_DATA_W-1:0] s7_data = {
+    s7_value_reg,
+    s7_count_reg,
+    s7_pz_reg,
+    s7_restart_reg,
+    s7_diff_k_reg,
+    s7_diff_kl_reg,
+    s7_tap_k_reg,
+    s7_tap_l_reg,
+    s7_age_reg,
+    s7_p_base_reg
+  };
+  wire [S8_DATA_W-1:0] s8_data_now = {s7_count_reg, s7_pz_reg, s7_restart_reg, u_now, e_now, p_new};
+  wire [S8_DATA_W-1:0] s8_data = {
+    s8_count_reg, s8_pz_reg, s8_restart_reg, s8_u_reg, s8_e_reg, s8_p_reg
+  };
+  wire [S9_DATA_W-1:0] s9_data_now = {s8_restart_reg, pz_product, s8_p_reg};
+  wire [S9_DATA_W-1:0] s9_data = {s9_restart_reg, s9_product_reg, s9_p_reg};
+  wire [S10_DATA_W-1:0] s10_data_now = {r_now, q_base_now};
+  wire [S10_DATA_W-1:0] s10_data = {s10_r_reg, s10_q_base_reg};
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read by the bound checker only, which excuses a running state read after an upset
+  wire upset_seen;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  brn_shaper_shadow #(
+      .S4_DATA_W (S4_DATA_W),
+      .S6_DATA_W (S6_DATA_W),
+      .S7_DATA_W (S7_DATA_W),
+      .S8_DATA_W (S8_DATA_W),
+      .S9_DATA_W (S9_DATA_W),
+      .S10_DATA_W(S10_DATA_W)
+  ) u_shadow (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s4_data_next(s4_data_now),
+      .s4_data(s4_data),
+      .s5_data(s5_data),
+      .s6_data_next(s6_data_now),
+      .s6_data(s6_data),
+      .s7_data_next(s7_data_now),
+      .s7_data(s7_data),
+      .s8_data_next(s8_data_now),
+      .s8_data(s8_data),
+      .s9_data_next(s9_data_now),
+      .s9_data(s9_data),
+      .s10_data_next(s10_data_now),
+      .s10_data(s10_data),
+      .run_next({s8_run_reg, s7_run_reg, s6_run_reg, s5_run_reg, s4_run_reg, count_step}),
+      .run({s9_run_reg, s8_run_reg, s7_run_reg, s6_run_reg, s5_run_reg, s4_run_reg}),
+      .slot_next({s8_slot_reg, s7_slot_reg, s6_slot_reg, s5_slot_reg, s4_slot_reg, in_slot}),
+      .slot({s9_slot_reg, s8_slot_reg, s7_slot_reg, s6_slot_reg, s5_slot_reg, s4_slot_reg}),
+      .write_next({s10_write_now, s7_write_now}),
+      .write({s10_write_reg, s7_write_reg}),
+      .forward_next({s9_forward_now, s6_forward_now}),
+      .forward({s9_forward_reg, s6_forward_reg}),
+      .upset_channels(out_upset),
+      .upset_seen(upset_seen)
+  );
 
   // ---- Outputs --------------------------------------------------------------------------
 

@@ -23,7 +23,7 @@ module brn_shaper_lane #(
     input  wire [                 31:0] wr_data,
     output wire                         wr_ready,
     output wire                         ue_report,
-    // Scrub client of this lane, error reports and the heal request
+    // Scrub client of this lane and error reports
     input  wire                         s_scrub_valid,
     output wire                         s_scrub_ready,
     input  wire [`BRN_SCRUB_ADDR_W-1:0] s_scrub_addr,
@@ -33,7 +33,6 @@ module brn_shaper_lane #(
     output wire [ `BRN_ERR_COUNT_W-1:0] fn_corrected,
     output wire [ `BRN_ERR_COUNT_W-1:0] fn_uncorrectable,
     output wire [                  1:0] param_ue,
-    input  wire                         scrub_pass_pulse,
     // Results
     output wire                         pk_valid,
     output wire [                  1:0] pk_slot,
@@ -186,8 +185,6 @@ module brn_shaper_lane #(
   reg [23:0] lane_pz_reg;
   reg [15:0] lane_gain_reg;
   reg [5:0] lane_shift_reg;
-  reg [CHANNELS-1:0] pending_reg;
-  reg [CHANNELS-1:0] pending_next;
 
   wire               new_shape = (s3_rise_raw_reg != lane_rise_reg) ||
       (s3_flat_raw_reg != lane_flat_reg) || (s3_pz_reg != lane_pz_reg);
@@ -218,19 +215,42 @@ module brn_shaper_lane #(
     end
   end
 
-  // The other channels restart at their own next sample
+  // ---- Pending restarts ----------------------------------------------------------------
+
+  // A channel restarts at its next sample after a lane restart, and after an upset that the
+  // filter found in its stages. The mask is triplicated because a lost bit would leave the
+  // channel's sums wrong for good.
+  wire [CHANNELS-1:0] filter_upset;
+  wire [CHANNELS-1:0] pending;
+  reg  [CHANNELS-1:0] pending_next;
+
   always @* begin
-    pending_next = pending_reg;
+    pending_next = pending;
     if (s3_run_reg) begin
       if (change) pending_next = {CHANNELS{1'b1}};
       pending_next[s3_slot_reg] = 1'b0;
     end
+    pending_next = pending_next | filter_upset;
   end
 
-  always @(posedge clk) begin
-    if (!rst_n) pending_reg <= {CHANNELS{1'b1}};
-    else pending_reg <= pending_next;
-  end
+  /* verilator lint_off UNUSEDSIGNAL */
+  // A copy mismatch repairs itself in the next tick and is not reported
+  wire pending_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  brn_tmr_reg #(
+      .WIDTH      (CHANNELS),
+      .RESET_VALUE({CHANNELS{1'b1}})
+  ) u_pending (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (pending_next),
+      .q       (pending),
+      .mismatch(pending_mismatch)
+  );
+
+  wire restart_here = s3_run_reg && (pending[s3_slot_reg] || change);
 
   // ---- Clamped settings -------------------------------------------------------------
 
@@ -238,54 +258,6 @@ module brn_shaper_lane #(
   wire [5:0] flat = (flat_raw < FLAT_MIN) ? FLAT_MIN : (flat_raw > FLAT_MAX) ? FLAT_MAX : flat_raw;
   wire [6:0] span = rise + {1'b0, flat};
   wire [7:0] pileup_len = (pileup_pre > {1'b0, span}) ? pileup_pre : {1'b0, span};
-
-  // ---- Self-heal ---------------------------------------------------------------------
-
-  // A scrub pass start asks every channel to restart its filter once, which clears an
-  // error that an upset in the unprotected filter stages left in the running sums. The
-  // restart waits for a sample without a trigger more than l + 1 samples after the
-  // channel's last trigger, so no capture is open, and is forced at the 256th sample.
-  localparam [7:0] COUNT_MAX = 8'd255;
-
-  reg [CHANNELS-1:0] heal_pending_reg;
-  reg [CHANNELS-1:0] heal_pending_next;
-  reg [7:0] heal_age_reg[0:CHANNELS-1];
-  reg [7:0] quiet_reg[0:CHANNELS-1];
-  wire [7:0] heal_age = heal_age_reg[s3_slot_reg];
-  wire [7:0] quiet = quiet_reg[s3_slot_reg];
-  wire heal_quiet = !s3_trigger_reg && (quiet > {1'b0, span});
-  wire heal_forced = (heal_age == COUNT_MAX);
-  wire heal_here = s3_run_reg && heal_pending_reg[s3_slot_reg] && (heal_quiet || heal_forced);
-
-  always @* begin
-    heal_pending_next = heal_pending_reg;
-    if (heal_here) heal_pending_next[s3_slot_reg] = 1'b0;
-    if (scrub_pass_pulse) heal_pending_next = {CHANNELS{1'b1}};
-  end
-
-  integer channel;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      heal_pending_reg <= {CHANNELS{1'b0}};
-      for (channel = 0; channel < CHANNELS; channel = channel + 1) begin
-        heal_age_reg[channel] <= 8'd0;
-        quiet_reg[channel]    <= COUNT_MAX;
-      end
-    end else begin
-      heal_pending_reg <= heal_pending_next;
-      if (scrub_pass_pulse) begin
-        for (channel = 0; channel < CHANNELS; channel = channel + 1) heal_age_reg[channel] <= 8'd0;
-      end else if (s3_run_reg && heal_pending_reg[s3_slot_reg] && !heal_forced) begin
-        heal_age_reg[s3_slot_reg] <= heal_age + 8'd1;
-      end
-      if (s3_run_reg) begin
-        if (s3_trigger_reg) quiet_reg[s3_slot_reg] <= 8'd0;
-        else if (quiet != COUNT_MAX) quiet_reg[s3_slot_reg] <= quiet + 8'd1;
-      end
-    end
-  end
-
-  wire restart_here = s3_run_reg && (pending_reg[s3_slot_reg] || change || heal_here);
 
   // ---- Filter ------------------------------------------------------------------------
 
@@ -329,7 +301,8 @@ module brn_shaper_lane #(
       .out_q      (filter_q),
       .out_restart(filter_restart),
       .out_settle (filter_settle),
-      .out_side   (side_out)
+      .out_side   (side_out),
+      .out_upset  (filter_upset)
   );
 
   wire             side_trigger = side_out[SIDE_TRIGGER];

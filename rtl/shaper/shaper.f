@@ -2,6 +2,7 @@
 // shaper.f : file list of the shaper unit
 // ============================================================================
 rtl/shaper/brn_shaper_table.v
+rtl/shaper/brn_shaper_shadow.v
 rtl/shaper/brn_shaper_filter.v
 rtl/shaper/brn_shaper_capture.v
 rtl/shaper/brn_shaper_norm.v

@@ -116,7 +116,10 @@ module brn_top (
   wire [                   31:0] scrub_pass_ticks;
   wire [                   31:0] scrub_passes;
   wire                           scrub_slow_pulse;
+  // No unit uses the pass start, the shaper heals only channels found upset
+  /* verilator lint_off UNUSEDSIGNAL */
   wire                           scrub_pass_pulse;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // The counter client answers in order, so its response address goes unread
   /* verilator lint_off UNUSEDSIGNAL */
@@ -557,8 +560,7 @@ module brn_top (
       .scrub_rsp_uncorrectable(scrub_rsp_uncorrectable[`BRN_MEM_SHAPER]),
       .fn_corrected(mem_fn_corrected[`BRN_MEM_SHAPER*`BRN_ERR_COUNT_W+:`BRN_ERR_COUNT_W]),
       .fn_uncorrectable(mem_fn_uncorrectable[`BRN_MEM_SHAPER*`BRN_ERR_COUNT_W+:`BRN_ERR_COUNT_W]),
-      .param_ue(shaper_param_ue),
-      .scrub_pass_pulse(scrub_pass_pulse)
+      .param_ue(shaper_param_ue)
   );
 
   brn_coinc #(

@@ -144,7 +144,7 @@ class Bench {
   double log_ready_rate = 1.0;
   bool table_ue[kLanes] = {false, false, false, false};
 
-  // Scrub client and heal requests, driven by the tests
+  // Scrub client, driven by the tests
   struct ScrubRecord {
     uint64_t tick;
     uint32_t addr;
@@ -158,7 +158,6 @@ class Bench {
   uint64_t fn_corrected = 0;
   uint64_t fn_uncorrectable = 0;
   int param_ue_pulses[2] = {0, 0};
-  std::set<uint64_t> heal_ticks;
   std::function<bool(int lane, int slot)> force_restart;
   std::function<void(int lane, int slot, int64_t index, int value, bool trigger, uint64_t tag)>
       on_sample;
@@ -228,7 +227,6 @@ class Bench {
     dut_->m_log_ready = log_ready;
     dut_->s_scrub_valid = scrub_valid;
     dut_->s_scrub_addr = scrub_addr;
-    dut_->scrub_pass_pulse = run_reset && heal_ticks.count(ticks_) != 0;
 
     dut_->clk = 0;
     dut_->eval();
@@ -270,10 +268,8 @@ class Bench {
         if ((dut_->param_ue >> bank) & 1) ++param_ue_pulses[bank];
     }
 
-    // A pass start reaches the restart decision of samples that arrived two ticks earlier
-    if (run_reset && heal_ticks.count(ticks_ + 2) != 0) model_.heal_request();
-
     // ---- Model of this tick ----
+    arrivals_[ticks_ % kArrivals] = {run_reset && in.valid && dut_->init_done, in.slot};
     if (run_reset && in.valid) {
       const bool run = dut_->init_done;
       for (int lane = 0; lane < kLanes; ++lane) {
@@ -340,7 +336,16 @@ class Bench {
 
   std::mt19937_64& rng() { return rng_; }
 
+  // The sample that arrived in `tick`, which must be one of the last kArrivals ticks
+  struct Arrival {
+    bool run = false;
+    int slot = 0;
+  };
+  static constexpr uint64_t kArrivals = 32;
+  Arrival arrival(uint64_t tick) const { return arrivals_[tick % kArrivals]; }
+
  private:
+  Arrival arrivals_[kArrivals];
   std::shared_ptr<VerilatedContext> context_;
   std::unique_ptr<Vbrn_shaper> dut_;
   Model model_;

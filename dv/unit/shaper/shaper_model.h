@@ -144,16 +144,9 @@ class Model {
     const int k = settings.k();
     const int l = settings.l();
 
-    // Self-heal: one restart per scrub pass, on a quiet sample or at the 256th
-    bool heal = false;
-    if (channel.heal_pending) {
-      ++channel.heal_samples;
-      if ((!trigger && channel.quiet > l) || channel.heal_samples == 256) {
-        heal = true;
-        channel.heal_pending = false;
-      }
-    }
-    channel.quiet = trigger ? 0 : std::min(channel.quiet + 1, 255);
+    // Self-heal: a channel flagged by an upset restarts at its next sample
+    const bool heal = channel.heal_pending;
+    channel.heal_pending = false;
     if (heal) ++heals;
 
     const bool restart = lane.pending[slot] || change || force_restart || heal;
@@ -217,13 +210,11 @@ class Model {
     }
   }
 
-  // A scrub pass starts: every channel restarts once, as the shaper details say
-  void heal_request() {
-    for (auto& lane : lanes_)
-      for (auto& channel : lane.channels) {
-        channel.heal_pending = true;
-        channel.heal_samples = 0;
-      }
+  // An upset in the filter stages flags the channels in `mask` of one lane. Each restarts
+  // at its next sample given to sample(), as the shaper details say.
+  void heal(int lane, unsigned mask) {
+    for (int slot = 0; slot < kChannels; ++slot)
+      if ((mask >> slot) & 1) lanes_[lane].channels[slot].heal_pending = true;
   }
 
   uint64_t heals = 0;
@@ -249,8 +240,6 @@ class Model {
     int64_t gain = 0;
     int shift = 0;
     bool heal_pending = false;
-    int heal_samples = 0;
-    int quiet = 255;
   };
 
   struct Lane {

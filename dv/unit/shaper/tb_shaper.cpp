@@ -7,6 +7,7 @@
 #include <cstdio>
 #include <map>
 #include <set>
+#include <type_traits>
 #include <utility>
 #include <vector>
 
@@ -1045,13 +1046,10 @@ TEST_CASE(scrub_client) {
 
 // ---- Self-heal ------------------------------------------------------------------------
 
-// Pass starts restart every channel once; the model restarts the same samples. An upset in
-// the r value added into q offsets one channel until its heal, and only until then.
-TEST_CASE(self_heal) {
-  Bench bench;
-  start(bench);
-  auto& rng = bench.rng();
-  Stream stream(bench);
+namespace {
+
+// Steady traffic on all lanes with settings that never change after programming
+void steady_traffic(Bench& bench, Stream& stream, int64_t samples) {
   Words words[kLanes];
   for (int lane = 0; lane < kLanes; ++lane) {
     int64_t gain;
@@ -1066,67 +1064,234 @@ TEST_CASE(self_heal) {
       ChannelSource& src = stream.source[lane][channel];
       src.tau = 40.0;
       src.noise = 2.0;
-      // Dense pulses on lane 2 so some of its channels reach the forced restart
-      fill_pulses(rng, src, src.index + 5, src.index + 9000, lane == 2 ? 20.0 : 90.0, 0.1, 0.0);
+      fill_pulses(bench.rng(), src, src.index + 5, src.index + samples, 60.0, 0.1, 0.001);
     }
-  stream.run(4 * 300);
+}
 
-  // Heals in traffic match the model exactly
-  const uint64_t first_pulse = bench.ticks() + 10;
-  bench.heal_ticks.insert(first_pulse);
-  bench.heal_ticks.insert(first_pulse + 4 * 700);
-  stream.run(4 * 1500);
-  CHECK_EQ(bench.model().heals, uint64_t(32));
+// One register of the filter stages, flipped through its public name
+struct StageRegister {
+  const char* name;
+  int stage;
+  int width;
+  bool select;
+  void (*flip)(Bench& bench, int lane, int bit);
+};
 
-  // Upset in r of one sample of one channel of lane 1
+#define STAGE_REGISTER(reg, stage, width, select)                                            \
+  StageRegister {                                                                            \
+    #reg, stage, width, select, [](Bench& bench, int lane, int bit) {                        \
+      auto& top = bench.root();                                                              \
+      SHAPER_ON_LANE(top, lane, u_filter__DOT__##reg,                                        \
+                     signal = static_cast<std::decay_t<decltype(signal)>>(                   \
+                         uint64_t(signal) ^ (uint64_t(1) << bit)));                          \
+    }                                                                                        \
+  }
+
+// The unprotected registers of ticks a+4 to a+10 that reach the sums or the delay lines,
+// with a data shadow and two select shadows. Stage = ticks after the sample arrived.
+const std::vector<StageRegister>& stage_registers() {
+  static const std::vector<StageRegister> registers = {
+      STAGE_REGISTER(s4_value_reg, 4, 15, false),    STAGE_REGISTER(s4_count_reg, 4, 7, false),
+      STAGE_REGISTER(s4_rise_reg, 4, 7, false),      STAGE_REGISTER(s4_span_reg, 4, 7, false),
+      STAGE_REGISTER(s4_pz_reg, 4, 24, false),       STAGE_REGISTER(s4_restart_reg, 4, 1, false),
+      STAGE_REGISTER(s4_run_reg, 4, 1, true),        STAGE_REGISTER(s4_slot_reg, 4, 2, true),
+      STAGE_REGISTER(s5_value_reg, 5, 15, false),    STAGE_REGISTER(s5_count_reg, 5, 7, false),
+      STAGE_REGISTER(s5_rise_reg, 5, 7, false),      STAGE_REGISTER(s5_span_reg, 5, 7, false),
+      STAGE_REGISTER(s5_pz_reg, 5, 24, false),       STAGE_REGISTER(s5_restart_reg, 5, 1, false),
+      STAGE_REGISTER(s5_run_reg, 5, 1, true),        STAGE_REGISTER(s5_slot_reg, 5, 2, true),
+      STAGE_REGISTER(s6_value_reg, 6, 15, false),    STAGE_REGISTER(s6_count_reg, 6, 7, false),
+      STAGE_REGISTER(s6_rise_reg, 6, 7, false),      STAGE_REGISTER(s6_span_reg, 6, 7, false),
+      STAGE_REGISTER(s6_pz_reg, 6, 24, false),       STAGE_REGISTER(s6_restart_reg, 6, 1, false),
+      STAGE_REGISTER(s6_v_tap_reg, 6, 15, false),    STAGE_REGISTER(s6_u_tap_reg, 6, 16, false),
+      STAGE_REGISTER(s6_v_ue_reg, 6, 1, false),      STAGE_REGISTER(s6_u_ue_reg, 6, 1, false),
+      STAGE_REGISTER(s6_run_reg, 6, 1, true),        STAGE_REGISTER(s6_slot_reg, 6, 2, true),
+      STAGE_REGISTER(s6_forward_reg, 6, 1, true),    STAGE_REGISTER(s7_value_reg, 7, 15, false),
+      STAGE_REGISTER(s7_count_reg, 7, 7, false),     STAGE_REGISTER(s7_pz_reg, 7, 24, false),
+      STAGE_REGISTER(s7_restart_reg, 7, 1, false),   STAGE_REGISTER(s7_diff_k_reg, 7, 16, false),
+      STAGE_REGISTER(s7_diff_kl_reg, 7, 17, false),  STAGE_REGISTER(s7_tap_k_reg, 7, 1, false),
+      STAGE_REGISTER(s7_tap_l_reg, 7, 1, false),     STAGE_REGISTER(s7_age_reg, 7, 8, false),
+      STAGE_REGISTER(s7_p_base_reg, 7, 22, false),   STAGE_REGISTER(s7_run_reg, 7, 1, true),
+      STAGE_REGISTER(s7_slot_reg, 7, 2, true),       STAGE_REGISTER(s7_write_reg, 7, 4, true),
+      STAGE_REGISTER(s8_count_reg, 8, 7, false),     STAGE_REGISTER(s8_pz_reg, 8, 24, false),
+      STAGE_REGISTER(s8_restart_reg, 8, 1, false),   STAGE_REGISTER(s8_u_reg, 8, 16, false),
+      STAGE_REGISTER(s8_e_reg, 8, 17, false),        STAGE_REGISTER(s8_p_reg, 8, 22, false),
+      STAGE_REGISTER(s8_run_reg, 8, 1, true),        STAGE_REGISTER(s8_slot_reg, 8, 2, true),
+      STAGE_REGISTER(s9_restart_reg, 9, 1, false),   STAGE_REGISTER(s9_product_reg, 9, 42, false),
+      STAGE_REGISTER(s9_p_reg, 9, 22, false),        STAGE_REGISTER(s9_run_reg, 9, 1, true),
+      STAGE_REGISTER(s9_slot_reg, 9, 2, true),       STAGE_REGISTER(s9_forward_reg, 9, 1, true),
+      STAGE_REGISTER(s10_r_reg, 10, 42, false),      STAGE_REGISTER(s10_q_base_reg, 10, 48, false),
+      STAGE_REGISTER(s10_write_reg, 10, 4, true),    STAGE_REGISTER(u_shadow__DOT__s4_shadow_reg, 4, 61, false),
+      STAGE_REGISTER(u_shadow__DOT__run_shadow_reg, 9, 6, true),
+      STAGE_REGISTER(u_shadow__DOT__write_shadow_reg, 10, 8, true),
+  };
+  return registers;
+}
+
+#undef STAGE_REGISTER
+
+struct Upset {
+  uint64_t tick;
+  int stage;
+  int lane;
+  unsigned channels;
+};
+
+// Results of one lane by tag. Every trigger has exactly one result on each side.
+std::map<uint64_t, Result> by_tag(const std::vector<Result>& results) {
+  std::map<uint64_t, Result> map;
+  for (const Result& result : results) {
+    CHECK(map.count(result.tag) == 0);
+    map[result.tag] = result;
+  }
+  return map;
+}
+
+// The register set in a tick with a filtered sample in its stage, which lasts
+// with the stream below
+void flip_stage_register(Bench& bench, const StageRegister& reg, int lane, int bit, Upset& upset) {
+  const uint64_t now = bench.ticks();
+  const Bench::Arrival sample = bench.arrival(now - uint64_t(reg.stage));
+  REQUIRE(sample.run);
+  reg.flip(bench, lane, bit);
+  upset.tick = now;
+  upset.stage = reg.stage;
+  upset.lane = lane;
+  upset.channels = reg.select ? 0xfu : (1u << sample.slot);
+  bench.model().heal(lane, upset.channels);
+}
+
+}  // namespace
+
+// Long steady traffic: no channel is flagged, no trigger after the first filter start is
+// settle-flagged, and every result equals the model, which never restarts a channel.
+TEST_CASE(no_upset_no_restart) {
+  Bench bench;
+  start(bench);
+  Stream stream(bench);
+  const int64_t samples = 60000;
+  steady_traffic(bench, stream, samples);
   auto& top = bench.root();
-  const uint64_t upset_tick = bench.ticks();
-  int upset_slot = -1;
-  for (int tick = 0; tick < 8 && upset_slot < 0; ++tick) {
-    if (SHAPER_LANE(top, 1, u_filter__DOT__s10_run_reg)) {
-      upset_slot = SHAPER_LANE(top, 1, u_filter__DOT__s10_slot_reg);
-      SHAPER_LANE(top, 1, u_filter__DOT__s10_r_reg) ^= uint64_t(1) << 26;
-    } else {
-      stream.run(1);
+  int flagged = 0;
+  for (int64_t tick = 0; tick < 4 * samples; ++tick) {
+    stream.tick();
+    for (int lane = 0; lane < kLanes; ++lane) {
+      SHAPER_ON_LANE(top, lane, u_filter__DOT__u_shadow__DOT__upset_reg, if (signal != 0)++ flagged);
+      SHAPER_ON_LANE(top, lane, u_pending__DOT__copy_a_reg, if (tick > 64 && signal != 0)++ flagged);
     }
   }
-  REQUIRE(upset_slot >= 0);
-  stream.run(4 * 800);
-  const uint64_t heal_tick = bench.ticks() + 10;
-  bench.heal_ticks.insert(heal_tick);
-  stream.run(4 * 1200);
   for (int l = 0; l < kLanes; ++l)
     for (int c = 0; c < kChannels; ++c) stream.source[l][c].triggers.clear();
   flush(stream);
-  CHECK_EQ(bench.model().heals, uint64_t(48));
+  bench.compare("steady traffic");
+  check_all_triggers_answered(bench);
+  CHECK_EQ(flagged, 0);
+  CHECK_EQ(bench.model().heals, uint64_t(0));
 
-  // Lane 1: wrong heights of the upset channel only between the upset and its heal
-  const uint64_t healed_by = heal_tick + 4 * 256 + 64;
-  int wrong_before = 0;
-  int right_after = 0;
+  // Only the first 2k + m = 40 samples of each channel's first filter start may be flagged
+  const uint64_t settled_from = 4 * 40 + 1000;
+  int settle_late = 0;
+  int results = 0;
+  for (int lane = 0; lane < kLanes; ++lane)
+    for (const Result& result : bench.got[lane]) {
+      ++results;
+      if (result.settle && (result.tag & 0xffffffffu) > settled_from) ++settle_late;
+    }
+  CHECK_EQ(settle_late, 0);
+  CHECK_GT(results, 10000);
+}
+
+// Every unprotected stage register is flipped in turn, in a random lane and bit. The
+// flagged channels restart at their first sample that arrives in the upset tick or later,
+// as the model does. Results of triggers before the upset on a flagged channel may differ
+// (their sums were wrong until the restart); every other result must equal the model.
+TEST_CASE(upset_each_stage_register) {
+  Bench bench;
+  start(bench);
+  auto& rng = bench.rng();
+  Stream stream(bench);
+  const auto& registers = stage_registers();
+  const int rounds = 2;
+  const int spacing = 4 * 160;
+  steady_traffic(bench, stream, int64_t(rounds * registers.size() + 4) * spacing / 4);
+  stream.run(4 * 300);
+
+  auto& top = bench.root();
+  std::vector<Upset> upsets;
+  for (int round = 0; round < rounds; ++round)
+    for (const StageRegister& reg : registers) {
+      stream.run(spacing - 200 + int(rng() % 200));
+      Upset upset{};
+      flip_stage_register(bench, reg, int(rng() % kLanes), int(rng() % reg.width), upset);
+      upsets.push_back(upset);
+
+      // The flagged channels reach the lane two ticks after the upset tick
+      stream.run(2);
+      unsigned flagged = 0;
+      SHAPER_ON_LANE(top, upset.lane, u_filter__DOT__u_shadow__DOT__upset_reg, flagged = signal);
+      if (flagged != upset.channels)
+        FAIL_CHECK(reg.name << " in lane " << upset.lane << " flagged channels 0x" << std::hex << flagged
+                            << " want 0x" << upset.channels << std::dec);
+    }
+  for (int l = 0; l < kLanes; ++l)
+    for (int c = 0; c < kChannels; ++c) stream.source[l][c].triggers.clear();
+  flush(stream);
+  check_all_triggers_answered(bench);
+  CHECK_EQ(bench.model().heals, uint64_t(0) + [&] {
+    uint64_t channels = 0;
+    for (const Upset& upset : upsets) channels += uint64_t(__builtin_popcount(upset.channels));
+    return channels;
+  }());
+
+  // A capture closes at most l = 24 samples (96 ticks) after its trigger
+  const uint64_t reach = 4 * 24 + 16;
+  auto excused = [&](int lane, const Result& result) {
+    const uint64_t time = result.tag & 0xffffffffu;
+    for (const Upset& upset : upsets)
+      if (upset.lane == lane && ((upset.channels >> result.slot) & 1) &&
+          time + reach + uint64_t(upset.stage) >= upset.tick && time < upset.tick)
+        return true;
+    return false;
+  };
+  // The heal restart flags the triggers of the next 2k + m = 40 samples of the channel
+  auto in_heal_settle = [&](int lane, const Result& result) {
+    const uint64_t time = result.tag & 0xffffffffu;
+    for (const Upset& upset : upsets)
+      if (upset.lane == lane && ((upset.channels >> result.slot) & 1) && time >= upset.tick &&
+          time < upset.tick + 4 * 40)
+        return true;
+    return false;
+  };
+
+  int differ_excused = 0;
+  int heal_settles = 0;
+  int checked_after = 0;
   for (int lane = 0; lane < kLanes; ++lane) {
-    CHECK_EQ(bench.got[lane].size(), bench.want[lane].size());
-    const size_t count = std::min(bench.got[lane].size(), bench.want[lane].size());
-    for (size_t index = 0; index < count; ++index) {
-      const Result& got = bench.got[lane][index];
-      const Result& want = bench.want[lane][index];
-      const uint64_t time = want.tag & 0xffffffffu;
-      const bool affected = lane == 1 && want.slot == upset_slot && time >= upset_tick && time < healed_by;
-      if (affected) {
-        if (!(got == want)) ++wrong_before;
+    const auto got = by_tag(bench.got[lane]);
+    const auto want = by_tag(bench.want[lane]);
+    CHECK_EQ(got.size(), want.size());
+    for (const auto& [tag, expected] : want) {
+      const auto found = got.find(tag);
+      if (found == got.end()) {
+        FAIL_CHECK("lane " << lane << " no result for " << Bench::describe(expected));
         continue;
       }
-      if (!(got == want)) {
-        FAIL_CHECK("lane " << lane << " result " << index << " got " << Bench::describe(got) << " want "
-                           << Bench::describe(want));
-        break;
+      if (excused(lane, expected)) {
+        if (!(found->second == expected)) ++differ_excused;
+        continue;
       }
-      if (lane == 1 && want.slot == upset_slot && time >= healed_by && want.height > 0) ++right_after;
+      if (in_heal_settle(lane, expected)) {
+        ++checked_after;
+        if (expected.settle) ++heal_settles;
+      }
+      if (!(found->second == expected))
+        FAIL_CHECK("lane " << lane << " got " << Bench::describe(found->second) << " want "
+                           << Bench::describe(expected));
     }
   }
-  CHECK_GT(wrong_before, 0);
-  CHECK_GT(right_after, 3);
-  check_all_triggers_answered(bench);
+  CHECK_GT(heal_settles, 20);
+  CHECK_GT(checked_after, 40);
+  std::printf("upset_each_stage_register: %zu upsets, %d excused results differ, %d heal settles\n",
+              upsets.size(), differ_excused, heal_settles);
 }
 
 int main(int argc, char** argv) { return brn::run(argc, argv); }
