@@ -261,6 +261,12 @@ the trigger, and the trigger's NORM_GAIN and NORM_SHIFT, which are used for its 
 even if a bank switch changes them without a restart. The distance to the channel's last
 trigger is counted to 256 for the pre interval.
 
+The open flags of the four captures are triplicated, because a lost flag would leave a
+trigger without a result. The other capture fields are rewritten by every trigger and are
+kept within range, so a single upset changes one result at most. A distance from the
+trigger that has passed ``l`` ends the capture at that sample, and a distance to the last
+trigger above 256 counts as 256. Neither value occurs without an upset.
+
 On one sample the capture logic can end the open capture (normally, by a trigger on
 samples ``nt + 1`` to ``nt + l``, or by a restart) and also end a new trigger at once (pre
 interval pile-up). The ended capture comes first. A capture that ended normally gets its
@@ -270,7 +276,9 @@ Result queue
 ~~~~~~~~~~~~
 
 Each lane queues its results in an eight-entry FIFO whose entries hold the one or two
-results of one sample, and sends one result a tick. Results of one lane leave in the order
+results of one sample, and sends one result a tick. The occupancy of the queue is the
+difference of its write and read pointers, which are triplicated, so the queue holds no
+count that an upset could set apart from the pointers. Results of one lane leave in the order
 of the samples that produced them. The queue cannot overflow: every result belongs to a
 trigger, and at most one trigger arrives per lane and tick, so from the moment the queue
 becomes non-empty the results pushed exceed the results sent by at most the captures that
@@ -332,6 +340,8 @@ three taps of the specification. Its cases are listed below; all pass.
                                          flagged or restarted, no late settle flag
    upset_each_stage_register             every compared register and three shadows flipped twice,
                                          flagged channels, restart sample and settle flags
+   capture_and_queue_upsets              single copies of the open flags and queue pointers, capture
+                                         distances flipped past the window and above 256
    ===================================== ===========================================================
 
 The accuracy case sends two pulses on each channel at every RISE and FLAT setting, four
@@ -359,7 +369,11 @@ Limitations
 
 Registers that carry only the fate of one sample are not compared. These are the settle
 flags of ticks ``a+7`` to ``a+11``, the side band (trigger, tag and normalization), ``q``
-of tick ``a+11``, the capture and normalization stages and the result queue. An upset in
-one of them changes the result of at most the captures open at that moment. The result
-queue is the FIFO primitive of the library, and an upset in its pointers can repeat or lose
-up to eight queued results once.
+of tick ``a+11``, the capture fields other than the open flags, the normalization stages,
+the queue entries and the output stage. An upset in one of them changes the result of at
+most the captures open at that moment. A trigger flag flipped in the side band gives a
+result without a trigger, or a trigger without a result, which the coincidence unit ends
+by its result time-out.
+
+An upset in a settings word in force (the lane copy of RISE, FLAT or PZ) is seen by the
+next sample as a change and restarts the lane, which reloads the word.

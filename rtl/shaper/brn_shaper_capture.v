@@ -48,7 +48,8 @@ module brn_shaper_capture (
 
   // ---- Capture state -----------------------------------------------------------
 
-  reg         [CHANNELS-1:0] open_reg;
+  wire        [CHANNELS-1:0] open_state;
+  reg         [CHANNELS-1:0] open_next;
   reg         [CHANNELS-1:0] cap_settle_reg;
   reg         [ COUNT_W-1:0] count_reg                                            [0:CHANNELS-1];
   reg         [     Q_W-1:0] peak_reg                                             [0:CHANNELS-1];
@@ -57,7 +58,7 @@ module brn_shaper_capture (
   reg         [         5:0] shift_reg                                            [0:CHANNELS-1];
   reg         [   GAP_W-1:0] gap_reg                                              [0:CHANNELS-1];
 
-  wire                       open = open_reg[in_slot];
+  wire                       open = open_state[in_slot];
   wire        [ COUNT_W-1:0] count = count_reg[in_slot];
   wire signed [     Q_W-1:0] peak = peak_reg[in_slot];
   wire        [   GAP_W-1:0] gap = gap_reg[in_slot];
@@ -67,10 +68,10 @@ module brn_shaper_capture (
   // count is the distance of this sample from the trigger, the window is [k, l]
   wire        [ COUNT_W-1:0] count_now = count + 1'b1;
   wire                       window_first = (count_now == in_rise);
-  wire                       window_end = (count_now == in_span);
+  wire                       window_end = (count_now >= in_span);
   wire                       higher = (in_q > peak);
   wire        [     Q_W-1:0] peak_now = (window_first || higher) ? in_q : peak;
-  wire        [   GAP_W-1:0] distance = (gap == GAP_NONE) ? GAP_NONE : gap + 1'b1;
+  wire        [   GAP_W-1:0] distance = (gap >= GAP_NONE) ? GAP_NONE : gap + 1'b1;
   wire                       pre_pileup = (distance <= {1'b0, in_pileup_len});
 
   wire                       sample = in_valid && in_run;
@@ -84,16 +85,38 @@ module brn_shaper_capture (
 
   // ---- State update ----------------------------------------------------------------
 
-  integer                    channel;
+  // A lost open flag would leave a trigger without a result and a false one would send a
+  // stale capture, so the flags are triplicated
+  always @* begin
+    open_next = open_state;
+    if (sample && start) open_next[in_slot] = 1'b1;
+    else if (sample && (cut || done)) open_next[in_slot] = 1'b0;
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // A copy mismatch repairs itself in the next tick and is not reported
+  wire open_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  brn_tmr_reg #(
+      .WIDTH      (CHANNELS),
+      .RESET_VALUE({CHANNELS{1'b0}})
+  ) u_open (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (open_next),
+      .q       (open_state),
+      .mismatch(open_mismatch)
+  );
+
+  integer channel;
   always @(posedge clk) begin
     if (!rst_n) begin
-      open_reg <= {CHANNELS{1'b0}};
       for (channel = 0; channel < CHANNELS; channel = channel + 1) begin
         gap_reg[channel] <= GAP_NONE;
       end
     end else if (sample) begin
-      if (start) open_reg[in_slot] <= 1'b1;
-      else if (cut || done) open_reg[in_slot] <= 1'b0;
       if (trigger) gap_reg[in_slot] <= {GAP_W{1'b0}};
       else gap_reg[in_slot] <= distance;
     end

@@ -432,7 +432,7 @@ module brn_shaper_lane #(
   wire [FIFO_COUNT_W-1:0] queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  brn_fifo #(
+  brn_shaper_queue #(
       .WIDTH  (ENTRY_W),
       .DEPTH  (FIFO_DEPTH),
       .COUNT_W(FIFO_COUNT_W)

@@ -1294,4 +1294,103 @@ TEST_CASE(upset_each_stage_register) {
               upsets.size(), differ_excused, heal_settles);
 }
 
+// ---- Upsets in the capture and queue state ---------------------------------------------
+
+// One copy of the open flags, the pending restarts and the queue pointers is flipped many
+// times, which must change nothing. An open capture whose distance is flipped past the window ends at the
+// channel's next sample, and a pile-up distance flipped to a value above 256 counts as no
+// earlier trigger. Every result other than the one of the flipped distance equals the model.
+TEST_CASE(capture_and_queue_upsets) {
+  Bench bench;
+  start(bench);
+  auto& rng = bench.rng();
+  Stream stream(bench);
+  steady_traffic(bench, stream, 12000);
+  stream.run(4 * 300);
+  auto& top = bench.root();
+  std::map<uint64_t, uint64_t> result_tick[kLanes];
+  bench.on_result = [&](int lane, const Result& result, uint64_t tick) { result_tick[lane][result.tag] = tick; };
+
+  // Single copies of the triplicated flags and pointers
+  for (int round = 0; round < 75; ++round) {
+    stream.run(40 + int(rng() % 80));
+    const int lane = int(rng() % kLanes);
+    const uint8_t bit = uint8_t(1u << (rng() % 4));
+    switch (round % 5) {
+      case 4: SHAPER_ON_LANE(top, lane, u_pending__DOT__copy_b_reg, signal ^= bit); break;
+      case 0: SHAPER_ON_LANE(top, lane, u_capture__DOT__u_open__DOT__copy_a_reg, signal ^= bit); break;
+      case 1: SHAPER_ON_LANE(top, lane, u_capture__DOT__u_open__DOT__copy_c_reg, signal ^= bit); break;
+      case 2: SHAPER_ON_LANE(top, lane, u_queue__DOT__u_wr_ptr__DOT__copy_b_reg, signal ^= bit); break;
+      default: SHAPER_ON_LANE(top, lane, u_queue__DOT__u_rd_ptr__DOT__copy_a_reg, signal ^= bit); break;
+    }
+  }
+
+  // Distances of open captures flipped past the window, in lane 2
+  std::vector<std::pair<uint64_t, uint64_t>> cut_short;  // tag, upset tick
+  for (int round = 0; round < 12; ++round) {
+    stream.run(200 + int(rng() % 100));
+    uint8_t open = 0;
+    for (int wait = 0; wait < 400 && open == 0; ++wait) {
+      stream.run(1);
+      open = SHAPER_LANE(top, 2, u_capture__DOT__u_open__DOT__copy_a_reg);
+    }
+    REQUIRE(open != 0);
+    const int slot = __builtin_ctz(open);
+    SHAPER_LANE(top, 2, u_capture__DOT__count_reg)[slot] |= 0x40;
+    cut_short.push_back({SHAPER_LANE(top, 2, u_capture__DOT__tag_reg)[slot], bench.ticks()});
+  }
+
+  // Pile-up distances of lane 3 flipped above 256 after a channel was idle for 300
+  // samples. Without the limit the distance would wrap to 0 within 12 samples and pile up
+  // the trigger placed 20 samples later.
+  int idle_flips = 0;
+  for (int round = 0; round < 8; ++round) {
+    ChannelSource& src = stream.source[3][round % kChannels];
+    src.triggers.erase(src.triggers.lower_bound(src.index), src.triggers.lower_bound(src.index + 340));
+    stream.run(4 * 300);
+    auto& gap = SHAPER_LANE(top, 3, u_capture__DOT__gap_reg)[round % kChannels];
+    CHECK_EQ(int(gap), 256);
+    gap = uint16_t(500);
+    src.triggers.insert(src.index + 20);
+    ++idle_flips;
+    stream.run(4 * 60);
+  }
+
+  for (int l = 0; l < kLanes; ++l)
+    for (int c = 0; c < kChannels; ++c) stream.source[l][c].triggers.clear();
+  flush(stream);
+  check_all_triggers_answered(bench);
+
+  // The cut captures close at the next sample of their channel: 4 ticks, then 17 to the port
+  // and at most five queued results ahead
+  std::set<uint64_t> cut_tags;
+  for (const auto& [tag, tick] : cut_short) {
+    cut_tags.insert(tag);
+    const auto found = result_tick[2].find(tag);
+    REQUIRE(found != result_tick[2].end());
+    CHECK_LE(found->second, tick + 4 * 2 + 17 + 5);
+  }
+  int exact = 0;
+  for (int lane = 0; lane < kLanes; ++lane) {
+    const auto got = by_tag(bench.got[lane]);
+    const auto want = by_tag(bench.want[lane]);
+    CHECK_EQ(got.size(), want.size());
+    for (const auto& [tag, expected] : want) {
+      const auto found = got.find(tag);
+      if (found == got.end()) {
+        FAIL_CHECK("lane " << lane << " no result for " << Bench::describe(expected));
+        continue;
+      }
+      if (lane == 2 && cut_tags.count(tag)) continue;
+      if (!(found->second == expected))
+        FAIL_CHECK("lane " << lane << " got " << Bench::describe(found->second) << " want "
+                           << Bench::describe(expected));
+      else
+        ++exact;
+    }
+  }
+  CHECK_GT(idle_flips, 3);
+  CHECK_GT(exact, 500);
+}
+
 int main(int argc, char** argv) { return brn::run(argc, argv); }
