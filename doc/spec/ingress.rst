@@ -186,6 +186,36 @@ A seed is the baseline update of its sample, so ``v`` of a seeding sample uses `
 before the seed. ``B`` and the difference history are 0 after reset, so the first sample
 after reset gives ``v = x`` and ``d = x``.
 
+Single upsets
+~~~~~~~~~~~~~
+
+The ingress state is not triplicated. Every register is either rewritten for each sample
+or brought back by the normal rules, so a single upset never stops a channel. The effect of
+an upset in each part of the state is given in the table below.
+
+.. table:: Effect of a single upset in the ingress state
+
+   ============================== ===================================================================
+   State                          Effect and recovery
+   ============================== ===================================================================
+   slot counter                   samples go to the wrong channels until the next ``adc_frame``,
+                                  which sets the counter again
+   difference history             the difference of the next 8 samples of the channel may be wrong
+   ``armed``                      one trigger too many or too few; the rules set it again at the
+                                  next sample below REARM or while the channel is not allowed
+   hold counter ``h``             tracking stops or resumes early, for at most 65,535 samples
+   seed flags                     one seed too many or too few, after which ``B`` behaves as
+                                  after a baseline upset
+   baseline ``B``                 ``v`` is offset while the tracking rule reduces the error; the
+                                  update never widens the difference to the undisturbed value, so
+                                  with input noise the two values meet again
+   pipeline and parameter stages  one sample of one tick
+   ============================== ===================================================================
+
+Triggers come from the difference ``d``, not from ``B``, so a baseline error does not change
+which samples trigger. It offsets the heights of the channel while it decays, as an input
+offset of the same size would.
+
 Event log
 ~~~~~~~~~
 
@@ -224,4 +254,6 @@ and the rules above. Its cases are listed below; all pass.
                                          a configuration write between read and write-back, counts
    scrub_starvation                      configuration writes on every tick, scrub waits at most 16 ticks
    reset_mid_traffic                     reset under traffic, a write in the first tick after reset
+   state_upsets                          slot counter, hold counter, ``armed`` and ``B`` flipped under
+                                         traffic, the model's state flipped at the matching sample
    ===================================== =================================================================

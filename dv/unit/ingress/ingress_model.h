@@ -126,6 +126,12 @@ class Model {
   }
 
   int slot() const { return slot_; }
+
+  // Single upsets of the state, applied where the design's register holds the same state
+  void flip_slot(int mask) { slot_ ^= mask & 3; }
+  void flip_hold(int channel, int mask) { channels_[channel].hold ^= mask; }
+  void flip_armed(int channel) { channels_[channel].armed = !channels_[channel].armed; }
+  void flip_baseline(int channel, int64_t mask) { channels_[channel].baseline ^= mask; }
   int64_t baseline(int channel) const { return channels_[channel].baseline; }
 
  private:

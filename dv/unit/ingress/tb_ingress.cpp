@@ -82,6 +82,7 @@ class Bench {
 
   Vbrn_ingress& dut() { return *dut_; }
   Vbrn_ingress___024root& root() { return *dut_->rootp; }
+  VerilatedContext& context() { return *context_; }
   Model& model() { return model_; }
   std::mt19937_64& rng() { return rng_; }
   uint64_t ticks() const { return ticks_; }
@@ -885,6 +886,85 @@ TEST_CASE(table_words_uncorrectable_same_read) {
   CHECK_EQ(bench.log_entries.size(), size_t(3));
   CHECK_EQ(bench.log_drops, 10);
   finish(bench);
+}
+
+// ---- Single upsets of the channel state -----------------------------------------------------
+
+// Flattened names of lane L (a literal)
+#define INGRESS_LANE(top, L, path) (top).brn_ingress__DOT__g_lane__BRA__##L##__KET____DOT__u_lane__DOT__##path
+
+// The slot counter, hold counters, armed flags and baselines are flipped under random traffic,
+// and the model's state is flipped the same way at the matching sample. The outputs must equal
+// the model in every tick, so each upset acts only through the rules from the flipped state,
+// and the frame marker that follows a slot upset sets the counter again.
+TEST_CASE(state_upsets) {
+  Bench bench;
+  start(bench);
+  auto& rng = bench.rng();
+  random_sources(bench, 40000, 0.02);
+  random_table(bench, 0);
+  bench.finish_writes();
+  bench.port.processing = true;
+  bench.port.active = 0xffff;
+  auto& top = bench.root();
+  auto run = [&](int ticks) {
+    for (int tick = 0; tick < ticks; ++tick) {
+      if (bench.ticks() % 4 == 3) bench.frame();
+      bench.step();
+    }
+  };
+  // Run until the next port tick carries `slot`
+  auto until_next = [&](int slot) {
+    auto next = [&] { return bench.ticks() % 4 == 3 ? 0 : (bench.model().slot() + 1) & 3; };
+    while (next() != slot) run(1);
+  };
+  run(400);
+
+  int upsets = 0;
+  for (int round = 0; round < 120; ++round) {
+    run(60 + int(rng() % 120));
+    const int slot = int(rng() % 4);
+    switch (round % 4) {
+      case 0: {
+        // The bound checker asserts that the slot follows the frame marker, which this
+        // upset breaks on purpose, so assertions are off until the flipped slots have left
+        const int mask = 1 + int(rng() % 3);
+        bench.context().assertOn(false);
+        top.brn_ingress__DOT__slot_reg ^= uint8_t(mask);
+        bench.model().flip_slot(mask);
+        run(12);
+        bench.context().assertOn(true);
+        break;
+      }
+      case 1: {
+        until_next(slot);
+        const int mask = 1 << (rng() % 16);
+        INGRESS_LANE(top, 1, hold_reg)[slot] ^= uint16_t(mask);
+        bench.model().flip_hold(4 + slot, mask);
+        break;
+      }
+      case 2: {
+        until_next(slot);
+        INGRESS_LANE(top, 3, armed_reg) ^= uint8_t(1u << slot);
+        bench.model().flip_armed(12 + slot);
+        break;
+      }
+      default: {
+        until_next(slot);
+        const int64_t mask = int64_t(1) << (8 + rng() % 12);
+        bench.model().flip_baseline(8 + slot, mask);
+        if (bench.ticks() % 4 == 3) bench.frame();
+        bench.step();
+        INGRESS_LANE(top, 2, baseline_reg)[slot] ^= uint32_t(mask);
+        break;
+      }
+    }
+    ++upsets;
+  }
+  run(400);
+  finish(bench);
+  CHECK_EQ(upsets, 120);
+  CHECK_GT(bench.triggers, uint64_t(300));
 }
 
 int main(int argc, char** argv) { return brn::run(argc, argv); }
