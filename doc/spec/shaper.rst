@@ -198,8 +198,8 @@ between the delay memories and the running sums are not, and the recursion would
 error made there for good. Each of these registers therefore has a shadow register that is
 loaded from the same input in the same tick, and every register is compared with its
 shadow in every tick. A channel is restarted only when a compare fails, so the heal costs
-no trigger while nothing is upset. The shadows of the widest stages are placed beside the
-product and adder outputs and add no logic to those paths.
+no trigger while nothing is upset. A shadow loads the same product or sum output as its
+original, so it adds a load to that path but no logic.
 
 The compared registers of each lane are listed below by the tick of the sample they hold.
 Data registers carry values of one sample. Select registers decide which channel's state
@@ -244,13 +244,12 @@ are as follows:
    ``2k + m - 1`` samples is flagged settle and ends as reload pause.
 
 Every stage register is reloaded in every tick, so an upset register differs from its
-shadow for exactly one tick and is found in that tick. The flagged channels reach the
-restart decision two ticks later and are held with the channels waiting for a lane
-restart in one triplicated mask, so a single upset cannot lose a restart. The repair
-therefore comes at the channel's next sample, four ticks after the upset tick with
-regular frames. Results of a flagged channel that end on its samples from tick ``t - X``
-to ``t - 1`` were computed from the upset sums, and their heights and settle flags are
-not defined. Every other result is exact.
+shadow for exactly one tick and is found in that tick. The flagged channels are known two
+ticks later and are held with the channels waiting for a lane restart in one triplicated
+mask, so a single upset cannot lose a restart. With regular frames the restart sample
+arrives within four ticks of the upset. Results of a flagged channel that end on its
+samples that arrived from tick ``t - X`` to ``t - 1`` were computed from the upset sums, and their
+heights and settle flags are not defined. Every other result is exact.
 
 Capture and pile-up
 ~~~~~~~~~~~~~~~~~~~
