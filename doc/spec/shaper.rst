@@ -198,8 +198,10 @@ between the delay memories and the running sums are not, and the recursion would
 error made there for good. Each of these registers therefore has a shadow register that is
 loaded from the same input in the same tick, and every register is compared with its
 shadow in every tick. A channel is restarted only when a compare fails, so the heal costs
-no trigger while nothing is upset. A shadow loads the same product or sum output as its
-original, so it adds a load to that path but no logic.
+no trigger while nothing is upset. The product register ``s9_product_reg`` is the one
+exception. It is checked by its residue modulo 3, which is predicted from the residues of
+PZ and ``e`` in tick ``a+8``, so the multiplier output drives nothing but its register. Every
+single bit flip changes the residue, because no power of 2 is a multiple of 3.
 
 The compared registers of each lane are listed below by the tick of the sample they hold.
 Data registers carry values of one sample. Select registers decide which channel's state
@@ -227,7 +229,8 @@ and delay words a sample reaches.
    ====== ================================================================ ================================
 
 A stage holds a filtered sample when the sample in it arrived after ``init_done`` was set.
-Let ``t`` be a tick in which a register of tick ``a+X`` differs from its shadow. The rules
+Let ``t`` be a tick in which a register of tick ``a+X`` differs from its shadow (or the
+product from its predicted residue). The rules
 are as follows:
 
 1. A data register flags the channel of the sample in its stage, the sample that arrived

@@ -552,6 +552,50 @@ module brn_shaper_filter #(
     s11_q_reg <= q_new;
   end
 
+  // ---- Product residue -------------------------------------------------------------------
+
+  // The product register is checked by its residue modulo 3 instead of a shadow, so the
+  // multiplier output drives no extra load on the longest path of the lane. Because 4 is 1
+  // modulo 3, a word's residue is that of the sum of its base-4 digits, and every single
+  // bit flip changes it.
+  function [1:0] mod3_add;
+    input [1:0] a;
+    input [1:0] b;
+    reg [2:0] sum;
+    begin
+      sum      = {1'b0, a} + {1'b0, b};
+      mod3_add = (sum >= 3'd3) ? sum[1:0] - 2'd3 : sum[1:0];
+    end
+  endfunction
+
+  function [1:0] residue3;
+    input [47:0] value;
+    reg [1:0] level[0:23];
+    integer digit;
+    begin
+      for (digit = 0; digit < 24; digit = digit + 1)
+      level[digit] = (value[2*digit+:2] == 2'd3) ? 2'd0 : value[2*digit+:2];
+      for (digit = 0; digit < 12; digit = digit + 1)
+      level[digit] = mod3_add(level[2*digit], level[2*digit+1]);
+      for (digit = 0; digit < 6; digit = digit + 1)
+      level[digit] = mod3_add(level[2*digit], level[2*digit+1]);
+      for (digit = 0; digit < 3; digit = digit + 1)
+      level[digit] = mod3_add(level[2*digit], level[2*digit+1]);
+      residue3 = mod3_add(mod3_add(level[0], level[1]), level[2]);
+    end
+  endfunction
+
+  // e = E - 2^17 s for the bit pattern E, and 2^17 is 2 modulo 3. The product word is the
+  // product plus 2^42 when it is negative, and 2^42 is 1 modulo 3.
+  wire e_negative = s8_e_reg[E_W-1];
+  wire [1:0] pz_residue = residue3({{(48 - PZ_W) {1'b0}}, s8_pz_reg});
+  wire [1:0] e_residue = mod3_add(residue3({{(48 - E_W) {1'b0}}, s8_e_reg}), {1'b0, e_negative});
+  wire [1:0] product_residue_raw = ((pz_residue == 2'd0) || (e_residue == 2'd0)) ? 2'd0 :
+      (pz_residue == e_residue) ? 2'd1 : 2'd2;
+  wire product_negative = e_negative && (s8_pz_reg != {PZ_W{1'b0}});
+  wire [1:0] product_residue_now = mod3_add(product_residue_raw, {1'b0, product_negative});
+  wire [1:0] product_residue = residue3({{(48 - ME_W) {1'b0}}, s9_product_reg});
+
   // ---- Upset detection -----------------------------------------------------------------
 
   // Every stage register from tick a+4 to a+10 that reaches the running sums or the delay
@@ -563,7 +607,7 @@ module brn_shaper_filter #(
   localparam S6_DATA_W = S4_DATA_W + V_W + U_W + 2;
   localparam S7_DATA_W = V_W + COUNT_W + PZ_W + 1 + U_W + E_W + 2 + AGE_W + P_W;
   localparam S8_DATA_W = COUNT_W + PZ_W + 1 + U_W + E_W + P_W;
-  localparam S9_DATA_W = 1 + ME_W + P_W;
+  localparam S9_DATA_W = 1 + 2 + P_W;
   localparam S10_DATA_W = R_W + Q_W;
 
   wire [S4_DATA_W-1:0] s4_data_now = {in_value, count, in_rise, in_span, in_pz, in_restart};
@@ -614,8 +658,8 @@ module brn_shaper_filter #(
   wire [S8_DATA_W-1:0] s8_data = {
     s8_count_reg, s8_pz_reg, s8_restart_reg, s8_u_reg, s8_e_reg, s8_p_reg
   };
-  wire [S9_DATA_W-1:0] s9_data_now = {s8_restart_reg, pz_product, s8_p_reg};
-  wire [S9_DATA_W-1:0] s9_data = {s9_restart_reg, s9_product_reg, s9_p_reg};
+  wire [S9_DATA_W-1:0] s9_data_now = {s8_restart_reg, product_residue_now, s8_p_reg};
+  wire [S9_DATA_W-1:0] s9_data = {s9_restart_reg, product_residue, s9_p_reg};
   wire [S10_DATA_W-1:0] s10_data_now = {r_now, q_base_now};
   wire [S10_DATA_W-1:0] s10_data = {s10_r_reg, s10_q_base_reg};
 
