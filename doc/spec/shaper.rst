@@ -252,7 +252,11 @@ ticks later and are held with the channels waiting for a lane restart in one tri
 mask, so a single upset cannot lose a restart. With regular frames the restart sample
 arrives within four ticks of the upset. Results of a flagged channel that end on its
 samples that arrived from tick ``t - X`` to ``t - 1`` were computed from the upset sums, and their
-heights and settle flags are not defined. Every other result is exact.
+heights and settle flags are not defined. A run or slot register also reaches the capture
+stage, which then misses the sample in that stage or takes it for another channel, so the
+distance to the last trigger can be wrong for the lane's channels. The pile-up decision of
+each channel's first trigger from tick ``t`` on is therefore not defined after such an
+upset either. Every other result is exact.
 
 Capture and pile-up
 ~~~~~~~~~~~~~~~~~~~

@@ -1262,6 +1262,22 @@ TEST_CASE(upset_each_stage_register) {
     return false;
   };
 
+  // A run or slot upset also reaches the capture stage, which can miss or misplace the
+  // sample in the upset stage, so the distance to the last trigger of a channel can be off
+  // and the pile-up decision of each channel's first trigger after the upset tick may differ
+  std::set<std::pair<int, uint64_t>> first_after_select;
+  for (const Upset& upset : upsets) {
+    if (upset.channels != 0xfu) continue;
+    for (int slot = 0; slot < kChannels; ++slot) {
+      uint64_t first = ~uint64_t(0);
+      for (const Result& result : bench.want[upset.lane]) {
+        const uint64_t time = result.tag & 0xffffffffu;
+        if (result.slot == slot && time >= upset.tick && time < first) first = time;
+      }
+      if (first != ~uint64_t(0)) first_after_select.insert({upset.lane, first});
+    }
+  }
+
   int differ_excused = 0;
   int heal_settles = 0;
   int checked_after = 0;
@@ -1275,7 +1291,7 @@ TEST_CASE(upset_each_stage_register) {
         FAIL_CHECK("lane " << lane << " no result for " << Bench::describe(expected));
         continue;
       }
-      if (excused(lane, expected)) {
+      if (excused(lane, expected) || first_after_select.count({lane, tag & 0xffffffffu})) {
         if (!(found->second == expected)) ++differ_excused;
         continue;
       }
