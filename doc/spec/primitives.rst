@@ -129,7 +129,7 @@ Port                        Dir  Description
 ``s_req_wdata``             in   write data, ``DATA_W`` bits
 ``rsp_valid``               out  read response, exactly two cycles after the read
 ``rsp_data``                out  corrected read data
-``rsp_corrected``           out  a single error was corrected in this word
+``rsp_corrected``           out  a single error was corrected and this read took the write-back
 ``rsp_uncorrectable``       out  the word has an uncorrectable error
 ``s_scrub_valid``           in   scrub read request
 ``s_scrub_ready``           out  scrub read granted
@@ -168,7 +168,7 @@ Cycle        Event
 t            request accepted, RAM selected
 t+1          RAM output valid, registered at the end of the cycle
 t+2          ``rsp_valid`` (or ``scrub_rsp_valid``) with decoded data and flags
-t+3 or later scrub write-back, in the first cycle without a functional request
+t+3 or later write-back, in the first cycle without a functional request
 ============ ================================================================
 
 **Scrub.** Functional requests always win the port. ``s_scrub_ready`` is high
@@ -184,7 +184,28 @@ A functional write to the scrubbed address accepted after the scrub read
 (cycle t+1 or later) and before the write-back cancels the write-back, so the
 newer data is never overwritten. A write to any other address does not affect
 it. A functional read of the scrubbed word before the write-back returns the
-corrected data with ``rsp_corrected`` set.
+corrected data with ``rsp_corrected`` low, because the scrub reports the error.
+
+**Write-back of functional reads.** The wrapper has one write-back slot, which
+holds the address and corrected data of one word. A corrected scrub read loads it
+as described above. A functional read accepted in cycle t whose response in cycle
+t+2 is corrected loads it too, when all of the following hold:
+
+* no write-back is pending, no scrub read was granted in cycle t+1 or t+2 and
+  none is granted in cycle t+2,
+* the word was not written after the read, that is in cycle t+1 or t+2, and on
+  the two-port wrapper also on port B in cycle t (read-first).
+
+Exactly the read that loads the slot has ``rsp_corrected`` (``a_rsp_corrected``)
+high. Every other read returns the corrected data with the flag low. The
+write-back of a functional read follows the scrub write-back rules: it is made in
+the first cycle from t+3 on without a functional request (``s_req_valid`` or
+``s_wr_valid``), a functional write to the word before then cancels it, and
+``scrub_waiting`` and ``scrub_urgent`` cover it as they cover a scrub
+write-back. No scrub read is granted while the slot is taken.
+
+With ``SCRUB_EN`` = 0 the slot is never loaded, and every corrected response has
+``rsp_corrected`` high.
 
 ``scrub_waiting`` is high in a cycle where a functional request holds the port
 while either a write-back is pending or a scrub request could otherwise be
@@ -206,6 +227,54 @@ flags it.
 With ``SCRUB_EN`` = 0, ``s_scrub_ready``, ``scrub_waiting``, ``scrub_urgent``
 and the scrub responses are held low.
 
+Error counting
+~~~~~~~~~~~~~~
+
+Every unit counts the corrected flags of its memories (``rsp_corrected``,
+``a_rsp_corrected`` and ``scrub_rsp_corrected``) as ``fn_corrected`` and
+``scrub_rsp_corrected`` for the scrub unit. With the write-back slot above, a
+single upset of one word is flagged once, by the first read that finds it, and
+the word is written back. The outcomes for an upset of word ``a`` are listed
+below.
+
+.. table:: Corrected flags of one single-bit upset
+
+   ================================================ =========================================
+   Case                                             Flags
+   ================================================ =========================================
+   first functional read of ``a``, slot free        1 (functional), write-back of ``a``
+   later reads of ``a`` up to the write-back, and   0
+   reads in flight while the write-back is made
+   scrub read of ``a`` after the write-back         0, the word is clean
+   scrub read of ``a`` first, functional reads      1 (scrub), functional reads 0
+   before its write-back
+   functional read of ``a`` while the slot holds    0, the word stays damaged and the next read
+   another word or a scrub read is in flight        or the scrub read that finds it flags it
+   functional write to ``a`` before the write-back  the flag stands, the write-back is
+                                                    cancelled and the written data is kept
+   read of ``a`` that a write to ``a`` overtakes    0, the write replaced the upset word
+   ================================================ =========================================
+
+An upset in a word that is rewritten before any read finds it is never counted.
+Uncorrectable words are never written back, and every uncorrectable response is
+flagged. The owner rewrites such a word or stops reading it (see the unit
+sections), and the two-bank table below counts it once until it is rewritten.
+
+The slot is loaded only by a read that found an upset, so write-backs come at the
+rate of the upsets found, and at most one every two cycles in one memory. A
+write-back waits for a cycle without a functional request, and the waiting bound
+gives it one cycle after 16 waiting cycles. The cost of one upset to the owner is
+therefore at most one cycle in which its request waits, and no access is dropped.
+
+**Two-bank table.** ``brn_table_2bank`` holds ``MEMS`` two-port wrappers read
+together on port A. Its ``fn_corrected`` output is the number of memories that
+flagged a corrected word in the response of the previous cycle, saturated at 7.
+Its ``fn_uncorrectable`` output counts an uncorrectable word at the first read
+that finds it and not again until a configuration write to the word is taken
+(cleared two cycles after the write, so that a read beside the write is not
+counted twice). Configuration writes to a memory whose scrub access or write-back
+has waited 16 cycles are held for one cycle (``wr_ready`` low).
+
 A reset in mid-operation drops every outstanding response and write-back and
 starts a new initialization pass.
 
@@ -218,7 +287,10 @@ word. ``count`` is the number of stored words and must be ``COUNT_W`` bits wide
 enough to hold ``DEPTH``.
 
 ``s_ready`` is a registered not-full flag. A full FIFO does not accept a word in
-the cycle it pops one, so ``s_ready`` never depends on ``m_ready``. A FIFO of two
+the cycle it pops one, so ``s_ready`` never depends on ``m_ready``. Both pointers
+return to slot 0 in every cycle in which the FIFO becomes or stays empty. This
+changes nothing in operation, and it ends the effect of an upset in a pointer or the
+count once the FIFO drains, after at most ``DEPTH`` words were lost or repeated. A FIFO of two
 or more words sustains one transfer per cycle in and out, and a one-word FIFO
 moves one word every second cycle. ``s_ready`` is low while ``rst_n`` is low and
 in the first cycle after reset.
@@ -276,9 +348,12 @@ ECC RAMs        no request, scrub or read accepted before ``init_done``,
                 ``init_done`` never falls, response exactly two cycles after each
                 read and never otherwise, scrub response with its address two
                 cycles after each grant, scrub only in a cycle without a
-                functional request, write-back only after a corrected scrub read
-                of that word, never after a functional write to it, never beside
-                a functional request, and always in the first free cycle,
-                ``scrub_urgent`` exactly after 16 waiting cycles, and no
+                functional request, write-back only of the word in the slot
+                (loaded by a corrected scrub read or a flagged functional read),
+                never after a functional write to it, never beside a functional
+                request, and always in the first free cycle, a functional read
+                flagged only with the slot free, no scrub read in flight and its
+                word not written since the read, no scrub read while the slot is
+                taken, ``scrub_urgent`` exactly after 16 waiting cycles, and no
                 functional request while ``scrub_urgent`` is high
 =============== =================================================================

@@ -5,7 +5,8 @@
 `include "brn_defs.vh"
 
 module brn_ecc_ram_checker #(
-    parameter int ADDR_W = 8
+    parameter int ADDR_W   = 8,
+    parameter int SCRUB_EN = 1
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -13,6 +14,7 @@ module brn_ecc_ram_checker #(
     input logic              req_valid,
     input logic              req_ready,
     input logic              read_fire,
+    input logic [ADDR_W-1:0] read_addr,
     input logic              write_fire,
     input logic [ADDR_W-1:0] write_addr,
     input logic              rsp_valid,
@@ -111,46 +113,100 @@ module brn_ecc_ram_checker #(
 
   // ---- Write-back tracking -------------------------------------------------
 
-  logic [ADDR_W-1:0] tracked_addr;
-  logic              tracked_dirty;
-  logic              tracked_eligible;
+  // Reference of the one write-back slot: loaded by a corrected scrub read whose word
+  // was not written since, or by a flagged functional read, and emptied by the
+  // write-back or by a functional write to the word.
+  logic              scrub_dirty;
+  // Read only by the rules of a wrapper with its scrub port enabled
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic              scrub_in_flight;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [ADDR_W-1:0] scrub_word;
+  logic [ADDR_W-1:0] slot_addr;
+  logic              slot_pending;
+  logic [ADDR_W-1:0] read_addr_s1;
+  logic [ADDR_W-1:0] read_addr_s2;
+  logic              read_stale_s1;
+  logic              read_stale_s2;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic              read_stale;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic              scrub_loads;
+  logic              read_loads;
+
+  assign read_stale = read_stale_s2 || (ram_write && ram_addr == read_addr_s2);
+  assign scrub_loads = scrub_rsp_valid && scrub_rsp_corrected && !scrub_dirty &&
+      !(write_fire && write_addr == scrub_rsp_addr);
+  assign read_loads = (SCRUB_EN != 0) && rsp_corrected;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      tracked_addr     <= '0;
-      tracked_dirty    <= 1'b0;
-      tracked_eligible <= 1'b0;
+      scrub_dirty     <= 1'b0;
+      scrub_in_flight <= 1'b0;
+      scrub_word      <= '0;
+      slot_addr       <= '0;
+      slot_pending    <= 1'b0;
     end else begin
       if (scrub_fire) begin
-        tracked_addr     <= scrub_addr;
-        tracked_dirty    <= 1'b0;
-        tracked_eligible <= 1'b0;
+        scrub_dirty     <= 1'b0;
+        scrub_in_flight <= 1'b1;
+        scrub_word      <= scrub_addr;
       end else begin
-        if (write_fire && write_addr == tracked_addr) tracked_dirty <= 1'b1;
-        if (scrub_rsp_valid && scrub_rsp_corrected) tracked_eligible <= 1'b1;
-        else if (writeback) tracked_eligible <= 1'b0;
+        if (write_fire && write_addr == scrub_word) scrub_dirty <= 1'b1;
+        if (scrub_rsp_valid) scrub_in_flight <= 1'b0;
+      end
+      if (scrub_loads) begin
+        slot_pending <= 1'b1;
+        slot_addr    <= scrub_rsp_addr;
+      end else if (read_loads) begin
+        slot_pending <= 1'b1;
+        slot_addr    <= read_addr_s2;
+      end else if (writeback || (write_fire && write_addr == slot_addr)) begin
+        slot_pending <= 1'b0;
       end
     end
   end
 
+  // Address of each read and whether its word was written while it was in flight
+  always_ff @(posedge clk) begin
+    read_addr_s1  <= read_addr;
+    read_addr_s2  <= read_addr_s1;
+    read_stale_s1 <= ram_write && ram_addr == read_addr;
+    read_stale_s2 <= read_stale_s1 || (ram_write && ram_addr == read_addr_s1);
+  end
+
   // ---- Write-back rules ----------------------------------------------------
 
-  writeback_only_after_corrected_scrub :
+  writeback_only_from_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      writeback |-> tracked_eligible && ram_addr == tracked_addr)
-  else $error("ecc ram: write-back without a corrected scrub read of that word");
-
-  writeback_never_after_functional_write :
-  assert property (@(posedge clk) disable iff (!rst_n) writeback |-> !tracked_dirty)
-  else $error("ecc ram: write-back after a functional write to the same word");
+      writeback |-> slot_pending && ram_addr == slot_addr)
+  else $error("ecc ram: write-back without a pending corrected read of that word");
 
   writeback_in_free_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) writeback |-> !req_valid)
   else $error("ecc ram: write-back beside a functional request");
 
   writeback_when_port_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      tracked_eligible && !tracked_dirty && !req_valid |-> writeback)
+  assert property (@(posedge clk) disable iff (!rst_n) slot_pending && !req_valid |-> writeback)
   else $error("ecc ram: pending write-back not made in a free cycle");
+
+  // ---- Functional corrections ----------------------------------------------
+
+  // A functional read flags a corrected word only when it takes the free slot, so one
+  // upset is flagged once
+  if (SCRUB_EN != 0) begin : g_flagged
+    flagged_read_takes_free_slot :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rsp_corrected |-> !slot_pending && !scrub_in_flight && !scrub_fire)
+    else $error("ecc ram: corrected read flagged while the write-back slot is taken");
+
+    flagged_read_not_stale :
+    assert property (@(posedge clk) disable iff (!rst_n) rsp_corrected |-> !read_stale)
+    else $error("ecc ram: corrected read flagged for a word written since the read");
+  end
+
+  no_scrub_while_slot_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_fire |-> !slot_pending)
+  else $error("ecc ram: scrub read granted while a write-back is pending");
 
 endmodule

@@ -19,7 +19,8 @@ bind brn_fifo brn_fifo_checker #(
 );
 
 bind brn_ecc_ram_1p brn_ecc_ram_checker #(
-    .ADDR_W(ADDR_W)
+    .ADDR_W  (ADDR_W),
+    .SCRUB_EN(SCRUB_EN)
 ) u_ecc_ram_checker (
     .clk                    (clk),
     .rst_n                  (rst_n),
@@ -27,6 +28,7 @@ bind brn_ecc_ram_1p brn_ecc_ram_checker #(
     .req_valid              (s_req_valid),
     .req_ready              (s_req_ready),
     .read_fire              (req_read),
+    .read_addr              (s_req_addr),
     .write_fire             (req_write),
     .write_addr             (s_req_addr),
     .rsp_valid              (rsp_valid),
@@ -46,7 +48,8 @@ bind brn_ecc_ram_1p brn_ecc_ram_checker #(
 );
 
 bind brn_ecc_ram_2p brn_ecc_ram_checker #(
-    .ADDR_W(ADDR_W)
+    .ADDR_W  (ADDR_W),
+    .SCRUB_EN(SCRUB_EN)
 ) u_ecc_ram_checker (
     .clk                    (clk),
     .rst_n                  (rst_n),
@@ -54,6 +57,7 @@ bind brn_ecc_ram_2p brn_ecc_ram_checker #(
     .req_valid              (s_wr_valid),
     .req_ready              (s_wr_ready),
     .read_fire              (a_read),
+    .read_addr              (a_rd_addr),
     .write_fire             (wr_fire),
     .write_addr             (s_wr_addr),
     .rsp_valid              (a_rsp_valid),

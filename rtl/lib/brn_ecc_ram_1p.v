@@ -86,6 +86,7 @@ module brn_ecc_ram_1p #(
   reg               writeback_pending_reg;
   reg               writeback_pending_next;
   reg  [ADDR_W-1:0] scrub_addr_reg;
+  reg  [ADDR_W-1:0] writeback_addr_reg;
   reg               scrub_cancel_reg;
   reg               scrub_cancel_next;
 
@@ -103,6 +104,7 @@ module brn_ecc_ram_1p #(
   wire scrub_fire = s_scrub_valid && s_scrub_ready;
   wire writeback_fire = writeback_pending_reg && !s_req_valid;
   wire scrub_hit = req_write && (s_req_addr == scrub_addr_reg);
+  wire writeback_hit = req_write && (s_req_addr == writeback_addr_reg);
 
   assign scrub_waiting = SCRUB_ON && init_done_reg && s_req_valid &&
       (writeback_pending_reg || (s_scrub_valid && !scrub_stage1_reg && !scrub_stage2_reg));
@@ -146,7 +148,7 @@ module brn_ecc_ram_1p #(
     if (init_write) ram_addr = init_addr_reg;
     else if (req_fire) ram_addr = s_req_addr;
     else if (scrub_fire) ram_addr = s_scrub_addr;
-    else ram_addr = scrub_addr_reg;
+    else ram_addr = writeback_addr_reg;
   end
 
   // Zero data encodes to the zero codeword, which the init pass writes
@@ -182,6 +184,9 @@ module brn_ecc_ram_1p #(
 
   reg               read_stage1_reg;
   reg               read_stage2_reg;
+  reg  [ADDR_W-1:0] read_addr_s1_reg;
+  reg  [ADDR_W-1:0] read_addr_s2_reg;
+  reg               read_stale_s2_reg;
   reg  [CODE_W-1:0] read_code_reg;
   wire [DATA_W-1:0] decoded_data;
   wire              decoded_corrected;
@@ -201,6 +206,15 @@ module brn_ecc_ram_1p #(
     end
   end
 
+  // A read is stale when its word is written while the read is in flight
+  always @(posedge clk) begin
+    if (req_read) read_addr_s1_reg <= s_req_addr;
+    if (read_stage1_reg) begin
+      read_addr_s2_reg  <= read_addr_s1_reg;
+      read_stale_s2_reg <= ram_we && (ram_addr == read_addr_s1_reg);
+    end
+  end
+
   // Macro output is registered before the decoder, for the access time
   always @(posedge clk) begin
     if (read_stage1_reg || scrub_stage1_reg) read_code_reg <= read_code;
@@ -215,14 +229,21 @@ module brn_ecc_ram_1p #(
       .uncorrectable(decoded_uncorrectable)
   );
 
+  // A corrected functional read takes the write-back slot when it is free and the
+  // word was not written since the read. Only that read is flagged, so one upset
+  // is flagged once: later reads find the slot taken or the word repaired.
+  wire read_stale = read_stale_s2_reg || (ram_we && (ram_addr == read_addr_s2_reg));
+  wire read_takes_slot = SCRUB_ON && read_stage2_reg && decoded_corrected && !read_stale &&
+      !writeback_pending_reg && !scrub_stage1_reg && !scrub_stage2_reg && !scrub_fire;
+
   assign rsp_valid         = read_stage2_reg;
   assign rsp_data          = decoded_data;
-  assign rsp_corrected     = read_stage2_reg && decoded_corrected;
+  assign rsp_corrected     = SCRUB_ON ? read_takes_slot : read_stage2_reg && decoded_corrected;
   assign rsp_uncorrectable = read_stage2_reg && decoded_uncorrectable;
 
-  // ---- Scrub write-back ----------------------------------------------------
+  // ---- Write-back ----------------------------------------------------------
 
-  // A functional write to the scrubbed word after its read makes the write-back stale
+  // A functional write to the word after its read makes the write-back stale
   always @* begin
     scrub_cancel_next      = scrub_cancel_reg;
     writeback_pending_next = writeback_pending_reg;
@@ -232,7 +253,8 @@ module brn_ecc_ram_1p #(
 
     if (scrub_stage2_reg)
       writeback_pending_next = decoded_corrected && !scrub_cancel_reg && !scrub_hit;
-    else if (writeback_fire || scrub_hit) writeback_pending_next = 1'b0;
+    else if (read_takes_slot) writeback_pending_next = 1'b1;
+    else if (writeback_fire || writeback_hit) writeback_pending_next = 1'b0;
   end
 
   always @(posedge clk) begin
@@ -245,14 +267,20 @@ module brn_ecc_ram_1p #(
     end
   end
 
-  // Reset so that the register has a value even where the scrub port is tied off
+  // Reset so that the registers have a value even where the scrub port is tied off
   always @(posedge clk) begin
     if (!rst_n) scrub_addr_reg <= {ADDR_W{1'b0}};
     else if (scrub_fire) scrub_addr_reg <= s_scrub_addr;
   end
 
   always @(posedge clk) begin
-    if (scrub_stage2_reg) writeback_data_reg <= decoded_data;
+    if (!rst_n) writeback_addr_reg <= {ADDR_W{1'b0}};
+    else if (scrub_stage2_reg) writeback_addr_reg <= scrub_addr_reg;
+    else if (read_takes_slot) writeback_addr_reg <= read_addr_s2_reg;
+  end
+
+  always @(posedge clk) begin
+    if (scrub_stage2_reg || read_takes_slot) writeback_data_reg <= decoded_data;
   end
 
   assign scrub_rsp_valid         = scrub_stage2_reg;

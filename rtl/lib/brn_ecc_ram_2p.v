@@ -88,6 +88,7 @@ module brn_ecc_ram_2p #(
   reg               writeback_pending_reg;
   reg               writeback_pending_next;
   reg  [ADDR_W-1:0] scrub_addr_reg;
+  reg  [ADDR_W-1:0] writeback_addr_reg;
   reg               scrub_cancel_reg;
   reg               scrub_cancel_next;
 
@@ -103,6 +104,7 @@ module brn_ecc_ram_2p #(
   wire scrub_fire = s_scrub_valid && s_scrub_ready;
   wire writeback_fire = writeback_pending_reg && !s_wr_valid;
   wire scrub_hit = wr_fire && (s_wr_addr == scrub_addr_reg);
+  wire writeback_hit = wr_fire && (s_wr_addr == writeback_addr_reg);
 
   assign scrub_waiting = SCRUB_ON && init_done_reg && s_wr_valid &&
       (writeback_pending_reg || (s_scrub_valid && !scrub_stage1_reg && !scrub_stage2_reg));
@@ -149,7 +151,7 @@ module brn_ecc_ram_2p #(
     if (init_write) b_addr = init_addr_reg;
     else if (wr_fire) b_addr = s_wr_addr;
     else if (scrub_fire) b_addr = s_scrub_addr;
-    else b_addr = scrub_addr_reg;
+    else b_addr = writeback_addr_reg;
   end
 
   always @* begin
@@ -188,11 +190,16 @@ module brn_ecc_ram_2p #(
 
   reg               a_stage1_reg;
   reg               a_stage2_reg;
+  reg  [ADDR_W-1:0] a_addr_s1_reg;
+  reg  [ADDR_W-1:0] a_addr_s2_reg;
+  reg               a_stale_s1_reg;
+  reg               a_stale_s2_reg;
   reg  [CODE_W-1:0] a_code_reg;
   reg  [CODE_W-1:0] b_code_reg;
   wire [DATA_W-1:0] b_decoded_data;
   wire              b_decoded_corrected;
   wire              b_decoded_uncorrectable;
+  wire [DATA_W-1:0] a_decoded_data;
   wire              a_decoded_corrected;
   wire              a_decoded_uncorrectable;
 
@@ -210,6 +217,19 @@ module brn_ecc_ram_2p #(
     end
   end
 
+  // A port A read is stale when its word is written on port B in the tick of the
+  // read (read-first) or while the read is in flight
+  always @(posedge clk) begin
+    if (a_read) begin
+      a_addr_s1_reg  <= a_rd_addr;
+      a_stale_s1_reg <= b_we && (b_addr == a_rd_addr);
+    end
+    if (a_stage1_reg) begin
+      a_addr_s2_reg  <= a_addr_s1_reg;
+      a_stale_s2_reg <= a_stale_s1_reg || (b_we && (b_addr == a_addr_s1_reg));
+    end
+  end
+
   // Macro outputs are registered before the decoders, for the access time
   always @(posedge clk) begin
     if (a_stage1_reg) a_code_reg <= a_read_code;
@@ -223,7 +243,7 @@ module brn_ecc_ram_2p #(
       .DATA_W(DATA_W)
   ) u_a_decoder (
       .code         (a_code_reg),
-      .data         (a_rsp_data),
+      .data         (a_decoded_data),
       .corrected    (a_decoded_corrected),
       .uncorrectable(a_decoded_uncorrectable)
   );
@@ -237,13 +257,21 @@ module brn_ecc_ram_2p #(
       .uncorrectable(b_decoded_uncorrectable)
   );
 
+  // A corrected port A read takes the write-back slot when it is free and the word
+  // was not written since the read. Only that read is flagged, so one upset is
+  // flagged once: later reads find the slot taken or the word repaired.
+  wire a_stale = a_stale_s2_reg || (b_we && (b_addr == a_addr_s2_reg));
+  wire read_takes_slot = SCRUB_ON && a_stage2_reg && a_decoded_corrected && !a_stale &&
+      !writeback_pending_reg && !scrub_stage1_reg && !scrub_stage2_reg && !scrub_fire;
+
   assign a_rsp_valid         = a_stage2_reg;
-  assign a_rsp_corrected     = a_stage2_reg && a_decoded_corrected;
+  assign a_rsp_data          = a_decoded_data;
+  assign a_rsp_corrected     = SCRUB_ON ? read_takes_slot : a_stage2_reg && a_decoded_corrected;
   assign a_rsp_uncorrectable = a_stage2_reg && a_decoded_uncorrectable;
 
-  // ---- Scrub write-back ----------------------------------------------------
+  // ---- Write-back ----------------------------------------------------------
 
-  // A functional write to the scrubbed word after its read makes the write-back stale
+  // A functional write to the word after its read makes the write-back stale
   always @* begin
     scrub_cancel_next      = scrub_cancel_reg;
     writeback_pending_next = writeback_pending_reg;
@@ -253,7 +281,8 @@ module brn_ecc_ram_2p #(
 
     if (scrub_stage2_reg)
       writeback_pending_next = b_decoded_corrected && !scrub_cancel_reg && !scrub_hit;
-    else if (writeback_fire || scrub_hit) writeback_pending_next = 1'b0;
+    else if (read_takes_slot) writeback_pending_next = 1'b1;
+    else if (writeback_fire || writeback_hit) writeback_pending_next = 1'b0;
   end
 
   always @(posedge clk) begin
@@ -266,14 +295,21 @@ module brn_ecc_ram_2p #(
     end
   end
 
-  // Reset so that the register has a value even where the scrub port is tied off
+  // Reset so that the registers have a value even where the scrub port is tied off
   always @(posedge clk) begin
     if (!rst_n) scrub_addr_reg <= {ADDR_W{1'b0}};
     else if (scrub_fire) scrub_addr_reg <= s_scrub_addr;
   end
 
   always @(posedge clk) begin
+    if (!rst_n) writeback_addr_reg <= {ADDR_W{1'b0}};
+    else if (scrub_stage2_reg) writeback_addr_reg <= scrub_addr_reg;
+    else if (read_takes_slot) writeback_addr_reg <= a_addr_s2_reg;
+  end
+
+  always @(posedge clk) begin
     if (scrub_stage2_reg) writeback_data_reg <= b_decoded_data;
+    else if (read_takes_slot) writeback_data_reg <= a_decoded_data;
   end
 
   assign scrub_rsp_valid         = scrub_stage2_reg;

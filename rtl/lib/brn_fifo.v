@@ -68,6 +68,13 @@ module brn_fifo #(
 
     if (push && !pop) count_next = count_reg + 1'b1;
     else if (pop && !push) count_next = count_reg - 1'b1;
+
+    // An empty FIFO holds no word, so both pointers restart at slot 0. This ends the
+    // effect of an upset in a pointer or the count once the FIFO drains.
+    if (count_next == {COUNT_W{1'b0}}) begin
+      wr_ptr_next = {PTR_W{1'b0}};
+      rd_ptr_next = {PTR_W{1'b0}};
+    end
   end
 
   always @(posedge clk) begin

@@ -58,7 +58,6 @@ module brn_table_2bank #(
   localparam [ADDR_W:0] WORD_COUNT = DEPTH_VALUE[ADDR_W:0];
   localparam integer WAIT_LAST = MAX_WAIT - 1;
   localparam [4:0] WAIT_LIMIT = WAIT_LAST[4:0];
-  localparam integer CLEAR_DELAY = 4;
 
   // ---- Scrub address decode ----------------------------------------------------
 
@@ -193,22 +192,18 @@ module brn_table_2bank #(
 
   // ---- Functional error flags --------------------------------------------------------
 
-  // A word counts once: a corrected word until the scrub has repaired it or it is
-  // rewritten, an uncorrectable word until it is rewritten. Clears wait two ticks after a
-  // write, so a read issued beside the write, which returns the old word, is not
-  // counted again, and four ticks after a scrub report, past its write-back.
+  // Each memory flags a corrected word once per upset and writes it back itself. An
+  // uncorrectable word counts once until it is rewritten. The clear waits two ticks
+  // after the write, so a read issued beside the write, which returns the old word, is
+  // not counted again.
   reg  [ ADDR_W-1:0] rd_addr_s1_reg;
   reg  [ ADDR_W-1:0] rd_addr_s2_reg;
   reg  [   MEMS-1:0] wr_fire_s1_reg;
   reg  [   MEMS-1:0] wr_fire_s2_reg;
   reg  [ ADDR_W-1:0] wr_addr_s1_reg;
   reg  [ ADDR_W-1:0] wr_addr_s2_reg;
-  reg  [   MEMS-1:0] repair_valid_reg                           [0:CLEAR_DELAY-1];
-  reg  [ ADDR_W-1:0] repair_word_reg                            [0:CLEAR_DELAY-1];
-  reg  [  DEPTH-1:0] counted_ce_reg                             [       0:MEMS-1];
-  reg  [  DEPTH-1:0] counted_ce_next                            [       0:MEMS-1];
-  reg  [  DEPTH-1:0] counted_ue_reg                             [       0:MEMS-1];
-  reg  [  DEPTH-1:0] counted_ue_next                            [       0:MEMS-1];
+  reg  [  DEPTH-1:0] counted_ue_reg                             [0:MEMS-1];
+  reg  [  DEPTH-1:0] counted_ue_next                            [0:MEMS-1];
   reg  [  COUNT_W:0] ce_sum;
   reg  [  COUNT_W:0] ue_sum;
   reg                new_ue;
@@ -228,26 +223,14 @@ module brn_table_2bank #(
     wr_addr_s2_reg <= wr_addr_s1_reg;
   end
 
-  integer stage;
   always @(posedge clk) begin
     if (!rst_n) begin
       wr_fire_s1_reg <= {MEMS{1'b0}};
       wr_fire_s2_reg <= {MEMS{1'b0}};
-      for (stage = 0; stage < CLEAR_DELAY; stage = stage + 1)
-      repair_valid_reg[stage] <= {MEMS{1'b0}};
     end else begin
       wr_fire_s1_reg <= wr_fire;
       wr_fire_s2_reg <= wr_fire_s1_reg;
-      repair_valid_reg[0] <= mem_scrub_rsp_corrected;
-      for (stage = 1; stage < CLEAR_DELAY; stage = stage + 1)
-      repair_valid_reg[stage] <= repair_valid_reg[stage-1];
     end
-  end
-
-  always @(posedge clk) begin
-    repair_word_reg[0] <= scrub_word_s2_reg;
-    for (stage = 1; stage < CLEAR_DELAY; stage = stage + 1)
-    repair_word_reg[stage] <= repair_word_reg[stage-1];
   end
 
   integer index;
@@ -257,24 +240,15 @@ module brn_table_2bank #(
     new_ue        = 1'b0;
     param_ue_next = 2'b00;
     for (index = 0; index < MEMS; index = index + 1) begin
-      counted_ce_next[index] = counted_ce_reg[index];
       counted_ue_next[index] = counted_ue_reg[index];
-      if (mem_rsp_corrected[index] && !counted_ce_reg[index][rd_addr_s2_reg]) begin
-        ce_sum = ce_sum + 1'b1;
-        counted_ce_next[index][rd_addr_s2_reg] = 1'b1;
-      end
+      if (mem_rsp_corrected[index]) ce_sum = ce_sum + 1'b1;
       if (mem_rsp_ue[index] && !counted_ue_reg[index][rd_addr_s2_reg]) begin
         ue_sum = ue_sum + 1'b1;
         new_ue = 1'b1;
         param_ue_next[rd_bank] = 1'b1;
         counted_ue_next[index][rd_addr_s2_reg] = 1'b1;
       end
-      if (repair_valid_reg[CLEAR_DELAY-1][index])
-        counted_ce_next[index][repair_word_reg[CLEAR_DELAY-1]] = 1'b0;
-      if (wr_fire_s2_reg[index]) begin
-        counted_ce_next[index][wr_addr_s2_reg] = 1'b0;
-        counted_ue_next[index][wr_addr_s2_reg] = 1'b0;
-      end
+      if (wr_fire_s2_reg[index]) counted_ue_next[index][wr_addr_s2_reg] = 1'b0;
     end
     if (|mem_scrub_rsp_ue) param_ue_next[scrub_bank] = 1'b1;
   end
@@ -285,19 +259,14 @@ module brn_table_2bank #(
       fn_uncorrectable_reg <= {COUNT_W{1'b0}};
       ue_report_reg        <= 1'b0;
       param_ue_reg         <= 2'b00;
-      for (index = 0; index < MEMS; index = index + 1) begin
-        counted_ce_reg[index] <= {DEPTH{1'b0}};
-        counted_ue_reg[index] <= {DEPTH{1'b0}};
-      end
+      for (index = 0; index < MEMS; index = index + 1) counted_ue_reg[index] <= {DEPTH{1'b0}};
     end else begin
       fn_corrected_reg     <= ce_sum[COUNT_W] ? {COUNT_W{1'b1}} : ce_sum[COUNT_W-1:0];
       fn_uncorrectable_reg <= ue_sum[COUNT_W] ? {COUNT_W{1'b1}} : ue_sum[COUNT_W-1:0];
       ue_report_reg        <= new_ue;
       param_ue_reg         <= param_ue_next;
-      for (index = 0; index < MEMS; index = index + 1) begin
-        counted_ce_reg[index] <= counted_ce_next[index];
-        counted_ue_reg[index] <= counted_ue_next[index];
-      end
+      for (index = 0; index < MEMS; index = index + 1)
+      counted_ue_reg[index] <= counted_ue_next[index];
     end
   end
 

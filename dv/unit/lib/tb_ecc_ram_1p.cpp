@@ -31,6 +31,7 @@ struct Expected {
   int addr;
   uint64_t data;
   std::size_t flipped;
+  bool stale = false;
 };
 
 struct Bench {
@@ -46,6 +47,13 @@ struct Bench {
   std::deque<Expected> scrubs;
   uint64_t now = 0;
   std::string fault;
+
+  // Write-back slot of the specification, and the corrected flags seen
+  bool slot_pending = false;
+  int slot_addr = 0;
+  bool scrub_dirty = false;
+  uint64_t read_flags = 0;
+  uint64_t scrub_flags = 0;
 
   Bench(int argc, char** argv) {
     setup_context(context, argc, argv);
@@ -82,9 +90,28 @@ struct Bench {
     if (fault.empty()) fault = text + " at cycle " + std::to_string(now);
   }
 
+  void mark_written(int addr) {
+    for (Expected& read : reads)
+      if (read.addr == addr) read.stale = true;
+    if (!scrubs.empty() && scrubs.front().addr == addr) scrub_dirty = true;
+  }
+
   // One clock: check outputs against the model, record what was accepted, clock
   void cycle() {
     top->eval();
+    const bool request = top->s_req_valid;
+    const bool accepted = request && top->s_req_ready;
+    const bool scrub_fire = top->s_scrub_valid && top->s_scrub_ready;
+    const bool scrub_busy = !scrubs.empty();
+    const bool writeback = kScrub && slot_pending && !request;
+    const int written = accepted && top->s_req_we ? int(top->s_req_addr) : -1;
+    bool next_pending = slot_pending;
+    int next_addr = slot_addr;
+
+    // Writes of this cycle make in-flight reads of their word stale
+    if (written >= 0) mark_written(written);
+    if (writeback) mark_written(slot_addr);
+
     if (!top->rsp_valid && !reads.empty() && reads.front().due == now) note("read response missing");
     if (top->rsp_valid) {
       if (reads.empty() || reads.front().due != now) {
@@ -93,11 +120,19 @@ struct Bench {
         const Expected expected = reads.front();
         reads.pop_front();
         const std::size_t flipped = expected.flipped;
+        // A corrected read is flagged only when it takes the free write-back slot
+        bool flag = flipped == 1;
+        if (kScrub) flag = flag && !expected.stale && !slot_pending && !scrub_busy && !scrub_fire;
         if (flipped <= 1 && top->rsp_data != expected.data) note("read data wrong");
-        if (top->rsp_corrected != (flipped == 1)) note("rsp_corrected wrong");
+        if (top->rsp_corrected != flag) note("rsp_corrected wrong");
         if (top->rsp_uncorrectable != (flipped == 2)) note("rsp_uncorrectable wrong");
+        if (kScrub && flag) {
+          next_pending = true;
+          next_addr = expected.addr;
+        }
       }
     }
+    read_flags += top->rsp_corrected;
     if (!top->scrub_rsp_valid && !scrubs.empty() && scrubs.front().due == now) note("scrub response missing");
     if (top->scrub_rsp_valid) {
       if (scrubs.empty() || scrubs.front().due != now) {
@@ -109,9 +144,20 @@ struct Bench {
         if (top->scrub_rsp_addr != expected.addr) note("scrub response address wrong");
         if (top->scrub_rsp_corrected != (flipped == 1)) note("scrub_rsp_corrected wrong");
         if (top->scrub_rsp_uncorrectable != (flipped == 2)) note("scrub_rsp_uncorrectable wrong");
+        if (flipped == 1 && !scrub_dirty) {
+          next_pending = true;
+          next_addr = expected.addr;
+        }
       }
     }
-    if (top->s_req_valid && top->s_req_ready) {
+    scrub_flags += top->scrub_rsp_corrected;
+
+    if (writeback) {
+      damage[slot_addr].reset();
+      next_pending = false;
+    }
+    if (slot_pending && written == slot_addr) next_pending = false;
+    if (accepted) {
       if (top->s_req_we) {
         data[top->s_req_addr] = top->s_req_wdata & kDataMask;
         damage[top->s_req_addr].reset();
@@ -120,10 +166,13 @@ struct Bench {
         reads.push_back({now + 2, addr, data[addr], damage[addr].count()});
       }
     }
-    if (top->s_scrub_valid && top->s_scrub_ready) {
+    if (scrub_fire) {
       const int addr = top->s_scrub_addr;
       scrubs.push_back({now + 2, addr, data[addr], damage[addr].count()});
+      scrub_dirty = false;
     }
+    slot_pending = next_pending;
+    slot_addr = next_addr;
     top->clk = 1;
     top->eval();
     top->clk = 0;
@@ -160,6 +209,8 @@ struct Bench {
     }
     reads.clear();
     scrubs.clear();
+    slot_pending = false;
+    scrub_dirty = false;
     top->rst_n = 1;
     int cycles = 0;
     while (cycles < 4 * kDepth + 10) {
@@ -257,7 +308,9 @@ int main(int argc, char** argv) {
       bench.request(false, addr, 0);
       bench.cycle();
       bench.idle_cycles(3);
-      if (bench.stored(addr) == bench.encoded(bench.data[addr])) reason = "functional read repaired the word";
+      const bool repaired = bench.stored(addr) == bench.encoded(bench.data[addr]);
+      if (kScrub && !repaired) reason = "functional read did not write the word back";
+      if (!kScrub && repaired) reason = "functional read repaired the word without a scrub port";
     }
     finish_case("ecc1p_read_corrects_every_bit", reason);
   }
@@ -457,6 +510,144 @@ int main(int argc, char** argv) {
       if (reason.empty() && repaired_at != urgent_at)
         reason = "write-back made at cycle " + std::to_string(repaired_at);
       finish_case("ecc1p_scrub_urgent_writeback_after_16", reason);
+    }
+
+    // ---- One upset read many times is flagged once -------------------------
+    report.begin(bench.context);
+    {
+      std::string reason;
+      const int target = 9 % kDepth;
+      const uint64_t value = bench.random_data();
+      bench.request(true, target, value);
+      bench.cycle();
+      bench.idle_cycles(3);
+      bench.inject(target, 11 % bench.reference.code_w);
+      const uint64_t flags_before = bench.read_flags + bench.scrub_flags;
+      int repaired_at = -1;
+      // Reads of the word on every cycle the wrapper leaves to the owner
+      for (int count = 0; count < 40; ++count) {
+        bench.top->eval();
+        if (bench.top->scrub_urgent) bench.idle();
+        else bench.request(false, count % 3 == 2 ? (target + 1) % kDepth : target, 0);
+        bench.cycle();
+        if (repaired_at < 0 && bench.stored(target) == bench.encoded(value)) repaired_at = count;
+      }
+      bench.idle_cycles(3);
+      if (bench.read_flags + bench.scrub_flags - flags_before != 1)
+        reason = "upset flagged " + std::to_string(bench.read_flags + bench.scrub_flags - flags_before) + " times";
+      // First response in cycle 2, write-back due in cycle 3 and made after 16 waiting cycles
+      if (reason.empty() && repaired_at != 3 + kMaxWait)
+        reason = "functional write-back made at cycle " + std::to_string(repaired_at);
+      const uint64_t scrub_before = bench.scrub_flags;
+      scrub(target);
+      bench.idle_cycles(3);
+      if (reason.empty() && bench.scrub_flags != scrub_before) reason = "scrub found the word still damaged";
+      finish_case("ecc1p_upset_read_many_times_flagged_once", reason);
+    }
+
+    // ---- Functional write-back cancelled by a write ------------------------
+    report.begin(bench.context);
+    {
+      std::string reason;
+      const int delays[] = {1, 2, 3, 8};
+      for (int delay : delays) {
+        const int target = 10 % kDepth;
+        const uint64_t new_value = bench.random_data();
+        bench.request(true, target, bench.random_data());
+        bench.cycle();
+        bench.idle_cycles(3);
+        bench.inject(target, delay);
+        const uint64_t flags_before = bench.read_flags;
+        bench.request(false, target, 0);
+        bench.cycle();
+        // Reads elsewhere hold the port, so the write-back waits
+        for (int gap = 0; gap < delay + 2; ++gap) {
+          bench.request(false, (target + 1 + gap) % kDepth, 0);
+          bench.cycle();
+        }
+        bench.request(true, target, new_value);
+        bench.cycle();
+        bench.idle_cycles(4);
+        if (reason.empty() && bench.read_flags - flags_before != 1) reason = "upset not flagged once";
+        if (reason.empty() && bench.stored(target) != bench.encoded(new_value))
+          reason = "stale functional write-back after a write " + std::to_string(delay) + " cycles on";
+      }
+      finish_case("ecc1p_read_writeback_cancelled_by_write", reason);
+    }
+
+    // ---- Functional read meets the scrub of the word -----------------------
+    report.begin(bench.context);
+    {
+      std::string reason;
+      for (int offset = -2; offset <= 4 && reason.empty(); ++offset) {
+        const int target = 12 % kDepth;
+        const uint64_t value = bench.random_data();
+        bench.request(true, target, value);
+        bench.cycle();
+        bench.idle_cycles(4);
+        bench.inject(target, 13 % bench.reference.code_w);
+        const uint64_t flags_before = bench.read_flags + bench.scrub_flags;
+        // The read goes |offset| cycles before or after the scrub read
+        if (offset < 0) {
+          bench.request(false, target, 0);
+          bench.cycle();
+          for (int gap = -1; gap > offset; --gap) bench.idle_cycles(1);
+          scrub(target);
+        } else {
+          scrub(target);
+          for (int gap = 1; gap < offset; ++gap) bench.idle_cycles(1);
+          if (offset > 0) {
+            bench.request(false, target, 0);
+            bench.cycle();
+          }
+        }
+        bench.idle_cycles(6);
+        if (bench.read_flags + bench.scrub_flags - flags_before != 1)
+          reason = "upset flagged " + std::to_string(bench.read_flags + bench.scrub_flags - flags_before) +
+                   " times with the read at offset " + std::to_string(offset);
+        if (reason.empty() && bench.stored(target) != bench.encoded(value)) reason = "word not repaired";
+      }
+      finish_case("ecc1p_read_meets_scrub_flagged_once", reason);
+    }
+
+    // ---- Random upsets under traffic are flagged once each -----------------
+    report.begin(bench.context);
+    {
+      std::string reason;
+      uint64_t planted = 0;
+      for (int addr = 0; addr < kDepth; ++addr) {
+        bench.request(true, addr, bench.random_data());
+        bench.cycle();
+      }
+      bench.idle_cycles(4);
+      const uint64_t flags_before = bench.read_flags + bench.scrub_flags;
+      for (int count = 0; count < 20000 && bench.fault.empty(); ++count) {
+        bench.top->eval();
+        const bool urgent = bench.top->scrub_urgent;
+        if (bench.rng() % 64 == 0) {
+          const int addr = bench.rng() % kDepth;
+          if (bench.damage[addr].none()) {
+            bench.inject(addr, bench.rng() % bench.reference.code_w);
+            ++planted;
+          }
+        }
+        bench.idle();
+        if (!urgent && bench.rng() % 4 != 0) bench.request(false, bench.rng() % kDepth, 0);
+        bench.top->s_scrub_valid = bench.rng() & 1;
+        bench.top->s_scrub_addr = bench.rng() % kDepth;
+        bench.cycle();
+      }
+      bench.idle_cycles(4);
+      for (int addr = 0; addr < kDepth; ++addr) {
+        scrub(addr);
+        bench.idle_cycles(4);
+      }
+      const uint64_t flags = bench.read_flags + bench.scrub_flags - flags_before;
+      if (flags != planted)
+        reason = std::to_string(planted) + " upsets flagged " + std::to_string(flags) + " times";
+      for (int addr = 0; addr < kDepth && reason.empty(); ++addr)
+        if (bench.stored(addr) != bench.encoded(bench.data[addr])) reason = "word " + std::to_string(addr) + " left damaged";
+      finish_case("ecc1p_random_upsets_flagged_once", reason);
     }
   } else {
     // ---- Scrub port tied off -----------------------------------------------

@@ -30,6 +30,7 @@ struct Expected {
   int addr;
   uint64_t data;
   std::size_t flipped;
+  bool stale = false;
 };
 
 struct Bench {
@@ -44,6 +45,13 @@ struct Bench {
   std::deque<Expected> scrubs;
   uint64_t now = 0;
   std::string fault;
+
+  // Write-back slot of the specification, and the corrected flags seen
+  bool slot_pending = false;
+  int slot_addr = 0;
+  bool scrub_dirty = false;
+  uint64_t read_flags = 0;
+  uint64_t scrub_flags = 0;
 
   Bench(int argc, char** argv) {
     setup_context(context, argc, argv);
@@ -92,17 +100,48 @@ struct Bench {
     top->eval();
   }
 
+  void mark_written(int addr) {
+    for (Expected& read : reads)
+      if (read.addr == addr) read.stale = true;
+    if (!scrubs.empty() && scrubs.front().addr == addr) scrub_dirty = true;
+  }
+
   // One clock: check outputs against the model, record what was accepted, clock
   void cycle() {
     top->eval();
+    const bool request = top->s_wr_valid;
+    const bool accepted = request && top->s_wr_ready;
+    const bool scrub_fire = top->s_scrub_valid && top->s_scrub_ready;
+    const bool scrub_busy = !scrubs.empty();
+    const bool writeback = slot_pending && !request;
+    const int written = accepted ? int(top->s_wr_addr) : -1;
+    bool next_pending = slot_pending;
+    int next_addr = slot_addr;
+
+    // Port A reads see the word before a same-cycle write on port B, which makes
+    // them stale like the reads in flight
+    if (top->a_rd_en && top->init_done) {
+      const int addr = top->a_rd_addr;
+      reads.push_back({now + 2, addr, data[addr], damage[addr].count()});
+    }
+    if (written >= 0) mark_written(written);
+    if (writeback) mark_written(slot_addr);
+
     check_response(reads, top->a_rsp_valid, "read");
     if (top->a_rsp_valid && !reads.empty() && reads.front().due == now) {
       const Expected expected = reads.front();
       reads.pop_front();
+      // A corrected read is flagged only when it takes the free write-back slot
+      const bool flag = expected.flipped == 1 && !expected.stale && !slot_pending && !scrub_busy && !scrub_fire;
       if (expected.flipped <= 1 && top->a_rsp_data != expected.data) note("read data wrong");
-      if (top->a_rsp_corrected != (expected.flipped == 1)) note("a_rsp_corrected wrong");
+      if (top->a_rsp_corrected != flag) note("a_rsp_corrected wrong");
       if (top->a_rsp_uncorrectable != (expected.flipped == 2)) note("a_rsp_uncorrectable wrong");
+      if (flag) {
+        next_pending = true;
+        next_addr = expected.addr;
+      }
     }
+    read_flags += top->a_rsp_corrected;
     check_response(scrubs, top->scrub_rsp_valid, "scrub");
     if (top->scrub_rsp_valid && !scrubs.empty() && scrubs.front().due == now) {
       const Expected expected = scrubs.front();
@@ -110,20 +149,29 @@ struct Bench {
       if (top->scrub_rsp_addr != expected.addr) note("scrub response address wrong");
       if (top->scrub_rsp_corrected != (expected.flipped == 1)) note("scrub_rsp_corrected wrong");
       if (top->scrub_rsp_uncorrectable != (expected.flipped == 2)) note("scrub_rsp_uncorrectable wrong");
+      if (expected.flipped == 1 && !scrub_dirty) {
+        next_pending = true;
+        next_addr = expected.addr;
+      }
     }
-    // Port A reads see the word before a same-cycle write on port B
-    if (top->a_rd_en && top->init_done) {
-      const int addr = top->a_rd_addr;
-      reads.push_back({now + 2, addr, data[addr], damage[addr].count()});
+    scrub_flags += top->scrub_rsp_corrected;
+
+    if (writeback) {
+      damage[slot_addr].reset();
+      next_pending = false;
     }
-    if (top->s_scrub_valid && top->s_scrub_ready) {
+    if (slot_pending && written == slot_addr) next_pending = false;
+    if (scrub_fire) {
       const int addr = top->s_scrub_addr;
       scrubs.push_back({now + 2, addr, data[addr], damage[addr].count()});
+      scrub_dirty = false;
     }
-    if (top->s_wr_valid && top->s_wr_ready) {
+    if (accepted) {
       data[top->s_wr_addr] = top->s_wr_data & kDataMask;
       damage[top->s_wr_addr].reset();
     }
+    slot_pending = next_pending;
+    slot_addr = next_addr;
     clock();
     ++now;
   }
@@ -167,6 +215,8 @@ struct Bench {
     }
     reads.clear();
     scrubs.clear();
+    slot_pending = false;
+    scrub_dirty = false;
     top->rst_n = 1;
     int cycles = 0;
     while (cycles < 4 * kDepth + 10) {
@@ -376,6 +426,141 @@ int main(int argc, char** argv) {
     bench.cycle();
     bench.idle_cycles(3);
     finish_case("ecc2p_read_before_writeback_corrected", reason);
+  }
+
+  // ---- One upset read many times is flagged once ---------------------------
+  report.begin(bench.context);
+  {
+    std::string reason;
+    const int target = 9 % kDepth;
+    const uint64_t value = bench.random_data();
+    bench.write(target, value);
+    bench.cycle();
+    bench.idle_cycles(3);
+    bench.inject(target, 11 % bench.reference.code_w);
+    const uint64_t flags_before = bench.read_flags + bench.scrub_flags;
+    int repaired_at = -1;
+    for (int count = 0; count < 30; ++count) {
+      bench.idle();
+      bench.read(target);
+      bench.cycle();
+      if (repaired_at < 0 && bench.stored(target) == bench.encoded(value)) repaired_at = count;
+    }
+    bench.idle_cycles(3);
+    if (bench.read_flags + bench.scrub_flags - flags_before != 1)
+      reason = "upset flagged " + std::to_string(bench.read_flags + bench.scrub_flags - flags_before) + " times";
+    // First response in cycle 2, write-back in the free port B cycle after it
+    if (reason.empty() && repaired_at != 3) reason = "functional write-back made at cycle " + std::to_string(repaired_at);
+    const uint64_t scrub_before = bench.scrub_flags;
+    bench.scrub(target);
+    bench.idle_cycles(3);
+    if (reason.empty() && bench.scrub_flags != scrub_before) reason = "scrub found the word still damaged";
+    finish_case("ecc2p_upset_read_many_times_flagged_once", reason);
+  }
+
+  // ---- Functional write-back cancelled by a write --------------------------
+  report.begin(bench.context);
+  {
+    std::string reason;
+    const int delays[] = {0, 1, 2, 3, 8};
+    for (int delay : delays) {
+      const int target = 10 % kDepth;
+      const uint64_t new_value = bench.random_data();
+      bench.write(target, bench.random_data());
+      bench.cycle();
+      bench.idle_cycles(3);
+      bench.inject(target, 1 + delay);
+      const uint64_t flags_before = bench.read_flags;
+      bench.idle();
+      bench.read(target);
+      bench.cycle();
+      // Writes elsewhere hold port B, so the write-back waits
+      for (int gap = 0; gap < delay + 1; ++gap) {
+        bench.idle();
+        bench.write((target + 1 + gap) % kDepth, bench.random_data());
+        bench.cycle();
+      }
+      bench.idle();
+      bench.write(target, new_value);
+      bench.cycle();
+      bench.idle_cycles(4);
+      const uint64_t expected_flags = delay == 0 ? 0 : 1;
+      if (reason.empty() && bench.read_flags - flags_before != expected_flags)
+        reason = "upset flagged " + std::to_string(bench.read_flags - flags_before) + " times, delay " +
+                 std::to_string(delay);
+      if (reason.empty() && bench.stored(target) != bench.encoded(new_value))
+        reason = "stale functional write-back after a write " + std::to_string(delay) + " cycles on";
+    }
+    finish_case("ecc2p_read_writeback_cancelled_by_write", reason);
+  }
+
+  // ---- Functional read meets the scrub of the word -------------------------
+  report.begin(bench.context);
+  {
+    std::string reason;
+    for (int offset = -3; offset <= 3 && reason.empty(); ++offset) {
+      const int target = 12 % kDepth;
+      const uint64_t value = bench.random_data();
+      bench.write(target, value);
+      bench.cycle();
+      bench.idle_cycles(4);
+      bench.inject(target, 13 % bench.reference.code_w);
+      const uint64_t flags_before = bench.read_flags + bench.scrub_flags;
+      // Port A reads the word from three cycles before to three after the scrub read
+      for (int step = -3; step <= 3; ++step) {
+        bench.idle();
+        if (step == offset) bench.read(target);
+        if (step == 0) {
+          bench.top->s_scrub_valid = 1;
+          bench.top->s_scrub_addr = target;
+        }
+        bench.cycle();
+      }
+      bench.idle_cycles(6);
+      if (bench.read_flags + bench.scrub_flags - flags_before != 1)
+        reason = "upset flagged " + std::to_string(bench.read_flags + bench.scrub_flags - flags_before) +
+                 " times with the read at offset " + std::to_string(offset);
+      if (reason.empty() && bench.stored(target) != bench.encoded(value)) reason = "word not repaired";
+    }
+    finish_case("ecc2p_read_meets_scrub_flagged_once", reason);
+  }
+
+  // ---- Random upsets under traffic are flagged once each -------------------
+  report.begin(bench.context);
+  {
+    std::string reason;
+    uint64_t planted = 0;
+    for (int addr = 0; addr < kDepth; ++addr) {
+      bench.idle();
+      bench.write(addr, bench.random_data());
+      bench.cycle();
+    }
+    bench.idle_cycles(4);
+    const uint64_t flags_before = bench.read_flags + bench.scrub_flags;
+    for (int count = 0; count < 20000 && bench.fault.empty(); ++count) {
+      if (bench.rng() % 64 == 0) {
+        const int addr = bench.rng() % kDepth;
+        if (bench.damage[addr].none()) {
+          bench.inject(addr, bench.rng() % bench.reference.code_w);
+          ++planted;
+        }
+      }
+      bench.idle();
+      if (bench.rng() % 4 != 0) bench.read(bench.rng() % kDepth);
+      bench.top->s_scrub_valid = bench.rng() & 1;
+      bench.top->s_scrub_addr = bench.rng() % kDepth;
+      bench.cycle();
+    }
+    bench.idle_cycles(4);
+    for (int addr = 0; addr < kDepth; ++addr) {
+      bench.scrub(addr);
+      bench.idle_cycles(4);
+    }
+    const uint64_t flags = bench.read_flags + bench.scrub_flags - flags_before;
+    if (flags != planted) reason = std::to_string(planted) + " upsets flagged " + std::to_string(flags) + " times";
+    for (int addr = 0; addr < kDepth && reason.empty(); ++addr)
+      if (bench.stored(addr) != bench.encoded(bench.data[addr])) reason = "word " + std::to_string(addr) + " left damaged";
+    finish_case("ecc2p_random_upsets_flagged_once", reason);
   }
 
   // ---- Waiting bound of a scrub read ---------------------------------------

@@ -8,6 +8,7 @@
 #include <string>
 
 #include "Vbrn_fifo.h"
+#include "Vbrn_fifo___024root.h"
 #include "tb_lib_util.h"
 #include "verilated.h"
 
@@ -189,6 +190,41 @@ int main(int argc, char** argv) {
     // Access held from the first cycle after reset is taken once s_ready rises
     for (int count = 0; count < 200 && reason.empty(); ++count) reason = bench.cycle(70, 40, pushed, popped);
     report.end(bench.context, "fifo_reset_mid_traffic" + suffix, reason);
+  }
+
+  // ---- Upset in a pointer or the count --------------------------------------
+  // The checker flags the upset itself, so only the traffic after the FIFO has
+  // drained is checked, assertions included
+  {
+    std::string reason;
+    int fired = 0;
+    for (int target = 0; target < 3 && reason.empty(); ++target) {
+      bench.reset(1);
+      bool pushed = false;
+      bool popped = false;
+      for (int count = 0; count < 30 && reason.empty(); ++count) reason = bench.cycle(80, 30, pushed, popped);
+      auto* root = bench.top->rootp;
+      if (target == 0) root->brn_fifo__DOT__wr_ptr_reg ^= 1;
+      if (target == 1) root->brn_fifo__DOT__rd_ptr_reg ^= 1;
+      if (target == 2) root->brn_fifo__DOT__count_reg ^= 1;
+      // Words around the upset may be lost or repeated until the FIFO drains
+      bench.top->s_valid = 0;
+      bench.holding = false;
+      for (int count = 0; count < 4 * kDepth + 8; ++count) {
+        bench.top->m_ready = 1;
+        bench.step();
+      }
+      bench.top->eval();
+      if (reason.empty() && (bench.top->m_valid || bench.top->count != 0)) reason = "FIFO did not drain";
+      bench.model.clear();
+      const int errors_before = bench.context.errorCount();
+      for (int count = 0; count < 2000 && reason.empty(); ++count) reason = bench.cycle(60, 50, pushed, popped);
+      fired += bench.context.errorCount() - errors_before;
+      if (!reason.empty()) reason += " after an upset of " + std::string(target == 0 ? "wr_ptr" : target == 1 ? "rd_ptr" : "count");
+    }
+    if (reason.empty() && fired > 0) reason = std::to_string(fired) + " assertion(s) fired after the drain";
+    report.begin(bench.context);
+    report.end(bench.context, "fifo_upset_realigned_when_empty" + suffix, reason);
   }
 
   bench.top->final();

@@ -13,7 +13,7 @@ LIB_RUNFLAGS  := +verilator+rand+reset+2 +verilator+seed+$(LIB_SEED)
 LIB_CHECKERS  := $(LIB_ROOT)/checkers/brn_fifo_checker.sv $(LIB_ROOT)/checkers/brn_ecc_ram_checker.sv \
                  $(LIB_ROOT)/checkers/brn_lib_bind.sv
 LIB_INCLUDES  := $(LIB_ROOT)/include/brn_defs.vh $(LIB_ROOT)/include/brn_secded.vh
-LIB_DEPS      := $(patsubst rtl/%,$(LIB_ROOT)/%,$(shell grep -v '^//' $(LIB_ROOT)/lib/lib.f)) $(LIB_ROOT)/lib/lib.f $(LIB_CHECKERS) $(LIB_TB)/tb_lib_util.h \
+LIB_DEPS      := $(patsubst rtl/%,$(LIB_ROOT)/%,$(shell grep -v '^//' $(LIB_ROOT)/lib/lib.f)) $(LIB_ROOT)/lib/lib.f $(LIB_CHECKERS) $(LIB_TB)/tb_lib_util.h $(LIB_TB)/tb_fifo.vlt \
                  $(LIB_INCLUDES) $(LIB_TB)/test.mk
 
 # Builds a testbench: $(1) build folder, $(2) top module, $(3) C++ file, $(4) extra options
@@ -34,15 +34,15 @@ $(LIB_BUILD)/secded_%/tb: $(LIB_TB)/tb_secded.cpp $(LIB_TB)/tb_secded_top.sv $(L
 # ---- FIFO at three depths ----------------------------------------------------
 
 $(LIB_BUILD)/fifo_d4/tb: $(LIB_TB)/tb_fifo.cpp $(LIB_DEPS)
-	$(call lib_verilate,$(@D),brn_fifo,$<,-GWIDTH=32 -GDEPTH=4 -GCOUNT_W=3 \
+	$(call lib_verilate,$(@D),brn_fifo,$< $(LIB_TB)/tb_fifo.vlt,-GWIDTH=32 -GDEPTH=4 -GCOUNT_W=3 \
 	  -CFLAGS "-DTB_DEPTH=4 -DTB_WIDTH=32")
 
 $(LIB_BUILD)/fifo_d3/tb: $(LIB_TB)/tb_fifo.cpp $(LIB_DEPS)
-	$(call lib_verilate,$(@D),brn_fifo,$<,-GWIDTH=8 -GDEPTH=3 -GCOUNT_W=2 \
+	$(call lib_verilate,$(@D),brn_fifo,$< $(LIB_TB)/tb_fifo.vlt,-GWIDTH=8 -GDEPTH=3 -GCOUNT_W=2 \
 	  -CFLAGS "-DTB_DEPTH=3 -DTB_WIDTH=8")
 
 $(LIB_BUILD)/fifo_d1/tb: $(LIB_TB)/tb_fifo.cpp $(LIB_DEPS)
-	$(call lib_verilate,$(@D),brn_fifo,$<,-GWIDTH=16 -GDEPTH=1 -GCOUNT_W=1 \
+	$(call lib_verilate,$(@D),brn_fifo,$< $(LIB_TB)/tb_fifo.vlt,-GWIDTH=16 -GDEPTH=1 -GCOUNT_W=1 \
 	  -CFLAGS "-DTB_DEPTH=1 -DTB_WIDTH=16")
 
 # ---- ECC RAM wrappers --------------------------------------------------------
@@ -61,6 +61,10 @@ $(LIB_BUILD)/ecc2p_w32/tb: $(LIB_TB)/tb_ecc_ram_2p.cpp $(LIB_DEPS)
 	$(call lib_verilate,$(@D),brn_ecc_ram_2p,$<,--public-flat-rw \
 	  -GDATA_W=32 -GDEPTH=16 -GADDR_W=4 -GSCRUB_EN=1 \
 	  -CFLAGS "-DTB_DATA_W=32 -DTB_DEPTH=16")
+
+$(LIB_BUILD)/table2bank/tb: $(LIB_TB)/tb_table_2bank.cpp $(LIB_DEPS)
+	$(call lib_verilate,$(@D),brn_table_2bank,$<,--public-flat-rw \
+	  -GMEMS=2 -GMEM_W=1 -GDEPTH=8 -GADDR_W=3 -GDATA_W=16 -GSCRUB_SPAN=16 -GSCRUB_WORDS=16)
 
 # ---- Small primitives --------------------------------------------------------
 
@@ -90,7 +94,7 @@ $(LIB_BUILD)/clock_gate/tb: $(LIB_TB)/tb_clock_gate.cpp $(LIB_DEPS)
 # ---- Test list ---------------------------------------------------------------
 
 LIB_TESTS := $(addprefix secded_,$(LIB_SECDED_WIDTHS)) fifo_d4 fifo_d3 fifo_d1 ecc1p_w64 \
-             ecc1p_w16 ecc2p_w32 ram1p ram2p tmr crc8 crc32 sync clock_gate
+             ecc1p_w16 ecc2p_w32 table2bank ram1p ram2p tmr crc8 crc32 sync clock_gate
 LIB_TEST_BINS := $(foreach test,$(LIB_TESTS),$(LIB_BUILD)/$(test)/tb)
 
 .PHONY: test-lib
