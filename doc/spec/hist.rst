@@ -58,7 +58,11 @@ once, without a memory access, and answered two ticks later with no flag set.
 
 ``fn_corrected`` and ``fn_uncorrectable`` are 0 or 1, in the compute stage (tick
 I + 3) of a fate, pending count, flush or readout access whose word was not forwarded. Every access writes its
-word back, so an upset is counted once by whichever access reads it first.
+word back, so an upset is counted once by whichever access reads it first. A scrub
+access reports a corrected or uncorrectable word only when its read was not overtaken,
+that is when no older access to the same word is in the compute, write or written
+stage in the tick of its response. An overtaken scrub read returned a word that the
+older access rewrites, and that access counts what its own read found.
 
 Read-modify-write pipeline
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -212,7 +216,8 @@ The entries of the unit are listed below, all with log source number 3.
    ================= ================================ ===========================================
    ``COUNTER_UE``    ``[6]`` half, ``[5:0]`` counter  an access read an uncorrectable word
    ``CLOSE_FLUSH``   ``[23:8]`` flushed, ``[0]`` half the close time-out is taken
-   ``FSM_RECOVER``   3 (the unit's log source number) the close sequencer held an illegal state
+   ``FSM_RECOVER``   3 (the unit's log source number) the close sequencer held an illegal state or
+                                                      its clear wait ran out
    ================= ================================ ===========================================
 
 One entry waits for ``m_log_ready``. An entry that finds it taken, or that loses to an
@@ -231,7 +236,16 @@ gate request of the unit must also include ``boundary_pulse``, ``trig_valid``,
 ``classifier_paused`` are read only while the unit is busy.
 
 The close sequencer recovers from an illegal state to idle in the next tick and logs
-``FSM_RECOVER``; a half that was being closed is then lost.
+``FSM_RECOVER``. A half that was being closed is then lost. The close timer is held at
+0 while the sequencer is idle, and the guard, the close wait and the clear wait end
+when the timer reaches their limit or any larger value, so an upset in the state or
+the timer delays a close by at most the close time-out. The clear state waits for the
+clear of counter 63, which retires four ticks after its grant. If it has not retired
+after 16 ticks in the state, the sequencer returns to idle and logs ``FSM_RECOVER``.
+
+The active half (``active_valid``, ``active_parity``) and the half being closed
+(``close_parity``) live for a whole period and are triplicated registers, so an upset
+in one copy never closes the wrong half.
 
 The created and retired counts of both parities are triplicated registers with voters
 (``brn_tmr_reg``). An upset in one copy never changes the voted count and is repaired on
@@ -255,4 +269,8 @@ added for memory errors, upsets and log drops are listed below.
                                 the last word, functional error counts
    log_drops_same_tick          a close-sequencer recovery in the tick of a scrub that finds a
                                 bad counter word, with the port taken (two drops) and free (one)
+   counter_upset_counted_once   one single-bit upset per round in a counter word hit by fates
+                                and scrub reads on nearly every tick, counted exactly once
+   close_control_upsets         copies of the active and closing half flipped during traffic,
+                                a clear state entered with no readout behind it
    ============================ ================================================================

@@ -61,8 +61,8 @@ bind brn_hist brn_hist_checker #(
     .arrive            (u_pending.arrive),
     .pending_count     (u_pending.count_reg),
     .close_state       (u_close.state_reg),
-    .active_valid      (u_close.active_valid_reg),
-    .active_parity     (u_close.active_parity_reg),
-    .close_illegal     (u_close.state_illegal),
+    .active_valid      (u_close.active_valid),
+    .active_parity     (u_close.active_parity),
+    .close_illegal     (u_close.state_recover),
     .log_recover       (log_recover)
 );

@@ -51,6 +51,7 @@ module brn_hist_close (
   localparam integer CLOSE_TIMEOUT = `BRN_CLOSE_TIMEOUT;
   localparam [TIMER_W-1:0] GUARD_LAST = GUARD_LAST_TICK[TIMER_W-1:0];
   localparam [TIMER_W-1:0] TIMEOUT = CLOSE_TIMEOUT[TIMER_W-1:0];
+  localparam [TIMER_W-1:0] CLEAR_LIMIT = 21'd15;
   localparam integer LAST_COUNTER_INDEX = `BRN_NUM_COUNTERS - 1;
   localparam [IDX_W-1:0] LAST_COUNTER = LAST_COUNTER_INDEX[IDX_W-1:0];
   localparam [15:0] FLUSH_ARG_MAX = 16'hFFFF;
@@ -69,7 +70,7 @@ module brn_hist_close (
 
   reg [STATE_W-1:0] state_reg;
   reg [STATE_W-1:0] state_next;
-  reg close_parity_reg;
+  wire close_parity;
   reg close_parity_next;
   reg [TIMER_W-1:0] timer_reg;
   reg [TIMER_W-1:0] timer_next;
@@ -85,36 +86,55 @@ module brn_hist_close (
   reg closed_pulse_next;
   reg flush_log_reg;
 
-  reg active_valid_reg;
-  reg active_parity_reg;
+  wire active_valid;
+  wire active_parity;
 
   // ---- Half ownership --------------------------------------------------------
 
   wire left_parity = !cur_parity;
-  wire start_close = boundary_pulse && active_valid_reg && (active_parity_reg == left_parity);
+  wire start_close = boundary_pulse && active_valid && (active_parity == left_parity);
   wire closing_open = (state_reg == ST_GUARD) || (state_reg == ST_WAIT);
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      active_valid_reg  <= 1'b0;
-      active_parity_reg <= 1'b0;
-    end else if (boundary_pulse) begin
-      active_valid_reg  <= 1'b1;
-      active_parity_reg <= cur_parity;
-    end
-  end
+  // The active half and the closing half live for a whole period, so they are
+  // triplicated. An upset in either would close the wrong half.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire active_mismatch;
+  wire close_parity_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  brn_tmr_reg #(
+      .WIDTH(2)
+  ) u_active (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (boundary_pulse),
+      .wdata   ({1'b1, cur_parity}),
+      .q       ({active_valid, active_parity}),
+      .mismatch(active_mismatch)
+  );
+
+  brn_tmr_reg #(
+      .WIDTH(1)
+  ) u_close_parity (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (close_parity_next != close_parity),
+      .wdata   (close_parity_next),
+      .q       (close_parity),
+      .mismatch(close_parity_mismatch)
+  );
 
   genvar parity;
   generate
     for (parity = 0; parity < 2; parity = parity + 1) begin : g_half
-      assign accepting[parity] = (active_valid_reg && (active_parity_reg == parity)) ||
+      assign accepting[parity] = (active_valid && (active_parity == parity)) ||
           (boundary_pulse && (cur_parity == parity)) ||
-          (closing_open && (close_parity_reg == parity));
+          (closing_open && (close_parity == parity));
       // The half a boundary starts is taken from its boundary tick on
       assign half_free[parity] = init_done &&
-          !(active_valid_reg && (active_parity_reg == parity)) &&
+          !(active_valid && (active_parity == parity)) &&
           !(boundary_pulse && (cur_parity == parity)) &&
-          !((state_reg != ST_IDLE) && (close_parity_reg == parity));
+          !((state_reg != ST_IDLE) && (close_parity == parity));
     end
   endgenerate
 
@@ -126,15 +146,15 @@ module brn_hist_close (
   wire [CNT_W-1:0] created_count[0:1];
   wire [CNT_W-1:0] retired_count[0:1];
 
-  wire [CNT_W-1:0] open_count = created_count[close_parity_reg] - retired_count[close_parity_reg];
-  wire             flush_take = (state_reg == ST_DRAIN) && !pending_parity[close_parity_reg] &&
-      !inflight_fate[close_parity_reg];
+  wire [CNT_W-1:0] open_count = created_count[close_parity] - retired_count[close_parity];
+  wire             flush_take = (state_reg == ST_DRAIN) && !pending_parity[close_parity] &&
+      !inflight_fate[close_parity];
 
   // Both counts of each parity live as long as a period, so they are triplicated
   generate
     for (parity = 0; parity < 2; parity = parity + 1) begin : g_count
       wire created_add = created_valid && (created_parity == parity) && accepting[parity];
-      wire retired_flush = flush_take && (close_parity_reg == parity);
+      wire retired_flush = flush_take && (close_parity == parity);
       wire [CNT_W-1:0] retired_amount = retire_add[CNT_W*parity+:CNT_W];
 
       // A copy that differs is repaired on the next edge and needs no report
@@ -170,29 +190,31 @@ module brn_hist_close (
 
   // ---- Close rule ------------------------------------------------------------
 
-  wire close_ready = !holds_parity[close_parity_reg] && !arrive_parity[close_parity_reg] &&
-      !pending_parity[close_parity_reg] && (open_count == {CNT_W{1'b0}});
+  wire close_ready = !holds_parity[close_parity] && !arrive_parity[close_parity] &&
+      !pending_parity[close_parity] && (open_count == {CNT_W{1'b0}});
 
   // More fates than triggers can only follow an upset; nothing is added then
   wire [CNT_W-1:0] flush_count = open_count[CNT_W-1] ? {CNT_W{1'b0}} : open_count;
 
   // ---- Sequencer -------------------------------------------------------------
 
-  reg state_illegal;
+  reg state_recover;
 
   always @* begin
     state_next         = state_reg;
-    close_parity_next  = close_parity_reg;
+    close_parity_next  = close_parity;
     timer_next         = timer_reg;
     flush_flag_next    = flush_flag_reg;
     flush_step_next    = flush_step_reg;
     flush_amount_next  = flush_amount_reg;
     readout_index_next = readout_index_reg;
     closed_pulse_next  = 1'b0;
-    state_illegal      = 1'b0;
+    state_recover      = 1'b0;
 
     case (state_reg)
+      // The timer is held at zero, so a state entered by an upset keeps its limit
       ST_IDLE: begin
+        timer_next = {TIMER_W{1'b0}};
         if (start_close) begin
           state_next        = ST_GUARD;
           close_parity_next = left_parity;
@@ -202,7 +224,7 @@ module brn_hist_close (
       end
 
       ST_GUARD: begin
-        if (timer_reg == GUARD_LAST) begin
+        if (timer_reg >= GUARD_LAST) begin
           state_next = ST_WAIT;
           timer_next = {TIMER_W{1'b0}};
         end else begin
@@ -214,7 +236,7 @@ module brn_hist_close (
         if (close_ready) begin
           state_next        = ST_OFFER;
           closed_pulse_next = 1'b1;
-        end else if (timer_reg == TIMEOUT) begin
+        end else if (timer_reg >= TIMEOUT) begin
           state_next      = ST_DRAIN;
           flush_flag_next = 1'b1;
         end else if (!classifier_paused) begin
@@ -250,17 +272,29 @@ module brn_hist_close (
       ST_READOUT: begin
         if (readout_grant) begin
           readout_index_next = readout_index_reg + 1'b1;
-          if (readout_index_reg == LAST_COUNTER) state_next = ST_CLEAR;
+          if (readout_index_reg == LAST_COUNTER) begin
+            state_next = ST_CLEAR;
+            timer_next = {TIMER_W{1'b0}};
+          end
         end
       end
 
+      // The last clear retires four ticks after its grant. A clear lost to an upset
+      // would hold the half for good, so the state gives up after CLEAR_LIMIT ticks.
       ST_CLEAR: begin
-        if (clear_last_retired) state_next = ST_IDLE;
+        if (clear_last_retired) begin
+          state_next = ST_IDLE;
+        end else if (timer_reg >= CLEAR_LIMIT) begin
+          state_next    = ST_IDLE;
+          state_recover = 1'b1;
+        end else begin
+          timer_next = timer_reg + 1'b1;
+        end
       end
 
       default: begin
         state_next    = ST_IDLE;
-        state_illegal = 1'b1;
+        state_recover = 1'b1;
       end
     endcase
   end
@@ -268,7 +302,6 @@ module brn_hist_close (
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg         <= ST_IDLE;
-      close_parity_reg  <= 1'b0;
       timer_reg         <= {TIMER_W{1'b0}};
       flush_flag_reg    <= 1'b0;
       flush_step_reg    <= 1'b0;
@@ -277,7 +310,6 @@ module brn_hist_close (
       flush_log_reg     <= 1'b0;
     end else begin
       state_reg         <= state_next;
-      close_parity_reg  <= close_parity_next;
       timer_reg         <= timer_next;
       flush_flag_reg    <= flush_flag_next;
       flush_step_reg    <= flush_step_next;
@@ -294,18 +326,18 @@ module brn_hist_close (
   // ---- Outputs ---------------------------------------------------------------
 
   assign half_closed_valid = closed_pulse_reg;
-  assign half_closed_parity = close_parity_reg;
+  assign half_closed_parity = close_parity;
 
   assign m_half_valid = (state_reg == ST_OFFER);
-  assign m_half_parity = close_parity_reg;
+  assign m_half_parity = close_parity;
   assign m_half_flush = flush_flag_reg;
   assign readout_start = (state_reg == ST_OFFER) && m_half_ready;
 
   assign readout_req = (state_reg == ST_READOUT);
-  assign readout_addr = {close_parity_reg, readout_index_reg};
+  assign readout_addr = {close_parity, readout_index_reg};
 
   assign flush_req = (state_reg == ST_FLUSH);
-  assign flush_addr = {close_parity_reg, flush_step_reg ? `BRN_CNT_FLUSHED : `BRN_CNT_RELOAD};
+  assign flush_addr = {close_parity, flush_step_reg ? `BRN_CNT_FLUSHED : `BRN_CNT_RELOAD};
   assign flush_amount = flush_amount_reg;
 
   // The entry is logged in the tick after the flush count is taken, from its
@@ -314,8 +346,8 @@ module brn_hist_close (
       FLUSH_ARG_MAX : flush_amount_reg[15:0];
 
   assign log_flush_valid = flush_log_reg;
-  assign log_flush_arg   = {flush_logged, 7'd0, close_parity_reg};
-  assign log_recover     = state_illegal;
+  assign log_flush_arg   = {flush_logged, 7'd0, close_parity};
+  assign log_recover     = state_recover;
 
   assign busy            = (state_reg != ST_IDLE);
 

@@ -276,10 +276,16 @@ module brn_hist_pipe (
   assign fn_corrected = c_valid_reg && !c_scrub_reg && !forwarded && c_corrected_reg;
   assign fn_uncorrectable = c_valid_reg && !c_scrub_reg && word_lost;
 
+  // A scrub read of a word that an older access rewrites returned a stale word. The
+  // older access reports what its own read found, so the scrub reports nothing.
+  wire r2_overtaken = (c_valid_reg && (c_addr_reg == r2_addr_reg)) ||
+      (w_valid_reg && (w_addr_reg == r2_addr_reg)) ||
+      (written_valid_reg && (written_addr_reg == r2_addr_reg));
+
   assign scrub_rsp_valid = r2_valid_reg && r2_scrub_reg;
   assign scrub_rsp_addr = r2_addr_reg;
-  assign scrub_rsp_corrected = r2_valid_reg && r2_scrub_reg && rsp_corrected;
-  assign scrub_rsp_uncorrectable = r2_valid_reg && r2_scrub_reg && rsp_uncorrectable;
+  assign scrub_rsp_corrected = r2_valid_reg && r2_scrub_reg && !r2_overtaken && rsp_corrected;
+  assign scrub_rsp_uncorrectable = r2_valid_reg && r2_scrub_reg && !r2_overtaken && rsp_uncorrectable;
 
   // ---- Invalid-counter maps --------------------------------------------------
 

@@ -1145,6 +1145,103 @@ TEST_CASE(count_copy_upset) {
   CHECK_EQ(env.logs.size(), 0u);
 }
 
+// One upset in a counter word that increments and scrub reads hit on nearly every tick:
+// the first access that reads it counts it, every access writes the word, and the
+// scrub reads that meet the accesses in flight count nothing more.
+TEST_CASE(counter_upset_counted_once) {
+  Env env;
+  env.knobs.single_fate = kDeadtime;
+  env.knobs.event_rate = 0.6;
+  env.knobs.window_max = 8;
+  env.knobs.bnn_delay_max = 3;
+  env.knobs.nocoinc_share = 0.0;
+  env.knobs.coinc_fate_share = 0.5;
+  env.knobs.fate_valid_rate = 1.0;
+  env.knobs.single_rate = 0.0;
+  env.knobs.period_len = 1000000;
+  start_periods(env);
+  env.run(500);
+  for (int round = 0; round < 24; ++round) {
+    // The upset goes in while no access to the word is in flight
+    env.stimulus = false;
+    brn::Watchdog quiet(20000);
+    while (!env.upstream_idle() || env.scrub_valid || env.dut->busy) {
+      env.step();
+      quiet.tick();
+    }
+    const int word = env.cur_parity << 6 | kDeadtime;
+    const uint64_t functional_before = env.fn_corrected;
+    std::size_t scrub_before = 0;
+    for (const auto& response : env.scrub_rsp_log) scrub_before += response.corrected;
+    env.memory_word(word) ^= 1ull << (round * 5 % 39);
+    env.stimulus = true;
+    for (int index = 0; index < 400; ++index) {
+      if (!env.scrub_valid && index % 3 == round % 3) {
+        env.scrub_valid = true;
+        env.scrub_addr = static_cast<uint16_t>(word);
+      }
+      env.step();
+    }
+    std::size_t scrub_after = 0;
+    for (const auto& response : env.scrub_rsp_log) scrub_after += response.corrected;
+    CHECK_EQ(env.fn_corrected - functional_before + (scrub_after - scrub_before), 1u);
+  }
+  env.drain();
+  env.compare_packets();
+  CHECK_EQ(env.fn_uncorrectable, 0u);
+  CHECK_EQ(env.logs.size(), 0u);
+}
+
+// Control upsets of the close: a copy of the active or closing half flipped during
+// traffic is outvoted, and a clear state entered by an upset gives up after its limit.
+TEST_CASE(close_control_upsets) {
+  Env env;
+  env.knobs.single_rate = 0.3;
+  env.knobs.event_rate = 0.2;
+  env.knobs.period_len = 5000;
+  start_periods(env);
+  auto* root = env.root;
+  int flipped = 0;
+  for (int index = 0; index < 40000; ++index) {
+    const int state = root->brn_hist__DOT__u_close__DOT__state_reg;
+    if (index % 997 == 0) {
+      root->brn_hist__DOT__u_close__DOT__u_active__DOT__copy_b_reg ^= 1 + (index & 1);
+      ++flipped;
+    }
+    if ((state == 1 || state == 2) && index % 7 == 0) {
+      root->brn_hist__DOT__u_close__DOT__u_close_parity__DOT__copy_c_reg ^= 1;
+      ++flipped;
+    }
+    env.step();
+  }
+  env.drain();
+  env.compare_packets();
+  CHECK_GT(flipped, 40);
+  CHECK_EQ(env.logs.size(), 0u);
+
+  // A clear state with no readout behind it returns to idle and logs the recovery
+  env.stimulus = false;
+  brn::Watchdog quiet(20000);
+  while (!env.upstream_idle() || env.dut->busy) {
+    env.step();
+    quiet.tick();
+  }
+  REQUIRE(root->brn_hist__DOT__u_close__DOT__state_reg == 0);
+  root->brn_hist__DOT__u_close__DOT__state_reg = 7;
+  int held = 0;
+  while (root->brn_hist__DOT__u_close__DOT__state_reg == 7 && held < 100) {
+    env.step();
+    ++held;
+  }
+  CHECK_EQ(held, 16);
+  env.stimulus = true;
+  env.run(15000);
+  env.drain();
+  env.compare_packets();
+  REQUIRE(env.logs.size() == 1u);
+  CHECK_EQ(env.logs[0], kLogFsmRecover << 24 | kHistUnitCode);
+}
+
 // Every word through the scrub client, addresses past the last word, planted errors,
 // and the functional error counts of increments.
 TEST_CASE(scrub_client) {
