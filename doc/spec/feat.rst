@@ -120,7 +120,9 @@ rules of the Ingress details section. The client has 160 words, mapped as below.
    160 and above  none, answered with no flag set
    ============== ===================================================
 
-A functional read counts a corrected or uncorrectable word once, as in the ingress unit.
+A corrected word counts once per upset and is written back by the table, and an
+uncorrectable word counts once until it is rewritten (two-bank table in the section on
+the shared primitives).
 The first functional read of a bad word and every uncorrectable scrub response raise the
 bit of ``param_ue`` of the bank of the word, and the classifier pauses that bank and
 requests a reload of region 0. The event that read the word is also flagged in its
@@ -133,5 +135,11 @@ Recovery and activity
 
 The channel loop (idle, reading, draining) and the second stage (six steps) return
 to idle from an illegal encoding. The event they hold is lost without a record.
+
+The compare step of the second stage waits for the response to THERMO word 7, which
+comes in its ninth tick. A read sequence cut short by an upset would hold the step,
+so the step ends after 16 ticks and the event goes on with the levels compared so
+far. Only the class of that event can be wrong. It is not flagged as a table error,
+because that would pause its bank for a reload.
 ``busy`` is high during initialization and while either stage or the output
 register holds an event, or a GAIN read is in flight.

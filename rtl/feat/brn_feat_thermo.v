@@ -92,6 +92,7 @@ module brn_feat_thermo (
   localparam [2:0] STEP_LOG = 3'd3;
   localparam [2:0] STEP_COMPARE = 3'd4;
   localparam [2:0] STEP_OUTPUT = 3'd5;
+  localparam [3:0] COMPARE_LIMIT = 4'd15;
 
   reg  [2:0] step_reg;
   reg  [2:0] step_next;
@@ -102,6 +103,7 @@ module brn_feat_thermo (
   reg        out_valid_reg;
   wire       last_response;
 
+  wire       compare_timeout;
   wire       step_idle = (step_reg == STEP_IDLE);
   wire       take = s_valid && step_idle;
   wire       output_free = !out_valid_reg || m_ready;
@@ -128,7 +130,7 @@ module brn_feat_thermo (
         read_index_next = 3'd0;
       end
       STEP_LOG:     step_next = STEP_COMPARE;
-      STEP_COMPARE: if (last_response) step_next = STEP_OUTPUT;
+      STEP_COMPARE: if (last_response || compare_timeout) step_next = STEP_OUTPUT;
       STEP_OUTPUT:  if (output_free) step_next = STEP_IDLE;
       default: begin
         step_next    = STEP_IDLE;
@@ -147,6 +149,20 @@ module brn_feat_thermo (
       reading_reg    <= reading_next;
       read_index_reg <= read_index_next;
     end
+  end
+
+  // The last response comes nine ticks into the compare. A response lost to an upset,
+  // or a step upset into the compare, would hold the step for good, so the compare
+  // gives up after COMPARE_LIMIT ticks and the event goes on with the levels it has.
+  // A table error flag here would pause the bank for a reload, far more than the one
+  // event at stake.
+  reg [3:0] compare_wait_reg;
+
+  assign compare_timeout = (step_reg == STEP_COMPARE) && (compare_wait_reg == COMPARE_LIMIT);
+
+  always @(posedge clk) begin
+    if (!rst_n || step_reg != STEP_COMPARE) compare_wait_reg <= 4'd0;
+    else compare_wait_reg <= compare_wait_reg + 4'd1;
   end
 
   // ---- Energies ------------------------------------------------------------------

@@ -176,6 +176,7 @@ class Bench {
     uint16_t active;
     int bank;
     int table_ue;
+    bool vector_undefined = false;
   };
   std::deque<Expected> expected;
   std::deque<Event> send_queue;
@@ -379,7 +380,7 @@ class Bench {
     for (int j = 0; j < 6; ++j) log[j] = static_cast<int>(get_bits(data, raw_lsb + 54 + 9 * j, 9));
 
     // A word that failed ECC leaves the vector undefined; the flag must say so
-    const bool defined = exp.table_ue == 0;
+    const bool defined = exp.table_ue == 0 && !exp.vector_undefined;
     bool same = tag == want.tag && t0 == want.t0 && hit == want.hit && pattern == want.pattern &&
                 static_cast<int>(top_->m_feat_table_ue) == exp.table_ue;
     if (defined) {
@@ -676,6 +677,40 @@ TEST_CASE(table_errors) {
   CHECK_EQ(bench.mismatches, 0);
 }
 
+// A THERMO read sequence cut short by an upset: the compare gives up after its limit and
+// the event goes on flagged with a table error instead of holding the unit
+TEST_CASE(compare_timeout) {
+  Bench bench;
+  auto& rng = brn::rng();
+  bring_up(bench, rng);
+  bench.restart_budget();
+  auto* root = bench.root();
+
+  bench.send(random_event(rng, 7));
+  brn::Watchdog wait(2000);
+  while (root->brn_feat__DOT__u_thermo__DOT__step_reg != 3) {
+    bench.cycle();
+    wait.tick();
+  }
+  REQUIRE(bench.expected.size() == 1u);
+  bench.expected.front().vector_undefined = true;
+  root->brn_feat__DOT__u_thermo__DOT__reading_reg = 0;
+  int compare_ticks = 0;
+  while (root->brn_feat__DOT__u_thermo__DOT__step_reg != 5) {
+    if (root->brn_feat__DOT__u_thermo__DOT__step_reg == 4) ++compare_ticks;
+    bench.cycle();
+    wait.tick();
+  }
+  CHECK_EQ(compare_ticks, 16);
+  bench.drain();
+  CHECK_EQ(bench.outputs, 1);
+
+  for (int i = 0; i < 20; ++i) bench.send(random_event(rng, 20 + i));
+  bench.drain();
+  CHECK_EQ(bench.outputs, 21);
+  CHECK_EQ(bench.mismatches, 0);
+}
+
 // Every word of the client: GAIN words, the eight THERMO lanes and the holes past them
 TEST_CASE(scrub_client) {
   Bench bench;
@@ -694,7 +729,8 @@ TEST_CASE(scrub_client) {
   lane3[9] ^= 1u << 4;
   lane7[12] ^= 0x5u;
 
-  // Events of bank 0 that use channel 2 read the GAIN word: counted once
+  // Events of bank 0 that use channel 2 read the GAIN word: counted once and written
+  // back, so the scrub finds it clean
   for (int i = 0; i < 4; ++i) {
     Event ev = random_event(rng, 10 + i);
     ev.bank = 0;
@@ -703,6 +739,7 @@ TEST_CASE(scrub_client) {
   }
   bench.drain();
   CHECK_EQ(bench.fn_corrected, 1u);
+  CHECK(gain[2] == clean_gain);
 
   std::vector<uint32_t> addresses;
   for (uint32_t addr = 0; addr < 160; ++addr) addresses.push_back(addr);
@@ -721,13 +758,12 @@ TEST_CASE(scrub_client) {
   bench.run(10);
   REQUIRE(bench.scrub_taken.size() == addresses.size());
   REQUIRE(bench.scrub_responses.size() == addresses.size());
-  const uint32_t gain_addr = 2;
   const uint32_t thermo_addr = 32 + 16 * 3 + 9;
   const uint32_t bad_addr = 32 + 16 * 7 + 12;
   for (size_t index = 0; index < addresses.size(); ++index) {
     const uint32_t addr = addresses[index];
     CHECK_EQ(bench.scrub_responses[index].first, bench.scrub_taken[index] + 2);
-    const int expect = (addr == gain_addr || addr == thermo_addr) ? 1 : (addr == bad_addr) ? 2 : 0;
+    const int expect = (addr == thermo_addr) ? 1 : (addr == bad_addr) ? 2 : 0;
     CHECK_EQ(bench.scrub_responses[index].second, expect);
   }
   CHECK(gain[2] == clean_gain);
