@@ -265,14 +265,19 @@ accesses on their write port, which is otherwise used only by arrivals, at most 
 per transfer, so a queue scrub access waits one tick at most when the feature unit
 sends one record every 14 ticks or fewer.
 
-A functional read of the CLASSIFIER table counts a corrected or uncorrectable word
-once until the word is written again, as in the ingress unit. A network row read with
-a corrected codeword counts once until the row is written again by a row write or by
-the scrub's write-back, so a row read by many events before the scrub repairs it
-counts once. An uncorrectable row counts at every read, since the event that reads
-it pauses its bank until the row is rewritten. Queue words are written by every
-arrival, so each read of a queue word counts. The counts of clients 4 and 5 come one
-tick after the read response, those of client 6 in the tick of the response.
+A corrected word of every classifier memory counts once per upset, by the first read
+that finds it, and is written back (error counting in the section on the shared
+primitives). A network row is one word of five codewords, so a row with one or more
+corrected codewords counts once, and the events that read it before the write-back
+lands count nothing. A CLASSIFIER word with an uncorrectable error counts once until
+it is written again. An uncorrectable row counts at every read, since the event that
+reads it pauses its bank until the row is rewritten. Queue words are written by every
+arrival, so each uncorrectable read of a queue word counts. The counts of clients 4 and
+5 come one tick after the read response, those of client 6 in the tick of the response.
+
+A write-back of a network row takes a tick without a pass read like a scrub access,
+and after 15 waiting ticks the pass stalls for one tick. One upset therefore costs the
+pass at most one tick, and no event.
 
 An uncorrectable scrub response acts as a read of the same word by an event: a
 CLASSIFIER word pauses its bank with a request for region 0, and a network row
@@ -352,8 +357,21 @@ The row sequencer has three states (idle, reading, draining). Its fourth encodin
 returns it to idle and logs ``FSM_RECOVER`` with the argument 4 (the log source
 number of the unit). The event in its pass is lost without a fate, and its rows
 still in flight carry the old event number, so they can reach no later event.
-The histogram close time-out accounts for the lost fate. The staging and finish
-registers are not affected.
+The histogram close time-out accounts for the lost fate.
+
+Two waits of the sequencer would last for good if an upset removed what they wait
+for, so each is bounded. Both bounds log ``FSM_RECOVER`` like the illegal state.
+
+* The staging reads of the queue and of the CLASSIFIER table answer two ticks after
+  they are made. A staging state that waits for a read response for 4 ticks returns
+  to empty. An event whose response was lost is dropped without a fate.
+* A finish entry waits for the argmax result with its event number. An entry that has
+  waited 256 ticks without a matching result ends its event as RELOAD, so a lost
+  result or an upset event number never holds later events.
+
+The queue write and read pointers and the entry count are one triplicated register
+(``brn_tmr_reg``), so an upset in one copy is outvoted and repaired on the next edge
+and no entry is lost or repeated.
 
 Activity
 ~~~~~~~~

@@ -177,7 +177,6 @@ module brn_bnn (
   wire              net_scrub_ready;
   wire              net_scrub_rsp_valid;
   wire              net_scrub_corrected;
-  wire              net_writeback_done;
   wire              net_read_corrected;
   reg               net_hole_s1_reg;
   reg               net_hole_s2_reg;
@@ -211,7 +210,6 @@ module brn_bnn (
       .scrub_rsp_corrected    (net_scrub_corrected),
       .scrub_rsp_uncorrectable(net_scrub_ue),
       .scrub_waiting          (),
-      .writeback_done         (net_writeback_done),
       .cs_active              (network_select)
   );
   /* verilator lint_on PINCONNECTEMPTY */
@@ -231,31 +229,17 @@ module brn_bnn (
   assign scrub_rsp_corrected[1] = net_scrub_corrected;
   assign scrub_rsp_uncorrectable[1] = net_scrub_ue;
 
-  // A corrected row counts once until it is written again, by a row write or the scrub's
-  // write-back, because every event of the bank reads it.
-  reg  [ADDR_W-1:0] net_read_addr_s1_reg;
-  reg  [ADDR_W-1:0] net_read_addr_s2_reg;
-  reg  [   512-1:0] row_counted_reg;
-  reg               net_fn_corrected_reg;
-  reg               net_fn_ue_reg;
-  wire              row_write_fire = row_valid && row_ready;
-
-  always @(posedge clk) begin
-    net_read_addr_s1_reg <= net_read_addr;
-    net_read_addr_s2_reg <= net_read_addr_s1_reg;
-  end
+  // The memory flags a corrected row once per upset
+  reg net_fn_corrected_reg;
+  reg net_fn_ue_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      row_counted_reg      <= {512{1'b0}};
       net_fn_corrected_reg <= 1'b0;
       net_fn_ue_reg        <= 1'b0;
     end else begin
-      net_fn_corrected_reg <= net_read_corrected && !row_counted_reg[net_read_addr_s2_reg];
+      net_fn_corrected_reg <= net_read_corrected;
       net_fn_ue_reg        <= net_uncorrectable;
-      if (net_read_corrected) row_counted_reg[net_read_addr_s2_reg] <= 1'b1;
-      if (net_writeback_done) row_counted_reg[net_scrub_addr] <= 1'b0;
-      if (row_write_fire) row_counted_reg[row_addr] <= 1'b0;
     end
   end
 

@@ -29,7 +29,6 @@ module brn_bnn_netmem #(
     output wire           scrub_rsp_corrected,
     output wire           scrub_rsp_uncorrectable,
     output wire           scrub_waiting,
-    output wire           writeback_done,
     output wire           cs_active
 );
 
@@ -97,6 +96,7 @@ module brn_bnn_netmem #(
   reg               writeback_pending_reg;
   reg               writeback_pending_next;
   reg  [ADDR_W-1:0] scrub_addr_reg;
+  reg  [ADDR_W-1:0] writeback_addr_reg;
   reg               scrub_cancel_reg;
   reg               scrub_cancel_next;
   reg  [WAIT_W-1:0] side_wait_reg;
@@ -117,6 +117,7 @@ module brn_bnn_netmem #(
   wire writeback_fire = writeback_pending_reg && side_slot && !s_write_valid;
   wire scrub_fire = s_scrub_valid && s_scrub_ready;
   wire scrub_hit = write_fire && (s_write_addr == scrub_addr_reg);
+  wire writeback_hit = write_fire && (s_write_addr == writeback_addr_reg);
 
   // Wait counter
   always @* begin
@@ -151,7 +152,7 @@ module brn_bnn_netmem #(
     else if (read_fire) ram_addr = s_read_addr;
     else if (write_fire) ram_addr = s_write_addr;
     else if (scrub_fire) ram_addr = s_scrub_addr;
-    else ram_addr = scrub_addr_reg;
+    else ram_addr = writeback_addr_reg;
   end
 
   // Zero data encodes to the zero codeword, which the init pass writes
@@ -206,6 +207,9 @@ module brn_bnn_netmem #(
 
   reg               read_stage1_reg;
   reg               read_stage2_reg;
+  reg  [ADDR_W-1:0] read_addr_s1_reg;
+  reg  [ADDR_W-1:0] read_addr_s2_reg;
+  reg               read_stale_s2_reg;
   reg  [USED_W-1:0] read_code_reg;
   wire [DATA_W-1:0] decoded_data;
   wire [  GROUPS:0] decoded_corrected;
@@ -222,6 +226,15 @@ module brn_bnn_netmem #(
       read_stage2_reg  <= read_stage1_reg;
       scrub_stage1_reg <= scrub_fire;
       scrub_stage2_reg <= scrub_stage1_reg;
+    end
+  end
+
+  // A read is stale when its row is written while the read is in flight
+  always @(posedge clk) begin
+    if (read_fire) read_addr_s1_reg <= s_read_addr;
+    if (read_stage1_reg) begin
+      read_addr_s2_reg  <= read_addr_s1_reg;
+      read_stale_s2_reg <= ram_we && (ram_addr == read_addr_s1_reg);
     end
   end
 
@@ -255,15 +268,22 @@ module brn_bnn_netmem #(
   wire any_corrected = |decoded_corrected;
   wire any_uncorrectable = |decoded_uncorrectable;
 
+  // A corrected read takes the write-back slot when it is free and the row was not
+  // written since the read. Only that read is flagged, so one upset is flagged once:
+  // later reads find the slot taken or the row repaired.
+  wire read_stale = read_stale_s2_reg || (ram_we && (ram_addr == read_addr_s2_reg));
+  wire read_takes_slot = SCRUB_ON && read_stage2_reg && any_corrected && !any_uncorrectable &&
+      !read_stale && !writeback_pending_reg && !scrub_stage1_reg && !scrub_stage2_reg && !scrub_fire;
+
   assign rsp_valid         = read_stage2_reg;
   assign rsp_weights       = decoded_data[WEIGHT_W-1:0];
   assign rsp_thresholds    = decoded_data[WEIGHT_W+:THRESH_DATA_W];
-  assign rsp_corrected     = read_stage2_reg && any_corrected;
+  assign rsp_corrected     = SCRUB_ON ? read_takes_slot : read_stage2_reg && any_corrected;
   assign rsp_uncorrectable = read_stage2_reg && any_uncorrectable;
 
-  // ---- Scrub write-back ----------------------------------------------------
+  // ---- Write-back ----------------------------------------------------------
 
-  // A functional write to the scrubbed row after its read makes the write-back stale
+  // A row write after the read makes the write-back stale
   always @* begin
     scrub_cancel_next      = scrub_cancel_reg;
     writeback_pending_next = writeback_pending_reg;
@@ -273,7 +293,8 @@ module brn_bnn_netmem #(
 
     if (scrub_stage2_reg)
       writeback_pending_next = any_corrected && !any_uncorrectable && !scrub_cancel_reg && !scrub_hit;
-    else if (writeback_fire || scrub_hit) writeback_pending_next = 1'b0;
+    else if (read_takes_slot) writeback_pending_next = 1'b1;
+    else if (writeback_fire || writeback_hit) writeback_pending_next = 1'b0;
   end
 
   always @(posedge clk) begin
@@ -291,10 +312,15 @@ module brn_bnn_netmem #(
   end
 
   always @(posedge clk) begin
-    if (scrub_stage2_reg) writeback_data_reg <= decoded_data;
+    if (!rst_n) writeback_addr_reg <= {ADDR_W{1'b0}};
+    else if (scrub_stage2_reg) writeback_addr_reg <= scrub_addr_reg;
+    else if (read_takes_slot) writeback_addr_reg <= read_addr_s2_reg;
   end
 
-  assign writeback_done          = writeback_fire;
+  always @(posedge clk) begin
+    if (scrub_stage2_reg || read_takes_slot) writeback_data_reg <= decoded_data;
+  end
+
   assign scrub_rsp_valid         = scrub_stage2_reg;
   assign scrub_rsp_addr          = scrub_addr_reg;
   assign scrub_rsp_corrected     = scrub_stage2_reg && any_corrected;

@@ -47,10 +47,15 @@ module brn_bnn_queue #(
 
   // ---- Pointers ------------------------------------------------------------
 
-  reg  [  PTR_W-1:0] write_ptr_reg;
-  reg  [  PTR_W-1:0] read_ptr_reg;
-  reg  [COUNT_W-1:0] count_reg;
+  // Pointers and count live as long as the queue holds entries, and one upset among
+  // them would lose or repeat entries for good, so they are triplicated.
+  wire [  PTR_W-1:0] write_ptr_reg;
+  wire [  PTR_W-1:0] read_ptr_reg;
+  wire [COUNT_W-1:0] count_reg;
   reg  [COUNT_W-1:0] count_next;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire               pointer_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // The caller pushes only below FULL_COUNT and pops only when not empty
   wire               do_push = push && (count_reg != FULL_COUNT);
@@ -62,17 +67,19 @@ module brn_bnn_queue #(
     else if (do_pop && !do_push) count_next = count_reg - 1'b1;
   end
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      write_ptr_reg <= {PTR_W{1'b0}};
-      read_ptr_reg  <= {PTR_W{1'b0}};
-      count_reg     <= {COUNT_W{1'b0}};
-    end else begin
-      if (do_push) write_ptr_reg <= write_ptr_reg + 1'b1;
-      if (do_pop) read_ptr_reg <= read_ptr_reg + 1'b1;
-      count_reg <= count_next;
-    end
-  end
+  wire [PTR_W-1:0] write_ptr_next = do_push ? write_ptr_reg + 1'b1 : write_ptr_reg;
+  wire [PTR_W-1:0] read_ptr_next = do_pop ? read_ptr_reg + 1'b1 : read_ptr_reg;
+
+  brn_tmr_reg #(
+      .WIDTH(2 * PTR_W + COUNT_W)
+  ) u_pointers (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   ({write_ptr_next, read_ptr_next, count_next}),
+      .q       ({write_ptr_reg, read_ptr_reg, count_reg}),
+      .mismatch(pointer_mismatch)
+  );
 
   assign count = count_reg;
   assign full  = (count_reg == FULL_COUNT);
@@ -166,7 +173,7 @@ module brn_bnn_queue #(
       meta_high_scrub_corrected;
   assign scrub_rsp_uncorrectable = features_scrub_ue || meta_low_scrub_ue || meta_high_scrub_ue;
 
-  // Every read of a queue word counts, since every arrival rewrites its entry
+  // The arrays flag a corrected word once per upset; every arrival rewrites its entry
   assign fn_corrected = {2'b00, features_corrected} + {2'b00, meta_low_corrected} +
       {2'b00, meta_high_corrected};
   assign fn_uncorrectable = {2'b00, rsp_features_uncorrectable} + {2'b00, meta_low_uncorrectable} +

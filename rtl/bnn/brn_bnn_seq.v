@@ -76,6 +76,9 @@ module brn_bnn_seq #(
   localparam [`BRN_LOG_ARG_W-1:0] ARG_GAIN = 24'd4;
   localparam [`BRN_LOG_ARG_W-1:0] ARG_THERMO = 24'd5;
   localparam [`BRN_LOG_ARG_W-1:0] ARG_CLASSIFIER = 24'd6;
+  localparam FINISH_WAIT_W = 8;
+  localparam [FINISH_WAIT_W-1:0] FINISH_LIMIT = 8'd255;
+  localparam [1:0] FETCH_LIMIT = 2'd3;
 
   // Queue meta word {table_ue[1:0], raw, tag}. A failed meta word leaves only the bank and
   // parity kept beside it, and no table flag.
@@ -244,7 +247,6 @@ module brn_bnn_seq #(
 
   assign weight_ue_valid = active_ue;
   assign weight_ue_addr  = {active_bank, dp_ue_row};
-  assign recover_valid   = seq_illegal;
 
   // ---- Completion ------------------------------------------------------------------
 
@@ -269,6 +271,19 @@ module brn_bnn_seq #(
     else finish_valid_reg <= finish_valid_next;
   end
 
+  // The argmax answers within a few ticks of the handoff. A result lost to an upset,
+  // or an event number upset on either side, would hold the finish entry and every
+  // later event, so an entry that waits FINISH_LIMIT ticks ends as reload pause.
+  reg  [FINISH_WAIT_W-1:0] finish_wait_reg;
+  wire                     finish_waiting = finish_valid_reg && !finish_failed_reg && !final_match;
+  wire                     finish_timeout = finish_waiting && (finish_wait_reg == FINISH_LIMIT);
+
+  always @(posedge clk) begin
+    if (!rst_n) finish_wait_reg <= {FINISH_WAIT_W{1'b0}};
+    else if (handoff || !finish_waiting) finish_wait_reg <= {FINISH_WAIT_W{1'b0}};
+    else finish_wait_reg <= finish_wait_reg + 1'b1;
+  end
+
   // Event finishing its argmax
   always @(posedge clk) begin
     if (handoff) begin
@@ -277,6 +292,8 @@ module brn_bnn_seq #(
       finish_tag_reg    <= active_tag_reg;
       finish_raw_reg    <= active_raw_reg;
       finish_margin_reg <= active_margin_reg;
+    end else if (finish_timeout) begin
+      finish_failed_reg <= 1'b1;
     end
   end
 
@@ -299,6 +316,13 @@ module brn_bnn_seq #(
 
   // ---- Staging state ----------------------------------------------------------------
 
+  // Each read answers two ticks after it is made. A response lost to an upset, or a
+  // state upset into a read that was never made, would wait for good, so a read
+  // state left without a response for FETCH_LIMIT ticks goes back to empty.
+  reg  [1:0] fetch_wait_reg;
+  wire       fetch_reading = (fetch_state_reg == FETCH_QUEUE) || (fetch_state_reg == FETCH_TABLE);
+  wire       fetch_timeout = fetch_reading && (fetch_wait_reg == FETCH_LIMIT);
+
   always @* begin
     fetch_state_next = fetch_state_reg;
     case (fetch_state_reg)
@@ -307,11 +331,18 @@ module brn_bnn_seq #(
       FETCH_TABLE: if (class_rsp_valid) fetch_state_next = FETCH_FULL;
       default: if (start || skip_done) fetch_state_next = FETCH_EMPTY;
     endcase
+    if (fetch_timeout) fetch_state_next = FETCH_EMPTY;
   end
 
   always @(posedge clk) begin
     if (!rst_n) fetch_state_reg <= FETCH_EMPTY;
     else fetch_state_reg <= fetch_state_next;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) fetch_wait_reg <= 2'd0;
+    else if (fetch_state_next != fetch_state_reg) fetch_wait_reg <= 2'd0;
+    else if (fetch_reading) fetch_wait_reg <= fetch_wait_reg + 2'd1;
   end
 
   // ---- Table errors -------------------------------------------------------------------
@@ -333,6 +364,8 @@ module brn_bnn_seq #(
   assign table_ue_bank = staged_bank;
   assign queue_ue_valid = skip_done && staged_queue_ue_reg;
   assign queue_ue_entry = staged_entry_reg;
+
+  assign recover_valid = seq_illegal || fetch_timeout || finish_timeout;
 
   assign busy = (fetch_state_reg != FETCH_EMPTY) || (seq_state_reg != SEQ_IDLE) || finish_valid_reg;
 

@@ -1317,7 +1317,8 @@ TEST_CASE(scrub_clients) {
   bench.restart_budget();
   bench.drain();
 
-  // A single error in row 5 of bank 0 is read by every event and counted once
+  // A single error in row 5 of bank 0 is read by every event, counted once and
+  // written back by the first read, so the scrub finds the row clean
   auto& row5 = bench.root()->brn_bnn__DOT__u_netmem__DOT__u_ram__DOT__mem[5];
   uint32_t clean_row5[20];
   for (int word = 0; word < 20; ++word) clean_row5[word] = row5[word];
@@ -1325,6 +1326,7 @@ TEST_CASE(scrub_clients) {
   for (int i = 0; i < 5; ++i) bench.send(bench.make_event(0, rng));
   bench.drain();
   CHECK_EQ(bench.fn_corrected[1], 1u);
+  for (int word = 0; word < 20; ++word) CHECK_EQ(uint32_t(row5[word]), clean_row5[word]);
 
   bench.flip_classifier_bit(1, 4);
   bench.flip_network_bit(1, 20, 137 + 5);
@@ -1343,7 +1345,7 @@ TEST_CASE(scrub_clients) {
   };
   const std::vector<Ask> asks = {
       {0, 0, 0, 0},       {0, 1, 1, 0},   {0, 2, 0, 0},     {0, 4095, 0, 0},
-      {1, 5, 1, 0},       {1, 6, 0, 0},   {1, 256 + 20, 0, 1}, {1, 256 + 200, 0, 1},
+      {1, 5, 0, 0},       {1, 6, 0, 0},   {1, 256 + 20, 0, 1}, {1, 256 + 200, 0, 1},
       {1, 511, 0, 0},     {1, 512, 0, 0}, {1, 3000, 0, 0},  {2, 7, 1, 0},
       {2, 16 + 9, 0, 1},  {2, 31, 0, 0},  {2, 32, 0, 0},    {2, 48, 0, 0},
       {2, 63, 0, 0},
@@ -1383,6 +1385,64 @@ TEST_CASE(scrub_clients) {
   CHECK_EQ(bench.fn_corrected[1], 1u);
   CHECK_EQ(bench.fn_uncorrectable[1], 0u);
   CHECK_EQ(bench.logs.size(), 0u);
+  bench.check_outcomes();
+}
+
+// Control upsets: a copy of the queue pointers flipped while entries wait is outvoted, a
+// read state entered with no read behind it times out, and a finish entry whose event
+// number was upset ends as reload pause instead of holding every later event
+TEST_CASE(control_upsets_recover) {
+  Bench bench;
+  auto& rng = brn::rng();
+  bring_up(bench, rng);
+  bench.restart_budget();
+  bench.drain();
+  auto* root = bench.root();
+
+  // Queue pointers: one copy flipped at a time while a burst waits
+  for (int i = 0; i < 40; ++i) bench.send(bench.make_event(i & 1, rng, Expect::kClassifyOrDeadtime));
+  int flips = 0;
+  for (int tick = 0; tick < 4000; ++tick) {
+    if (tick % 50 == 25 && root->brn_bnn__DOT__u_queue__DOT__count_reg > 1) {
+      auto& copy = (flips % 3 == 0)   ? root->brn_bnn__DOT__u_queue__DOT__u_pointers__DOT__copy_a_reg
+                   : (flips % 3 == 1) ? root->brn_bnn__DOT__u_queue__DOT__u_pointers__DOT__copy_b_reg
+                                      : root->brn_bnn__DOT__u_queue__DOT__u_pointers__DOT__copy_c_reg;
+      copy ^= 1u << (flips % 13);
+      ++flips;
+    }
+    bench.cycle();
+  }
+  bench.drain();
+  CHECK_GT(flips, 5);
+  CHECK_EQ(bench.count_logs(kLogFsmRecover, kUnitCode), 0);
+
+  // A table read state with no read behind it
+  REQUIRE(root->brn_bnn__DOT__u_seq__DOT__fetch_state_reg == 0);
+  root->brn_bnn__DOT__u_seq__DOT__fetch_state_reg = 2;
+  int held = 0;
+  while (root->brn_bnn__DOT__u_seq__DOT__fetch_state_reg == 2 && held < 50) {
+    bench.cycle();
+    ++held;
+  }
+  CHECK_EQ(held, 4);
+  const std::size_t fates_before = bench.fates.size();
+  bench.run(20);
+  CHECK_EQ(bench.fates.size(), fates_before);
+  CHECK_EQ(bench.count_logs(kLogFsmRecover, kUnitCode), 1);
+
+  // The event number of a finish entry flipped before its result comes
+  Event stuck = bench.make_event(0, rng, Expect::kReload);
+  bench.send(stuck);
+  brn::Watchdog wait(5000);
+  while (!root->brn_bnn__DOT__u_seq__DOT__finish_valid_reg) {
+    bench.cycle();
+    wait.tick();
+  }
+  root->brn_bnn__DOT__u_seq__DOT__finish_event_reg ^= 1;
+  for (int i = 0; i < 6; ++i) bench.send(bench.make_event(i & 1, rng));
+  bench.drain();
+  CHECK(!bench.events[stuck.id].classified);
+  CHECK_EQ(bench.count_logs(kLogFsmRecover, kUnitCode), 2);
   bench.check_outcomes();
 }
 

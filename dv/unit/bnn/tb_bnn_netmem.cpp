@@ -9,6 +9,8 @@
 #include <deque>
 #include <map>
 #include <memory>
+#include <set>
+#include <vector>
 
 #include "Vbrn_bnn_netmem.h"
 #include "Vbrn_bnn_netmem___024root.h"
@@ -50,6 +52,7 @@ class Bench {
 
   // ---- Stimulus ------------------------------------------------------------
   double read_rate = 0.0;
+  std::vector<int> read_rows;
   std::deque<std::pair<int, Word>> writes;
   std::deque<int> scrubs;
 
@@ -85,7 +88,7 @@ class Bench {
     // A read stream does not wait for ready, like the row sequencer
     if (!read_valid_ && unit(rng) < read_rate) {
       read_valid_ = true;
-      read_addr_ = static_cast<int>(rng() % kDepth);
+      read_addr_ = read_rows.empty() ? static_cast<int>(rng() % kDepth) : read_rows[rng() % read_rows.size()];
     }
     top_->s_read_valid = read_valid_;
     top_->s_read_addr = read_addr_;
@@ -289,6 +292,99 @@ TEST_CASE(netmem_scrub_cancel) {
   CHECK(bench.memory[9] == fresh);
   CHECK_EQ(bench.mismatches, 0);
   CHECK_EQ(bench.read_uncorrectable, 0);
+}
+
+// One upset read by every tick is counted once and written back within the wait bound
+TEST_CASE(netmem_upset_read_many_times_counted_once) {
+  Bench bench;
+  auto& rng = brn::rng();
+  bench.reset();
+  for (int addr = 0; addr < 8; ++addr) bench.writes.push_back({addr, random_word(rng)});
+  bench.settle();
+
+  // Two codewords of row 4 upset: the row is one word and counts once
+  bench.flip(4, 2 * kGroupCode + 5);
+  bench.flip(4, kThresholdBase + 9);
+  bench.read_rows = {4};
+  bench.read_rate = 1.0;
+  bench.run(200);
+  bench.settle();
+  CHECK_EQ(bench.read_corrected, 1);
+  CHECK_EQ(bench.mismatches, 0);
+
+  // The scrub then finds the row clean
+  bench.read_rate = 0.0;
+  bench.scrubs.push_back(4);
+  bench.settle();
+  CHECK_EQ(bench.scrub_results, 1);
+  CHECK_EQ(bench.scrub_corrected, 0);
+  CHECK_EQ(bench.read_corrected, 1);
+}
+
+// A row write between a flagged read and its write-back wins
+TEST_CASE(netmem_read_writeback_cancelled_by_row_write) {
+  Bench bench;
+  auto& rng = brn::rng();
+  bench.reset();
+  for (int addr = 0; addr < 8; ++addr) bench.writes.push_back({addr, random_word(rng)});
+  bench.settle();
+  bench.flip(6, 300);
+
+  // Row 6 is read once, then reads of other rows hold the port while the row write
+  // waits beside the write-back, and the write goes first
+  const Word fresh = random_word(rng);
+  bench.read_rows = {6};
+  bench.read_rate = 1.0;
+  bench.cycle();
+  bench.read_rows = {1, 2, 3};
+  bench.run(3);
+  bench.writes.push_back({6, fresh});
+  bench.run(40);
+  bench.settle();
+  CHECK_EQ(bench.read_corrected, 1);
+
+  bench.read_rows = {6};
+  bench.read_rate = 1.0;
+  bench.run(100);
+  bench.settle();
+  CHECK(bench.memory[6] == fresh);
+  CHECK_EQ(bench.read_corrected, 1);
+  CHECK_EQ(bench.mismatches, 0);
+  bench.scrubs.push_back(6);
+  bench.settle();
+  CHECK_EQ(bench.scrub_corrected, 0);
+}
+
+// Random single upsets under reads and scrub reads are counted once each
+TEST_CASE(netmem_random_upsets_counted_once) {
+  Bench bench;
+  auto& rng = brn::rng();
+  bench.reset();
+  for (int addr = 0; addr < 32; ++addr) bench.writes.push_back({addr, random_word(rng)});
+  bench.settle();
+  std::set<int> planted;
+  bench.read_rows.clear();
+  for (int addr = 0; addr < 32; ++addr) bench.read_rows.push_back(addr);
+  bench.read_rate = 0.8;
+  for (int step = 0; step < 200; ++step) {
+    const int row = static_cast<int>(rng() % 32);
+    if (!planted.count(row)) {
+      planted.insert(row);
+      bench.flip(row, static_cast<int>(rng() % (kThresholdBase + 72)));
+    }
+    if (rng() % 2) bench.scrubs.push_back(static_cast<int>(rng() % 32));
+    bench.run(static_cast<int>(rng() % 30));
+  }
+  bench.settle();
+  bench.read_rate = 0.0;
+  for (int addr = 0; addr < 32; ++addr) bench.scrubs.push_back(addr);
+  bench.settle();
+  std::printf("  %zu rows upset, %d counted by reads, %d by the scrub\n", planted.size(), bench.read_corrected,
+              bench.scrub_corrected);
+  CHECK_EQ(bench.read_corrected + bench.scrub_corrected, static_cast<int>(planted.size()));
+  CHECK_GT(bench.read_corrected, 0);
+  CHECK_EQ(bench.mismatches, 0);
+  CHECK_EQ(bench.read_uncorrectable + bench.scrub_uncorrectable, 0);
 }
 
 }  // namespace

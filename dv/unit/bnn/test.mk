@@ -16,7 +16,9 @@ BNN_PY_READY  := $(if $(VENV),$(VENV)/.installed)
 BNN_RTL       := $(patsubst rtl/%,$(BNN_ROOT)/%,$(filter %.v,$(shell sed 's@//.*@@' \
                    $(BNN_ROOT)/lib/lib.f $(BNN_ROOT)/bnn/bnn.f 2>/dev/null)))
 BNN_CHECKERS  := $(addprefix $(BNN_ROOT)/checkers/,brn_fifo_checker.sv brn_ecc_ram_checker.sv \
-                   brn_lib_bind.sv brn_bnn_checker.sv brn_bnn_bind.sv)
+                   brn_lib_bind.sv brn_bnn_checker.sv brn_bnn_bind.sv brn_netmem_checker.sv \
+                   brn_netmem_bind.sv)
+BNN_MEM_CHECKERS := $(addprefix $(BNN_ROOT)/checkers/,brn_netmem_checker.sv brn_netmem_bind.sv)
 BNN_HEADERS   := $(BNN_TB)/bnn_model.h dv/common/test_runner.h
 
 # Public signal access is for the upset injection cases. -Wno-fatal: lint runs
@@ -32,10 +34,10 @@ $(BNN_BIN): $(BNN_RTL) $(BNN_CHECKERS) $(BNN_TB)/tb_bnn.cpp $(BNN_HEADERS) $(BNN
 	  -o $(abspath $@) +incdir+$(BNN_ROOT)/include $(BNN_RTL) $(BNN_CHECKERS) $(BNN_TB)/tb_bnn.cpp
 
 # The network memory alone, for its scrub port, which the unit ties off
-$(BNN_MEM_BIN): $(BNN_RTL) $(BNN_TB)/tb_bnn_netmem.cpp dv/common/test_runner.h $(BNN_TB)/test.mk
+$(BNN_MEM_BIN): $(BNN_RTL) $(BNN_MEM_CHECKERS) $(BNN_TB)/tb_bnn_netmem.cpp dv/common/test_runner.h $(BNN_TB)/test.mk
 	@mkdir -p $(BNN_BUILD)
 	$(or $(VERILATOR),verilator) $(BNN_VFLAGS) --top-module brn_bnn_netmem --Mdir $(BNN_BUILD)/obj_netmem \
-	  -o $(abspath $@) +incdir+$(BNN_ROOT)/include $(BNN_RTL) $(BNN_TB)/tb_bnn_netmem.cpp
+	  -o $(abspath $@) +incdir+$(BNN_ROOT)/include $(BNN_RTL) $(BNN_MEM_CHECKERS) $(BNN_TB)/tb_bnn_netmem.cpp
 
 # The random-network case writes the networks, vectors and RTL results for the ONNX check
 $(BNN_CASES): $(BNN_BIN)
