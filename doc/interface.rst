@@ -247,7 +247,7 @@ voters and self-correction.
    0x090   SEL_QUEUE         RO     0             ticks with the event queue memory selected
    0x094   SEL_COUNTERS      RO     0             ticks with the counter memory selected
    0x098   ACT_CLEAR         WO     --            any write clears ACT_TICKS to SEL_COUNTERS
-   0x09C   SCRUB_STATUS      RO     0             all memory kinds: [15:0] corrected, [31:16] uncorrectable, saturating
+   0x09C   SCRUB_STATUS      RO     0             all memory kinds: [15:0] single-bit upsets, [31:16] uncorrectable, saturating
    0x0A0   RAIL_DELTA0..3    RW     200           [11:0] trip delta above the reference, at 0x0A0 + 4r
    0x0B0   RAIL_ON_STEP0..3  RW     0             [11:0] expected current step at rail turn-on, at 0x0B0 + 4r
    0x0C0   RAIL_CHMASK0..3   RW     see below     [15:0] channels powered by rail r, at 0x0C0 + 4r
@@ -260,7 +260,7 @@ voters and self-correction.
    0x104   RAIL_BASE_SHIFT   RW     4             [3:0] baseline filter shift, 1 to 8
    0x108   SCRUB_PASS_TICKS  RO     0             ticks taken by the last complete scrub pass, saturating
    0x10C   SCRUB_PASSES      RO     0             complete scrub passes since reset
-   0x110   MEM_ERR0..9       RO     0             memory kind k at 0x110 + 4k: [15:0] corrected, [31:16] uncorrectable, saturating
+   0x110   MEM_ERR0..9       RO     0             memory kind k at 0x110 + 4k: [15:0] single-bit upsets, [31:16] uncorrectable, saturating
    0x138   SCRUB_PERIOD      RW     32            [5:0] scrub pass start interval in units of 65,536 ticks, 1 to 40
    0x140   FLASH_CRC         RO     0             CRC-32 of the range of the last good FLASH_CRC command
    0x144   UPLOAD_STATUS     RO     0             [2:0] command, [3] busy, [6:4] result, [31:16] value
@@ -939,8 +939,12 @@ Memories and upsets
 ===================
 
 Every memory is SECDED-protected through the shared primitives. A correctable error
-is corrected on read and counted in ``MEM_ERRk`` of its memory kind and in
-``SCRUB_STATUS``. The scrub unit reads every word of every memory except the shaper delay
+is corrected on read, the word is written back, and the upset is counted once in
+``MEM_ERRk`` of its memory kind and in ``SCRUB_STATUS``, by the first read that
+finds it, whether functional or scrub. Reads of the word before the write-back lands
+are not counted, and a word with several upsets counts once per repair. An
+uncorrectable word is counted at each read that finds it until its owner rewrites it
+or stops reading it (scrub unit section). The scrub unit reads every word of every memory except the shaper delay
 lines at least once in 50 ms and has a corrected word written back. An uncorrectable counter word marks that counter
 invalid in its half's packet, is logged, and the counter restarts from the increment.
 An uncorrectable network or table word read for an event ends that event as reload

@@ -142,12 +142,12 @@ configuration engine writes parameter words far less often than once a tick exce
 it writes the safe set, so the stall is seldom taken.
 
 ``fn_corrected`` and ``fn_uncorrectable`` count, in the tick after the read response,
-the memory words of that response that were corrected or uncorrectable, saturated at 7. Because
-every word is read every four ticks, a word counts only once. After a corrected read the
-word is not counted by functional reads again until four ticks after the scrub reports it
-corrected or a configuration write to it is taken. After an uncorrectable read it is not
-counted again until it is rewritten. The scrub counts its own findings, so a single upset
-that a read finds before the scrub reaches the word is counted twice in ``MEM_ERR0``.
+the memory words of that response that were flagged corrected or uncorrectable, saturated
+at 7. A corrected word is flagged once per upset, by the first read that finds it, and
+the memory writes it back (error counting in the section on the shared primitives), so
+an upset that a read finds before the scrub reaches the word counts once in
+``MEM_ERR0``, and the scrub then finds the word clean. After an uncorrectable read the
+word is not counted again until it is rewritten.
 
 Uncorrectable words
 ~~~~~~~~~~~~~~~~~~~

@@ -168,20 +168,42 @@ Counting
 
 The unit counts per memory kind, separately for corrected and uncorrectable results.
 In every tick the increment of kind ``k`` is the sum of the scrub response flag of
-``k`` and the functional count ``mem_fn_*`` of ``k``, so up to 8 per field and tick. A
-count is a detection, not a distinct word: a word with a single upset is counted by
-every read that finds it before it is written back, by the scrub or by a functional read.
-The WINDOW refresh of the coincidence unit reads the words of both banks, so a WINDOW word
-of either bank with an error is counted once by the refresh before the scrub reads it.
+``k`` and the functional count ``mem_fn_*`` of ``k``, so up to 8 per field and tick.
+
+A corrected count is a count of upsets. The memory that holds a word with a single
+upset raises a corrected flag once, on the first read that finds it, scrub or
+functional, and writes the word back (section on the shared primitives, error
+counting). Reads of the word before the write-back lands raise no flag, and the scrub
+then finds the word clean. The counts of each kind follow from this rule as listed
+below.
+
+.. table:: Corrected count of one single-bit upset per memory kind
+
+   ============================ ================================================================
+   Kinds                        Count
+   ============================ ================================================================
+   0 to 4, 6, 8, 9 (tables,     1, by the first read of the word; its write-back repairs it, or
+   queue, PRESCALE, page        a functional write to the word replaces it
+   buffer)
+   5 (network memory)           1 per row, whichever of its five codewords holds the upset
+   7 (counters)                 1, by the first access; every access writes the word, so the
+                                access that reads the upset also repairs it
+   ============================ ================================================================
+
+An upset whose word is rewritten before any read finds it is not counted. An
+uncorrectable count is a count of detections, bounded by the owner: a table word
+counts once until it is rewritten, a network row or table word pauses its bank until
+the reload rewrites it, a counter word is rewritten by the access that finds it, and a
+queue word is rewritten by the next arrival in its entry.
 
 .. table:: Count registers
 
    ================= ============================================================================
    Register          Value
    ================= ============================================================================
-   ``MEM_ERRk``      ``[15:0]`` corrected detections of kind ``k``, ``[31:16]`` uncorrectable
+   ``MEM_ERRk``      ``[15:0]`` single-bit upsets found in kind ``k``, ``[31:16]`` uncorrectable
                      detections of kind ``k``, each field saturating at 65,535
-   ``SCRUB_STATUS``  ``[15:0]`` corrected detections of all kinds, ``[31:16]`` uncorrectable
+   ``SCRUB_STATUS``  ``[15:0]`` single-bit upsets found in all kinds, ``[31:16]`` uncorrectable
                      detections of all kinds, each field saturating at 65,535
    ================= ============================================================================
 
@@ -241,8 +263,8 @@ scrub read of word ``a`` in tick ``t``.
    ``t`` and before the write-back                       written data
    functional write to another word in the tick the      the write-back waits for the next free tick
    write-back is due
-   functional read of ``a`` before the write-back        corrected data with the corrected flag, counted as
-                                                         a functional detection as well
+   functional read of ``a`` before the write-back        corrected data without the corrected flag, so the
+                                                         upset is counted once, by the scrub
    counter increment or readout clear of the scrubbed    both pass the one read-modify-write pipeline with
    counter                                               forwarding, so the increment or the clear is kept
    row write of a network row after its scrub read       the write-back of the row is cancelled
