@@ -674,6 +674,8 @@ TEST_CASE(scrub_client) {
   bench.run(40);
   CHECK_EQ(bench.fn_corrected, uint64_t(1));
   CHECK_EQ(bench.fn_uncorrectable, uint64_t(0));
+  // The refresh read that counted the window word also wrote it back
+  CHECK(window[4] == clean_window);
 
   std::vector<uint32_t> addresses;
   for (uint32_t addr = 0; addr < 24; ++addr) addresses.push_back(addr);
@@ -695,7 +697,7 @@ TEST_CASE(scrub_client) {
   for (size_t index = 0; index < addresses.size(); ++index) {
     const int addr = int(addresses[index]);
     CHECK_EQ(bench.scrub_responses[index].first, bench.scrub_taken[index] + 2);
-    const int corrected = (addr == 4) || (addr == 16 + 5);
+    const int corrected = (addr == 16 + 5);
     const int uncorrectable = (addr == 8 + 7);
     CHECK_EQ(bench.scrub_responses[index].second, corrected + 2 * uncorrectable);
   }

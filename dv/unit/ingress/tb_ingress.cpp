@@ -733,6 +733,8 @@ TEST_CASE(scrub_client) {
   bench.model().mark_ue(1, 2 * 15 + 1);
   bench.run(50);
   CHECK_EQ(bench.fn_corrected, uint64_t(1));
+  // The read that counted the word in force also wrote it back
+  CHECK_EQ(word_value(bench, read_single), clean_read);
 
   std::vector<uint32_t> addresses;
   for (uint32_t addr = 0; addr < 64; ++addr) addresses.push_back(addr);
@@ -757,7 +759,7 @@ TEST_CASE(scrub_client) {
     const auto& response = bench.scrub_responses[index];
     const int addr = int(addresses[index]);
     CHECK_EQ(response.tick, taken.tick + 2);
-    CHECK_EQ(response.corrected, int(addr == read_single || addr == idle_single));
+    CHECK_EQ(response.corrected, int(addr == idle_single));
     CHECK_EQ(response.uncorrectable, int(addr == idle_double));
   }
   CHECK_EQ(word_value(bench, read_single), clean_read);

@@ -1006,6 +1006,8 @@ TEST_CASE(scrub_client) {
   bad_word ^= 0x300u;
   stream.run(40);
   CHECK_EQ(bench.fn_corrected, uint64_t(1));
+  // The read that counted the word in force also wrote it back
+  CHECK_EQ(read_word, clean_read);
 
   std::vector<uint32_t> addresses;
   for (uint32_t addr = 0; addr < 32; ++addr) addresses.push_back(addr);
@@ -1027,7 +1029,7 @@ TEST_CASE(scrub_client) {
   for (size_t index = 0; index < addresses.size(); ++index) {
     const int addr = int(addresses[index]);
     CHECK_EQ(bench.scrub_responses[index].tick, bench.scrub_taken[index].tick + 2);
-    CHECK_EQ(bench.scrub_responses[index].corrected, int(addr == read_addr || addr == idle_addr));
+    CHECK_EQ(bench.scrub_responses[index].corrected, int(addr == idle_addr));
     CHECK_EQ(bench.scrub_responses[index].uncorrectable, int(addr == bad_addr));
   }
   CHECK_EQ(read_word, clean_read);
