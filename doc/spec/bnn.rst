@@ -219,7 +219,9 @@ bound of the shared wrappers kept by the unit itself. The scrub port follows the
 scrub rules of the shared ECC wrappers: one access in flight, response two ticks
 after the grant with the row's corrected and uncorrectable flags, write-back of a
 corrected row only when no codeword of the row is uncorrectable and no write to
-that row came after the read.
+that row came after the read. A pass read that finds a corrected row loads the same
+write-back slot by the rules of the shared wrappers. The bound checker of the
+network memory asserts the write-back rules of the shared wrappers.
 
 Queue and tables
 ~~~~~~~~~~~~~~~~

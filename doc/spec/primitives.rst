@@ -191,8 +191,7 @@ holds the address and corrected data of one word. A corrected scrub read loads i
 as described above. A functional read accepted in cycle t whose response in cycle
 t+2 is corrected loads it too, when all of the following hold:
 
-* no write-back is pending, no scrub read was granted in cycle t+1 or t+2 and
-  none is granted in cycle t+2,
+* no write-back is pending and no scrub read is granted in cycle t, t+1 or t+2,
 * the word was not written after the read, that is in cycle t+1 or t+2, and on
   the two-port wrapper also on port B in cycle t (read-first).
 
@@ -227,6 +226,9 @@ flags it.
 With ``SCRUB_EN`` = 0, ``s_scrub_ready``, ``scrub_waiting``, ``scrub_urgent``
 and the scrub responses are held low.
 
+A reset in mid-operation drops every outstanding response and write-back and
+starts a new initialization pass.
+
 Error counting
 ~~~~~~~~~~~~~~
 
@@ -252,7 +254,7 @@ below.
    another word or a scrub read is in flight        or the scrub read that finds it flags it
    functional write to ``a`` before the write-back  the flag stands, the write-back is
                                                     cancelled and the written data is kept
-   read of ``a`` that a write to ``a`` overtakes    0, the write replaced the upset word
+   read of ``a`` while a write to ``a`` is made     0, the write replaced the upset word
    ================================================ =========================================
 
 An upset in a word that is rewritten before any read finds it is never counted.
@@ -274,9 +276,6 @@ that finds it and not again until a configuration write to the word is taken
 (cleared two cycles after the write, so that a read beside the write is not
 counted twice). Configuration writes to a memory whose scrub access or write-back
 has waited 16 cycles are held for one cycle (``wr_ready`` low).
-
-A reset in mid-operation drops every outstanding response and write-back and
-starts a new initialization pass.
 
 FIFO
 ~~~~
