@@ -93,36 +93,42 @@ module brn_bnn_queue #(
   localparam META_LOW_W = META_W / 2;
   localparam META_HIGH_W = META_W - META_LOW_W;
 
-  wire features_init_done;
-  wire meta_low_init_done;
-  wire meta_high_init_done;
-  wire features_a_cs;
-  wire features_b_cs;
-  wire meta_low_a_cs;
-  wire meta_low_b_cs;
-  wire meta_high_a_cs;
-  wire meta_high_b_cs;
-  wire meta_low_uncorrectable;
-  wire meta_high_uncorrectable;
+  wire             features_init_done;
+  wire             meta_low_init_done;
+  wire             meta_high_init_done;
+  wire             features_a_cs;
+  wire             features_b_cs;
+  wire             meta_low_a_cs;
+  wire             meta_low_b_cs;
+  wire             meta_high_a_cs;
+  wire             meta_high_b_cs;
+  wire             meta_low_uncorrectable;
+  wire             meta_high_uncorrectable;
 
   // ---- Bank and parity of each entry --------------------------------------------
 
   // Kept beside the meta word, so an event whose meta word fails still ends in its own half
-  reg [1:0] bank_parity_reg[0:DEPTH-1];
-  reg [PTR_W-1:0] entry_s1_reg;
-  reg [PTR_W-1:0] entry_s2_reg;
+  reg  [      1:0] bank_parity_reg         [0:DEPTH-1];
+  reg  [PTR_W-1:0] entry_s1_reg;
+  reg  [PTR_W-1:0] entry_s2_reg;
+  reg  [      1:0] bank_parity_s1_reg;
+  reg  [      1:0] bank_parity_s2_reg;
 
   always @(posedge clk) begin
     if (do_push) bank_parity_reg[write_ptr_reg] <= push_bank_parity;
   end
 
+  // Read in the pop tick with the data words, because an arrival in the next tick can
+  // refill the popped entry before its response.
   always @(posedge clk) begin
-    entry_s1_reg <= read_ptr_reg;
-    entry_s2_reg <= entry_s1_reg;
+    entry_s1_reg       <= read_ptr_reg;
+    entry_s2_reg       <= entry_s1_reg;
+    bank_parity_s1_reg <= bank_parity_reg[read_ptr_reg];
+    bank_parity_s2_reg <= bank_parity_s1_reg;
   end
 
   assign rsp_entry = entry_s2_reg;
-  assign rsp_bank_parity = bank_parity_reg[entry_s2_reg];
+  assign rsp_bank_parity = bank_parity_s2_reg;
 
   // ---- Scrub client ------------------------------------------------------------------
 
