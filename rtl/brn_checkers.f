@@ -4,6 +4,8 @@
 rtl/checkers/brn_fifo_checker.sv
 rtl/checkers/brn_ecc_ram_checker.sv
 rtl/checkers/brn_lib_bind.sv
+rtl/checkers/brn_log_drop_checker.sv
+rtl/checkers/brn_log_drop_bind.sv
 rtl/checkers/brn_ingress_checker.sv
 rtl/checkers/brn_ingress_bind.sv
 rtl/checkers/brn_shaper_checker.sv

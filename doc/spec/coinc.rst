@@ -280,7 +280,8 @@ The entries of the unit are listed below, highest first. One entry waits for
 higher entry, is dropped. Every slot that recovers raises an ``FSM_RECOVER`` entry of its
 own. Of the identical entries of slots that recover in one tick, at most one is kept and
 the others are dropped. Every dropped entry gives one tick of ``log_drop_pulse``. The
-drops wait in a count of up to 63 and leave one a tick, from the tick after the drop.
+drops wait in a count of up to 63 and leave one a tick, from the tick after the drop
+(the lost-entry count of the shared primitives).
 
 .. table:: Event-log entries of brn_coinc
 

@@ -259,11 +259,39 @@ changes ``q`` and is repaired on the next clock edge. ``mismatch`` is high while
 any copy differs. The copies and the voter carry ``keep`` and ``dont_touch``
 attributes so that synthesis does not merge them.
 
+Lost-entry count
+~~~~~~~~~~~~~~~~
+
+Every unit with an event-log port keeps one entry waiting at the port. Entries
+that find it taken, and all but one of the entries raised in the same tick, are
+lost, and each lost entry must reach the ``LOG_DROPPED`` count. ``brn_log_drop``
+holds the number of lost entries that have not yet been reported and sends them
+out as ``log_drop_pulse``, one a tick. Its parameters are listed below.
+
+=========== ======= ==========================================================
+Parameter   Default Meaning
+=========== ======= ==========================================================
+``COUNT_W`` 6       width of the waiting count
+``LOST_W``  3       width of ``lost``, at most ``COUNT_W``
+``TMR``     0       1 keeps the count in a ``brn_tmr_reg``
+=========== ======= ==========================================================
+
+In every tick the count c becomes c + ``lost`` - ``log_drop_pulse``, and
+``log_drop_pulse`` is high exactly while c is not zero. A sum past
+2^``COUNT_W`` - 1 leaves the count at 2^``COUNT_W`` - 1, so a burst of losses
+larger than that is under-reported by the excess but never wraps to a small
+count. After the losses stop, the pulse stays high for exactly c ticks. The
+count resets to zero. With ``TMR`` = 1 the count is triplicated and voted as
+in the TMR register, so an upset in one copy never changes a pulse. The units
+use a 6-bit count, and the supervisor uses the triplicated version so that all
+of its state stays voted.
+
 Checkers
 ~~~~~~~~
 
-Bound checkers attach to every ``brn_fifo`` and ECC RAM instance. Each rule below
-is a concurrent assertion and is disabled while ``rst_n`` is low.
+Bound checkers attach to every ``brn_fifo``, ``brn_log_drop`` and ECC RAM
+instance. Each rule below is a concurrent assertion and is disabled while
+``rst_n`` is low.
 
 =============== =================================================================
 Block           Rules
@@ -281,4 +309,6 @@ ECC RAMs        no request, scrub or read accepted before ``init_done``,
                 a functional request, and always in the first free cycle,
                 ``scrub_urgent`` exactly after 16 waiting cycles, and no
                 functional request while ``scrub_urgent`` is high
+Log-drop count  ``log_drop_pulse`` exactly while the count is not zero, and
+                the count equal to the saturated sum of the last tick
 =============== =================================================================

@@ -30,8 +30,6 @@ module brn_bnn_log (
   reg log_valid_reg;
   reg [`BRN_LOG_W_ENTRY-1:0] log_data_reg;
   reg [`BRN_LOG_W_ENTRY-1:0] log_entry;
-  reg [DROP_W-1:0] drop_pending_reg;
-  reg [DROP_W-1:0] drop_pending_next;
 
   wire [2:0] log_sources = {2'b00, weight_ue_valid} + {2'b00, table_ue_valid} +
       {2'b00, queue_ue_valid} + {2'b00, recover_valid};
@@ -50,23 +48,20 @@ module brn_bnn_log (
   // Several entries can be lost in one tick, so the losses wait in a count and leave as
   // one drop pulse a tick, so that every lost entry reaches LOG_DROPPED
   wire [2:0] log_lost = !log_new ? 3'd0 : log_room ? log_sources - 3'd1 : log_sources;
-  wire [DROP_W:0] drop_sum = {1'b0, drop_pending_reg} + {{(DROP_W - 2) {1'b0}}, log_lost} -
-      {{DROP_W{1'b0}}, drop_pending_reg != {DROP_W{1'b0}}};
-
-  always @* begin
-    drop_pending_next = drop_sum[DROP_W-1:0];
-    if (drop_sum[DROP_W]) drop_pending_next = {DROP_W{1'b1}};
-  end
+  brn_log_drop #(
+      .COUNT_W(DROP_W),
+      .LOST_W (3)
+  ) u_log_drop (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .lost          (log_lost),
+      .log_drop_pulse(log_drop_pulse)
+  );
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      log_valid_reg    <= 1'b0;
-      drop_pending_reg <= {DROP_W{1'b0}};
-    end else begin
-      if (log_new && log_room) log_valid_reg <= 1'b1;
-      else if (m_log_ready) log_valid_reg <= 1'b0;
-      drop_pending_reg <= drop_pending_next;
-    end
+    if (!rst_n) log_valid_reg <= 1'b0;
+    else if (log_new && log_room) log_valid_reg <= 1'b1;
+    else if (m_log_ready) log_valid_reg <= 1'b0;
   end
 
   always @(posedge clk) begin
@@ -84,7 +79,6 @@ module brn_bnn_log (
   assign weight_ue_pulse = ue_pulse_reg;
   assign m_log_valid = log_valid_reg;
   assign m_log_data = log_data_reg;
-  assign log_drop_pulse = drop_pending_reg != {DROP_W{1'b0}};
   assign busy = log_valid_reg || log_drop_pulse || ue_pulse_reg;
 
 endmodule

@@ -439,8 +439,6 @@ module brn_coinc #(
   reg                         log_valid_reg;
   reg  [`BRN_LOG_W_ENTRY-1:0] log_data_reg;
   reg  [`BRN_LOG_W_ENTRY-1:0] log_entry;
-  reg  [          DROP_W-1:0] drop_pending_reg;
-  reg  [          DROP_W-1:0] drop_pending_next;
 
   always @* begin
     if (recover_event) log_entry = {`BRN_EV_FSM_RECOVER, UNIT_CODE};
@@ -461,31 +459,28 @@ module brn_coinc #(
 
   // Losses of one tick wait in a count and leave as one drop pulse a tick
   wire [4:0] log_lost = (log_free && (|log_request)) ? log_count - 5'd1 : log_count;
-  wire [DROP_W:0] drop_sum = {1'b0, drop_pending_reg} + {2'b00, log_lost} -
-      {{DROP_W{1'b0}}, log_drop_pulse};
 
-  always @* begin
-    drop_pending_next = drop_sum[DROP_W-1:0];
-    if (drop_sum[DROP_W]) drop_pending_next = {DROP_W{1'b1}};
-  end
+  brn_log_drop #(
+      .COUNT_W(DROP_W),
+      .LOST_W (5)
+  ) u_log_drop (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .lost          (log_lost),
+      .log_drop_pulse(log_drop_pulse)
+  );
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      log_valid_reg    <= 1'b0;
-      drop_pending_reg <= {DROP_W{1'b0}};
-    end else begin
-      if (log_free) log_valid_reg <= |log_request;
-      drop_pending_reg <= drop_pending_next;
-    end
+    if (!rst_n) log_valid_reg <= 1'b0;
+    else if (log_free) log_valid_reg <= |log_request;
   end
 
   always @(posedge clk) begin
     if (log_free && (|log_request)) log_data_reg <= log_entry;
   end
 
-  assign m_log_valid    = log_valid_reg;
-  assign m_log_data     = log_data_reg;
-  assign log_drop_pulse = drop_pending_reg != {DROP_W{1'b0}};
+  assign m_log_valid = log_valid_reg;
+  assign m_log_data  = log_data_reg;
 
 
   // ---- Slot high-water mark -----------------------------------------------------------

@@ -408,8 +408,6 @@ module brn_hist (
   reg log_load;
   reg [`BRN_LOG_W_ENTRY-1:0] log_entry;
   reg [1:0] log_lost;
-  reg [DROP_W-1:0] drop_pending_reg;
-  reg [DROP_W-1:0] drop_pending_next;
 
   wire log_room = !log_valid_reg || m_log_ready;
   wire [1:0] log_extra = {1'b0, log_recover} + {1'b0, log_flush_valid} + {1'b0, ue_valid};
@@ -424,23 +422,20 @@ module brn_hist (
   end
 
   // Losses of one tick wait in a count and leave as one drop pulse a tick
-  wire [DROP_W:0] drop_sum = {1'b0, drop_pending_reg} + {{(DROP_W - 1) {1'b0}}, log_lost} -
-      {{DROP_W{1'b0}}, log_drop_pulse};
-
-  always @* begin
-    drop_pending_next = drop_sum[DROP_W-1:0];
-    if (drop_sum[DROP_W]) drop_pending_next = {DROP_W{1'b1}};
-  end
+  brn_log_drop #(
+      .COUNT_W(DROP_W),
+      .LOST_W (2)
+  ) u_log_drop (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .lost          (log_lost),
+      .log_drop_pulse(log_drop_pulse)
+  );
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      log_valid_reg    <= 1'b0;
-      drop_pending_reg <= {DROP_W{1'b0}};
-    end else begin
-      if (log_load) log_valid_reg <= 1'b1;
-      else if (m_log_ready) log_valid_reg <= 1'b0;
-      drop_pending_reg <= drop_pending_next;
-    end
+    if (!rst_n) log_valid_reg <= 1'b0;
+    else if (log_load) log_valid_reg <= 1'b1;
+    else if (m_log_ready) log_valid_reg <= 1'b0;
   end
 
   always @(posedge clk) begin
@@ -449,7 +444,6 @@ module brn_hist (
 
   assign m_log_valid = log_valid_reg;
   assign m_log_data = log_data_reg;
-  assign log_drop_pulse = drop_pending_reg != {DROP_W{1'b0}};
 
   // ---- Clock request ---------------------------------------------------------
 

@@ -48,16 +48,14 @@ module brn_sel_log (
   wire [     ARG_W-1:0] mean_arg_q;
   wire                  valid_q;
   wire [   ENTRY_W-1:0] data_q;
-  wire [    DROP_W-1:0] drop_q;
 
   reg  [NUM_EVENTS-1:0] pending_next;
   reg  [     ARG_W-1:0] trip_arg_next;
   reg  [     ARG_W-1:0] mean_arg_next;
   reg                   valid_next;
   reg  [   ENTRY_W-1:0] data_next;
-  reg  [    DROP_W-1:0] drop_next;
 
-  localparam LOG_STATE_W = NUM_EVENTS + 2 * ARG_W + 1 + ENTRY_W + DROP_W;
+  localparam LOG_STATE_W = NUM_EVENTS + 2 * ARG_W + 1 + ENTRY_W;
 
   brn_tmr_reg #(
       .WIDTH      (LOG_STATE_W),
@@ -66,8 +64,8 @@ module brn_sel_log (
       .clk     (clk),
       .rst_n   (rst_n),
       .we      (1'b1),
-      .wdata   ({pending_next, trip_arg_next, mean_arg_next, valid_next, data_next, drop_next}),
-      .q       ({pending_q, trip_arg_q, mean_arg_q, valid_q, data_q, drop_q}),
+      .wdata   ({pending_next, trip_arg_next, mean_arg_next, valid_next, data_next}),
+      .q       ({pending_q, trip_arg_q, mean_arg_q, valid_q, data_q}),
       .mismatch()
   );
 
@@ -120,21 +118,29 @@ module brn_sel_log (
   wire    [NUM_EVENTS-1:0] taken = load ? pick : {NUM_EVENTS{1'b0}};
   wire    [NUM_EVENTS-1:0] lost = arrive & pending_q & ~taken;
 
-  // Drops of one tick wait in a count and leave as one drop pulse a tick
+  // Drops of one tick wait in a triplicated count and leave as one drop pulse a tick
   reg     [    DROP_W-1:0] lost_count;
-  reg     [      DROP_W:0] drop_sum;
   integer                  lost_index;
 
   always @* begin
     lost_count = {DROP_W{1'b0}};
     for (lost_index = 0; lost_index < NUM_EVENTS; lost_index = lost_index + 1)
     lost_count = lost_count + {{(DROP_W - 1) {1'b0}}, lost[lost_index]};
-    drop_sum = {1'b0, drop_q} + {1'b0, lost_count} - {{DROP_W{1'b0}}, log_drop_pulse};
   end
+
+  brn_log_drop #(
+      .COUNT_W(DROP_W),
+      .LOST_W (DROP_W),
+      .TMR    (1)
+  ) u_log_drop (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .lost          (lost_count),
+      .log_drop_pulse(log_drop_pulse)
+  );
 
   always @* begin
     pending_next  = (pending_q & ~taken) | arrive;
-    drop_next     = drop_sum[DROP_W] ? {DROP_W{1'b1}} : drop_sum[DROP_W-1:0];
     trip_arg_next = trip_arg_q;
     mean_arg_next = mean_arg_q;
     for (rail = 0; rail < NUM_RAILS; rail = rail + 1) begin
@@ -156,8 +162,7 @@ module brn_sel_log (
     end
   end
 
-  assign m_log_valid    = valid_q;
-  assign m_log_data     = data_q;
-  assign log_drop_pulse = drop_q != {DROP_W{1'b0}};
+  assign m_log_valid = valid_q;
+  assign m_log_data  = data_q;
 
 endmodule

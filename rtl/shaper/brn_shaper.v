@@ -154,11 +154,9 @@ module brn_shaper (
 
   // Each new bad word of a tick raises one entry. One can take the port and the others are
   // counted, and the count leaves as one drop pulse a tick.
-  reg     [DROP_W-1:0] drop_pending_reg;
-  reg     [DROP_W-1:0] drop_pending_next;
-  reg                  log_valid_reg;
-  reg     [ COUNT_W:0] ue_count;
-  integer              count_index;
+  reg                 log_valid_reg;
+  reg     [COUNT_W:0] ue_count;
+  integer             count_index;
 
   // The lane counts are summed at full width because the MEM_ERR total saturates
   always @* begin
@@ -170,26 +168,23 @@ module brn_shaper (
   wire log_free = !log_valid_reg || m_log_ready;
   wire log_request = |lane_ue_report;
   wire [COUNT_W:0] log_lost = (log_free && log_request) ? ue_count - 1'b1 : ue_count;
-  wire [ DROP_W:0] drop_sum = {1'b0, drop_pending_reg} + {{(DROP_W - COUNT_W) {1'b0}}, log_lost}
-      - {{DROP_W{1'b0}}, log_drop_pulse};
 
-  always @* begin
-    drop_pending_next = drop_sum[DROP_W-1:0];
-    if (drop_sum[DROP_W]) drop_pending_next = {DROP_W{1'b1}};
-  end
+  brn_log_drop #(
+      .COUNT_W(DROP_W),
+      .LOST_W (COUNT_W + 1)
+  ) u_log_drop (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .lost          (log_lost),
+      .log_drop_pulse(log_drop_pulse)
+  );
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      log_valid_reg    <= 1'b0;
-      drop_pending_reg <= {DROP_W{1'b0}};
-    end else begin
-      if (log_free) log_valid_reg <= log_request;
-      drop_pending_reg <= drop_pending_next;
-    end
+    if (!rst_n) log_valid_reg <= 1'b0;
+    else if (log_free) log_valid_reg <= log_request;
   end
 
-  assign m_log_valid    = log_valid_reg;
-  assign m_log_data     = LOG_ENTRY;
-  assign log_drop_pulse = drop_pending_reg != {DROP_W{1'b0}};
+  assign m_log_valid = log_valid_reg;
+  assign m_log_data  = LOG_ENTRY;
 
 endmodule

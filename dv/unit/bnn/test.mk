@@ -17,6 +17,7 @@ BNN_RTL       := $(patsubst rtl/%,$(BNN_ROOT)/%,$(filter %.v,$(shell sed 's@//.*
                    $(BNN_ROOT)/lib/lib.f $(BNN_ROOT)/bnn/bnn.f 2>/dev/null)))
 BNN_CHECKERS  := $(addprefix $(BNN_ROOT)/checkers/,brn_fifo_checker.sv brn_ecc_ram_checker.sv \
                    brn_lib_bind.sv brn_bnn_checker.sv brn_bnn_bind.sv)
+BNN_CHECKERS  += $(addprefix $(BNN_ROOT)/checkers/,brn_log_drop_checker.sv brn_log_drop_bind.sv)
 BNN_HEADERS   := $(BNN_TB)/bnn_model.h dv/common/test_runner.h
 
 # Public signal access is for the upset injection cases. -Wno-fatal: lint runs

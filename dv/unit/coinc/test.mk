@@ -10,6 +10,7 @@ COINC_SEED     ?= 1
 # The .f files name paths from the repository root; they are moved under RTL_ROOT
 COINC_RTL      := $(patsubst rtl/%,$(COINC_ROOT)/%,$(filter %.v,$(shell sed 's@//.*@@' $(COINC_ROOT)/lib/lib.f $(COINC_ROOT)/coinc/coinc.f 2>/dev/null)))
 COINC_CHECKERS := $(COINC_ROOT)/checkers/brn_coinc_checker.sv $(COINC_ROOT)/checkers/brn_coinc_bind.sv
+COINC_CHECKERS += $(COINC_ROOT)/checkers/brn_log_drop_checker.sv $(COINC_ROOT)/checkers/brn_log_drop_bind.sv
 COINC_SOURCES  := $(COINC_TB)/tb_coinc.cpp
 COINC_HEADERS  := $(COINC_TB)/coinc_bench.h $(COINC_TB)/coinc_model.h dv/common/test_runner.h
 COINC_BIN      := $(COINC_BUILD)/tb_coinc

@@ -9,6 +9,7 @@ INGRESS_LISTS    := $(RTL_ROOT)/lib/lib.f $(RTL_ROOT)/ingress/ingress.f
 INGRESS_RTL       = $(patsubst rtl/%,$(RTL_ROOT)/%,$(shell sed 's@//.*@@' $(INGRESS_LISTS)))
 INGRESS_CHECKERS := $(addprefix $(RTL_ROOT)/checkers/,brn_fifo_checker.sv brn_ecc_ram_checker.sv \
                     brn_lib_bind.sv brn_ingress_checker.sv brn_ingress_bind.sv)
+INGRESS_CHECKERS += $(addprefix $(RTL_ROOT)/checkers/,brn_log_drop_checker.sv brn_log_drop_bind.sv)
 INGRESS_SOURCES  := $(INGRESS_TB)/tb_ingress.cpp $(INGRESS_TB)/ingress_model.h dv/common/test_runner.h
 INGRESS_BIN      := $(INGRESS_BUILD)/tb_ingress
 INGRESS_RUNFLAGS := +verilator+rand+reset+2 +verilator+seed+1

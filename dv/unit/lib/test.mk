@@ -11,7 +11,8 @@ LIB_VFLAGS    := --cc --exe --build -j 0 --assert --x-assign unique --x-initial 
                  -CFLAGS "-O1 -I$(CURDIR)/$(LIB_TB)"
 LIB_RUNFLAGS  := +verilator+rand+reset+2 +verilator+seed+$(LIB_SEED)
 LIB_CHECKERS  := $(LIB_ROOT)/checkers/brn_fifo_checker.sv $(LIB_ROOT)/checkers/brn_ecc_ram_checker.sv \
-                 $(LIB_ROOT)/checkers/brn_lib_bind.sv
+                 $(LIB_ROOT)/checkers/brn_lib_bind.sv $(LIB_ROOT)/checkers/brn_log_drop_checker.sv \
+                 $(LIB_ROOT)/checkers/brn_log_drop_bind.sv
 LIB_INCLUDES  := $(LIB_ROOT)/include/brn_defs.vh $(LIB_ROOT)/include/brn_secded.vh
 LIB_DEPS      := $(patsubst rtl/%,$(LIB_ROOT)/%,$(shell grep -v '^//' $(LIB_ROOT)/lib/lib.f)) $(LIB_ROOT)/lib/lib.f $(LIB_CHECKERS) $(LIB_TB)/tb_lib_util.h \
                  $(LIB_INCLUDES) $(LIB_TB)/test.mk
@@ -75,6 +76,14 @@ $(LIB_BUILD)/ram2p/tb: $(LIB_TB)/tb_ram_2p.cpp $(LIB_DEPS)
 $(LIB_BUILD)/tmr/tb: $(LIB_TB)/tb_tmr_reg.cpp $(LIB_DEPS)
 	$(call lib_verilate,$(@D),brn_tmr_reg,$<,--public-flat-rw -GWIDTH=8 -GRESET_VALUE="8'ha5")
 
+$(LIB_BUILD)/log_drop/tb: $(LIB_TB)/tb_log_drop.cpp $(LIB_DEPS)
+	$(call lib_verilate,$(@D),brn_log_drop,$<,-GCOUNT_W=4 -GLOST_W=3 -GTMR=0 \
+	  -CFLAGS "-DTB_COUNT_W=4 -DTB_LOST_W=3 -DTB_TMR=0")
+
+$(LIB_BUILD)/log_drop_tmr/tb: $(LIB_TB)/tb_log_drop.cpp $(LIB_DEPS)
+	$(call lib_verilate,$(@D),brn_log_drop,$<,--public-flat-rw -GCOUNT_W=4 -GLOST_W=4 -GTMR=1 \
+	  -CFLAGS "-DTB_COUNT_W=4 -DTB_LOST_W=4 -DTB_TMR=1")
+
 $(LIB_BUILD)/crc8/tb: $(LIB_TB)/tb_crc32.cpp $(LIB_DEPS)
 	$(call lib_verilate,$(@D),brn_crc32,$<,-GDATA_W=8 -CFLAGS -DTB_DATA_W=8 -LDFLAGS -lz)
 
@@ -90,7 +99,7 @@ $(LIB_BUILD)/clock_gate/tb: $(LIB_TB)/tb_clock_gate.cpp $(LIB_DEPS)
 # ---- Test list ---------------------------------------------------------------
 
 LIB_TESTS := $(addprefix secded_,$(LIB_SECDED_WIDTHS)) fifo_d4 fifo_d3 fifo_d1 ecc1p_w64 \
-             ecc1p_w16 ecc2p_w32 ram1p ram2p tmr crc8 crc32 sync clock_gate
+             ecc1p_w16 ecc2p_w32 ram1p ram2p tmr log_drop log_drop_tmr crc8 crc32 sync clock_gate
 LIB_TEST_BINS := $(foreach test,$(LIB_TESTS),$(LIB_BUILD)/$(test)/tb)
 
 .PHONY: test-lib
@@ -169,7 +178,8 @@ LIB_LINT_SPECS := brn_secded_enc:-GDATA_W=16 brn_secded_enc:-GDATA_W=137 \
                   brn_ecc_ram_2p: brn_ecc_ram_2p:-GDATA_W=39,-GDEPTH=128,-GADDR_W=7,-GSCRUB_EN=0 \
                   brn_fifo: brn_fifo:-GDEPTH=1,-GCOUNT_W=1 brn_fifo:-GWIDTH=300,-GDEPTH=16,-GCOUNT_W=5 \
                   brn_clock_gate: brn_sync: brn_sync:-GWIDTH=3,-GSTAGES=3,-GRESET_VALUE=3\'h5 \
-                  brn_crc32: brn_crc32:-GDATA_W=8 brn_tmr_reg: brn_tmr_reg:-GWIDTH=40
+                  brn_crc32: brn_crc32:-GDATA_W=8 brn_tmr_reg: brn_tmr_reg:-GWIDTH=40 \
+                  brn_log_drop: brn_log_drop:-GCOUNT_W=6,-GLOST_W=6,-GTMR=1
 LIB_MACRO_LINT := brn_ram_1p:-GWIDTH=640,-GDEPTH=512,-GADDR_W=9 brn_ram_1p:-GWIDTH=39,-GDEPTH=128,-GADDR_W=7 \
                   brn_ram_1p:-GWIDTH=39,-GDEPTH=256,-GADDR_W=8 brn_ram_2p:-GWIDTH=39,-GDEPTH=256,-GADDR_W=8 \
                   brn_ram_2p:-GWIDTH=14,-GDEPTH=640,-GADDR_W=10 brn_ram_2p:-GWIDTH=32,-GDEPTH=16,-GADDR_W=4

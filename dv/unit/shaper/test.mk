@@ -9,6 +9,7 @@ SHAPER_LISTS    := $(RTL_ROOT)/lib/lib.f $(RTL_ROOT)/shaper/shaper.f
 SHAPER_RTL       = $(patsubst rtl/%,$(RTL_ROOT)/%,$(shell sed 's@//.*@@' $(SHAPER_LISTS)))
 SHAPER_CHECKERS := $(addprefix $(RTL_ROOT)/checkers/,brn_fifo_checker.sv brn_ecc_ram_checker.sv \
                    brn_lib_bind.sv brn_shaper_checker.sv brn_shaper_bind.sv)
+SHAPER_CHECKERS += $(addprefix $(RTL_ROOT)/checkers/,brn_log_drop_checker.sv brn_log_drop_bind.sv)
 SHAPER_SOURCES  := $(SHAPER_TB)/tb_shaper.cpp $(SHAPER_TB)/shaper_bench.h $(SHAPER_TB)/shaper_model.h \
                    dv/common/test_runner.h
 SHAPER_BIN      := $(SHAPER_BUILD)/tb_shaper
