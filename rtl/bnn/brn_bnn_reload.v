@@ -49,29 +49,24 @@ module brn_bnn_reload (
   wire request_take = !reload_busy && (reload_need_reg != 2'b00);
   wire take_bank = !reload_need_reg[0];
 
-  // A failed table word asks for region 0, the parameter section, unless its bank
-  // already waits for a reload.
-  wire                 table_reload = table_ue_valid && table_ue_config &&
-      bank_ok[table_ue_bank] && !bank_paused[table_ue_bank];
-
-  // Words found bad by the scrub or by the parameter tables of other units ask under
-  // the same conditions. A request of the same tick for the same bank from a network
-  // row wins.
+  // A failed CLASSIFIER word, a parameter word of another unit or a word found bad by
+  // the scrub asks for region 0, the parameter section, unless its bank already waits
+  // for a reload. A request of the same tick for the same bank from a network row wins.
+  wire [1:0] table_ue_flags = {
+    table_ue_valid && table_ue_config && table_ue_bank,
+    table_ue_valid && table_ue_config && !table_ue_bank
+  };
+  wire [1:0] param_flags = param_ue_all | table_ue_flags;
   wire [1:0] param_pending;
-  wire [1:0] param_reload = (param_ue_all | param_pending) & bank_ok & ~bank_paused;
+  wire [1:0] param_reload = (param_flags | param_pending) & bank_ok & ~bank_paused;
 
   // A parameter word reported while its bank waits for another region, or in the tick
   // a row claims the bank, is held, and region 0 is asked for once that reload closes.
   // A region 0 reload already waiting or running rewrites the word itself.
   reg [1:0] param_held_reg;
-  wire [1:0] table_ue_flags = {
-    table_ue_valid && table_ue_config && table_ue_bank,
-    table_ue_valid && table_ue_config && !table_ue_bank
-  };
   wire [1:0] region0_covers;
   wire [1:0] row_claims;
-  wire [1:0] param_hold = (param_ue_all | table_ue_flags) & bank_ok &
-      (bank_paused | row_claims) & ~region0_covers;
+  wire [1:0] param_hold = param_flags & bank_ok & (bank_paused | row_claims) & ~region0_covers;
   assign param_pending = param_held_reg & ~row_claims;
 
   wire net_scrub_bank = net_scrub_addr[ADDR_W-1];
@@ -112,7 +107,6 @@ module brn_bnn_reload (
         reload_need_reg[take_bank] <= 1'b0;
         request_valid_reg          <= 1'b1;
       end
-      if (table_reload) reload_need_reg[table_ue_bank] <= 1'b1;
       if (param_reload[0]) reload_need_reg[0] <= 1'b1;
       if (param_reload[1]) reload_need_reg[1] <= 1'b1;
       if (net_scrub_reload) reload_need_reg[net_scrub_bank] <= 1'b1;
@@ -132,8 +126,8 @@ module brn_bnn_reload (
 
   // Regions to reload
   always @(posedge clk) begin
-    if ((table_reload && !table_ue_bank) || param_reload[0]) need_region0_reg <= 5'd0;
-    if ((table_reload && table_ue_bank) || param_reload[1]) need_region1_reg <= 5'd0;
+    if (param_reload[0]) need_region0_reg <= 5'd0;
+    if (param_reload[1]) need_region1_reg <= 5'd0;
     if (net_scrub_reload && !net_scrub_bank) need_region0_reg <= net_scrub_region;
     if (net_scrub_reload && net_scrub_bank) need_region1_reg <= net_scrub_region;
     if (weight_ue_valid && !ue_bank) need_region0_reg <= ue_region;
