@@ -68,7 +68,7 @@ module brn_cfg (
     input  wire [                 31:0] pb_req_wdata,
     output wire                         pb_rsp_valid,
     output wire [                 31:0] pb_rsp_data,
-    output wire [                 31:0] upload_status,
+    output wire [`BRN_UPL_STATUS_W-1:0] upload_status,
     output wire [                 31:0] flash_crc,
     output wire                         upload_busy,
     output wire                         upload_done_pulse,

@@ -35,7 +35,7 @@ module brn_cfg_upload (
     output wire [ `BRN_ERR_COUNT_W-1:0] fn_corrected,
     output wire [ `BRN_ERR_COUNT_W-1:0] fn_uncorrectable,
     // Register values
-    output wire [                 31:0] upload_status,
+    output wire [`BRN_UPL_STATUS_W-1:0] upload_status,
     output wire [                 31:0] flash_crc,
     output wire                         upload_busy,
     output wire                         upload_done_pulse,
@@ -563,7 +563,17 @@ module brn_cfg_upload (
   assign rec_wr_version = records[rec_bank_reg*`BRN_RECORD_W+`BRN_RECORD_VERSION+:`BRN_VERSION_W];
   assign rec_wr_bad = records[rec_bank_reg*`BRN_RECORD_W+`BRN_RECORD_BAD];
 
-  assign upload_status = {value_reg, 9'd0, result_reg, busy_reg, command_reg};
+  reg [`BRN_UPL_STATUS_W-1:0] status_word;
+
+  always @* begin
+    status_word                      = {`BRN_UPL_STATUS_W{1'b0}};
+    status_word[`BRN_UPL_ST_COMMAND] = command_reg;
+    status_word[`BRN_UPL_ST_BUSY]    = busy_reg;
+    status_word[`BRN_UPL_ST_RESULT]  = result_reg;
+    status_word[`BRN_UPL_ST_VALUE]   = value_reg;
+  end
+
+  assign upload_status = status_word;
   assign flash_crc = flash_crc_reg;
   assign upload_busy = busy_reg;
   assign upload_done_pulse = done_pulse_reg;

@@ -157,6 +157,11 @@
 `define BRN_UPL_RESULT_TIMEOUT   3'd5
 `define BRN_UPL_RESULT_PB_UE     3'd6
 `define BRN_UPL_RESULT_ABORTED   3'd7
+`define BRN_UPL_STATUS_W         32
+`define BRN_UPL_ST_COMMAND       2:0
+`define BRN_UPL_ST_BUSY          3
+`define BRN_UPL_ST_RESULT        6:4
+`define BRN_UPL_ST_VALUE         31:16
 `define BRN_PB_WORDS             64
 `define BRN_PB_ADDR_W            6
 `define BRN_SECTORS_A            16

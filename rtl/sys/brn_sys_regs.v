@@ -46,7 +46,7 @@ module brn_sys_regs #(
     input  wire [               32*`BRN_NUM_MEM_KINDS-1:0] mem_err_counts,
     input  wire [                                    31:0] scrub_pass_ticks,
     input  wire [                                    31:0] scrub_passes,
-    input  wire [                                    31:0] upload_status,
+    input  wire [                   `BRN_UPL_STATUS_W-1:0] upload_status,
     input  wire [                                    31:0] flash_crc,
     input  wire                                            upload_busy,
     input  wire [                                     4:0] queue_high_water,
@@ -233,10 +233,8 @@ module brn_sys_regs #(
 
   // A page-buffer write is refused while a PROGRAM runs, so the bus never waits for the
   // flash and the page programmed is the buffer as it was at acceptance.
-  localparam UPLOAD_BUSY_BIT = 3;
-
-  wire program_running = upload_status[UPLOAD_BUSY_BIT] &&
-      (upload_status[2:0] == `BRN_UPL_CMD_PROGRAM);
+  wire program_running = upload_status[`BRN_UPL_ST_BUSY] &&
+      (upload_status[`BRN_UPL_ST_COMMAND] == `BRN_UPL_CMD_PROGRAM);
   wire wr_page_busy = wr_addr >= ADDR_PAGE_FIRST && wr_addr <= ADDR_PAGE_LAST && program_running;
 
   wire wr_mapped = mapped(wr_addr);
