@@ -351,17 +351,18 @@ side reaches it through ``pb_req_valid``, ``pb_req_we``, ``pb_req_addr`` (word 0
 ``pb_rsp_data`` exactly 2 ticks after the request is taken, with the corrected data.
 A word with an uncorrectable error is returned as decoded and keeps its error until
 software writes it. ``pb_req_ready`` is low during the zero pass after reset and in
-every tick in which the engine reads the buffer, so a read waits at most one tick
-after the zero pass. For a write it is also low from the tick after a PROGRAM is
-accepted until the program has read the last buffer word or has ended, so the page
-written to the flash is the buffer content at acceptance.
+every tick in which the engine reads the buffer, so any access waits at most one tick
+after the zero pass.
 
-The system unit never offers such a write. It refuses a page-buffer write with SLVERR,
-and passes nothing, while ``UPLOAD_STATUS`` shows a PROGRAM running (``BUSY`` set with
-``COMMAND`` 2). Because AXI4-Lite has no time-out, a held write would stall the bus
-for the whole program, which lasts longer than 256 x 16 (``SPI_DIV`` + 1) ticks and
-more if the part is busy. No page-buffer access is therefore held longer than the
-64-tick zero pass after reset.
+A page-buffer write must not be offered while ``UPLOAD_STATUS`` shows a PROGRAM
+running (``BUSY`` set with ``COMMAND`` 2), so the page written to the flash is the
+buffer content at acceptance. The engine does not check this itself. The system unit
+refuses such a write with SLVERR and passes nothing, and the checker asserts that no
+such write reaches the engine. The write is refused rather than held because
+AXI4-Lite has no time-out, and a held write would stall the bus for the whole
+program, which lasts longer than 256 x 16 (``SPI_DIV`` + 1) ticks and more if the
+part is busy. No page-buffer access is therefore held longer than the 64-tick zero
+pass after reset.
 
 The buffer is scrub client 9 with 64 words. Scrub word ``w`` (0 to 63) is buffer word
 ``w``, and address bits above bit 5 are ignored. A scrub request is taken in a tick

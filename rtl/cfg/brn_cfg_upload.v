@@ -82,8 +82,6 @@ module brn_cfg_upload (
   localparam [1:0] OP_PROGRAM = 2'd2;
 
   localparam [6:0] PB_WORDS = `BRN_PB_WORDS;
-  localparam integer PB_LAST_INDEX = `BRN_PB_WORDS - 1;
-  localparam [`BRN_PB_ADDR_W-1:0] PB_LAST = PB_LAST_INDEX[`BRN_PB_ADDR_W-1:0];
   localparam [31:0] CRC_INIT = 32'hFFFFFFFF;
 
   localparam STATE_W = 3;
@@ -203,15 +201,13 @@ module brn_cfg_upload (
   wire unused_cs_active;
   wire [`BRN_PB_ADDR_W-1:0] unused_scrub_rsp_addr;
   wire unused_scrub_addr = ^s_scrub_addr[`BRN_SCRUB_ADDR_W-1:`BRN_PB_ADDR_W];
-  reg released_reg;
-  reg released_next;
 
-  // A program reads the buffer from its acceptance until its last word is read, so
-  // writes wait meanwhile. Reads wait at most one tick behind an engine read.
-  wire hold = busy_reg && (command_reg == `BRN_UPL_CMD_PROGRAM) && !released_reg;
+  // The system unit refuses page-buffer writes while a PROGRAM runs, so the page
+  // programmed is the buffer at acceptance. Reads wait at most one tick behind an
+  // engine read.
   wire reg_fire = pb_req_valid && pb_req_ready;
 
-  assign pb_req_ready = pb_init_done && !engine_read && !(hold && pb_req_we);
+  assign pb_req_ready = pb_init_done && !engine_read;
   assign ram_valid    = engine_read || reg_fire;
   assign ram_addr     = engine_read ? engine_addr : pb_req_addr;
 
@@ -355,7 +351,6 @@ module brn_cfg_upload (
     value_next       = value_reg;
     flash_crc_next   = flash_crc_reg;
     waiting_next     = waiting_reg;
-    released_next    = released_reg;
     bank_index_next  = bank_index_reg;
     read_addr_next   = read_addr_reg;
     answers_next     = answers_reg;
@@ -379,12 +374,11 @@ module brn_cfg_upload (
 
     // Accepted command
     if (accept) begin
-      command_next  = command_code;
-      busy_next     = 1'b1;
-      result_next   = `BRN_UPL_RESULT_RUNNING;
-      value_next    = upl_cmd_value;
-      waiting_next  = !stage_cmd;
-      released_next = 1'b0;
+      command_next = command_code;
+      busy_next    = 1'b1;
+      result_next  = `BRN_UPL_RESULT_RUNNING;
+      value_next   = upl_cmd_value;
+      waiting_next = !stage_cmd;
     end
 
     // A stage runs in the jobs, and its end closes the command.
@@ -427,7 +421,6 @@ module brn_cfg_upload (
         if (answers_reg == PB_WORDS) begin
           if (ue_seen_reg) outcome_next = `BRN_UPL_RESULT_PB_UE;
           state_next     = ue_seen_reg ? ST_LOG : ST_SEQ;
-          released_next  = ue_seen_reg;
           read_addr_next = 7'd0;
         end
       end
@@ -450,7 +443,6 @@ module brn_cfg_upload (
             engine_read    = 1'b1;
             read_addr_next = read_addr_reg + 1'b1;
             inflight_next  = 1'b1;
-            if (read_addr_reg[5:0] == PB_LAST) released_next = 1'b1;
           end
           if (engine_rsp) begin
             spare_next       = ram_rsp_data;
@@ -481,7 +473,6 @@ module brn_cfg_upload (
           log_data_next   = entry_done;
           busy_next       = 1'b0;
           result_next     = outcome_reg;
-          released_next   = 1'b1;
           done_pulse_next = 1'b1;
           if (command_reg == `BRN_UPL_CMD_CRC && outcome_reg == `BRN_UPL_RESULT_GOOD) begin
             flash_crc_next = ~crc_reg;
@@ -501,7 +492,6 @@ module brn_cfg_upload (
       busy_next       = 1'b0;
       waiting_next    = 1'b0;
       result_next     = `BRN_UPL_RESULT_ABORTED;
-      released_next   = 1'b1;
       done_pulse_next = 1'b1;
       state_next      = ST_IDLE;
     end
@@ -511,7 +501,6 @@ module brn_cfg_upload (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      released_reg    <= 1'b1;
       bank_index_reg  <= 1'b0;
       read_addr_reg   <= 7'd0;
       answers_reg     <= 7'd0;
@@ -529,7 +518,6 @@ module brn_cfg_upload (
       log_valid_reg   <= 1'b0;
       log_data_reg    <= {`BRN_LOG_W_ENTRY{1'b0}};
     end else begin
-      released_reg    <= released_next;
       bank_index_reg  <= bank_index_next;
       read_addr_reg   <= read_addr_next;
       answers_reg     <= answers_next;

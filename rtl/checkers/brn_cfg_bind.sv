@@ -2,6 +2,8 @@
 // brn_cfg_bind.sv : binds the configuration engine checker
 // ============================================================================
 
+`include "brn_defs.vh"
+
 bind brn_cfg brn_cfg_checker u_cfg_checker (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -39,7 +41,8 @@ bind brn_cfg brn_cfg_checker u_cfg_checker (
     .upl_cmd_accept   (upl_cmd_accept),
     .upload_busy      (upload_busy),
     .upload_done_pulse(upload_done_pulse),
-    .pb_hold          (u_upload.hold),
-    .pb_req_we        (pb_req_we),
-    .pb_req_ready     (pb_req_ready)
+    .upload_command   (upload_status[`BRN_UPL_ST_COMMAND]),
+    .upload_running   (upload_status[`BRN_UPL_ST_BUSY]),
+    .pb_req_valid     (pb_req_valid),
+    .pb_req_we        (pb_req_we)
 );

@@ -2,6 +2,8 @@
 // brn_cfg_checker.sv : handshake, SPI and sequence assertions for brn_cfg
 // ============================================================================
 
+`include "brn_defs.vh"
+
 module brn_cfg_checker (
     input logic        clk,
     input logic        rst_n,
@@ -39,9 +41,10 @@ module brn_cfg_checker (
     input logic        upl_cmd_accept,
     input logic        upload_busy,
     input logic        upload_done_pulse,
-    input logic        pb_hold,
-    input logic        pb_req_we,
-    input logic        pb_req_ready
+    input logic [ 2:0] upload_command,
+    input logic        upload_running,
+    input logic        pb_req_valid,
+    input logic        pb_req_we
 );
 
   localparam logic [3:0] ST_RESTART = 4'd14;
@@ -185,8 +188,10 @@ module brn_cfg_checker (
   assert property (@(posedge clk) disable iff (!rst_n) upload_done_pulse |-> !upload_busy)
   else $error("brn_cfg: upload done with the command still busy");
 
-  page_buffer_held :
-  assert property (@(posedge clk) disable iff (!rst_n) pb_hold && pb_req_we |-> !pb_req_ready)
-  else $error("brn_cfg: page buffer write taken while a program reads the buffer");
+  // The system unit refuses these writes, so none may reach the engine
+  page_write_kept_from_program :
+  assert property (@(posedge clk) disable iff (!rst_n) pb_req_valid && pb_req_we |-> !(
+      upload_running && upload_command == `BRN_UPL_CMD_PROGRAM))
+  else $error("brn_cfg: page buffer write offered while a program runs");
 
 endmodule

@@ -364,7 +364,10 @@ class Bench {
     d.reload_req_valid   = reload_valid_;
     d.reload_req_bank    = reload_bank_;
     d.reload_req_region  = reload_region_;
-    d.pb_req_valid       = !in_reset_ && !page_queue_.empty();
+    // Like the system unit, the register side offers no page-buffer write while a
+    // PROGRAM runs, and the write waits for its end.
+    const bool program_running = ((d.upload_status >> 3) & 1u) && (d.upload_status & 7u) == 2u;
+    d.pb_req_valid = !in_reset_ && !page_queue_.empty() && !(page_queue_.front().write && program_running);
     if (d.pb_req_valid) {
       d.pb_req_we    = page_queue_.front().write;
       d.pb_req_addr  = page_queue_.front().addr;

@@ -368,7 +368,8 @@ TEST_CASE(page_buffer_first_tick_after_reset) {
   CHECK_EQ(bench.page_reads[1].data, 0xDEADBEEFu);
 }
 
-// Register writes meet a program that reads the buffer: they wait, and the flash gets the old page.
+// Register writes offered during a program wait for its end, as the system unit refuses
+// them, and the flash gets the old page.
 TEST_CASE(page_buffer_write_during_program) {
   Bench bench;
   boot_default(bench, 311);
