@@ -104,7 +104,11 @@ Matching and allocation
 A slot is open from its allocation until its windows close. A trigger of layer ``L`` hits
 an open slot when ``(t - t0) mod 2^32 <= WINDOW[L]`` of the slot's bank. Slots are
 allocated in time order, at most one a tick, so an age order kept per slot pair gives the
-oldest ``t0`` among the hits. Slot numbers play no part in the choice.
+oldest ``t0`` among the hits. Slot numbers play no part in the choice. One register per
+pair holds which of the two slots is older, so the order stays complete and antisymmetric
+after an upset. An upset can still leave a cycle in which every requesting slot is older
+than another one. The lowest-numbered request then wins, so the allocation, close and
+output choices never stall while a request waits.
 
 In P2 each trigger goes, by the first rule that applies:
 
@@ -288,13 +292,18 @@ drops wait in a count of up to 63 and leave one a tick, from the tick after the 
    ================= ============================ ===============================================
    Code              Argument                     Written when
    ================= ============================ ===============================================
-   ``FSM_RECOVER``   7 (log source of this unit)  a slot held an illegal state; it becomes free
+   ``FSM_RECOVER``   7 (log source of this unit)  a slot held an illegal state and becomes free, or lost its lookup and waits again
    ``TABLE_UE``      3                            a rule lookup read an uncorrectable word
    ``TABLE_UE``      2                            a window word turned uncorrectable
    ================= ============================ ===============================================
 
 A slot recovered from an illegal state loses the event it held. If that event had
 already created its trigger, the half closes by the close time-out.
+
+The decision for a slot in the lookup arrives in its second lookup tick. A slot still in
+the lookup one tick later has lost its place in the close pipeline to an upset. It
+returns to waiting, raises an ``FSM_RECOVER`` entry and is closed again, so its event
+still gets exactly one outcome.
 
 Verification
 ~~~~~~~~~~~~
@@ -330,6 +339,8 @@ the input timing.
    table_ue                       rule and window words with two flipped bits, log backpressure
    log_drops_same_tick            a slot recovery in the tick of a bad rule lookup, with the port taken (two drops) and free (one drop), three slots recovering in one tick (two drops)
    fsm_recover                    illegal slot state forced, FSM_RECOVER, the slot reused
+   lookup_lost_recovers           the slot cleared from the close pipeline, FSM_RECOVER, the event still decided
+   age_order_cycle_drains         a cycle planted in the age order of three waiting events, all four events leave
    random_traffic                 100,000 ticks of particles, double hits, lone AC hits and noise, with bursts and stalls that overflow the slots
    reset_mid_traffic              reset with events held, a trigger and a write in the first tick after it
    cfg_other_bank_during_traffic  bank 1 rewritten during bank 0 traffic, then bank 1 traffic

@@ -95,23 +95,32 @@ module brn_coinc_alloc #(
 
   // ---- Age order -----------------------------------------------------------
 
-  // A new slot is younger than every slot held now. Rows and columns of free
-  // slots go stale and are rewritten when the slot is allocated again, so
-  // the matrix needs no reset.
+  // One register per pair of slots holds which of the two is older, so the order
+  // is a complete and antisymmetric relation even after an upset. A new slot is
+  // younger than every slot held now. Rows and columns of free slots go stale and
+  // are rewritten when the slot is allocated again, so the matrix needs no reset.
+  wire [NUM_SLOTS*NUM_SLOTS-1:0] pair_older;
+  wire                           unused_pair_older = ^pair_older;
+
   genvar row;
   genvar column;
   generate
     for (row = 0; row < NUM_SLOTS; row = row + 1) begin : g_row
       for (column = 0; column < NUM_SLOTS; column = column + 1) begin : g_column
-        if (row == column) begin : g_diagonal
-          assign older_flat[row*NUM_SLOTS+column] = 1'b0;
-        end else begin : g_pair
+        if (row < column) begin : g_pair
           reg older_reg;
           always @(posedge clk) begin
             if (alloc_onehot[column]) older_reg <= slot_live[row];
-            else if (alloc_onehot[row]) older_reg <= 1'b0;
+            else if (alloc_onehot[row]) older_reg <= !slot_live[column];
           end
+          assign pair_older[row*NUM_SLOTS+column] = older_reg;
           assign older_flat[row*NUM_SLOTS+column] = older_reg;
+        end else if (row > column) begin : g_mirror
+          assign pair_older[row*NUM_SLOTS+column] = 1'b0;
+          assign older_flat[row*NUM_SLOTS+column] = !pair_older[column*NUM_SLOTS+row];
+        end else begin : g_diagonal
+          assign pair_older[row*NUM_SLOTS+column] = 1'b0;
+          assign older_flat[row*NUM_SLOTS+column] = 1'b0;
         end
       end
     end

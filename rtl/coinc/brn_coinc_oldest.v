@@ -12,6 +12,8 @@ module brn_coinc_oldest #(
 
   // Bit k*NUM_SLOTS+s of older_flat is set when slot k was allocated before
   // slot s. The diagonal is 0, so a slot never beats itself.
+  wire [NUM_SLOTS-1:0] by_age;
+
   genvar slot;
   genvar other;
   generate
@@ -20,8 +22,14 @@ module brn_coinc_oldest #(
       for (other = 0; other < NUM_SLOTS; other = other + 1) begin : g_other
         assign beaten[other] = request[other] && older_flat[other*NUM_SLOTS+slot];
       end
-      assign grant[slot] = request[slot] && !(|beaten);
+      assign by_age[slot] = request[slot] && !(|beaten);
     end
   endgenerate
+
+  // An upset in the age order can leave a cycle in which every request is beaten.
+  // The lowest request then wins, so a grant is never withheld.
+  wire [NUM_SLOTS-1:0] lowest = request & (~request + {{(NUM_SLOTS - 1) {1'b0}}, 1'b1});
+
+  assign grant = (|by_age) ? by_age : lowest;
 
 endmodule

@@ -103,25 +103,38 @@ module brn_coinc_slot (
 
   // ---- State ---------------------------------------------------------------
 
+  // The decision comes in the second LOOKUP tick. A slot still in LOOKUP a tick later
+  // has lost its place in the close pipeline to an upset, so it waits to be closed again.
+  reg  [1:0] lookup_ticks_reg;
+  wire       lookup_lost = (state_reg == ST_LOOKUP) && (lookup_ticks_reg >= 2'd2);
+
   always @* begin
     state_next = state_reg;
     case (state_reg)
-      ST_FREE:   if (alloc) state_next = ST_OPEN;
-      ST_OPEN:   if (window_done) state_next = ST_WAIT;
-      ST_WAIT:   if (close_issue) state_next = ST_LOOKUP;
-      ST_LOOKUP: if (decide) state_next = decide_event ? ST_EVENT : ST_FATE;
-      ST_EVENT:  if (taken) state_next = ST_FREE;
-      ST_FATE:   if (taken) state_next = ST_FREE;
-      default:   state_next = ST_FREE;
+      ST_FREE:  if (alloc) state_next = ST_OPEN;
+      ST_OPEN:  if (window_done) state_next = ST_WAIT;
+      ST_WAIT:  if (close_issue) state_next = ST_LOOKUP;
+      ST_LOOKUP: begin
+        if (decide) state_next = decide_event ? ST_EVENT : ST_FATE;
+        else if (lookup_lost) state_next = ST_WAIT;
+      end
+      ST_EVENT: if (taken) state_next = ST_FREE;
+      ST_FATE:  if (taken) state_next = ST_FREE;
+      default:  state_next = ST_FREE;
     endcase
   end
 
   always @(posedge clk) begin
-    if (!rst_n) state_reg <= ST_FREE;
-    else state_reg <= state_next;
+    if (!rst_n) begin
+      state_reg        <= ST_FREE;
+      lookup_ticks_reg <= 2'd0;
+    end else begin
+      state_reg        <= state_next;
+      lookup_ticks_reg <= (state_reg == ST_LOOKUP) ? lookup_ticks_reg + 2'd1 : 2'd0;
+    end
   end
 
-  assign recover = (state_reg > ST_FATE);
+  assign recover = (state_reg > ST_FATE) || (lookup_lost && !decide);
 
   // ---- Event fields --------------------------------------------------------
 

@@ -735,6 +735,62 @@ TEST_CASE(fsm_recover) {
   bench.compare_model();
 }
 
+// An upset that moves a waiting slot into LOOKUP leaves it there without a decision. The
+// slot goes back to WAIT, logs FSM_RECOVER and is closed once its results are in, so the
+// event gets exactly one outcome and both halves drain.
+TEST_CASE(lookup_lost_recovers) {
+  Bench bench;
+  bench.configure(0, uniform_tables(10, physics_rule));
+  auto* root = bench.dut->rootp;
+  auto* slot = root->__PVT__brn_coinc__DOT__g_slot__BRA__0__KET____DOT__u_slot;
+  bench.trigger(bench.now() + 20, {0, 12}, 0, 0, ResultSpec{300});
+  bench.run_until([&] { return slot->state_reg == 2; }, 2000, "slot waiting for results");
+  bench.run(20);
+  REQUIRE(slot->state_reg == 2);
+  slot->state_reg = 3;
+  bench.drain();
+  REQUIRE(bench.logs.size() == 1);
+  CHECK_EQ(bench.logs[0].code, kEvFsmRecover);
+  CHECK_EQ(bench.logs[0].argument, 7u);
+  CHECK_EQ(int(bench.dut->holds_parity), 0);
+  CHECK_EQ(int(bench.events.size()), 1);
+  bench.compare_model();
+}
+
+// An upset in the age order can make a cycle among waiting slots, in which each one
+// is beaten by another. The oldest-first grant then falls back to the lowest slot, so
+// every event still leaves and the slots are freed.
+TEST_CASE(age_order_cycle_drains) {
+  Bench bench;
+  bench.configure(0, uniform_tables(10, [](int) { return kRuleClassify; }));
+  auto* root = bench.dut->rootp;
+  bench.evt_ready = [] { return false; };
+  const uint32_t start = bench.now() + 10;
+  for (int index = 0; index < 4; ++index)
+    bench.trigger(start + uint32_t(20 * index), {0}, 0, 0, ResultSpec{2, uint16_t(100 + index)});
+  bench.run(20 * 4 + 80);
+  REQUIRE(bench.dut->m_evt_valid == 1);
+  REQUIRE(root->brn_coinc__DOT__u_out__DOT__evt_slot_reg == 0x1);
+
+  // Slots 1, 2 and 3 wait behind the presented slot 0. Slot 3 is made older than slot 1,
+  // while slot 1 stays older than 2 and 2 older than 3.
+  root->brn_coinc__DOT__u_alloc__DOT__g_row__BRA__1__KET____DOT__g_column__BRA__3__KET____DOT__g_pair__DOT__older_reg = 0;
+  bench.evt_ready = [] { return true; };
+  bench.drain();
+  CHECK_EQ(int(bench.events.size()), 4);
+  CHECK_EQ(int(bench.dut->holds_parity), 0);
+  CHECK_EQ(int(root->brn_coinc__DOT__slot_free), 0xFFFF);
+  bench.compare_model();
+
+  // All 16 slots still take events
+  bench.new_phase();
+  fill_slots(bench);
+  bench.evt_ready = [] { return true; };
+  bench.drain();
+  CHECK_EQ(int(bench.events.size()), kSlots);
+  bench.compare_model();
+}
+
 // ---- Random traffic -----------------------------------------------------------------
 
 TEST_CASE(random_traffic) {
