@@ -223,6 +223,11 @@ or more words sustains one transfer per cycle in and out, and a one-word FIFO
 moves one word every second cycle. ``s_ready`` is low while ``rst_n`` is low and
 in the first cycle after reset.
 
+Whenever the count becomes zero, the read pointer is set to the write pointer. In
+normal operation the two are then equal anyway. After an upset in a pointer the words
+come out in the wrong order only until the FIFO next empties, and an upset in the count
+is repaired the same way, at the cost of the words it hid.
+
 Clock gate
 ~~~~~~~~~~
 

@@ -68,6 +68,10 @@ module brn_fifo #(
 
     if (push && !pop) count_next = count_reg + 1'b1;
     else if (pop && !push) count_next = count_reg - 1'b1;
+
+    // An upset pointer would misorder the words for good, so an emptied FIFO puts
+    // the read pointer back on the write pointer.
+    if (count_next == {COUNT_W{1'b0}}) rd_ptr_next = wr_ptr_next;
   end
 
   always @(posedge clk) begin

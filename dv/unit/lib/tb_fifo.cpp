@@ -8,6 +8,7 @@
 #include <string>
 
 #include "Vbrn_fifo.h"
+#include "Vbrn_fifo___024root.h"
 #include "tb_lib_util.h"
 #include "verilated.h"
 
@@ -189,6 +190,30 @@ int main(int argc, char** argv) {
     // Access held from the first cycle after reset is taken once s_ready rises
     for (int count = 0; count < 200 && reason.empty(); ++count) reason = bench.cycle(70, 40, pushed, popped);
     report.end(bench.context, "fifo_reset_mid_traffic" + suffix, reason);
+  }
+
+  // ---- Read pointer upset --------------------------------------------------
+  // The words of that fill come out in the wrong order, and once the FIFO has
+  // emptied the read pointer is back on the write pointer.
+  if (kDepth >= 2) {
+    report.begin(bench.context);
+    std::string reason;
+    bench.reset(1);
+    bool pushed = false;
+    bool popped = false;
+    while (bench.model.size() < static_cast<std::size_t>(kDepth) && reason.empty())
+      reason = bench.cycle(100, 0, pushed, popped);
+    if (reason.empty()) reason = bench.cycle(0, 100, pushed, popped);
+    auto& pointer = bench.top->rootp->brn_fifo__DOT__rd_ptr_reg;
+    pointer = static_cast<CData>((pointer + 1) % kDepth);
+    bench.top->s_valid = 0;
+    bench.top->m_ready = 1;
+    for (int count = 0; count < 4 * kDepth && bench.top->m_valid; ++count) bench.step();
+    if (reason.empty() && bench.top->m_valid) reason = "FIFO did not empty";
+    bench.model.clear();
+    bench.holding = false;
+    for (int count = 0; count < 2000 && reason.empty(); ++count) reason = bench.cycle(60, 50, pushed, popped);
+    report.end(bench.context, "fifo_pointer_upset_realigns" + suffix, reason);
   }
 
   bench.top->final();

@@ -34,16 +34,16 @@ $(LIB_BUILD)/secded_%/tb: $(LIB_TB)/tb_secded.cpp $(LIB_TB)/tb_secded_top.sv $(L
 
 # ---- FIFO at three depths ----------------------------------------------------
 
-$(LIB_BUILD)/fifo_d4/tb: $(LIB_TB)/tb_fifo.cpp $(LIB_DEPS)
-	$(call lib_verilate,$(@D),brn_fifo,$<,-GWIDTH=32 -GDEPTH=4 -GCOUNT_W=3 \
+$(LIB_BUILD)/fifo_d4/tb: $(LIB_TB)/tb_fifo.cpp $(LIB_TB)/tb_fifo.vlt $(LIB_DEPS)
+	$(call lib_verilate,$(@D),brn_fifo,$<,$(LIB_TB)/tb_fifo.vlt -GWIDTH=32 -GDEPTH=4 -GCOUNT_W=3 \
 	  -CFLAGS "-DTB_DEPTH=4 -DTB_WIDTH=32")
 
-$(LIB_BUILD)/fifo_d3/tb: $(LIB_TB)/tb_fifo.cpp $(LIB_DEPS)
-	$(call lib_verilate,$(@D),brn_fifo,$<,-GWIDTH=8 -GDEPTH=3 -GCOUNT_W=2 \
+$(LIB_BUILD)/fifo_d3/tb: $(LIB_TB)/tb_fifo.cpp $(LIB_TB)/tb_fifo.vlt $(LIB_DEPS)
+	$(call lib_verilate,$(@D),brn_fifo,$<,$(LIB_TB)/tb_fifo.vlt -GWIDTH=8 -GDEPTH=3 -GCOUNT_W=2 \
 	  -CFLAGS "-DTB_DEPTH=3 -DTB_WIDTH=8")
 
-$(LIB_BUILD)/fifo_d1/tb: $(LIB_TB)/tb_fifo.cpp $(LIB_DEPS)
-	$(call lib_verilate,$(@D),brn_fifo,$<,-GWIDTH=16 -GDEPTH=1 -GCOUNT_W=1 \
+$(LIB_BUILD)/fifo_d1/tb: $(LIB_TB)/tb_fifo.cpp $(LIB_TB)/tb_fifo.vlt $(LIB_DEPS)
+	$(call lib_verilate,$(@D),brn_fifo,$<,$(LIB_TB)/tb_fifo.vlt -GWIDTH=16 -GDEPTH=1 -GCOUNT_W=1 \
 	  -CFLAGS "-DTB_DEPTH=1 -DTB_WIDTH=16")
 
 # ---- ECC RAM wrappers --------------------------------------------------------
