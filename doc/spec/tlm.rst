@@ -239,3 +239,13 @@ The packetizer recovers from an illegal state to idle in the next tick and logs
 source number of its own. The packet in progress is cut short and fails its CRC check
 on the ground. In idle, ``s_cnt_ready`` is high and counters are discarded, so a
 histogram readout cut short by the recovery still runs to its end in ``brn_hist``.
+
+A packet is also cut short when its word source stays silent. When the packetizer is
+away from idle and the output buffer has room, but no word can be loaded, for 1,024
+consecutive ticks, the CRC word of the words sent so far is loaded with ``tlast`` in the
+next tick, and ``FSM_RECOVER`` with argument 9 is logged. This ends a packet whose state
+or count was upset, for example one that waits for counters while no readout runs, so
+the stream never stops. In normal operation the source is silent for at most a few tens
+of ticks (the readout gives a counter at least every 16 ticks), so the time-out never
+fires. A cut-short packet has a good CRC but fewer words than its length field, and a
+histogram packet cut short this way still pulses ``hist_sent``.

@@ -28,6 +28,7 @@ bind brn_tlm brn_tlm_checker #(
     .state           (state_reg),
     .index           (index_reg),
     .recover         (recover),
+    .stall_out       (stall_out),
     .own_pending     (u_log.own_pending_reg),
     .raw_holding     (u_raw.step_reg != 3'd0),
     .raw_cnt_valid   (raw_cnt_valid),

@@ -28,6 +28,7 @@ module brn_tlm_checker #(
     input logic [        3:0] state,
     input logic [        6:0] index,
     input logic               recover,
+    input logic               stall_out,
     input logic               own_pending,
     input logic               raw_holding,
     input logic               raw_cnt_valid,
@@ -40,6 +41,7 @@ module brn_tlm_checker #(
 
   localparam logic [3:0] ST_IDLE = 4'd0;
   localparam logic [3:0] ST_COUNTERS = 4'd3;
+  localparam logic [3:0] ST_CRC = 4'd6;
 
   // ---- Stream --------------------------------------------------------------
 
@@ -74,10 +76,25 @@ module brn_tlm_checker #(
     end
   end
 
+  // A packet closed by the source time-out ends early, with its CRC word
+  logic cut_short;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) cut_short <= 1'b0;
+    else if (stall_out) cut_short <= 1'b1;
+    else if (m_axis_tvalid && m_axis_tready && m_axis_tlast) cut_short <= 1'b0;
+  end
+
   packet_length_matches_header :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axis_tvalid && word_count != 16'd0 |-> m_axis_tlast == (word_count == payload_words + 16'd4))
+      m_axis_tvalid && word_count != 16'd0 && !cut_short && !stall_out |->
+      m_axis_tlast == (word_count == payload_words + 16'd4))
   else $error("brn_tlm: tlast not on word 4 + N");
+
+  cut_short_never_long :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && cut_short |-> word_count <= payload_words + 16'd4)
+  else $error("brn_tlm: a cut-short packet runs past its length");
 
   packet_format_one :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -143,8 +160,14 @@ module brn_tlm_checker #(
   else $error("brn_tlm: busy low while a packet is held");
 
   illegal_state_recovers :
-  assert property (@(posedge clk) disable iff (!rst_n) recover |=> state == ST_IDLE && own_pending)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      recover && !stall_out |=> state == ST_IDLE && own_pending)
   else $error("brn_tlm: illegal state not recovered and logged");
+
+  stall_closes_packet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stall_out |-> recover ##1 state == ST_CRC && own_pending)
+  else $error("brn_tlm: source time-out did not close the packet and log it");
 
   // ---- Raw events and housekeeping ---------------------------------------------
 

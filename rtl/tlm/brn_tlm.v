@@ -4,6 +4,8 @@
 
 `include "brn_defs.vh"
 
+/* verilator lint_off PINCONNECTEMPTY */  // TMR mismatch flags stay open, the voters self-correct
+
 module brn_tlm (
     input  wire                                             clk,
     input  wire                                             rst_n,
@@ -110,7 +112,7 @@ module brn_tlm (
   reg  [                              4:0] entries_left_next;
   reg  [                              1:0] phase_reg;
   reg  [                              1:0] phase_next;
-  reg  [                             31:0] sequence_reg;
+  wire [                             31:0] sequence_reg;
   reg  [                             31:0] sequence_next;
   reg  [                             31:0] crc_reg;
   reg  [                             31:0] crc_next;
@@ -368,6 +370,24 @@ module brn_tlm (
   assign log_entry_pop = load && (state_reg == ST_LOG) && (phase_reg == 2'd2);
   assign raw_pop = load && (state_reg == ST_RAW) && (index_reg == LAST_RAW_WORD);
 
+  // ---- Source time-out -----------------------------------------------------------
+
+  // A packet whose word source stays silent while the output has room has lost its
+  // state or a count to an upset, for example counters awaited with no readout
+  // running. After STALL_LIMIT such ticks the packet is closed with its CRC word.
+  localparam STALL_W = 10;
+  localparam [STALL_W-1:0] STALL_LIMIT = {STALL_W{1'b1}};
+
+  reg  [STALL_W-1:0] stall_reg;
+  wire               starving = (state_reg != ST_IDLE) && out_room && !load_ready;
+  wire               stall_out = starving && (stall_reg == STALL_LIMIT);
+
+  always @(posedge clk) begin
+    if (!rst_n) stall_reg <= {STALL_W{1'b0}};
+    else if (starving) stall_reg <= stall_reg + 1'b1;
+    else stall_reg <= {STALL_W{1'b0}};
+  end
+
   // ---- Sequencer ---------------------------------------------------------------
 
   // A histogram half goes first, then housekeeping; raw events and log
@@ -510,6 +530,11 @@ module brn_tlm (
         recover    = 1'b1;
       end
     endcase
+
+    if (stall_out) begin
+      state_next = ST_CRC;
+      recover    = 1'b1;
+    end
   end
 
   always @(posedge clk) begin
@@ -521,7 +546,6 @@ module brn_tlm (
       length_reg       <= 16'd0;
       entries_left_reg <= 5'd0;
       phase_reg        <= 2'd0;
-      sequence_reg     <= 32'd0;
       crc_reg          <= CRC_INIT;
       hdr_parity_reg   <= 1'b0;
       flush_reg        <= 1'b0;
@@ -534,13 +558,25 @@ module brn_tlm (
       length_reg       <= length_next;
       entries_left_reg <= entries_left_next;
       phase_reg        <= phase_next;
-      sequence_reg     <= sequence_next;
       crc_reg          <= crc_next;
       hdr_parity_reg   <= hdr_parity_next;
       flush_reg        <= flush_next;
       time_taken_reg   <= time_taken_next;
     end
   end
+
+  // The packet number would stay offset for good after an upset, so it is voted
+  brn_tmr_reg #(
+      .WIDTH      (32),
+      .RESET_VALUE(32'd0)
+  ) u_sequence (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (sequence_next),
+      .q       (sequence_reg),
+      .mismatch()
+  );
 
   // ---- Captured values -----------------------------------------------------------
 

@@ -1015,6 +1015,81 @@ TEST_CASE(fsm_recover) {
   env.check_log_packets(kFsmRecover << 24 | kTlmUnitCode);
 }
 
+// A packetizer upset from idle into a histogram header, with no half handed over,
+// waits for counters that never come. The packet is closed with its CRC word after
+// the source time-out, FSM_RECOVER is logged, and the next half is sent in full.
+TEST_CASE(counters_never_come_recover) {
+  Env env;
+  env.tready_rate = 1.0;
+  start(env);
+  env.dut->log_en = 1;
+
+  // A first histogram packet leaves its kind and length behind, as in flight
+  env.offer_half(0, false);
+  env.run_until_idle();
+  env.check_framing();
+  env.check_hist_packets();
+  env.packets.clear();
+  env.sent_halves.clear();
+  env.hist_sent = 0;
+
+  REQUIRE(env.root->brn_tlm__DOT__state_reg == 0);
+  const uint64_t planted = env.now;
+  env.root->brn_tlm__DOT__state_reg = 1;
+  env.step();
+  env.run_until_idle(3000);
+  REQUIRE(env.packets.size() >= 1u);
+
+  // Header, record and CRC, closed with tlast and a good CRC after the time-out
+  const Packet cut = env.packets[0];
+  CHECK_EQ(cut.words[0] >> 24, kTypeHist);
+  CHECK_EQ(cut.words[1], 1u);
+  CHECK_EQ(cut.words.size(), std::size_t{4 + 8 + 1});
+  CHECK_EQ(cut.words.back(), brn::crc32_words(cut.words.data(), cut.words.size() - 1));
+  CHECK_GE(env.now - planted, uint64_t{1024});
+  CHECK_EQ(env.hist_sent, 1u);
+  env.packets.erase(env.packets.begin());
+  env.hist_sent = 0;
+
+  env.offer_half(1, false);
+  env.run_until_idle();
+  env.check_framing(2);
+  env.check_hist_packets();
+  env.check_log_packets(kFsmRecover << 24 | kTlmUnitCode);
+  int recover_entries = 0;
+  for (const Packet& packet : env.packets)
+    if ((packet.words[0] >> 24) == kTypeLog)
+      for (std::size_t word = 4; word + 1 < packet.words.size(); word += 3)
+        recover_entries += packet.words[word] == (kFsmRecover << 24 | kTlmUnitCode);
+  CHECK_EQ(recover_entries, 1);
+}
+
+// Upsets in single copies of the packet number leave the numbering unbroken.
+TEST_CASE(sequence_upsets_voted) {
+  Env env;
+  env.tready_rate = 0.7;
+  start(env);
+  for (int index = 0; index < 6; ++index) env.offer_half(index & 1, false);
+  brn::Watchdog watchdog(200000);
+  int flips = 0;
+  while (env.packets.size() < 6) {
+    env.step();
+    watchdog.tick();
+    if (env.now % 13 == 0) {
+      const uint32_t mask = 1u << (env.random32() % 32);
+      const int copy = flips % 3;
+      if (copy == 0) env.root->brn_tlm__DOT__u_sequence__DOT__copy_a_reg ^= mask;
+      if (copy == 1) env.root->brn_tlm__DOT__u_sequence__DOT__copy_b_reg ^= mask;
+      if (copy == 2) env.root->brn_tlm__DOT__u_sequence__DOT__copy_c_reg ^= mask;
+      ++flips;
+    }
+  }
+  env.run_until_idle();
+  CHECK_GT(flips, 10);
+  env.check_framing();
+  env.check_hist_packets();
+}
+
 // ---- Raw events ---------------------------------------------------------------------
 
 // 200,000 events a second with a prescale that favours rare classes: the exact
