@@ -82,7 +82,8 @@ With ``m_axis_tready`` high the stream carries one word a tick.
 The CRC register is set to 0xFFFFFFFF in idle and takes the zlib CRC-32 update of every
 word loaded from word 0 to the last payload word, bit 0 first, which is the byte order
 of the stream. The CRC word is the complement of the register. The sequence number is 0
-after reset and counts up when a CRC word is loaded.
+after reset and counts up when a CRC word is loaded. It is kept in a self-correcting
+triplicated register, so an upset never leaves the numbering offset.
 
 Words 2 and 3 carry the mission time in the first tick in which word 0 is at the head of
 the buffer with ``m_axis_tvalid`` high. Word 2 is not loaded before that tick has
