@@ -466,7 +466,17 @@ hold the bank records, the release tracking and staged flag, ``BOOT_STATUS``, qu
 work (REBOOT, stage of B, reload, upload command), ``UPLOAD_STATUS`` and
 ``FLASH_CRC``. The state registers of the sequencing and upload state machines are
 triplicated on the gated clock, which runs whenever those machines are away from
-idle.
+idle. So are the byte engine (state, bit count, clock divider and phase, chip-select gap,
+pin registers and transmit shifter), the control of the flash command sequencer (state,
+opcode, address, byte counts and poll flags), the word stepping of the upload engine
+(buffer read address, answer count, read and word flags, byte lane and outcome) and the
+parser (state, section, counters, word assembly, version and the table write). One upset
+in any of these therefore never changes a bit on the SPI pins, so a read can never
+become an erase and no address can move into image B's slot, and never changes a table
+word written behind a good region CRC. Received bytes, the CRC registers, the expected
+CRC and the status-poll time-out counters are not triplicated. An upset in them fails
+one CRC check or ends one poll early, and the attempt is retried or reported as for a
+flash fault.
 
 Illegal states
 ~~~~~~~~~~~~~~

@@ -4,6 +4,8 @@
 
 `include "brn_defs.vh"
 
+/* verilator lint_off PINCONNECTEMPTY */  // TMR mismatch flags stay open, the voters self-correct
+
 module brn_cfg_parse (
     input  wire                        clk,
     input  wire                        rst_n,
@@ -66,32 +68,32 @@ module brn_cfg_parse (
   localparam [2:0] SEC_IMAGE_CRC = 3'd4;
   localparam [2:0] SEC_ENTRY = 3'd5;
 
-  reg [2:0] state_reg;
+  wire [2:0] state_reg;
   reg [2:0] state_next;
-  reg [2:0] section_reg;
+  wire [2:0] section_reg;
   reg [2:0] section_next;
-  reg [1:0] mode_reg;
+  wire [1:0] mode_reg;
   reg [1:0] mode_next;
-  reg bank_reg;
+  wire bank_reg;
   reg bank_next;
-  reg [1:0] lane_reg;
+  wire [1:0] lane_reg;
   reg [1:0] lane_next;
-  reg [7:0] index_reg;
+  wire [7:0] index_reg;
   reg [7:0] index_next;
-  reg [7:0] row_reg;
+  wire [7:0] row_reg;
   reg [7:0] row_next;
-  reg [4:0] region_reg;
+  wire [4:0] region_reg;
   reg [4:0] region_next;
-  reg [2:0] result_reg;
+  wire [2:0] result_reg;
   reg [2:0] result_next;
   reg done_reg;
   reg done_next;
   reg recover_reg;
   reg recover_next;
-  reg wr_valid_reg;
+  wire wr_valid_reg;
   reg wr_valid_next;
 
-  reg [23:0] word_reg;
+  wire [23:0] word_reg;
   reg [23:0] word_next;
   reg [31:0] crc_region_reg;
   reg [31:0] crc_region_next;
@@ -99,15 +101,15 @@ module brn_cfg_parse (
   reg [31:0] crc_image_next;
   reg [31:0] expect_reg;
   reg [31:0] expect_next;
-  reg [`BRN_VERSION_W-1:0] version_reg;
+  wire [`BRN_VERSION_W-1:0] version_reg;
   reg [`BRN_VERSION_W-1:0] version_next;
-  reg wr_bank_reg;
+  wire wr_bank_reg;
   reg wr_bank_next;
-  reg [`BRN_CFG_TABLE_W-1:0] wr_table_reg;
+  wire [`BRN_CFG_TABLE_W-1:0] wr_table_reg;
   reg [`BRN_CFG_TABLE_W-1:0] wr_table_next;
-  reg [`BRN_CFG_ADDR_W-1:0] wr_addr_reg;
+  wire [`BRN_CFG_ADDR_W-1:0] wr_addr_reg;
   reg [`BRN_CFG_ADDR_W-1:0] wr_addr_next;
-  reg [`BRN_CFG_DATA_W-1:0] wr_data_reg;
+  wire [`BRN_CFG_DATA_W-1:0] wr_data_reg;
   reg [`BRN_CFG_DATA_W-1:0] wr_data_next;
 
   wire byte_fire = s_byte_valid && s_byte_ready;
@@ -418,46 +420,76 @@ module brn_cfg_parse (
 
   // ---- Registers --------------------------------------------------------------
 
+  // The region CRC takes each byte before its word is written, so an upset in the
+  // assembly or write registers would put a wrong word in a table behind a good CRC.
+  // These registers are therefore triplicated. The CRCs themselves are not, because
+  // an upset there only fails a check, and the load is retried or falls back.
+  localparam PARSE_W = 3 + 3 + 2 + 1 + 2 + 8 + 8 + 5 + 3 + 1 + 24 + `BRN_VERSION_W + 1 +
+      `BRN_CFG_TABLE_W + `BRN_CFG_ADDR_W + `BRN_CFG_DATA_W;
+  localparam [PARSE_W-1:0] PARSE_RESET = {
+    ST_IDLE, SEC_HEADER, MODE_IMAGE, {(PARSE_W - 3 - 3 - 2) {1'b0}}
+  };
+
+  brn_tmr_reg #(
+      .WIDTH      (PARSE_W),
+      .RESET_VALUE(PARSE_RESET)
+  ) u_parse_state (
+      .clk(clk),
+      .rst_n(rst_n),
+      .we(1'b1),
+      .wdata({
+        state_next,
+        section_next,
+        mode_next,
+        bank_next,
+        lane_next,
+        index_next,
+        row_next,
+        region_next,
+        result_next,
+        wr_valid_next,
+        word_next,
+        version_next,
+        wr_bank_next,
+        wr_table_next,
+        wr_addr_next,
+        wr_data_next
+      }),
+      .q({
+        state_reg,
+        section_reg,
+        mode_reg,
+        bank_reg,
+        lane_reg,
+        index_reg,
+        row_reg,
+        region_reg,
+        result_reg,
+        wr_valid_reg,
+        word_reg,
+        version_reg,
+        wr_bank_reg,
+        wr_table_reg,
+        wr_addr_reg,
+        wr_data_reg
+      }),
+      .mismatch()
+  );
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg    <= ST_IDLE;
-      section_reg  <= SEC_HEADER;
-      mode_reg     <= MODE_IMAGE;
-      bank_reg     <= 1'b0;
-      lane_reg     <= 2'd0;
-      index_reg    <= 8'd0;
-      row_reg      <= 8'd0;
-      region_reg   <= 5'd0;
-      result_reg   <= 3'd0;
-      done_reg     <= 1'b0;
-      recover_reg  <= 1'b0;
-      wr_valid_reg <= 1'b0;
+      done_reg    <= 1'b0;
+      recover_reg <= 1'b0;
     end else begin
-      state_reg    <= state_next;
-      section_reg  <= section_next;
-      mode_reg     <= mode_next;
-      bank_reg     <= bank_next;
-      lane_reg     <= lane_next;
-      index_reg    <= index_next;
-      row_reg      <= row_next;
-      region_reg   <= region_next;
-      result_reg   <= result_next;
-      done_reg     <= done_next;
-      recover_reg  <= recover_next;
-      wr_valid_reg <= wr_valid_next;
+      done_reg    <= done_next;
+      recover_reg <= recover_next;
     end
   end
 
   always @(posedge clk) begin
-    word_reg       <= word_next;
     crc_region_reg <= crc_region_next;
     crc_image_reg  <= crc_image_next;
     expect_reg     <= expect_next;
-    version_reg    <= version_next;
-    wr_bank_reg    <= wr_bank_next;
-    wr_table_reg   <= wr_table_next;
-    wr_addr_reg    <= wr_addr_next;
-    wr_data_reg    <= wr_data_next;
   end
 
   // ---- Outputs ----------------------------------------------------------------

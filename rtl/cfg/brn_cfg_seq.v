@@ -4,6 +4,8 @@
 
 `include "brn_defs.vh"
 
+/* verilator lint_off PINCONNECTEMPTY */  // TMR mismatch flags stay open, the voters self-correct
+
 module brn_cfg_seq (
     input  wire        clk,
     input  wire        rst_n,
@@ -77,29 +79,29 @@ module brn_cfg_seq (
 
   // ---- Sequencer state --------------------------------------------------------
 
-  reg  [STATE_W-1:0] state_reg;
+  wire [STATE_W-1:0] state_reg;
   reg  [STATE_W-1:0] state_next;
-  reg  [       23:0] addr_reg;
+  wire [       23:0] addr_reg;
   reg  [       23:0] addr_next;
-  reg  [       16:0] remain_reg;
+  wire [       16:0] remain_reg;
   reg  [       16:0] remain_next;
-  reg  [        1:0] op_reg;
+  wire [        1:0] op_reg;
   reg  [        1:0] op_next;
-  reg                written_reg;
+  wire               written_reg;
   reg                written_next;
-  reg  [        1:0] addr_byte_reg;
+  wire [        1:0] addr_byte_reg;
   reg  [        1:0] addr_byte_next;
-  reg  [        1:0] pending_reg;
+  wire [        1:0] pending_reg;
   reg  [        1:0] pending_next;
-  reg                wip_reg;
+  wire               wip_reg;
   reg                wip_next;
-  reg                abort_reg;
+  wire               abort_reg;
   reg                abort_next;
-  reg                timeout_reg;
+  wire               timeout_reg;
   reg                timeout_next;
-  reg                done_reg;
+  wire               done_reg;
   reg                done_next;
-  reg                recover_reg;
+  wire               recover_reg;
   reg                recover_next;
 
   wire               fifo_in_ready;
@@ -315,34 +317,59 @@ module brn_cfg_seq (
 
   // ---- Registers --------------------------------------------------------------
 
+  // The sequencer holds the opcode and address of a flash command for the whole
+  // status poll, and one flipped bit could turn a read of image B into an erase or
+  // move a write into B's slot, so its control state is triplicated.
+  localparam CONTROL_W = STATE_W + 24 + 17 + 2 + 1 + 2 + 2 + 1 + 1 + 1 + 1 + 1;
+  localparam [CONTROL_W-1:0] CONTROL_RESET = {
+    ST_IDLE, 24'd0, 17'd0, OP_READ, 1'b0, 2'd0, 2'd0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0
+  };
+
+  brn_tmr_reg #(
+      .WIDTH      (CONTROL_W),
+      .RESET_VALUE(CONTROL_RESET)
+  ) u_control (
+      .clk(clk),
+      .rst_n(rst_n),
+      .we(1'b1),
+      .wdata({
+        state_next,
+        addr_next,
+        remain_next,
+        op_next,
+        written_next,
+        addr_byte_next,
+        pending_next,
+        wip_next,
+        abort_next,
+        timeout_next,
+        done_next,
+        recover_next
+      }),
+      .q({
+        state_reg,
+        addr_reg,
+        remain_reg,
+        op_reg,
+        written_reg,
+        addr_byte_reg,
+        pending_reg,
+        wip_reg,
+        abort_reg,
+        timeout_reg,
+        done_reg,
+        recover_reg
+      }),
+      .mismatch()
+  );
+
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg     <= ST_IDLE;
-      addr_byte_reg <= 2'd0;
-      remain_reg    <= 17'd0;
-      op_reg        <= OP_READ;
-      written_reg   <= 1'b0;
-      pending_reg   <= 2'd0;
-      wip_reg       <= 1'b0;
-      abort_reg     <= 1'b0;
-      timeout_reg   <= 1'b0;
-      done_reg      <= 1'b0;
-      recover_reg   <= 1'b0;
-      prescale_reg  <= 16'd0;
-      units_reg     <= 16'd0;
-      limit_reg     <= 16'd0;
+      prescale_reg <= 16'd0;
+      units_reg    <= 16'd0;
+      limit_reg    <= 16'd0;
     end else begin
-      state_reg     <= state_next;
-      addr_byte_reg <= addr_byte_next;
-      remain_reg    <= remain_next;
-      op_reg        <= op_next;
-      written_reg   <= written_next;
-      pending_reg   <= pending_next;
-      wip_reg       <= wip_next;
-      abort_reg     <= abort_next;
-      timeout_reg   <= timeout_next;
-      done_reg      <= done_next;
-      recover_reg   <= recover_next;
 
       // The time-out runs from the request, FLASH_TIMEOUT units of 65,536 ticks.
       if (req_fire || (state_reg == ST_WEND && m_release_ready)) begin
@@ -354,10 +381,6 @@ module brn_cfg_seq (
         if (prescale_reg == 16'hFFFF && !expired) units_reg <= units_reg + 1'b1;
       end
     end
-  end
-
-  always @(posedge clk) begin
-    addr_reg <= addr_next;
   end
 
   // ---- Read data FIFO ---------------------------------------------------------

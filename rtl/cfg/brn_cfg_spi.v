@@ -4,6 +4,8 @@
 
 `include "brn_defs.vh"
 
+/* verilator lint_off PINCONNECTEMPTY */  // TMR mismatch flags stay open, the voters self-correct
+
 module brn_cfg_spi (
     input  wire       clk,
     input  wire       rst_n,
@@ -45,29 +47,29 @@ module brn_cfg_spi (
   localparam GAP_W = 4;
   localparam [GAP_W-1:0] GAP_HALVES = 4'd8;
 
-  reg  [STATE_W-1:0] state_reg;
+  wire [STATE_W-1:0] state_reg;
   reg  [STATE_W-1:0] state_next;
-  reg  [        3:0] div_reg;
+  wire [        3:0] div_reg;
   reg  [        3:0] div_next;
-  reg  [        3:0] phase_reg;
+  wire [        3:0] phase_reg;
   reg  [        3:0] phase_next;
-  reg  [  GAP_W-1:0] gap_reg;
+  wire [  GAP_W-1:0] gap_reg;
   reg  [  GAP_W-1:0] gap_next;
-  reg  [        2:0] bit_reg;
+  wire [        2:0] bit_reg;
   reg  [        2:0] bit_next;
-  reg                capture_reg;
+  wire               capture_reg;
   reg                capture_next;
-  reg                sclk_reg;
+  wire               sclk_reg;
   reg                sclk_next;
-  reg                cs_n_reg;
+  wire               cs_n_reg;
   reg                cs_n_next;
-  reg                mosi_reg;
+  wire               mosi_reg;
   reg                mosi_next;
-  reg                rx_valid_reg;
+  wire               rx_valid_reg;
   reg                rx_valid_next;
-  reg                recover_reg;
+  wire               recover_reg;
   reg                recover_next;
-  reg  [        7:0] tx_shift_reg;
+  wire [        7:0] tx_shift_reg;
   reg  [        7:0] tx_shift_next;
   reg  [        7:0] rx_shift_reg;
   reg  [        7:0] rx_shift_next;
@@ -179,36 +181,53 @@ module brn_cfg_spi (
 
   // ---- Registers --------------------------------------------------------------
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      state_reg    <= ST_IDLE;
-      div_reg      <= 4'd0;
-      phase_reg    <= 4'd0;
-      gap_reg      <= {GAP_W{1'b0}};
-      bit_reg      <= 3'd0;
-      capture_reg  <= 1'b0;
-      sclk_reg     <= 1'b0;
-      cs_n_reg     <= 1'b1;
-      mosi_reg     <= 1'b0;
-      rx_valid_reg <= 1'b0;
-      recover_reg  <= 1'b0;
-    end else begin
-      state_reg    <= state_next;
-      div_reg      <= div_next;
-      phase_reg    <= phase_next;
-      gap_reg      <= gap_next;
-      bit_reg      <= bit_next;
-      capture_reg  <= capture_next;
-      sclk_reg     <= sclk_next;
-      cs_n_reg     <= cs_n_next;
-      mosi_reg     <= mosi_next;
-      rx_valid_reg <= rx_valid_next;
-      recover_reg  <= recover_next;
-    end
-  end
+  // A slip of one SCLK edge or of the bit count would shift every later bit of the
+  // command on the pins, and a flipped address bit could reach image B's slot, so the
+  // byte engine is triplicated. The received bytes are covered by the CRCs instead.
+  localparam ENGINE_W = STATE_W + 4 + 4 + GAP_W + 3 + 1 + 1 + 1 + 1 + 1 + 1 + 8;
+  localparam [ENGINE_W-1:0] ENGINE_RESET = {
+    ST_IDLE, 4'd0, 4'd0, {GAP_W{1'b0}}, 3'd0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0, 8'd0
+  };
+
+  brn_tmr_reg #(
+      .WIDTH      (ENGINE_W),
+      .RESET_VALUE(ENGINE_RESET)
+  ) u_engine (
+      .clk(clk),
+      .rst_n(rst_n),
+      .we(1'b1),
+      .wdata({
+        state_next,
+        div_next,
+        phase_next,
+        gap_next,
+        bit_next,
+        capture_next,
+        sclk_next,
+        cs_n_next,
+        mosi_next,
+        rx_valid_next,
+        recover_next,
+        tx_shift_next
+      }),
+      .q({
+        state_reg,
+        div_reg,
+        phase_reg,
+        gap_reg,
+        bit_reg,
+        capture_reg,
+        sclk_reg,
+        cs_n_reg,
+        mosi_reg,
+        rx_valid_reg,
+        recover_reg,
+        tx_shift_reg
+      }),
+      .mismatch()
+  );
 
   always @(posedge clk) begin
-    tx_shift_reg <= tx_shift_next;
     rx_shift_reg <= rx_shift_next;
     rx_data_reg  <= rx_data_next;
   end

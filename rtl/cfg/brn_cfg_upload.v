@@ -271,29 +271,29 @@ module brn_cfg_upload (
 
   // ---- Sequencer control --------------------------------------------------------
 
-  reg                         bank_index_reg;
+  wire                        bank_index_reg;
   reg                         bank_index_next;
-  reg  [                 6:0] read_addr_reg;
+  wire [                 6:0] read_addr_reg;
   reg  [                 6:0] read_addr_next;
-  reg  [                 6:0] answers_reg;
+  wire [                 6:0] answers_reg;
   reg  [                 6:0] answers_next;
-  reg                         ue_seen_reg;
+  wire                        ue_seen_reg;
   reg                         ue_seen_next;
-  reg                         inflight_reg;
+  wire                        inflight_reg;
   reg                         inflight_next;
   reg  [                31:0] word_reg;
   reg  [                31:0] word_next;
-  reg                         word_valid_reg;
+  wire                        word_valid_reg;
   reg                         word_valid_next;
-  reg  [                 1:0] lane_reg;
+  wire [                 1:0] lane_reg;
   reg  [                 1:0] lane_next;
   reg  [                31:0] spare_reg;
   reg  [                31:0] spare_next;
-  reg                         spare_valid_reg;
+  wire                        spare_valid_reg;
   reg                         spare_valid_next;
   reg  [                31:0] crc_reg;
   reg  [                31:0] crc_next;
-  reg  [                 2:0] outcome_reg;
+  wire [                 2:0] outcome_reg;
   reg  [                 2:0] outcome_next;
   reg                         done_pulse_reg;
   reg                         done_pulse_next;
@@ -499,41 +499,64 @@ module brn_cfg_upload (
 
   // ---- Registers --------------------------------------------------------------
 
+  // A lost word count or read flag would leave the check pass or the page data waiting
+  // for ever, with the bus commands and reloads held behind it, so the word stepping
+  // is triplicated.
+  localparam STEP_W = 1 + 7 + 7 + 1 + 1 + 1 + 2 + 1 + 3;
+  localparam [STEP_W-1:0] STEP_RESET = {
+    1'b0, 7'd0, 7'd0, 1'b0, 1'b0, 1'b0, 2'd0, 1'b0, `BRN_UPL_RESULT_RUNNING
+  };
+
+  brn_tmr_reg #(
+      .WIDTH      (STEP_W),
+      .RESET_VALUE(STEP_RESET)
+  ) u_step (
+      .clk(clk),
+      .rst_n(rst_n),
+      .we(1'b1),
+      .wdata({
+        bank_index_next,
+        read_addr_next,
+        answers_next,
+        ue_seen_next,
+        inflight_next,
+        word_valid_next,
+        lane_next,
+        spare_valid_next,
+        outcome_next
+      }),
+      .q({
+        bank_index_reg,
+        read_addr_reg,
+        answers_reg,
+        ue_seen_reg,
+        inflight_reg,
+        word_valid_reg,
+        lane_reg,
+        spare_valid_reg,
+        outcome_reg
+      }),
+      .mismatch()
+  );
+
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      bank_index_reg  <= 1'b0;
-      read_addr_reg   <= 7'd0;
-      answers_reg     <= 7'd0;
-      ue_seen_reg     <= 1'b0;
-      inflight_reg    <= 1'b0;
-      word_valid_reg  <= 1'b0;
-      lane_reg        <= 2'd0;
-      spare_valid_reg <= 1'b0;
-      crc_reg         <= CRC_INIT;
-      outcome_reg     <= `BRN_UPL_RESULT_RUNNING;
-      done_pulse_reg  <= 1'b0;
-      rec_valid_reg   <= 1'b0;
-      rec_bank_reg    <= 1'b0;
-      recover_reg     <= 1'b0;
-      log_valid_reg   <= 1'b0;
-      log_data_reg    <= {`BRN_LOG_W_ENTRY{1'b0}};
+      crc_reg        <= CRC_INIT;
+      done_pulse_reg <= 1'b0;
+      rec_valid_reg  <= 1'b0;
+      rec_bank_reg   <= 1'b0;
+      recover_reg    <= 1'b0;
+      log_valid_reg  <= 1'b0;
+      log_data_reg   <= {`BRN_LOG_W_ENTRY{1'b0}};
     end else begin
-      bank_index_reg  <= bank_index_next;
-      read_addr_reg   <= read_addr_next;
-      answers_reg     <= answers_next;
-      ue_seen_reg     <= ue_seen_next;
-      inflight_reg    <= inflight_next;
-      word_valid_reg  <= word_valid_next;
-      lane_reg        <= lane_next;
-      spare_valid_reg <= spare_valid_next;
-      crc_reg         <= crc_next;
-      outcome_reg     <= outcome_next;
-      done_pulse_reg  <= done_pulse_next;
-      rec_valid_reg   <= rec_valid_next;
-      rec_bank_reg    <= rec_bank_next;
-      recover_reg     <= recover_next;
-      log_valid_reg   <= log_valid_next;
-      log_data_reg    <= log_data_next;
+      crc_reg        <= crc_next;
+      done_pulse_reg <= done_pulse_next;
+      rec_valid_reg  <= rec_valid_next;
+      rec_bank_reg   <= rec_bank_next;
+      recover_reg    <= recover_next;
+      log_valid_reg  <= log_valid_next;
+      log_data_reg   <= log_data_next;
     end
   end
 

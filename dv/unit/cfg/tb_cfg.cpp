@@ -3,6 +3,7 @@
 // ============================================================================
 
 #include <cstdio>
+#include <random>
 #include <string>
 #include <vector>
 
@@ -620,15 +621,63 @@ TEST_CASE(illegal_state_recovers) {
   CHECK_EQ(bench.dut().boot_status, boot_status(1, 0, false));
   CHECK(bench.flash().errors().size() <= 1);  // chip select may rise inside a byte
 
-  // An upset in the byte engine and in the parser while idle.
-  bench.dut().rootp->brn_cfg__DOT__u_spi__DOT__state_reg = 7;
+  // An illegal state in all three copies of the byte engine, and one in the parser, while
+  // idle. The byte engine state is the top field of its triplicated register.
+  auto* root = bench.dut().rootp;
+  root->brn_cfg__DOT__u_spi__DOT__u_engine__DOT__copy_a_reg |= 7u << 29;
+  root->brn_cfg__DOT__u_spi__DOT__u_engine__DOT__copy_b_reg |= 7u << 29;
+  root->brn_cfg__DOT__u_spi__DOT__u_engine__DOT__copy_c_reg |= 7u << 29;
   bench.run(10);
-  bench.dut().rootp->brn_cfg__DOT__u_parse__DOT__state_reg = 6;
+  // The parser state is bits 125:123 of its triplicated register
+  for (auto* copy : {&root->brn_cfg__DOT__u_parse__DOT__u_parse_state__DOT__copy_a_reg,
+                     &root->brn_cfg__DOT__u_parse__DOT__u_parse_state__DOT__copy_b_reg,
+                     &root->brn_cfg__DOT__u_parse__DOT__u_parse_state__DOT__copy_c_reg}) {
+    (*copy)[3] = ((*copy)[3] & ~(7u << 27)) | (6u << 27);
+  }
   bench.step();
   REQUIRE(bench.wait_idle());
   CHECK_EQ(bench.logs_with(kLogFsmRecover).size(), std::size_t{3});
   CHECK(bench.dut().spi_cs_n);
   CHECK(!bench.dut().cfg_busy);
+}
+
+// Upsets in single copies of the byte engine and of the parser during the boot read
+// change nothing: every command keeps its bytes and every table word is written as if
+// undisturbed.
+TEST_CASE(control_upsets_during_boot) {
+  Bench bench;
+  const auto image_a = make_image(0x3456, 171);
+  const auto image_b = make_image(0x789A, 172);
+  load_flash(bench, image_a, image_b);
+  bench.reset();
+  auto* root = bench.dut().rootp;
+  std::mt19937 rng(173);
+  uint64_t ticks = 0;
+  int flips = 0;
+  REQUIRE(bench.run_until(
+      [&] {
+        if (++ticks % 29 == 0) {
+          const uint32_t mask = 1u << (rng() % 32);
+          const int copy = static_cast<int>(rng() % 3);
+          if (copy == 0) root->brn_cfg__DOT__u_spi__DOT__u_engine__DOT__copy_a_reg ^= mask;
+          if (copy == 1) root->brn_cfg__DOT__u_spi__DOT__u_engine__DOT__copy_b_reg ^= mask;
+          if (copy == 2) root->brn_cfg__DOT__u_spi__DOT__u_engine__DOT__copy_c_reg ^= mask;
+          const int bit = static_cast<int>(rng() % 126);
+          auto& parse = copy == 0   ? root->brn_cfg__DOT__u_parse__DOT__u_parse_state__DOT__copy_b_reg
+                        : copy == 1 ? root->brn_cfg__DOT__u_parse__DOT__u_parse_state__DOT__copy_c_reg
+                                    : root->brn_cfg__DOT__u_parse__DOT__u_parse_state__DOT__copy_a_reg;
+          parse[bit / 32] ^= 1u << (bit % 32);
+          ++flips;
+        }
+        return (bench.dut().boot_status >> 9 & 1) && !bench.dut().cfg_busy && !bench.dut().busy;
+      },
+      8000000));
+  CHECK_GT(flips, 1000);
+  check_writes(bench.writes, 0, image_writes(image_a, 0), "image A");
+  CHECK_EQ(bench.dut().boot_status, boot_status(1, 0, false));
+  check_log(bench.logs, {{kLogBootGood, good_arg(brn::kSourceA, 0x3456)}});
+  CHECK(bench.flash().errors().empty());
+  check_spi_timing(bench, 1, false);
 }
 
 }  // namespace

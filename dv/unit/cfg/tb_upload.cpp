@@ -846,7 +846,11 @@ TEST_CASE(illegal_sequencer_state_discards_program) {
       return program != nullptr && program->bytes_in >= 40;
     }, 100000));
     bench.run(offset);
-    bench.dut().rootp->brn_cfg__DOT__u_seq__DOT__state_reg = 15;
+    // The sequencer state is the top field of its triplicated control register
+    auto* root = bench.dut().rootp;
+    root->brn_cfg__DOT__u_seq__DOT__u_control__DOT__copy_a_reg |= uint64_t{15} << 53;
+    root->brn_cfg__DOT__u_seq__DOT__u_control__DOT__copy_b_reg |= uint64_t{15} << 53;
+    root->brn_cfg__DOT__u_seq__DOT__u_control__DOT__copy_c_reg |= uint64_t{15} << 53;
     REQUIRE(bench.wait_upload());
     bench.run(100);
     CHECK_EQ(bench.dut().upload_status, status_word(kCmdProgram, false, kResultAborted, 0x60 + offset));
@@ -860,6 +864,58 @@ TEST_CASE(illegal_sequencer_state_discards_program) {
   run_command(bench, kOpProgram, 0x5F);
   CHECK_EQ(bench.dut().upload_status, status_word(kCmdProgram, false, kResultGood, 0x5F));
   for (uint32_t byte = 0; byte < 256; ++byte) CHECK_EQ(bench.flash().memory()[0x5F00 + byte], page[byte]);
+}
+
+// Upsets in single copies of the sequencer control and of the upload word stepping
+// during a PROGRAM change nothing: the page and only the page is written, and the
+// command ends good.
+TEST_CASE(program_with_control_upsets) {
+  Bench bench;
+  boot_default(bench, 451);
+  const auto page = random_page(452);
+  fill_buffer(bench, page);
+  const auto before = bench.flash().memory();
+  const std::size_t first = bench.flash().commands().size();
+  auto* root = bench.dut().rootp;
+  std::mt19937 rng(453);
+  uint64_t ticks = 0;
+  int flips = 0;
+  REQUIRE(bench.command_now(kOpProgram, 0x44));
+  REQUIRE(bench.run_until(
+      [&] {
+        if (++ticks % 23 == 0) {
+          const int copy = static_cast<int>(rng() % 3);
+          const uint64_t control = uint64_t{1} << (rng() % 57);
+          const uint32_t step = 1u << (rng() % 24);
+          if (copy == 0) root->brn_cfg__DOT__u_seq__DOT__u_control__DOT__copy_a_reg ^= control;
+          if (copy == 1) root->brn_cfg__DOT__u_seq__DOT__u_control__DOT__copy_b_reg ^= control;
+          if (copy == 2) root->brn_cfg__DOT__u_seq__DOT__u_control__DOT__copy_c_reg ^= control;
+          if (copy == 0) root->brn_cfg__DOT__u_upload__DOT__u_step__DOT__copy_b_reg ^= step;
+          if (copy == 1) root->brn_cfg__DOT__u_upload__DOT__u_step__DOT__copy_c_reg ^= step;
+          if (copy == 2) root->brn_cfg__DOT__u_upload__DOT__u_step__DOT__copy_a_reg ^= step;
+          ++flips;
+        }
+        return ticks > 10 && !(bench.dut().upload_status >> 3 & 1) && !bench.dut().cfg_busy &&
+               !bench.dut().busy;
+      },
+      8000000));
+  CHECK_GT(flips, 100);
+  CHECK_EQ(bench.dut().upload_status, status_word(kCmdProgram, false, kResultGood, 0x44));
+  const auto* program = find_command(bench, first, 0x02);
+  REQUIRE(program != nullptr);
+  CHECK_EQ(program->address, 0x004400u);
+  CHECK_EQ(count_opcode(bench, first, 0x20), std::size_t{0});
+  const auto& after = bench.flash().memory();
+  std::size_t changed_outside = 0;
+  for (std::size_t addr = 0; addr < after.size(); ++addr) {
+    if (addr >= 0x4400 && addr < 0x4500) {
+      CHECK_EQ(after[addr], static_cast<uint8_t>(before[addr] & page[addr - 0x4400]));
+    } else if (after[addr] != before[addr]) {
+      ++changed_outside;
+    }
+  }
+  CHECK_EQ(changed_outside, std::size_t{0});
+  CHECK(bench.flash().ignored().empty());
 }
 
 TEST_CASE(illegal_reload_state_restarts_reload) {
@@ -929,15 +985,23 @@ TEST_CASE(tmr_repair_while_gated) {
 
 // ---- Slot B checker ---------------------------------------------------------------------
 
-// The engine cannot form an address in B's slot, so the address register of the
-// sequencer is overwritten after the write enable; the bound checker must fire.
+// The engine cannot form an address in B's slot, so the address field of the
+// sequencer is overwritten in all three copies after the write enable; the bound
+// checker must fire.
 TEST_CASE(slot_b_checker_fires) {
   Bench bench;
   boot_default(bench, 471);
   const std::size_t first = bench.flash().commands().size();
   REQUIRE(bench.command_now(kOpErase, 2));
   REQUIRE(bench.run_until([&] { return find_command(bench, first, 0x06) != nullptr; }, 100000));
-  bench.dut().rootp->brn_cfg__DOT__u_seq__DOT__addr_reg = 0x012000;
+  // The address is bits 52:29 of the triplicated sequencer control, set in all copies
+  auto* root = bench.dut().rootp;
+  const uint64_t field = uint64_t{0xFFFFFF} << 29;
+  for (auto* copy : {&root->brn_cfg__DOT__u_seq__DOT__u_control__DOT__copy_a_reg,
+                     &root->brn_cfg__DOT__u_seq__DOT__u_control__DOT__copy_b_reg,
+                     &root->brn_cfg__DOT__u_seq__DOT__u_control__DOT__copy_c_reg}) {
+    *copy = (*copy & ~field) | (uint64_t{0x012000} << 29);
+  }
   bool fired = false;
   try {
     bench.run(20000);
