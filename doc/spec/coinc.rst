@@ -339,7 +339,7 @@ the input timing.
    table_ue                       rule and window words with two flipped bits, log backpressure
    log_drops_same_tick            a slot recovery in the tick of a bad rule lookup, with the port taken (two drops) and free (one drop), three slots recovering in one tick (two drops)
    fsm_recover                    illegal slot state forced, FSM_RECOVER, the slot reused
-   lookup_lost_recovers           the slot cleared from the close pipeline, FSM_RECOVER, the event still decided
+   lookup_lost_recovers           a waiting slot forced into the lookup, FSM_RECOVER, the event decided once
    age_order_cycle_drains         a cycle planted in the age order of three waiting events, all four events leave
    random_traffic                 100,000 ticks of particles, double hits, lone AC hits and noise, with bursts and stalls that overflow the slots
    reset_mid_traffic              reset with events held, a trigger and a write in the first tick after it
@@ -347,8 +347,10 @@ the input timing.
    scrub_client                   every address, single and double errors, reports and counts
    ============================== ================================================================
 
-The first 18 cases pass with base seeds 1 to 30, about 3 s a run. Twenty-two single-line
-faults were applied by hand to a copy of the RTL, and each made at least one case fail.
+The first 18 cases pass with base seeds 1 to 30, about 3 s a run. All cases pass with
+seed 1, and the two upset cases added last have been run with that seed only. Each of
+them fails on a copy of the RTL without its fix. Twenty-two single-line faults were
+applied by hand to a copy of the RTL, and each made at least one case fail.
 The lint runs (Verilator ``-Wall`` and slang, checkers included) are clean. Unit-level
 synthesis meets the 15.625 ns clock before repair, with more than 7 ns of slack on the P1
 compare.
