@@ -262,6 +262,19 @@ module conservation_formal (
     end
   end
 
+  // A slot in its lookup is carried by the stage that matches its lookup tick count
+  for (genvar index = 0; index < SLOTS; index++) begin : g_lookup_ticks
+    wire [1:0] ticks = u_coinc.g_slot[index].u_slot.lookup_ticks_reg;
+    wire in_c1 = u_coinc.u_close.c1_valid_reg && !u_coinc.u_close.c1_tracker_reg &&
+        u_coinc.u_close.c1_slot_reg[index];
+    wire in_c2 = u_coinc.u_close.c2_valid_reg && !u_coinc.u_close.c2_tracker_reg &&
+        u_coinc.u_close.c2_slot_reg[index];
+
+    always_comb begin
+      if (started && rst_n && lookup[index]) assert ((in_c1 && ticks == 2'd0) || (in_c2 && ticks == 2'd1));
+    end
+  end
+
   // ---- Slot views ------------------------------------------------------------
 
   logic [SLOTS-1:0] live;
