@@ -35,7 +35,7 @@ module brn_cfg_upload (
     output wire [ `BRN_ERR_COUNT_W-1:0] fn_corrected,
     output wire [ `BRN_ERR_COUNT_W-1:0] fn_uncorrectable,
     // Register values
-    output wire [                 31:0] upload_status,
+    output wire [`BRN_UPL_STATUS_W-1:0] upload_status,
     output wire [                 31:0] flash_crc,
     output wire                         upload_busy,
     output wire                         upload_done_pulse,
@@ -82,8 +82,6 @@ module brn_cfg_upload (
   localparam [1:0] OP_PROGRAM = 2'd2;
 
   localparam [6:0] PB_WORDS = `BRN_PB_WORDS;
-  localparam integer PB_LAST_INDEX = `BRN_PB_WORDS - 1;
-  localparam [`BRN_PB_ADDR_W-1:0] PB_LAST = PB_LAST_INDEX[`BRN_PB_ADDR_W-1:0];
   localparam [31:0] CRC_INIT = 32'hFFFFFFFF;
 
   localparam STATE_W = 3;
@@ -203,15 +201,13 @@ module brn_cfg_upload (
   wire unused_cs_active;
   wire [`BRN_PB_ADDR_W-1:0] unused_scrub_rsp_addr;
   wire unused_scrub_addr = ^s_scrub_addr[`BRN_SCRUB_ADDR_W-1:`BRN_PB_ADDR_W];
-  reg released_reg;
-  reg released_next;
 
-  // A program reads the buffer from its acceptance until its last word is read, so
-  // writes wait meanwhile. Reads wait at most one tick behind an engine read.
-  wire hold = busy_reg && (command_reg == `BRN_UPL_CMD_PROGRAM) && !released_reg;
+  // The system unit refuses page-buffer writes while a PROGRAM runs, so the page
+  // programmed is the buffer at acceptance. Reads wait at most one tick behind an
+  // engine read.
   wire reg_fire = pb_req_valid && pb_req_ready;
 
-  assign pb_req_ready = pb_init_done && !engine_read && !(hold && pb_req_we);
+  assign pb_req_ready = pb_init_done && !engine_read;
   assign ram_valid    = engine_read || reg_fire;
   assign ram_addr     = engine_read ? engine_addr : pb_req_addr;
 
@@ -275,29 +271,29 @@ module brn_cfg_upload (
 
   // ---- Sequencer control --------------------------------------------------------
 
-  reg                         bank_index_reg;
+  wire                        bank_index_reg;
   reg                         bank_index_next;
-  reg  [                 6:0] read_addr_reg;
+  wire [                 6:0] read_addr_reg;
   reg  [                 6:0] read_addr_next;
-  reg  [                 6:0] answers_reg;
+  wire [                 6:0] answers_reg;
   reg  [                 6:0] answers_next;
-  reg                         ue_seen_reg;
+  wire                        ue_seen_reg;
   reg                         ue_seen_next;
-  reg                         inflight_reg;
+  wire                        inflight_reg;
   reg                         inflight_next;
   reg  [                31:0] word_reg;
   reg  [                31:0] word_next;
-  reg                         word_valid_reg;
+  wire                        word_valid_reg;
   reg                         word_valid_next;
-  reg  [                 1:0] lane_reg;
+  wire [                 1:0] lane_reg;
   reg  [                 1:0] lane_next;
   reg  [                31:0] spare_reg;
   reg  [                31:0] spare_next;
-  reg                         spare_valid_reg;
+  wire                        spare_valid_reg;
   reg                         spare_valid_next;
   reg  [                31:0] crc_reg;
   reg  [                31:0] crc_next;
-  reg  [                 2:0] outcome_reg;
+  wire [                 2:0] outcome_reg;
   reg  [                 2:0] outcome_next;
   reg                         done_pulse_reg;
   reg                         done_pulse_next;
@@ -355,7 +351,6 @@ module brn_cfg_upload (
     value_next       = value_reg;
     flash_crc_next   = flash_crc_reg;
     waiting_next     = waiting_reg;
-    released_next    = released_reg;
     bank_index_next  = bank_index_reg;
     read_addr_next   = read_addr_reg;
     answers_next     = answers_reg;
@@ -379,12 +374,11 @@ module brn_cfg_upload (
 
     // Accepted command
     if (accept) begin
-      command_next  = command_code;
-      busy_next     = 1'b1;
-      result_next   = `BRN_UPL_RESULT_RUNNING;
-      value_next    = upl_cmd_value;
-      waiting_next  = !stage_cmd;
-      released_next = 1'b0;
+      command_next = command_code;
+      busy_next    = 1'b1;
+      result_next  = `BRN_UPL_RESULT_RUNNING;
+      value_next   = upl_cmd_value;
+      waiting_next = !stage_cmd;
     end
 
     // A stage runs in the jobs, and its end closes the command.
@@ -427,7 +421,6 @@ module brn_cfg_upload (
         if (answers_reg == PB_WORDS) begin
           if (ue_seen_reg) outcome_next = `BRN_UPL_RESULT_PB_UE;
           state_next     = ue_seen_reg ? ST_LOG : ST_SEQ;
-          released_next  = ue_seen_reg;
           read_addr_next = 7'd0;
         end
       end
@@ -450,7 +443,6 @@ module brn_cfg_upload (
             engine_read    = 1'b1;
             read_addr_next = read_addr_reg + 1'b1;
             inflight_next  = 1'b1;
-            if (read_addr_reg[5:0] == PB_LAST) released_next = 1'b1;
           end
           if (engine_rsp) begin
             spare_next       = ram_rsp_data;
@@ -481,7 +473,6 @@ module brn_cfg_upload (
           log_data_next   = entry_done;
           busy_next       = 1'b0;
           result_next     = outcome_reg;
-          released_next   = 1'b1;
           done_pulse_next = 1'b1;
           if (command_reg == `BRN_UPL_CMD_CRC && outcome_reg == `BRN_UPL_RESULT_GOOD) begin
             flash_crc_next = ~crc_reg;
@@ -501,7 +492,6 @@ module brn_cfg_upload (
       busy_next       = 1'b0;
       waiting_next    = 1'b0;
       result_next     = `BRN_UPL_RESULT_ABORTED;
-      released_next   = 1'b1;
       done_pulse_next = 1'b1;
       state_next      = ST_IDLE;
     end
@@ -509,43 +499,64 @@ module brn_cfg_upload (
 
   // ---- Registers --------------------------------------------------------------
 
+  // A lost word count or read flag would leave the check pass or the page data waiting
+  // for ever, with the bus commands and reloads held behind it, so the word stepping
+  // is triplicated.
+  localparam STEP_W = 1 + 7 + 7 + 1 + 1 + 1 + 2 + 1 + 3;
+  localparam [STEP_W-1:0] STEP_RESET = {
+    1'b0, 7'd0, 7'd0, 1'b0, 1'b0, 1'b0, 2'd0, 1'b0, `BRN_UPL_RESULT_RUNNING
+  };
+
+  brn_tmr_reg #(
+      .WIDTH      (STEP_W),
+      .RESET_VALUE(STEP_RESET)
+  ) u_step (
+      .clk(clk),
+      .rst_n(rst_n),
+      .we(1'b1),
+      .wdata({
+        bank_index_next,
+        read_addr_next,
+        answers_next,
+        ue_seen_next,
+        inflight_next,
+        word_valid_next,
+        lane_next,
+        spare_valid_next,
+        outcome_next
+      }),
+      .q({
+        bank_index_reg,
+        read_addr_reg,
+        answers_reg,
+        ue_seen_reg,
+        inflight_reg,
+        word_valid_reg,
+        lane_reg,
+        spare_valid_reg,
+        outcome_reg
+      }),
+      .mismatch()
+  );
+
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      released_reg    <= 1'b1;
-      bank_index_reg  <= 1'b0;
-      read_addr_reg   <= 7'd0;
-      answers_reg     <= 7'd0;
-      ue_seen_reg     <= 1'b0;
-      inflight_reg    <= 1'b0;
-      word_valid_reg  <= 1'b0;
-      lane_reg        <= 2'd0;
-      spare_valid_reg <= 1'b0;
-      crc_reg         <= CRC_INIT;
-      outcome_reg     <= `BRN_UPL_RESULT_RUNNING;
-      done_pulse_reg  <= 1'b0;
-      rec_valid_reg   <= 1'b0;
-      rec_bank_reg    <= 1'b0;
-      recover_reg     <= 1'b0;
-      log_valid_reg   <= 1'b0;
-      log_data_reg    <= {`BRN_LOG_W_ENTRY{1'b0}};
+      crc_reg        <= CRC_INIT;
+      done_pulse_reg <= 1'b0;
+      rec_valid_reg  <= 1'b0;
+      rec_bank_reg   <= 1'b0;
+      recover_reg    <= 1'b0;
+      log_valid_reg  <= 1'b0;
+      log_data_reg   <= {`BRN_LOG_W_ENTRY{1'b0}};
     end else begin
-      released_reg    <= released_next;
-      bank_index_reg  <= bank_index_next;
-      read_addr_reg   <= read_addr_next;
-      answers_reg     <= answers_next;
-      ue_seen_reg     <= ue_seen_next;
-      inflight_reg    <= inflight_next;
-      word_valid_reg  <= word_valid_next;
-      lane_reg        <= lane_next;
-      spare_valid_reg <= spare_valid_next;
-      crc_reg         <= crc_next;
-      outcome_reg     <= outcome_next;
-      done_pulse_reg  <= done_pulse_next;
-      rec_valid_reg   <= rec_valid_next;
-      rec_bank_reg    <= rec_bank_next;
-      recover_reg     <= recover_next;
-      log_valid_reg   <= log_valid_next;
-      log_data_reg    <= log_data_next;
+      crc_reg        <= crc_next;
+      done_pulse_reg <= done_pulse_next;
+      rec_valid_reg  <= rec_valid_next;
+      rec_bank_reg   <= rec_bank_next;
+      recover_reg    <= recover_next;
+      log_valid_reg  <= log_valid_next;
+      log_data_reg   <= log_data_next;
     end
   end
 
@@ -563,7 +574,17 @@ module brn_cfg_upload (
   assign rec_wr_version = records[rec_bank_reg*`BRN_RECORD_W+`BRN_RECORD_VERSION+:`BRN_VERSION_W];
   assign rec_wr_bad = records[rec_bank_reg*`BRN_RECORD_W+`BRN_RECORD_BAD];
 
-  assign upload_status = {value_reg, 9'd0, result_reg, busy_reg, command_reg};
+  reg [`BRN_UPL_STATUS_W-1:0] status_word;
+
+  always @* begin
+    status_word                      = {`BRN_UPL_STATUS_W{1'b0}};
+    status_word[`BRN_UPL_ST_COMMAND] = command_reg;
+    status_word[`BRN_UPL_ST_BUSY]    = busy_reg;
+    status_word[`BRN_UPL_ST_RESULT]  = result_reg;
+    status_word[`BRN_UPL_ST_VALUE]   = value_reg;
+  end
+
+  assign upload_status = status_word;
   assign flash_crc = flash_crc_reg;
   assign upload_busy = busy_reg;
   assign upload_done_pulse = done_pulse_reg;
