@@ -1,0 +1,93 @@
+# ============================================================================
+# brn_unit.sdc : timing constraints of one unit laid out alone
+# ============================================================================
+
+# ---- Clock ------------------------------------------------------------------
+
+set clock_period  15.625
+set clock_margin  0.40
+set unit          $::env(DESIGN_NAME)
+
+# The configuration engine has a free-running clock pin beside its gated one.
+# Both come from the same 64 MHz clock, so they form one clock here.
+create_clock -name clk -period $clock_period [get_ports -quiet {clk clk_free}]
+set_clock_uncertainty $clock_margin [get_clocks clk]
+set_clock_transition  0.15 [get_clocks clk]
+
+# ---- Ports of the block -----------------------------------------------------
+
+# Ports that reach the pins of brn_top keep the specification's budget: 30 % of
+# the period outside on each side and a hold of 0.5 ns, as for the whole block.
+set block_ports [dict create \
+  brn_ingress  {adc_data adc_frame} \
+  brn_shaper   {} \
+  brn_coinc    {} \
+  brn_feat     {} \
+  brn_bnn      {} \
+  brn_hist     {} \
+  brn_tlm      {m_axis_tvalid m_axis_tready m_axis_tdata m_axis_tlast} \
+  brn_cfg      {spi_sclk spi_cs_n spi_mosi spi_miso} \
+  brn_scrub    {} \
+  brn_sel      {sense_data sense_rail sense_strobe rail_en chan_en} \
+  brn_sys      {pps irq s_axil_*}]
+
+set block_input_max   [expr {0.30 * $clock_period}]
+set block_input_min   0.50
+set block_output_max  [expr {0.30 * $clock_period}]
+set block_output_min  -0.50
+
+# ---- Ports between units ----------------------------------------------------
+
+# A path from one unit to another crosses two borders, so each side gets half of
+# the period: the two budgets of a path then add up to one clock period. The hold
+# figures are those of the block's ports, which both sides of a border assume.
+set link_input_max    [expr {0.50 * $clock_period}]
+set link_input_min    0.50
+set link_output_max   [expr {0.50 * $clock_period}]
+set link_output_min   -0.50
+
+# ---- Delays -----------------------------------------------------------------
+
+if {![dict exists $block_ports $unit]} {
+  error "brn_unit.sdc: no port list for $unit"
+}
+set block_names [concat rst_n [dict get $block_ports $unit]]
+
+set block_inputs  {}
+set block_outputs {}
+set link_inputs   {}
+set link_outputs  {}
+foreach port [all_inputs -no_clocks] {
+  if {[lsearch -glob $block_names [regsub {\[.*} [get_name $port] {}]] >= 0} {
+    lappend block_inputs $port
+  } else {
+    lappend link_inputs $port
+  }
+}
+foreach port [all_outputs] {
+  if {[lsearch -glob $block_names [regsub {\[.*} [get_name $port] {}]] >= 0} {
+    lappend block_outputs $port
+  } else {
+    lappend link_outputs $port
+  }
+}
+
+if {[llength $block_inputs]} {
+  set_input_delay  -max $block_input_max  -clock clk $block_inputs
+  set_input_delay  -min $block_input_min  -clock clk $block_inputs
+}
+if {[llength $block_outputs]} {
+  set_output_delay -max $block_output_max -clock clk $block_outputs
+  set_output_delay -min $block_output_min -clock clk $block_outputs
+}
+if {[llength $link_inputs]} {
+  set_input_delay  -max $link_input_max   -clock clk $link_inputs
+  set_input_delay  -min $link_input_min   -clock clk $link_inputs
+}
+if {[llength $link_outputs]} {
+  set_output_delay -max $link_output_max  -clock clk $link_outputs
+  set_output_delay -min $link_output_min  -clock clk $link_outputs
+}
+
+set_driving_cell -lib_cell sg13g2_buf_2 -pin X [all_inputs -no_clocks]
+set_load 0.02 [all_outputs]

@@ -1,0 +1,56 @@
+# ============================================================================
+# config.mk : layout of one unit in the OpenROAD flow
+# ============================================================================
+
+# The Makefile gives UNIT (brn_shaper, say), UNIT_NETLIST, the unit's module
+# from the synthesized netlist, and WORK_HOME, its build folder.
+PNR_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+
+export DESIGN_NAME     = $(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
+export PLATFORM        = ihp-sg13g2
+
+export SYNTH_NETLIST_FILES = $(UNIT_NETLIST)
+export VERILOG_FILES       = $(UNIT_NETLIST)
+export SDC_FILE            = $(PNR_DIR)brn_unit.sdc
+
+# ---- Corners ----------------------------------------------------------------
+
+export CORNERS = slow fast
+
+# ---- SRAM macros ------------------------------------------------------------
+
+SRAM_ROOT   := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+UNIT_MACROS := $(sort $(shell grep -o 'RM_IHPSG13_[0-9A-Za-z_]*' $(UNIT_NETLIST)))
+
+export ADDITIONAL_LEFS      = $(foreach macro,$(UNIT_MACROS),$(SRAM_ROOT)/lef/$(macro).lef)
+export ADDITIONAL_GDS       = $(foreach macro,$(UNIT_MACROS),$(SRAM_ROOT)/gds/$(macro).gds)
+export ADDITIONAL_SLOW_LIBS = $(foreach macro,$(UNIT_MACROS),$(SRAM_ROOT)/lib/$(macro)_slow_1p08V_125C.lib)
+export ADDITIONAL_TYP_LIBS  = $(foreach macro,$(UNIT_MACROS),$(SRAM_ROOT)/lib/$(macro)_typ_1p20V_25C.lib)
+export ADDITIONAL_FAST_LIBS = $(foreach macro,$(UNIT_MACROS),$(SRAM_ROOT)/lib/$(macro)_fast_1p32V_m55C.lib)
+
+export MACRO_PLACE_HALO = 10 10
+export PDN_TCL          = $(PNR_DIR)pdn.tcl
+
+# ---- Floorplan and placement ------------------------------------------------
+
+# Units with macros need room around them for the pins and the halo.
+export CORE_UTILIZATION ?= $(if $(UNIT_MACROS),35,50)
+export PLACE_DENSITY    ?= 0.60
+export TNS_END_PERCENT   = 100
+
+# ---- Timing -----------------------------------------------------------------
+
+export HOLD_SLACK_MARGIN = 0.2
+
+# Data pins alone are timed until the placement repair has buffered the reset.
+export PRE_FLOORPLAN_TCL              = $(PNR_DIR)reset_untimed.tcl
+export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(PNR_DIR)reset_timed.tcl
+export PRE_CTS_TCL                    = $(PNR_DIR)reset_timed.tcl
+
+# ---- Finish -----------------------------------------------------------------
+
+export USE_FILL = 1
+
+# Slack at each corner, cells, area and unrouted nets for the unit table.
+export POST_FINAL_REPORT_TCL = $(PNR_DIR)unit_report.tcl
