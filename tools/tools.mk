@@ -162,3 +162,73 @@ NETLIST_VERILATOR := poppy verilate
 $(BUILD)/netlist/cells.v: tools/tools.mk
 	@mkdir -p $(dir $@)
 	gatesyn models --lib $(NETLIST_LIBS) -o $@
+
+# ---- Layout -----------------------------------------------------------------
+
+# laypnr runs the stock OpenROAD flow on one unit at a time, from the unit's module
+# of the synthesized netlist. The flow's synthesis step is skipped: its two outputs
+# are written here and given to make as old (-o), so no stage is redone for them.
+# PNR_RESUME=1 goes on from the stages that a run left.
+FLOW_HOME   ?= /opt/orfs/flow
+PNR_DIR     := $(BUILD)/pnr
+PNR_CORES   ?= 3
+PNR_CONFIG  := $(abspath syn/pnr/config.mk)
+pnr_results  = $(abspath $(PNR_DIR)/$(1))/results/ihp-sg13g2/brn_$(1)/base
+
+.PHONY: tool-pnr-%
+tool-pnr-%:
+	@test -s $(BUILD)/synth/brn_top.v || { echo "error: no netlist in $(BUILD)/synth; run make synth first"; exit 1; }
+	@if [ -z "$(PNR_RESUME)" ]; then \
+	  rm -rf $(PNR_DIR)/$* && mkdir -p $(call pnr_results,$*) && \
+	  awk '/^module /{ keep = ($$2 ~ /^brn_$*(\(|$$)/) } keep' $(BUILD)/synth/brn_top.v > $(PNR_DIR)/$*/netlist.v && \
+	  cp $(PNR_DIR)/$*/netlist.v $(call pnr_results,$*)/1_2_yosys.v && \
+	  cp syn/pnr/brn_unit.sdc $(call pnr_results,$*)/1_2_yosys.sdc; \
+	fi
+	@test -s $(PNR_DIR)/$*/netlist.v || { echo "error: no module brn_$* in $(BUILD)/synth/brn_top.v"; exit 1; }
+	@echo "layout of brn_$*: log in $(PNR_DIR)/$*/flow.log"
+	@status=0; \
+	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
+	  UNIT=brn_$* UNIT_NETLIST=$(abspath $(PNR_DIR)/$*/netlist.v) WORK_HOME=$(abspath $(PNR_DIR)/$*) \
+	  NUM_CORES=$(PNR_CORES) OPENROAD_EXE=$$(command -v laypnr) \
+	  -o $(call pnr_results,$*)/1_2_yosys.v -o $(call pnr_results,$*)/1_2_yosys.sdc \
+	  finish > $(PNR_DIR)/$*/flow.log 2>&1 || status=$$?; \
+	echo $$status > $(PNR_DIR)/$*/flow.rc; \
+	tail -n 5 $(PNR_DIR)/$*/flow.log; \
+	test $$status = 0 || { echo "error: layout of brn_$* stopped, see $(PNR_DIR)/$*/flow.log"; exit 1; }
+	+@$(MAKE) --no-print-directory tool-pnr-equiv-$*
+
+# The routed netlist is proved against the reference of the unit that make synth
+# wrote for its own check, with the macros compared at their pins.
+.PHONY: tool-pnr-equiv-%
+tool-pnr-equiv-%: EQUIV_DIR := $(PNR_DIR)/equiv
+tool-pnr-equiv-%:
+	@test -s $(BUILD)/equiv/brn_$*/in/ref.v || { echo "error: no reference of brn_$*; run make synth first"; exit 1; }
+	@test -s $(call pnr_results,$*)/6_final.v || { echo "error: no routed netlist of brn_$*"; exit 1; }
+	@rm -rf $(EQUIV_DIR)/brn_$*
+	@mkdir -p $(EQUIV_DIR)/brn_$*/in
+	@test -s $(EQUIV_DIR)/summary.txt || printf '%-12s %6s %4s  %-4s %s\n' module seconds exit rule verdict > $(EQUIV_DIR)/summary.txt
+	@sed -i '/^brn_$* /d' $(EQUIV_DIR)/summary.txt
+	@cp $(BUILD)/equiv/brn_$*/in/ref.v $(BUILD)/equiv/brn_$*/in/ref.v.boxes $(EQUIV_DIR)/brn_$*/in/
+	@cp $(call pnr_results,$*)/6_final.v $(EQUIV_DIR)/brn_$*/in/net.v
+	@$(call equiv_job,brn_$*)
+	@( $(call equiv_run,brn_$*) )
+	@grep "^brn_$* " $(EQUIV_DIR)/summary.txt
+	@awk '$$1 == "brn_$*" { found = 1; bad = ($$3 != 0) } END { exit bad || !found }' $(EQUIV_DIR)/summary.txt || \
+	  { echo "error: routed brn_$* not proved equal to the RTL, see $(EQUIV_DIR)/brn_$*"; exit 1; }
+
+# ---- Netlist from unknown state ---------------------------------------------
+
+# poppy runs the netlist four-state with every register unknown at the start, on
+# the PDK's cell models without their timing (-nospecify) and the functional SRAM
+# models. Only exit 0 with the PASS line of the testbench passes.
+.PHONY: tool-netlist-x
+tool-netlist-x:
+	@test -s $(NETLIST) || { echo "error: no netlist at $(NETLIST); run make synth first"; exit 1; }
+	@mkdir -p $(BUILD)/netlist_x
+	@status=0; \
+	poppy sim -nospecify $(SRAM_MODELS) $(CELL_MODELS) +incdir+$(RTL_ROOT)/include \
+	  $(NETLIST) dv/top/tb_netlist_x.sv --top tb_netlist_x --seed 1 \
+	  > $(BUILD)/netlist_x/sim.log 2>&1 || status=$$?; \
+	grep -E 'PASS|FAIL|rror' $(BUILD)/netlist_x/sim.log | head -n 20; \
+	test $$status = 0 && grep -q '^PASS netlist_x' $(BUILD)/netlist_x/sim.log || \
+	  { echo "error: netlist from unknown state failed (exit $$status), see $(BUILD)/netlist_x/sim.log"; exit 1; }
