@@ -190,7 +190,7 @@ $(UNIT_PARAMS): scripts/unit_params.py $(ELAB_AST)
 # The commands of elaboration, synthesis and simulator runs are kept in tools/.
 include tools/tools.mk
 
-.PHONY: elab synth sim synth-tmr
+.PHONY: elab synth sim synth-tmr pnr pnr-units pnr-table
 elab: tool-elab
 
 synth: tool-synth
@@ -203,6 +203,29 @@ sim:
 	@rm -rf $(RESULTS)/sim
 	+@$(MAKE) --no-print-directory --output-sync=target $(addprefix record-sim-,$(ALL_TESTS))
 	@python3 scripts/test_summary.py --dir $(RESULTS)/sim --known $(KNOWN_FAILS) --cases $(CASE_DIR) $(ALL_TESTS)
+
+# ---- Layout -----------------------------------------------------------------
+
+# The block is past the size that is laid out whole, so each unit is laid out on
+# its own from the synthesized netlist, one config and one SDC (syn/pnr). The
+# table reads the flow's reports and fails a row with a missing report or value.
+PNR_UNITS ?= $(LINT_UNITS)
+
+pnr: synth
+	+@$(MAKE) --no-print-directory pnr-units
+
+pnr-units:
+	@status=0; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit || status=1; \
+	done; \
+	$(MAKE) --no-print-directory pnr-table || status=1; \
+	exit $$status
+
+pnr-%:
+	+@$(MAKE) --no-print-directory tool-pnr-$*
+
+pnr-table:
+	python3 syn/pnr/pnr_table.py --build $(BUILD)/pnr $(PNR_UNITS)
 
 # ---- Formal proofs ----------------------------------------------------------
 

@@ -51,3 +51,9 @@ test-netlist: build-test-netlist
 	  status=1; \
 	fi; \
 	exit $$status
+
+# The same netlist from unknown state: every control output must be as specified
+# in reset and known in every tick after it.
+.PHONY: test-netlist-x
+test-netlist-x:
+	+@$(MAKE) --no-print-directory tool-netlist-x NETLIST=$(NETLIST)
