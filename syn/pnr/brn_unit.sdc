@@ -46,6 +46,54 @@ set link_input_min    0.50
 set link_output_max   [expr {0.50 * $clock_period}]
 set link_output_min   -0.50
 
+# ---- Handshakes between units -----------------------------------------------
+
+# The scrub request, the table write and the event-log entry leave registers of
+# their sender, while the receiver's ready is combinational from the request and
+# goes straight to a register of the sender. Such a path crosses three borders,
+# so it is split by edge time: the request is due at 30 % of the period and the
+# ready at 60 %. Both sides of a border get the same edge, so no path through a
+# handshake has more than one period. The ready of a table write is due at 65 %
+# on the configuration engine, because brn_top joins the readies of the units
+# with one OR gate.
+set handshake_edges {
+  s_scrub_valid      in   0.30
+  s_scrub_addr       in   0.30
+  s_scrub_ready      out  0.60
+  scrub_req_valid    out  0.30
+  scrub_req_addr     out  0.30
+  scrub_req_pending  out  0.30
+  scrub_req_ready    in   0.60
+  cfg_wr_valid       in   0.30
+  cfg_wr_bank        in   0.30
+  cfg_wr_table       in   0.30
+  cfg_wr_addr        in   0.30
+  cfg_wr_data        in   0.30
+  cfg_wr_ready       out  0.60
+  cfg_wr_valid       out  0.30
+  cfg_wr_bank        out  0.30
+  cfg_wr_table       out  0.30
+  cfg_wr_addr        out  0.30
+  cfg_wr_data        out  0.30
+  cfg_wr_ready       in   0.65
+  m_log_valid        out  0.30
+  m_log_data         out  0.30
+  m_log_ready        in   0.60
+  s_log_valid        in   0.30
+  s_log_data         in   0.30
+  s_log_ready        out  0.60
+}
+
+# Edge time of a port in a handshake, or an empty string
+proc handshake_edge {port direction} {
+  global handshake_edges
+  set name [regsub {\[.*} [get_name $port] {}]
+  foreach {pattern side edge} $handshake_edges {
+    if {$name eq $pattern && $side eq $direction} { return $edge }
+  }
+  return ""
+}
+
 # ---- Delays -----------------------------------------------------------------
 
 if {![dict exists $block_ports $unit]} {
@@ -80,13 +128,23 @@ if {[llength $block_outputs]} {
   set_output_delay -max $block_output_max -clock clk $block_outputs
   set_output_delay -min $block_output_min -clock clk $block_outputs
 }
-if {[llength $link_inputs]} {
-  set_input_delay  -max $link_input_max   -clock clk $link_inputs
-  set_input_delay  -min $link_input_min   -clock clk $link_inputs
+foreach port $link_inputs {
+  set edge [handshake_edge $port in]
+  if {$edge ne ""} {
+    set_input_delay -max [expr {$edge * $clock_period}] -clock clk $port
+  } else {
+    set_input_delay -max $link_input_max -clock clk $port
+  }
+  set_input_delay -min $link_input_min -clock clk $port
 }
-if {[llength $link_outputs]} {
-  set_output_delay -max $link_output_max  -clock clk $link_outputs
-  set_output_delay -min $link_output_min  -clock clk $link_outputs
+foreach port $link_outputs {
+  set edge [handshake_edge $port out]
+  if {$edge ne ""} {
+    set_output_delay -max [expr {(1.0 - $edge) * $clock_period}] -clock clk $port
+  } else {
+    set_output_delay -max $link_output_max -clock clk $port
+  }
+  set_output_delay -min $link_output_min -clock clk $port
 }
 
 set_driving_cell -lib_cell sg13g2_buf_2 -pin X [all_inputs -no_clocks]
