@@ -55,7 +55,11 @@ set link_output_min   -0.50
 # ready at 60 %. Both sides of a border get the same edge, so no path through a
 # handshake has more than one period. The ready of a table write is due at 65 %
 # on the configuration engine, because brn_top joins the readies of the units
-# with one OR gate.
+# with one OR gate. The page-buffer and upload commands of the system unit keep
+# the request at half the period and have their ready due at 60 %. The period
+# parity, the bank in force, the period boundary, the header parity, the scrub
+# period and the rail state and channel masks are voted register state of their
+# sending unit, due at 30 % on both sides.
 set handshake_edges {
   s_scrub_valid      in   0.30
   s_scrub_addr       in   0.30
@@ -82,6 +86,17 @@ set handshake_edges {
   s_log_valid        in   0.30
   s_log_data         in   0.30
   s_log_ready        out  0.60
+  pb_req_ready       out  0.60
+  pb_req_ready       in   0.60
+  upl_cmd_accept     out  0.60
+  upl_cmd_accept     in   0.60
+  cur_parity         both 0.30
+  cur_bank           both 0.30
+  boundary_pulse     both 0.30
+  hdr_parity         both 0.30
+  scrub_period       both 0.30
+  rail_chmask        both 0.30
+  rail_status        both 0.30
 }
 
 # Edge time of a port in a handshake, or an empty string
@@ -89,7 +104,7 @@ proc handshake_edge {port direction} {
   global handshake_edges
   set name [regsub {\[.*} [get_name $port] {}]
   foreach {pattern side edge} $handshake_edges {
-    if {$name eq $pattern && $side eq $direction} { return $edge }
+    if {$name eq $pattern && ($side eq $direction || $side eq "both")} { return $edge }
   }
   return ""
 }
