@@ -127,7 +127,14 @@ foreach port [all_inputs -no_clocks] {
     lappend link_inputs $port
   }
 }
+# The gated clocks of the system unit are the clocks of other units, timed there
+# through their own clock trees, so they take no data delay here.
+set clock_outputs [get_ports -quiet gclk*]
+
 foreach port [all_outputs] {
+  if {[lsearch -exact $clock_outputs $port] >= 0} {
+    continue
+  }
   if {[lsearch -glob $block_names [regsub {\[.*} [get_name $port] {}]] >= 0} {
     lappend block_outputs $port
   } else {
