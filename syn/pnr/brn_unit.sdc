@@ -116,12 +116,22 @@ if {![dict exists $block_ports $unit]} {
 }
 set block_names [concat rst_n [dict get $block_ports $unit]]
 
+# Whether a port is one of the block's, by name without its bit index
+proc block_port {port} {
+  global block_names
+  set name [regsub {\[.*} [get_name $port] {}]
+  foreach pattern $block_names {
+    if {[string match $pattern $name]} { return 1 }
+  }
+  return 0
+}
+
 set block_inputs  {}
 set block_outputs {}
 set link_inputs   {}
 set link_outputs  {}
 foreach port [all_inputs -no_clocks] {
-  if {[lsearch -glob $block_names [regsub {\[.*} [get_name $port] {}]] >= 0} {
+  if {[block_port $port]} {
     lappend block_inputs $port
   } else {
     lappend link_inputs $port
@@ -135,7 +145,7 @@ foreach port [all_outputs] {
   if {[lsearch -exact $clock_outputs $port] >= 0} {
     continue
   }
-  if {[lsearch -glob $block_names [regsub {\[.*} [get_name $port] {}]] >= 0} {
+  if {[block_port $port]} {
     lappend block_outputs $port
   } else {
     lappend link_outputs $port
