@@ -58,8 +58,8 @@ set link_output_min   -0.50
 # with one OR gate. The page-buffer and upload commands of the system unit keep
 # the request at half the period and have their ready due at 60 %. The period
 # parity, the bank in force, the period boundary, the header parity, the scrub
-# period and the rail state and channel masks are voted register state of their
-# sending unit, due at 30 % on both sides.
+# period, the rail state and channel masks and the raw and log enables are
+# register state of their sending unit, due at 30 % on both sides.
 set handshake_edges {
   s_scrub_valid      in   0.30
   s_scrub_addr       in   0.30
@@ -97,6 +97,8 @@ set handshake_edges {
   scrub_period       both 0.30
   rail_chmask        both 0.30
   rail_status        both 0.30
+  raw_en             both 0.30
+  log_en             both 0.30
 }
 
 # Edge time of a port in a handshake, or an empty string
