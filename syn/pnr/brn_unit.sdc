@@ -55,8 +55,9 @@ set link_output_min   -0.50
 # ready at 60 %. Both sides of a border get the same edge, so no path through a
 # handshake has more than one period. The ready of a table write is due at 65 %
 # on the configuration engine, because brn_top joins the readies of the units
-# with one OR gate. The page-buffer and upload commands of the system unit keep
-# the request at half the period and have their ready due at 60 %. The period
+# with one OR gate. The page-buffer request of the system unit keeps half the
+# period and its ready is due at 60 %. The upload command's accept gets no edge,
+# because the system unit builds its page-buffer request from it. The period
 # parity, the bank in force, the period boundary, the header parity, the scrub
 # period, the rail state and channel masks and the raw and log enables are
 # register state of their sending unit, due at 30 % on both sides.
@@ -88,8 +89,6 @@ set handshake_edges {
   s_log_ready        out  0.60
   pb_req_ready       out  0.60
   pb_req_ready       in   0.60
-  upl_cmd_accept     out  0.60
-  upl_cmd_accept     in   0.60
   cur_parity         both 0.30
   cur_bank           both 0.30
   boundary_pulse     both 0.30
