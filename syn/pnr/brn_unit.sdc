@@ -54,8 +54,8 @@ set link_output_min   -0.50
 # so it is split by edge time: the request is due at 30 % of the period and the
 # ready at 60 %. Both sides of a border get the same edge, so no path through a
 # handshake has more than one period. The ready of a table write is due at 65 %
-# on the configuration engine, because brn_top joins the readies of the units
-# with one OR gate. The page-buffer request of the system unit keeps half the
+# on the configuration engine, because brn_top ORs the readies of the units
+# before they reach it. The page-buffer request of the system unit keeps half the
 # period and its ready is due at 60 %. The upload command's accept gets no edge,
 # because the system unit builds its page-buffer request from it. The period
 # parity, the bank in force, the period boundary, the header parity, the scrub
