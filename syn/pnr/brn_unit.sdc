@@ -48,8 +48,8 @@ set link_output_min   -0.50
 
 # ---- Handshakes between units -----------------------------------------------
 
-# The scrub request, the table write and the event-log entry leave registers of
-# their sender, while the receiver's ready is combinational from the request and
+# The scrub request, the table write, the event-log entry and the feature vector
+# valid leave registers of their sender, while the receiver's ready is combinational from the request and
 # goes straight to a register of the sender. Such a path crosses three borders,
 # so it is split by edge time: the request is due at 30 % of the period and the
 # ready at 60 %. Both sides of a border get the same edge, so no path through a
@@ -88,6 +88,8 @@ set handshake_edges {
   s_log_data         in   0.30
   s_log_ready        out  0.60
   pb_req_ready       out  0.60
+  m_feat_valid       out  0.30
+  s_feat_valid       in   0.30
   pb_req_ready       in   0.60
   cur_parity         both 0.30
   cur_bank           both 0.30
