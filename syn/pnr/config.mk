@@ -29,6 +29,8 @@ export ADDITIONAL_SLOW_LIBS = $(foreach macro,$(UNIT_MACROS),$(SRAM_ROOT)/lib/$(
 export ADDITIONAL_TYP_LIBS  = $(foreach macro,$(UNIT_MACROS),$(SRAM_ROOT)/lib/$(macro)_typ_1p20V_25C.lib)
 export ADDITIONAL_FAST_LIBS = $(foreach macro,$(UNIT_MACROS),$(SRAM_ROOT)/lib/$(macro)_fast_1p32V_m55C.lib)
 
+# The PDK gives the SRAM fast corner at -55 C only, beside the cells' -40 C.
+
 export MACRO_PLACE_HALO = 10 10
 export PDN_TCL          = $(PNR_DIR)pdn.tcl
 
@@ -44,9 +46,9 @@ export TNS_END_PERCENT   = 100
 export HOLD_SLACK_MARGIN = 0.2
 
 # Data pins alone are timed until the placement repair has buffered the reset.
-export PRE_FLOORPLAN_TCL              = $(PNR_DIR)reset_untimed.tcl
+export PRE_FLOORPLAN_TCL                = $(PNR_DIR)reset_untimed.tcl
 export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(PNR_DIR)reset_timed.tcl
-export PRE_CTS_TCL                    = $(PNR_DIR)reset_timed.tcl
+export PRE_CTS_TCL                      = $(PNR_DIR)reset_timed.tcl
 
 # ---- Finish -----------------------------------------------------------------
 
