@@ -175,7 +175,9 @@ ANY_FAIL = re.compile(r"^FAIL \S", re.M)
 def run_test(test, rtl_root, build, log, timeout, stop_on_fail=False):
     """Runs one test target on RTL_ROOT and judges it from its output."""
     target, _, case = test.partition("/")
-    words = [f"RTL_ROOT={rtl_root.as_posix()}", f"BUILD={build.as_posix()}", target, f"TEST_ARGS={case}"]
+    # Mutant models need no coverage counters, which only slow them down.
+    words = [f"RTL_ROOT={rtl_root.as_posix()}", f"BUILD={build.as_posix()}", "COVERAGE=0", target,
+             f"TEST_ARGS={case}"]
     stop_at = None
     if stop_on_fail:
         stop_at = re.compile(rf"^FAIL {re.escape(case)}(:|$)", re.M) if case else ANY_FAIL
@@ -222,7 +224,39 @@ def read_mutant_file(build, mutated):
 # ---- Runs -------------------------------------------------------------------
 
 
+def newest_source():
+    """Modification time of the newest file the tests are built from."""
+    paths = [Path("Makefile")]
+    for folder in ("rtl", "dv", "scripts"):
+        paths += [path for path in Path(folder).rglob("*") if path.is_file()]
+    return max(path.stat().st_mtime for path in paths)
+
+
+def recorded_baseline(test, results, newest):
+    """The result of TEST in a make test run of the same tree, if it passed. A result
+    older than any source file is not used."""
+    target, _, case = test.partition("/")
+    log = results / f"{target}.log"
+    status_file = results / f"{target}.rc"
+    if not log.exists() or not status_file.exists() or status_file.stat().st_mtime < newest:
+        return None
+    words = status_file.read_text().split()
+    if len(words) != 2 or not all(word.isdigit() for word in words):
+        return None
+    text = log.read_text(errors="replace")
+    if case:
+        if not re.search(rf"^PASS {re.escape(case)}$", text, re.M):
+            return None
+    elif words[0] != "0" or not re.search(r"^PASS \S", text, re.M):
+        return None
+    return test, "passed", float(words[1]), log, not ANY_FAIL.search(text)
+
+
 def baseline(test, args):
+    if args.results:
+        recorded = recorded_baseline(test, args.results, args.newest)
+        if recorded:
+            return recorded
     work = args.build / "baseline" / test.replace("/", "_")
     copy = copy_rtl(args.rtl, work)
     log = work / "make.log"
@@ -287,6 +321,8 @@ def main():
     parser.add_argument("--timeout", type=float, default=900, help="seconds for a test run")
     parser.add_argument("--build-timeout", type=float, default=1200, help="seconds added for the build")
     parser.add_argument("--keep", action="store_true", help="keep the build folders")
+    parser.add_argument("--results", type=Path,
+                        help="results of a make test run of the same tree, used as the baselines it passed")
     parser.add_argument("--write-mutant", metavar="ID", help="only write the row's mutated module to --out")
     parser.add_argument("--out", type=Path, help="folder of --write-mutant")
     args = parser.parse_args()
@@ -319,6 +355,7 @@ def main():
 
     args.build.mkdir(parents=True, exist_ok=True)
     tests = sorted({row["test"] for row in rows})
+    args.newest = newest_source() if args.results else 0
 
     # Each test must pass on an unchanged copy before its mutants mean anything.
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -327,7 +364,8 @@ def main():
     failed_baselines = []
     stoppable = {test for test, _, _, _, clean in baselines if clean}
     for test, state, seconds, log, _ in baselines:
-        print(f"baseline {test}: {state} in {seconds:.1f} s")
+        recorded = " (recorded by make test)" if args.results and log.parent == args.results else ""
+        print(f"baseline {test}: {state} in {seconds:.1f} s{recorded}")
         if state != "passed":
             failed_baselines.append(test)
             print(f"  see {log}")
