@@ -11,7 +11,10 @@ MAKEFLAGS     += --no-builtin-rules
 # ---- Locations --------------------------------------------------------------
 
 # RTL_ROOT may point to a copy of rtl/ (mutant runs), so every RTL path is built from it.
-BUILD    ?= build
+# Test models are instrumented for coverage unless COVERAGE=0, which builds below
+# build/plain, so the two kinds of binary never share a folder.
+COVERAGE ?= 1
+BUILD    ?= $(if $(filter 1,$(COVERAGE)),build,build/plain)
 RTL_ROOT ?= rtl
 VENV     ?= build/venv
 PYTHON   := $(VENV)/bin/python
@@ -101,6 +104,13 @@ TEST_ARGS            ?=
 VERILATOR            ?= verilator
 VERILATE_BUILD       ?=
 
+# Every test.mk verilates through $(VERILATOR), so the coverage options reach every
+# registered test without changes to its file.
+COVERAGE_FLAGS := --coverage-line --coverage-user
+ifeq ($(COVERAGE),1)
+override VERILATOR := $(VERILATOR) $(COVERAGE_FLAGS)
+endif
+
 # The many test and mutant builds compile the same runtime files, so they share
 # a compiler cache where ccache is installed.
 export OBJCACHE   ?= $(if $(shell command -v ccache),ccache)
@@ -146,11 +156,16 @@ lint: $(LINT_TARGETS) $(LINT_EXTRA)
 	@echo "lint passed: $(LINT_TARGETS:lint-%=%) $(LINT_EXTRA)"
 
 # record-test-TARGET and record-sim-TARGET keep the output, exit status and
-# seconds of a run.
+# seconds of a run. The instrumented binaries of a recorded test write their
+# counts to a folder of the target's own, emptied first.
+COVERAGE_DATA := $(BUILD)/coverage/data
+
 define record_run
 record-$(1)-%:
 	@mkdir -p $(RESULTS)/$(1)
+	@rm -rf $(COVERAGE_DATA)/$$*
 	@status=0; start=$$$$(date +%s); \
+	BRN_COVERAGE_DIR=$(abspath $(COVERAGE_DATA))/$$* \
 	$$(MAKE) --no-print-directory $(2)$$* > $(RESULTS)/$(1)/$$*.log 2>&1 || status=$$$$?; \
 	echo $$$$status $$$$(( $$$$(date +%s) - start )) > $(RESULTS)/$(1)/$$*.rc; \
 	cat $(RESULTS)/$(1)/$$*.log
@@ -162,9 +177,30 @@ $(eval $(call record_run,sim,sim-))
 .PHONY: test
 test: | $(VENV)/.installed
 	@test -n "$(strip $(ALL_TESTS))" || { echo "error: no test is registered"; exit 1; }
-	@rm -rf $(RESULTS)/test
+	@rm -rf $(RESULTS)/test $(COVERAGE_DATA)
 	+@$(MAKE) --no-print-directory --output-sync=target $(addprefix record-test-,$(ALL_TESTS))
 	@python3 scripts/test_summary.py --dir $(RESULTS)/test --known $(KNOWN_FAILS) --cases $(CASE_DIR) $(ALL_TESTS)
+
+# ---- Coverage ---------------------------------------------------------------
+
+# make coverage merges the counts that make test left and runs only the test
+# targets that have no recorded result. The cover points of the test plan are the
+# labelled cover properties of the brn_cover_* checkers.
+COVERAGE_MERGED     := $(BUILD)/coverage/merged.dat
+COVERAGE_EXCLUSIONS := dv/coverage/exclusions.tsv
+COVER_CHECKERS      := $(sort $(wildcard $(RTL_ROOT)/checkers/brn_cover_*.sv))
+
+.PHONY: coverage
+coverage: | $(VENV)/.installed
+	@test "$(COVERAGE)" = 1 || { echo "error: make coverage needs the instrumented build (COVERAGE=1)"; exit 1; }
+	@missing=$$(for target in $(ALL_TESTS); do test -f $(RESULTS)/test/$$target.rc || echo $$target; done); \
+	if [ -n "$$missing" ]; then \
+	  echo "coverage: running $$(echo $$missing)"; \
+	  $(MAKE) --no-print-directory --output-sync=target $$(printf 'record-test-%s ' $$missing) > /dev/null || true; \
+	  python3 scripts/test_summary.py --dir $(RESULTS)/test --known $(KNOWN_FAILS) --cases $(CASE_DIR) $$missing || true; \
+	fi
+	python3 scripts/coverage.py --data $(COVERAGE_DATA) --merged $(COVERAGE_MERGED) --list $(TOP_LIST) \
+	  --include $(RTL_ROOT)/include --exclusions $(COVERAGE_EXCLUSIONS) --covers $(COVER_CHECKERS)
 
 # ---- Tool steps -------------------------------------------------------------
 
@@ -231,9 +267,11 @@ formal:
 
 # ---- Mutants ----------------------------------------------------------------
 
+# A test that passed in the last make test of the same sources is not run again as
+# its mutants' baseline.
 .PHONY: mutants
 mutants:
-	python3 dv/mutants/run.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants
+	python3 dv/mutants/run.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants --results $(RESULTS)/test
 
 # ---- Formatting -------------------------------------------------------------
 

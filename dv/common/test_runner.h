@@ -21,6 +21,7 @@
 #if __has_include("verilated.h")
 #include <memory>
 
+#include "brn_coverage.h"
 #include "verilated.h"
 #define BRN_TEST_RUNNER_VERILATED 1
 #endif

@@ -120,7 +120,10 @@ class Env {
     post_ = read_outputs();
   }
 
-  ~Env() { top_->final(); }
+  ~Env() {
+    top_->final();
+    write_coverage(*context_);
+  }
 
   Top& top() { return *top_; }
   VerilatedContext& context() { return *context_; }

@@ -110,7 +110,10 @@ class Bench {
     top_->eval();
   }
 
-  ~Bench() { top_->final(); }
+  ~Bench() {
+    top_->final();
+    brn::write_coverage(*context_);
+  }
 
   Vbrn_bnn* top() { return top_.get(); }
   Vbrn_bnn___024root* root() { return root_; }

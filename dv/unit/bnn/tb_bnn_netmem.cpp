@@ -44,7 +44,10 @@ class Bench {
     top_->rst_n = 0;
     top_->eval();
   }
-  ~Bench() { top_->final(); }
+  ~Bench() {
+    top_->final();
+    brn::write_coverage(*context_);
+  }
 
   Vbrn_bnn_netmem* top() { return top_.get(); }
 

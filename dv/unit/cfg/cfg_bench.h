@@ -226,7 +226,10 @@ class Bench {
     dut_->eval();
   }
 
-  ~Bench() { dut_->final(); }
+  ~Bench() {
+    dut_->final();
+    brn::write_coverage(*context_);
+  }
 
   Vbrn_cfg& dut() { return *dut_; }
   brn::SpiFlash& flash() { return flash_; }

@@ -119,7 +119,10 @@ class Bench {
     run_until_init();
   }
 
-  ~Bench() { dut->final(); }
+  ~Bench() {
+    dut->final();
+    brn::write_coverage(*context);
+  }
 
   // Trigger time on the port in the current tick
   uint32_t now() const { return tick - kIngressLatency; }

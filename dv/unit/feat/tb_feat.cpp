@@ -161,7 +161,10 @@ class Bench {
     top_->chan_active = 0xffff;
     top_->eval();
   }
-  ~Bench() { top_->final(); }
+  ~Bench() {
+    top_->final();
+    brn::write_coverage(*context_);
+  }
 
   Vbrn_feat* top() { return top_.get(); }
   Vbrn_feat___024root* root() { return root_; }

@@ -183,7 +183,10 @@ class Env {
     dut->eval();
   }
 
-  ~Env() { dut->final(); }
+  ~Env() {
+    dut->final();
+    brn::write_coverage(*context);
+  }
 
   void clear_inputs() {
     dut->boundary_pulse = 0;

@@ -73,7 +73,10 @@ class Bench {
     dut_->rst_n = 0;
     dut_->eval();
   }
-  ~Bench() { dut_->final(); }
+  ~Bench() {
+    dut_->final();
+    brn::write_coverage(*context_);
+  }
 
   static std::shared_ptr<VerilatedContext> fresh_context() {
     errno = 0;  // the plusarg parser reads errno without clearing it

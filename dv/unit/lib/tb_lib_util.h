@@ -9,6 +9,7 @@
 #include <cstdio>
 #include <string>
 
+#include "brn_coverage.h"
 #include "verilated.h"
 
 using Bits = std::bitset<256>;
@@ -82,6 +83,13 @@ struct SecdedReference {
   }
 };
 
+// ---- Coverage -----------------------------------------------------------------
+
+inline VerilatedContext*& coverage_context() {
+  static VerilatedContext* context = nullptr;
+  return context;
+}
+
 // ---- Result lines ------------------------------------------------------------
 
 struct TestReport {
@@ -105,13 +113,19 @@ struct TestReport {
     std::fflush(stdout);
   }
 
+  // The last model is still alive when the report finishes.
   int finish() const {
+    if (coverage_context() != nullptr) brn::write_coverage(*coverage_context());
     std::printf("%d passed, %d failed\n", passed, failed);
     return failed == 0 && passed > 0 ? 0 : 1;
   }
 };
 
+// A testbench replaces its model after setup_context, so the counts of the old
+// model are written here, while it still exists.
 inline void setup_context(VerilatedContext& context, int argc, char** argv) {
+  brn::write_coverage(context);
+  coverage_context() = &context;
   context.commandArgs(argc, argv);
   context.fatalOnError(false);
   context.errorLimit(1 << 30);

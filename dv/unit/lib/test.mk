@@ -8,7 +8,7 @@ LIB_ROOT      := $(or $(RTL_ROOT),rtl)
 LIB_TB        := dv/unit/lib
 LIB_SEED      ?= 1
 LIB_VFLAGS    := --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique --quiet \
-                 -CFLAGS "-O1 -I$(CURDIR)/$(LIB_TB)"
+                 -CFLAGS "-O1 -I$(CURDIR)/$(LIB_TB) -I$(CURDIR)/dv/common"
 LIB_RUNFLAGS  := +verilator+rand+reset+2 +verilator+seed+$(LIB_SEED)
 LIB_CHECKERS  := $(LIB_ROOT)/checkers/brn_fifo_checker.sv $(LIB_ROOT)/checkers/brn_ecc_ram_checker.sv \
                  $(LIB_ROOT)/checkers/brn_lib_bind.sv

@@ -134,6 +134,8 @@ struct Env {
     for (int count = 0; count < 4; ++count) clock();
   }
 
+  ~Env() { brn::write_coverage(*context); }
+
   void drive_idle() {
     dut->init_done = 0;
     dut->scrub_period = static_cast<uint16_t>(knobs.period);

@@ -56,7 +56,10 @@ class Bench {
     reset(4);
   }
 
-  ~Bench() { dut->final(); }
+  ~Bench() {
+    dut->final();
+    brn::write_coverage(*context);
+  }
 
   // ---- Levels ----------------------------------------------------------------
 

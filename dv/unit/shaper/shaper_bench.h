@@ -121,7 +121,10 @@ class Bench {
     dut_->eval();
   }
 
-  ~Bench() { dut_->final(); }
+  ~Bench() {
+    dut_->final();
+    brn::write_coverage(*context_);
+  }
 
   // The simulator's plusarg parser reads errno without clearing it, and an exp()
   // underflow in the pulse sources leaves ERANGE behind

@@ -311,7 +311,10 @@ class Bench {
  public:
   explicit Bench(uint64_t budget = 2000000)
       : context_(brn::make_context()), dut_(new Vbrn_sys(context_.get())), watchdog_(budget) {}
-  ~Bench() { dut_->final(); }
+  ~Bench() {
+    dut_->final();
+    brn::write_coverage(*context_);
+  }
 
   Vbrn_sys& dut() { return *dut_; }
   sysmodel::SysModel& model() { return model_; }

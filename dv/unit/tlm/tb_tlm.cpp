@@ -279,7 +279,10 @@ class Env {
     dut->eval();
   }
 
-  ~Env() { dut->final(); }
+  ~Env() {
+    dut->final();
+    brn::write_coverage(*context);
+  }
 
   bool chance(double rate) { return rate > 0 && (brn::rng()() % 1000000) < rate * 1000000; }
   uint32_t random32() { return static_cast<uint32_t>(brn::rng()()); }
