@@ -30,3 +30,13 @@ rtl/checkers/brn_period_checker.sv
 rtl/checkers/brn_period_bind.sv
 rtl/checkers/brn_conservation_checker.sv
 rtl/checkers/brn_conservation_bind.sv
+rtl/checkers/brn_cover_sys.sv
+rtl/checkers/brn_cover_sys_bind.sv
+rtl/checkers/brn_cover_cfg.sv
+rtl/checkers/brn_cover_cfg_bind.sv
+rtl/checkers/brn_cover_sel.sv
+rtl/checkers/brn_cover_sel_bind.sv
+rtl/checkers/brn_cover_tlm.sv
+rtl/checkers/brn_cover_tlm_bind.sv
+rtl/checkers/brn_cover_top.sv
+rtl/checkers/brn_cover_top_bind.sv

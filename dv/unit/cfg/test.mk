@@ -13,6 +13,7 @@ CFG_LISTS    := $(RTL_ROOT)/lib/lib.f $(RTL_ROOT)/cfg/cfg.f
 CFG_CHECKERS := $(RTL_ROOT)/checkers/brn_fifo_checker.sv $(RTL_ROOT)/checkers/brn_ecc_ram_checker.sv \
                 $(RTL_ROOT)/checkers/brn_lib_bind.sv $(RTL_ROOT)/checkers/brn_cfg_checker.sv \
                 $(RTL_ROOT)/checkers/brn_cfg_bind.sv
+CFG_CHECKERS += $(addprefix $(RTL_ROOT)/checkers/,brn_cover_cfg.sv brn_cover_cfg_bind.sv)
 
 # Public access is needed to plant illegal states.
 CFG_VFLAGS   := --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique \

@@ -8,6 +8,7 @@ SEL_TB       := dv/unit/sel
 SEL_LISTS    := $(RTL_ROOT)/lib/lib.f $(RTL_ROOT)/sel/sel.f
 SEL_RTL       = $(patsubst rtl/%,$(RTL_ROOT)/%,$(shell sed 's@//.*@@' $(SEL_LISTS)))
 SEL_CHECKERS := $(addprefix $(RTL_ROOT)/checkers/,brn_sel_checker.sv brn_sel_bind.sv)
+SEL_CHECKERS += $(addprefix $(RTL_ROOT)/checkers/,brn_cover_sel.sv brn_cover_sel_bind.sv)
 SEL_SOURCES  := $(SEL_TB)/tb_sel.cpp $(SEL_TB)/sel_model.h dv/common/test_runner.h dv/common/brn_sense.h
 SEL_BIN      := $(SEL_BUILD)/tb_sel
 SEL_RUNFLAGS := +verilator+rand+reset+2 +verilator+seed+1

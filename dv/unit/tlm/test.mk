@@ -9,6 +9,7 @@ TLM_LISTS    := $(RTL_ROOT)/lib/lib.f $(RTL_ROOT)/tlm/tlm.f
 TLM_RTL       = $(patsubst rtl/%,$(RTL_ROOT)/%,$(shell sed 's@//.*@@' $(TLM_LISTS)))
 TLM_CHECKERS := $(addprefix $(RTL_ROOT)/checkers/,brn_fifo_checker.sv brn_ecc_ram_checker.sv \
                 brn_lib_bind.sv brn_tlm_checker.sv brn_tlm_bind.sv)
+TLM_CHECKERS += $(addprefix $(RTL_ROOT)/checkers/,brn_cover_tlm.sv brn_cover_tlm_bind.sv)
 TLM_SOURCES  := $(TLM_TB)/tb_tlm.cpp dv/common/test_runner.h dv/common/brn_crc.h
 TLM_BIN      := $(TLM_BUILD)/tb_tlm
 TLM_RUNFLAGS := +verilator+rand+reset+2 +verilator+seed+1
