@@ -268,10 +268,14 @@ formal:
 # ---- Mutants ----------------------------------------------------------------
 
 # A test that passed in the last make test of the same sources is not run again as
-# its mutants' baseline.
+# its mutants' baseline. MUTANTS_WAIT gives the seconds to wait for a make test that
+# runs side by side to record each test, after which the runner makes its own baseline.
+MUTANTS_WAIT ?= 0
+
 .PHONY: mutants
 mutants:
-	python3 dv/mutants/run.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants --results $(RESULTS)/test
+	python3 dv/mutants/run.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants --results $(RESULTS)/test \
+	  --wait $(MUTANTS_WAIT)
 
 # ---- Formatting -------------------------------------------------------------
 

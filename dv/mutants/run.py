@@ -252,9 +252,26 @@ def recorded_baseline(test, results, newest):
     return test, "passed", float(words[1]), log, not ANY_FAIL.search(text)
 
 
+def finished_without(test, results, newest):
+    """True once a make test of the same sources has recorded TEST's target."""
+    status_file = results / f"{test.partition('/')[0]}.rc"
+    try:
+        return status_file.stat().st_mtime >= newest
+    except OSError:
+        return False
+
+
 def baseline(test, args):
     if args.results:
-        recorded = recorded_baseline(test, args.results, args.newest)
+        deadline = time.monotonic() + args.wait
+        while True:
+            try:
+                recorded = recorded_baseline(test, args.results, args.newest)
+            except OSError:
+                recorded = None
+            if recorded or time.monotonic() >= deadline or finished_without(test, args.results, args.newest):
+                break
+            time.sleep(10)
         if recorded:
             return recorded
     work = args.build / "baseline" / test.replace("/", "_")
@@ -323,6 +340,8 @@ def main():
     parser.add_argument("--keep", action="store_true", help="keep the build folders")
     parser.add_argument("--results", type=Path,
                         help="results of a make test run of the same tree, used as the baselines it passed")
+    parser.add_argument("--wait", type=float, default=0,
+                        help="seconds to wait for a make test running side by side to record a test")
     parser.add_argument("--write-mutant", metavar="ID", help="only write the row's mutated module to --out")
     parser.add_argument("--out", type=Path, help="folder of --write-mutant")
     args = parser.parse_args()
@@ -357,23 +376,32 @@ def main():
     tests = sorted({row["test"] for row in rows})
     args.newest = newest_source() if args.results else 0
 
-    # Each test must pass on an unchanged copy before its mutants mean anything.
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        baselines = list(pool.map(lambda test: baseline(test, args), tests))
+    # Each test must pass on an unchanged copy before its mutants mean anything. A
+    # test's mutants start as soon as its own baseline is known.
     limits = {}
+    stoppable = set()
     failed_baselines = []
-    stoppable = {test for test, _, _, _, clean in baselines if clean}
-    for test, state, seconds, log, _ in baselines:
-        recorded = " (recorded by make test)" if args.results and log.parent == args.results else ""
-        print(f"baseline {test}: {state} in {seconds:.1f} s{recorded}")
-        if state != "passed":
-            failed_baselines.append(test)
-            print(f"  see {log}")
-        limits[test] = args.build_timeout + min(args.timeout, max(60.0, 10 * seconds))
+    results = []
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool, \
+            ThreadPoolExecutor(max_workers=len(tests)) as waiting:
+        pending = []
 
-    runnable = [row for row in rows if row["test"] not in failed_baselines]
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda row: mutant(row, args, limits, stoppable), runnable))
+        def start(test):
+            test, state, seconds, log, clean = baseline(test, args)
+            recorded = " (recorded by make test)" if args.results and log.parent == args.results else ""
+            print(f"baseline {test}: {state} in {seconds:.1f} s{recorded}", flush=True)
+            if state != "passed":
+                failed_baselines.append(test)
+                print(f"  see {log}", flush=True)
+                return []
+            limits[test] = args.build_timeout + min(args.timeout, max(60.0, 10 * seconds))
+            if clean:
+                stoppable.add(test)
+            return [pool.submit(mutant, row, args, limits, stoppable) for row in rows if row["test"] == test]
+
+        for future in [waiting.submit(start, test) for test in tests]:
+            pending += future.result()
+        results = [future.result() for future in pending]
     results += [(row, "baseline-failed", "") for row in rows if row["test"] in failed_baselines]
     results.sort(key=lambda result: result[0]["id"])
 
