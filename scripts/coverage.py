@@ -206,6 +206,14 @@ def report(args):
         elif kind == "branch":
             used_exclusions.add((path, int(keys["l"])))
 
+    # Lines and branches never reached, for the search of missing tests
+    holes = args.merged.with_name("holes.txt")
+    with holes.open("w") as out:
+        for path, line in sorted(key for key, count in line_hits.items() if count == 0):
+            out.write(f"{path}:{line}: line\n")
+        for path, line, column, comment in sorted(key for key, count in branch_hits.items() if count == 0):
+            out.write(f"{path}:{line}:{column}: branch {comment}\n")
+
     unused = sorted(set(excluded) - used_exclusions)
     if unused:
         raise Failure("exclusions that match no point: " + ", ".join(f"{name}:{line}" for name, line in unused))
@@ -236,7 +244,7 @@ def report(args):
     branch_percent = percent(total[2], total[3])
     print(f"{'total':<10} {total[0]:>7d} / {total[1]:<5d} {line_percent:7.2f} "
           f"{total[2]:>7d} / {total[3]:<5d} {branch_percent:7.2f}")
-    print(f"count files {len(files)}, excluded lines {len(excluded)}")
+    print(f"count files {len(files)}, excluded lines {len(excluded)}, holes listed in {holes}")
 
     covered_files = {path for path, _ in line_hits}
     missing_files = sorted(name for name in shipped_set if name.endswith(".v") and name not in covered_files)
