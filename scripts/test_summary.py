@@ -11,6 +11,7 @@ from pathlib import Path
 RESULT = re.compile(r"^(PASS|FAIL) (\S+?)(?::\s*(.*))?$")
 STARTED = re.compile(r"^RUN  (\S+)")
 TIMEOUT = re.compile(r"\*\*\* \[.*\] Error 124$")
+PROCESSOR = re.compile(r"^\s+[0-9.]+ s, ([0-9.]+) s of processor time$")
 
 
 def read_known(path):
@@ -38,19 +39,24 @@ def read_cases(directory, target):
 
 
 def read_target(directory, target):
-    """Results (name, passed, reason) of one target, its seconds and a problem, if any."""
+    """Results (name, passed, reason) of one target, its seconds, the processor seconds
+    of its cases and a problem, if any."""
     log = directory / f"{target}.log"
     status_file = directory / f"{target}.rc"
     if not log.exists() or not status_file.exists():
-        return [], 0, "was not run"
+        return [], 0, 0.0, "was not run"
     words = status_file.read_text().split()
     status = int(words[0]) if words else 1
     seconds = int(words[1]) if len(words) > 1 else 0
     results = []
     running = None
     timed_out = False
+    processor = 0.0
     for line in log.read_text(errors="replace").splitlines():
         timed_out = timed_out or bool(TIMEOUT.search(line))
+        used = PROCESSOR.match(line)
+        if used:
+            processor += float(used.group(1))
         started = STARTED.match(line)
         match = RESULT.match(line)
         if started:
@@ -60,16 +66,16 @@ def read_target(directory, target):
             running = None
     failed = any(not passed for _, passed, _ in results)
     if timed_out:
-        return results, seconds, f"timed out{f' in {running}' if running else ''}"
+        return results, seconds, processor, f"timed out{f' in {running}' if running else ''}"
     if running:
-        return results, seconds, f"ended in {running} without a result (exit {status})"
+        return results, seconds, processor, f"ended in {running} without a result (exit {status})"
     if not results:
-        return results, seconds, f"printed no result (exit {status}, see {log})"
+        return results, seconds, processor, f"printed no result (exit {status}, see {log})"
     if status != 0 and not failed:
-        return results, seconds, f"exited {status} after its last result"
+        return results, seconds, processor, f"exited {status} after its last result"
     if status == 0 and failed:
-        return results, seconds, "exited 0 although a test failed"
-    return results, seconds, None
+        return results, seconds, processor, "exited 0 although a test failed"
+    return results, seconds, processor, None
 
 
 def main():
@@ -87,9 +93,10 @@ def main():
     known_seen = []
     known_passing = []
     used_known = set()
+    processor_total = 0.0
 
     for target in args.targets:
-        results, seconds, problem = read_target(args.dir, target)
+        results, seconds, processor, problem = read_target(args.dir, target)
         cases = read_cases(args.cases, target)
         if cases is not None:
             reported = {name for name, _, _ in results}
@@ -116,7 +123,9 @@ def main():
                 unexpected.append(f"{target}: {problem}")
         passed += target_pass
         failed += target_fail
-        lines.append(f"{target:<28} {target_pass:5d} passed {target_fail:5d} failed {seconds:6d} s")
+        processor_total += processor
+        lines.append(f"{target:<28} {target_pass:5d} passed {target_fail:5d} failed {seconds:6d} s"
+                     f" {processor:8.0f} s of processor time in cases")
 
     lines.append("")
     if unexpected:
@@ -134,6 +143,7 @@ def main():
         lines += [f"  {entry}" for entry in stale]
     lines.append(f"known failures: {len(known_seen)}")
     lines.append(f"unexpected failures: {len(unexpected)}")
+    lines.append(f"processor time in cases: {processor_total:.0f} s")
     lines.append(f"{passed} passed, {failed} failed")
 
     sys.stdout.write("\n".join(lines) + "\n")

@@ -7,6 +7,7 @@
 
 #include <cerrno>
 #include <chrono>
+#include <ctime>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -211,6 +212,7 @@ inline bool run_one(const TestCase& test) {
   std::printf("RUN  %s seed=0x%016llx\n", test.name.c_str(), static_cast<unsigned long long>(run.test_seed));
   std::fflush(stdout);
   const auto start = std::chrono::steady_clock::now();
+  const std::clock_t processor_start = std::clock();
 
   std::string reason;
   try {
@@ -242,8 +244,10 @@ inline bool run_one(const TestCase& test) {
     reason = "no check was made";
   }
 
+  // Processor time beside the wall time, because the machine may be shared.
   const std::chrono::duration<double> elapsed = std::chrono::steady_clock::now() - start;
-  std::printf("  %.1f s\n", elapsed.count());
+  const double processor = double(std::clock() - processor_start) / CLOCKS_PER_SEC;
+  std::printf("  %.1f s, %.1f s of processor time\n", elapsed.count(), processor);
   if (reason.empty()) {
     std::printf("PASS %s\n", test.name.c_str());
   } else {
