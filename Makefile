@@ -271,11 +271,12 @@ formal:
 # its mutants' baseline. MUTANTS_WAIT gives the seconds to wait for a make test that
 # runs side by side to record each test, after which the runner makes its own baseline.
 MUTANTS_WAIT ?= 0
+MUTANTS_JOBS ?= $(shell nproc)
 
 .PHONY: mutants
 mutants:
 	python3 dv/mutants/run.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants --results $(RESULTS)/test \
-	  --wait $(MUTANTS_WAIT)
+	  --wait $(MUTANTS_WAIT) --jobs $(MUTANTS_JOBS)
 
 # ---- Formatting -------------------------------------------------------------
 
