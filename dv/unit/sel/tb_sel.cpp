@@ -419,6 +419,31 @@ TEST_CASE(trip_beats_rail_en_write) {
   CHECK_EQ(bench.mismatches, 0);
 }
 
+// RAIL_EN cleared during the hold-off: the hold-off ends in OFF without a re-power,
+// and a later RAIL_EN starts the rail from OFF
+TEST_CASE(holdoff_ends_off_without_request) {
+  Bench bench;
+  all_on(bench, 0x2);
+  const int64_t off = latch(bench, 1, 900);
+  CHECK_GE(off, 0);
+  REQUIRE(bench.state(1) == int(sel::kHoldoff));
+  bench.run(1000);
+  bench.in.rail_en_req &= ~0x2u;
+  bench.run(100);
+  CHECK_EQ(bench.state(1), int(sel::kHoldoff));
+  CHECK(bench.wait_state(1, sel::kOff, kHoldoffTicks + 10));
+  bench.run(kOnTicks);
+  CHECK_EQ(bench.state(1), int(sel::kOff));
+  CHECK_EQ(int(bench.dut->rail_en & 2), 0);
+  CHECK_EQ(bench.count_logs(sel::kLogTrip, 1), 1);
+  CHECK_EQ(bench.count_logs(sel::kLogRepower, 1), 0);
+  bench.rail_on(1);
+  bench.run(2);
+  CHECK_EQ(bench.state(1), int(sel::kSettle));
+  CHECK(bench.wait_state(1, sel::kOn, kOnTicks + 200));
+  CHECK_EQ(bench.mismatches, 0);
+}
+
 TEST_CASE(commanded_steps_no_false_trip) {
   Bench bench(60000000);
   bench.sense.set_noise(2.0);
