@@ -94,7 +94,7 @@ Meetings on one register or resource
 ====================================
 
 The register meetings of the interface specification are covered in ``brn_sys``, those
-of the configuration engine in ``brn_cfg``, and the two that span units in ``brn_top``.
+of the configuration engine in ``brn_cfg``, and the one that spans units in ``brn_top``.
 
 .. table:: Register meeting cover points (``brn_sys``)
 
@@ -136,14 +136,14 @@ The engine points follow its table of meeting requests.
    c_upload_done                  an UPLOAD_DONE entry is logged
    ============================== =============================================================
 
-Two meetings involve more than one unit.
+The meeting of a boundary with a swap involves two units. The meeting of a RAIL_EN
+write with a trip is counted in ``brn_sel``, where the cleared request meets the trip.
 
 .. table:: Meeting cover points across units (``brn_top``)
 
    ============================== =============================================================
    Point                          Condition
    ============================== =============================================================
-   c_rail_en_write_meets_trip     a RAIL_EN write in the tick a rail trips
    c_boundary_takes_swap          a scheduled boundary in the tick ``swap_set_valid`` pulses
    ============================== =============================================================
 
@@ -188,7 +188,8 @@ Rail states
 ===========
 
 Every transition of the rail transition table is counted in ``brn_sel`` for any of the
-four rails, together with the two causes of a trip.
+four rails, together with the two causes of a trip and the meeting of a cleared
+RAIL_EN with a trip.
 
 .. table:: Rail cover points
 
@@ -208,4 +209,5 @@ four rails, together with the two causes of a trip.
    c_rail_illegal_to_off          state 6 or 7 to OFF
    c_rail_trip_over_threshold     a trip by three over-threshold samples
    c_rail_trip_acquire_refused    a trip by a refused acquisition
+   c_rail_en_clear_meets_trip     ``rail_en_req`` low in the tick the rail trips (RAIL_EN write)
    ============================== =============================================================

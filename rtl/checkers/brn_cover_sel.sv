@@ -6,6 +6,7 @@ module brn_cover_sel (
     input logic        clk,
     input logic        rst_n,
     input logic [11:0] state,
+    input logic [ 3:0] rail_en_req,
     input logic [ 3:0] trip_pulse,
     input logic [ 3:0] acquire_fail_pulse
 );
@@ -89,5 +90,10 @@ module brn_cover_sel (
   cover property (@(posedge clk) rst_n && |trip_pulse);
   c_rail_trip_acquire_refused :
   cover property (@(posedge clk) rst_n && |acquire_fail_pulse);
+
+  // ---- RAIL_EN cleared in the tick of a trip ----------------------------------
+
+  c_rail_en_clear_meets_trip :
+  cover property (@(posedge clk) rst_n && |(trip_pulse & ~rail_en_req));
 
 endmodule

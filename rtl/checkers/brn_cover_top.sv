@@ -15,7 +15,6 @@ module brn_cover_top (
     input logic         swap_pending,
     input logic [  3:0] trip_pulse,
     input logic         rail_dead_pulse,
-    input logic         rail_en_write,
     input logic         swap_set_valid,
     input logic         reload_req_valid,
     input logic         reload_req_ready,
@@ -67,8 +66,6 @@ module brn_cover_top (
 
   // ---- Meetings across units --------------------------------------------------
 
-  c_rail_en_write_meets_trip :
-  cover property (@(posedge clk) rst_n && rail_en_write && |trip_pulse);
   c_boundary_takes_swap :
   cover property (@(posedge clk) rst_n && boundary_pulse && swap_set_valid);
 

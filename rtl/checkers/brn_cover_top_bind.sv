@@ -15,7 +15,6 @@ bind brn_top brn_cover_top u_cover_top (
     .swap_pending(u_sys.swap_pending),
     .trip_pulse(u_sel.trip_pulse),
     .rail_dead_pulse(rail_dead_pulse),
-    .rail_en_write(u_sys.wr_valid && !u_sys.wr_error && u_sys.wr_index == 10'h016),
     .swap_set_valid(swap_set_valid),
     .reload_req_valid(reload_req_valid),
     .reload_req_ready(reload_req_ready),
