@@ -419,6 +419,28 @@ TEST_CASE(trip_beats_rail_en_write) {
   CHECK_EQ(bench.mismatches, 0);
 }
 
+// RAIL_EN cleared for good in the tick the third over-threshold sample is judged: the
+// trip wins, and the hold-off ends in OFF
+TEST_CASE(trip_meets_rail_en_clear) {
+  Bench bench;
+  all_on(bench, 0x1);
+  bench.sense.inject_latchup(0, bench.tick, 900);
+  // The strobe of the third sample has just been clocked, so the next tick judges it
+  REQUIRE(bench.run_until(
+      [&] { return bench.in.strobe && bench.in.rail == 0 && bench.model.rail(0).over == 2; }, 1000));
+  bench.in.rail_en_req = 0;
+  bench.run(4);
+  CHECK_EQ(int(bench.dut->rail_en & 1), 0);
+  CHECK_EQ(bench.state(0), int(sel::kHoldoff));
+  bench.run(10);
+  CHECK_EQ(bench.count_logs(sel::kLogTrip, 0), 1);
+  CHECK(bench.wait_state(0, sel::kOff, kHoldoffTicks + 10));
+  bench.run(kOnTicks);
+  CHECK_EQ(bench.state(0), int(sel::kOff));
+  CHECK_EQ(bench.count_logs(sel::kLogRepower, 0), 0);
+  CHECK_EQ(bench.mismatches, 0);
+}
+
 // RAIL_EN cleared during the hold-off: the hold-off ends in OFF without a re-power,
 // and a later RAIL_EN starts the rail from OFF
 TEST_CASE(holdoff_ends_off_without_request) {
