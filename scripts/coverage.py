@@ -166,16 +166,25 @@ def report(args):
     merge(files, args.merged)
     points = read_points(args.merged)
 
-    # Source lines of every excluded point, matched by their text
+    # Source lines of every excluded point, matched by their text. "FIRST ... LAST"
+    # takes the lines from the one line with FIRST to the next line with LAST.
     excluded = {}
     for name, text, reason, number in read_exclusions(args.exclusions):
         if name not in shipped_set:
             raise Failure(f"{args.exclusions}:{number}: {name} is not shipped RTL")
         source = Path(name).read_text().splitlines()
-        found = [index + 1 for index, line in enumerate(source) if text in line]
+        first, _, last = text.partition(" ... ")
+        found = [index + 1 for index, line in enumerate(source) if first in line]
         if len(found) != 1:
             raise Failure(f"{args.exclusions}:{number}: text found on {len(found)} lines of {name}, want one")
-        excluded[(name, found[0])] = reason
+        end = found[0]
+        if last:
+            ends = [index + 1 for index, line in enumerate(source) if index + 1 > end and last in line]
+            if not ends:
+                raise Failure(f"{args.exclusions}:{number}: no line with {last!r} after line {end} of {name}")
+            end = ends[0]
+        for line in range(found[0], end + 1):
+            excluded[(name, line)] = number
 
     line_hits = {}
     branch_hits = {}
@@ -214,12 +223,15 @@ def report(args):
         for path, line, column, comment in sorted(key for key, count in branch_hits.items() if count == 0):
             out.write(f"{path}:{line}:{column}: branch {comment}\n")
 
-    unused = sorted(set(excluded) - used_exclusions)
+    rows = set(excluded.values())
+    used_rows = {excluded[key] for key in used_exclusions}
+    unused = sorted(rows - used_rows)
     if unused:
-        raise Failure("exclusions that match no point: " + ", ".join(f"{name}:{line}" for name, line in unused))
+        raise Failure(f"rows of {args.exclusions} that match no point: " + ", ".join(str(row) for row in unused))
 
     # Table of units
-    units = sorted({unit_of(name) for name in shipped})
+    units = sorted({unit_of(name) for name in shipped if name.endswith(".v")})
+    units += sorted({unit_of(name) for name in shipped} - set(units))
     table = {unit: [0, 0, 0, 0] for unit in units}
     for (path, _), count in line_hits.items():
         table[unit_of(path)][0] += count > 0
@@ -235,6 +247,8 @@ def report(args):
     print(f"{'unit':<10} {'lines':>15} {'%':>7} {'branches':>15} {'%':>7}")
     for unit in units:
         lines_hit, lines_total, branches_hit, branches_total = table[unit]
+        if lines_total == 0 and not any(unit_of(name) == unit and name.endswith(".v") for name in shipped):
+            continue
         print(f"{unit:<10} {lines_hit:>7d} / {lines_total:<5d} {percent(lines_hit, lines_total):7.2f} "
               f"{branches_hit:>7d} / {branches_total:<5d} {percent(branches_hit, branches_total):7.2f}")
         if lines_total == 0:
@@ -244,7 +258,8 @@ def report(args):
     branch_percent = percent(total[2], total[3])
     print(f"{'total':<10} {total[0]:>7d} / {total[1]:<5d} {line_percent:7.2f} "
           f"{total[2]:>7d} / {total[3]:<5d} {branch_percent:7.2f}")
-    print(f"count files {len(files)}, excluded lines {len(excluded)}, holes listed in {holes}")
+    print(f"count files {len(files)}, excluded lines {len(used_exclusions)} in {len(rows)} rows, "
+          f"holes listed in {holes}")
 
     covered_files = {path for path, _ in line_hits}
     missing_files = sorted(name for name in shipped_set if name.endswith(".v") and name not in covered_files)
