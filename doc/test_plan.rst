@@ -17,9 +17,10 @@ the hit count of every cover point below.
 
 The figures count the shipped RTL of the simulation file list and its include files.
 The bound checkers and the testbench modules are not counted. A line or branch may be
-left out only through the exclusion list ``dv/coverage/exclusions.tsv``, one line and
-its reason a row. Illegal-state recovery and upset handling are never excluded, because
-the upset cases reach them.
+left out only through the exclusion list ``dv/coverage/exclusions.tsv``, which holds one
+line or span of lines and its reason a row. The constant functions of the SECDED code
+geometry are excluded, because they run only during elaboration. Illegal-state recovery
+and upset handling are never excluded, because the upset cases reach them.
 
 ``make coverage`` fails on any of the conditions below.
 
