@@ -19,7 +19,10 @@ The figures count the shipped RTL of the simulation file list and its include fi
 The bound checkers and the testbench modules are not counted. A line or branch may be
 left out only through the exclusion list ``dv/coverage/exclusions.tsv``, which holds one
 line or span of lines and its reason a row. The constant functions of the SECDED code
-geometry are excluded, because they run only during elaboration. Illegal-state recovery
+geometry are excluded, because they run only during elaboration. The simulator places
+no line or branch point in a file of continuous assignments and instances only (such
+as ``brn_top``), so such a file is listed as wiring, and its unit must show data
+elsewhere. Illegal-state recovery
 and upset handling are never excluded, because the upset cases reach them.
 
 ``make coverage`` fails on any of the conditions below.

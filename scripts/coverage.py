@@ -132,6 +132,12 @@ def read_points(path):
 # ---- Figures ----------------------------------------------------------------
 
 
+def wiring_only(path):
+    """True for a file without procedural code, which carries no coverage point."""
+    text = re.sub(r"//[^\n]*|/\*.*?\*/", "", Path(path).read_text(), flags=re.S)
+    return not re.search(r"\b(always|initial|function|task)\b", text)
+
+
 def unit_of(path):
     parts = path.split("/")
     return parts[1] if len(parts) > 2 else "top"
@@ -190,7 +196,9 @@ def report(args):
     branch_hits = {}
     user_hits = defaultdict(int)
     used_exclusions = set()
+    scopes = set()
     for keys, count in points:
+        scopes.update(keys.get("h", "").split("."))
         kind = keys["t"]
         if kind == "user":
             user_hits[(repository_path(keys["f"]) or keys["f"], keys.get("o", ""))] += count
@@ -251,7 +259,8 @@ def report(args):
             continue
         print(f"{unit:<10} {lines_hit:>7d} / {lines_total:<5d} {percent(lines_hit, lines_total):7.2f} "
               f"{branches_hit:>7d} / {branches_total:<5d} {percent(branches_hit, branches_total):7.2f}")
-        if lines_total == 0:
+        unit_files = [name for name in shipped if unit_of(name) == unit and name.endswith(".v")]
+        if lines_total == 0 and not all(wiring_only(name) and Path(name).stem in scopes for name in unit_files):
             problems.append(f"unit {unit} has no coverage data")
     total = [sum(row[index] for row in table.values()) for index in range(4)]
     line_percent = percent(total[0], total[1])
@@ -264,7 +273,10 @@ def report(args):
     covered_files = {path for path, _ in line_hits}
     missing_files = sorted(name for name in shipped_set if name.endswith(".v") and name not in covered_files)
     for name in missing_files:
-        problems.append(f"no coverage data for {name}")
+        if wiring_only(name) and (table[unit_of(name)][1] > 0 or Path(name).stem in scopes):
+            print(f"{name}: wiring only, no coverage point")
+        else:
+            problems.append(f"no coverage data for {name}")
     if line_percent < LINE_GATE:
         problems.append(f"line coverage {line_percent:.2f} % is below {LINE_GATE:.0f} %")
     if branch_percent < BRANCH_GATE:
