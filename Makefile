@@ -105,8 +105,9 @@ VERILATOR            ?= verilator
 VERILATE_BUILD       ?=
 
 # Every test.mk verilates through $(VERILATOR), so the coverage options reach every
-# registered test without changes to its file.
-COVERAGE_FLAGS := --coverage-line --coverage-user
+# registered test without changes to its file. The checkers keep their cover points
+# but get no line or branch counters.
+COVERAGE_FLAGS := --coverage-line --coverage-user $(CURDIR)/dv/coverage/coverage.vlt
 ifeq ($(COVERAGE),1)
 override VERILATOR := $(VERILATOR) $(COVERAGE_FLAGS)
 endif
