@@ -10,7 +10,8 @@ Verification flow
 
 Every unit and top-level test binary is verilated with line, branch and user coverage
 (``make test`` builds them so), and every model writes its counts when its testbench
-ends. ``make coverage`` merges the counts of the last ``make test`` with the
+ends. The instrumented top-level models take about 1.5 times the processor time of
+plain ones, which is less than a second run of the suite. ``make coverage`` merges the counts of the last ``make test`` with the
 simulator's own merge tool, runs any test target that has no recorded result, and
 prints the line and branch figures of each unit and of the whole design, followed by
 the hit count of every cover point below.
@@ -22,8 +23,8 @@ line or span of lines and its reason a row. The constant functions of the SECDED
 geometry are excluded, because they run only during elaboration. The simulator places
 no line or branch point in a file of continuous assignments and instances only (such
 as ``brn_top``), so such a file is listed as wiring, and its unit must show data
-elsewhere. Illegal-state recovery
-and upset handling are never excluded, because the upset cases reach them.
+elsewhere. Illegal-state recovery and upset handling are never excluded, because the
+upset cases reach them.
 
 ``make coverage`` fails on any of the conditions below.
 
