@@ -247,6 +247,7 @@ class Bench {
   std::vector<uint64_t> scrub_taken;
   std::vector<std::pair<uint64_t, int>> scrub_responses;
   uint64_t fn_corrected = 0;
+  int fn_corrected_full_ticks = 0;
   uint64_t fn_uncorrectable = 0;
   int param_ue_pulses[2] = {0, 0};
 
@@ -260,6 +261,7 @@ class Bench {
     else if (top_->scrub_rsp_corrected || top_->scrub_rsp_uncorrectable)
       FAIL_CHECK("scrub flag without a response near cycle " << cycle_);
     fn_corrected += top_->fn_corrected;
+    if (top_->fn_corrected == 7) ++fn_corrected_full_ticks;
     fn_uncorrectable += top_->fn_uncorrectable;
     for (int bank = 0; bank < 2; ++bank)
       if ((top_->param_ue >> bank) & 1) ++param_ue_pulses[bank];
@@ -821,10 +823,12 @@ TEST_CASE(corrected_counts_saturate) {
   CHECK_EQ(bench.outputs, 2);
   CHECK_EQ(bench.mismatches, 0);
 
-  // Per event, 14 GAIN reads and 8 THERMO read ticks: 7 ticks of eight corrected lanes
-  // (counted 7 each) and one of lane 0 alone. Counts saturate at 7 a tick, so the total
-  // lies between the THERMO ticks alone and one count per corrected word.
-  CHECK_GE(bench.fn_corrected, 2u * (7 * 7 + 1));
+  // The eight lanes read in lockstep and every write-back slot is free when an event
+  // starts, so the first THERMO tick of each event flags eight corrected reads, which
+  // saturate at 7. The lanes stay in step, so no other tick flags exactly seven. Later
+  // reads of a word whose write-back is pending are not counted, so the total is at most
+  // one count per corrected word.
+  CHECK_GE(bench.fn_corrected_full_ticks, 2);
   CHECK_LE(bench.fn_corrected, 2u * (14 + 57));
   CHECK_EQ(bench.fn_uncorrectable, 0u);
 }
