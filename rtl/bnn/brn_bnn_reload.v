@@ -31,14 +31,26 @@ module brn_bnn_reload (
   localparam ADDR_W = `BRN_NET_ROW_ADDR_W;
   localparam [7:0] LAST_ROW_COUNT = `BRN_NET_ROWS;
 
-  reg [1:0] bank_bad_reg;
-  reg [1:0] reload_need_reg;
-  reg [4:0] need_region0_reg;
-  reg [4:0] need_region1_reg;
-  reg request_valid_reg;
-  reg request_bank_reg;
-  reg [4:0] request_region_reg;
-  reg outstanding_reg;
+  // Every register below lives in one triplicated word, because a lost bit of the
+  // outstanding flag or a false bad mark would pause the classifier for good.
+  wire [1:0] bank_bad_reg;
+  wire [1:0] reload_need_reg;
+  wire [4:0] need_region0_reg;
+  wire [4:0] need_region1_reg;
+  wire       request_valid_reg;
+  wire       request_bank_reg;
+  wire [4:0] request_region_reg;
+  wire       outstanding_reg;
+  wire [1:0] param_held_reg;
+  reg  [1:0] bank_bad_next;
+  reg  [1:0] reload_need_next;
+  reg  [4:0] need_region0_next;
+  reg  [4:0] need_region1_next;
+  reg        request_valid_next;
+  reg        request_bank_next;
+  reg  [4:0] request_region_next;
+  reg        outstanding_next;
+  reg  [1:0] param_held_next;
   assign bank_ok = bank_usable & ~bank_bad_reg;
 
   wire ue_bank = weight_ue_addr[ADDR_W-1];
@@ -63,7 +75,6 @@ module brn_bnn_reload (
   // A parameter word reported while its bank waits for another region, or in the tick
   // a row claims the bank, is held, and region 0 is asked for once that reload closes.
   // A region 0 reload already waiting or running rewrites the word itself.
-  reg [1:0] param_held_reg;
   wire [1:0] region0_covers;
   wire [1:0] row_claims;
   wire [1:0] param_hold = param_flags & bank_ok & (bank_paused | row_claims) & ~region0_covers;
@@ -86,57 +97,81 @@ module brn_bnn_reload (
   assign row_claims[0] = (net_scrub_reload && !net_scrub_bank) || (weight_ue_valid && !ue_bank);
   assign row_claims[1] = (net_scrub_reload && net_scrub_bank) || (weight_ue_valid && ue_bank);
 
-  // Held reports
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      param_held_reg <= 2'b00;
-    end else begin
-      param_held_reg <= (param_held_reg | param_hold) & bank_ok & ~(param_pending & ~bank_paused);
-    end
-  end
+  // Held reports, requests, bad marks and regions
+  always @* begin
+    param_held_next     = (param_held_reg | param_hold) & bank_ok & ~(param_pending & ~bank_paused);
+    reload_need_next    = reload_need_reg;
+    request_valid_next  = request_valid_reg;
+    outstanding_next    = outstanding_reg;
+    bank_bad_next       = bank_bad_reg;
+    need_region0_next   = need_region0_reg;
+    need_region1_next   = need_region1_reg;
+    request_bank_next   = request_bank_reg;
+    request_region_next = request_region_reg;
 
-  // Reload requests and bad marks
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      reload_need_reg   <= 2'b00;
-      request_valid_reg <= 1'b0;
-      outstanding_reg   <= 1'b0;
-      bank_bad_reg      <= 2'b00;
-    end else begin
-      if (request_take) begin
-        reload_need_reg[take_bank] <= 1'b0;
-        request_valid_reg          <= 1'b1;
-      end
-      if (param_reload[0]) reload_need_reg[0] <= 1'b1;
-      if (param_reload[1]) reload_need_reg[1] <= 1'b1;
-      if (net_scrub_reload) reload_need_reg[net_scrub_bank] <= 1'b1;
-      if (weight_ue_valid) reload_need_reg[ue_bank] <= 1'b1;
-      if (request_fire) begin
-        request_valid_reg <= 1'b0;
-        outstanding_reg   <= 1'b1;
-      end
-      if (reload_close) outstanding_reg <= 1'b0;
-
-      // The local mark holds only until the system record shows the bank unusable
-      if (!bank_usable[0]) bank_bad_reg[0] <= 1'b0;
-      if (!bank_usable[1]) bank_bad_reg[1] <= 1'b0;
-      if (reload_close && !reload_done_ok) bank_bad_reg[request_bank_reg] <= 1'b1;
-    end
-  end
-
-  // Regions to reload
-  always @(posedge clk) begin
-    if (param_reload[0]) need_region0_reg <= 5'd0;
-    if (param_reload[1]) need_region1_reg <= 5'd0;
-    if (net_scrub_reload && !net_scrub_bank) need_region0_reg <= net_scrub_region;
-    if (net_scrub_reload && net_scrub_bank) need_region1_reg <= net_scrub_region;
-    if (weight_ue_valid && !ue_bank) need_region0_reg <= ue_region;
-    if (weight_ue_valid && ue_bank) need_region1_reg <= ue_region;
     if (request_take) begin
-      request_bank_reg   <= take_bank;
-      request_region_reg <= take_bank ? need_region1_reg : need_region0_reg;
+      reload_need_next[take_bank] = 1'b0;
+      request_valid_next          = 1'b1;
+      request_bank_next           = take_bank;
+      request_region_next         = take_bank ? need_region1_reg : need_region0_reg;
     end
+    if (param_reload[0]) reload_need_next[0] = 1'b1;
+    if (param_reload[1]) reload_need_next[1] = 1'b1;
+    if (net_scrub_reload) reload_need_next[net_scrub_bank] = 1'b1;
+    if (weight_ue_valid) reload_need_next[ue_bank] = 1'b1;
+    if (request_fire) begin
+      request_valid_next = 1'b0;
+      outstanding_next   = 1'b1;
+    end
+    if (reload_close) outstanding_next = 1'b0;
+
+    // The local mark holds only until the system record shows the bank unusable
+    if (!bank_usable[0]) bank_bad_next[0] = 1'b0;
+    if (!bank_usable[1]) bank_bad_next[1] = 1'b0;
+    if (reload_close && !reload_done_ok) bank_bad_next[request_bank_reg] = 1'b1;
+
+    if (param_reload[0]) need_region0_next = 5'd0;
+    if (param_reload[1]) need_region1_next = 5'd0;
+    if (net_scrub_reload && !net_scrub_bank) need_region0_next = net_scrub_region;
+    if (net_scrub_reload && net_scrub_bank) need_region1_next = net_scrub_region;
+    if (weight_ue_valid && !ue_bank) need_region0_next = ue_region;
+    if (weight_ue_valid && ue_bank) need_region1_next = ue_region;
   end
+
+  localparam STATE_W = 24;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  brn_tmr_reg #(
+      .WIDTH(STATE_W)
+  ) u_state (
+      .clk(clk),
+      .rst_n(rst_n),
+      .we(1'b1),
+      .wdata({
+        param_held_next,
+        bank_bad_next,
+        reload_need_next,
+        need_region0_next,
+        need_region1_next,
+        request_valid_next,
+        request_bank_next,
+        request_region_next,
+        outstanding_next
+      }),
+      .q({
+        param_held_reg,
+        bank_bad_reg,
+        reload_need_reg,
+        need_region0_reg,
+        need_region1_reg,
+        request_valid_reg,
+        request_bank_reg,
+        request_region_reg,
+        outstanding_reg
+      }),
+      .mismatch()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   assign reload_req_valid  = request_valid_reg;
   assign reload_req_bank   = request_bank_reg;
