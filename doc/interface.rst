@@ -970,6 +970,8 @@ selected ticks of the network, queue and counter memories.
 
 .. include:: spec/units.rst
 
+.. include:: spec/upsets.rst
+
 Unit details
 ============
 

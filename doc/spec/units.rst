@@ -268,10 +268,12 @@ fields of ``mem_fn_corrected`` and ``mem_fn_uncorrectable``). ``scrub_req_addr``
    fn_uncorrectable        out BRN_ERR_COUNT_W  functional reads in this tick that were uncorrectable
    ======================= === ================ =================================================
 
-A functional read is counted once per memory word read, and a network row read counts
-once for its five codewords (uncorrectable when any codeword is, else corrected when any
-codeword is). A unit that reads more than seven words with errors in one tick reports
-seven. The scrub section gives each client's word map and the bounds on its answers.
+A corrected functional read is counted only when its word takes the write-back slot of
+its memory (section on the shared primitives), so one single-bit upset is counted once.
+A network row counts once for its five codewords (uncorrectable when any codeword is,
+else corrected when any codeword is). A unit that reads more than seven words with
+errors in one tick reports seven. The scrub section gives each client's word map and the
+bounds on its answers.
 
-``brn_scrub`` also drives ``scrub_pass_pulse`` to the shaper, high in the first tick of
-every scrub pass.
+``brn_scrub`` also drives ``scrub_pass_pulse``, high in the first tick of every scrub
+pass. No unit uses it since the shaper heals only on a detected upset.

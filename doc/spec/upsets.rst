@@ -1,0 +1,149 @@
+Control state under single upsets
+=================================
+
+Every register that holds control state for longer than one event is protected in one
+of four ways: it is a self-correcting triplicated register (TMR), its state machine
+recovers from an illegal encoding to idle and logs ``FSM_RECOVER`` (recovery), a wait on
+another unit or on a response ends after a fixed number of ticks (time-out), or it is
+rewritten for each event, packet, access or command (rewritten). One upset may change
+the fate of one event, one packet or one register read. It must never hang a unit, stop
+the packet stream, leave a channel stuck, leave a count wrong for good or leave a bus
+access unanswered. Data registers of the event path, whose upset changes one event at
+most, are not listed. The time-outs and their log arguments are given in the unit
+sections.
+
+The table below gives each group of long-lived control registers, its protection and the
+worst effect of one upset in it.
+
+.. list-table:: Long-lived control state
+   :header-rows: 1
+   :widths: 10 34 20 36
+
+   * - Unit
+     - Register group
+     - Protection
+     - Worst effect of one upset
+   * - scrub
+     - sequencer pass flags, kind, word, response timer, pass timer, ``SCRUB_PASS_TICKS``,
+       ``SCRUB_PASSES``
+     - TMR, walk restart on an illegal kind or word, response time-out (16 ticks)
+     - none in one copy; an illegal kind or word in every copy restarts the walk, so the
+       pass ends within the bound of the scrub section
+   * - scrub
+     - error counts
+     - TMR
+     - none
+   * - scrub
+     - count pipeline and client response flags
+     - rewritten every tick
+     - the detections of one tick are added or lost once in ``MEM_ERRk`` and
+       ``SCRUB_STATUS``
+   * - sys
+     - bus channel states, ready flag, write address, data and strobe, page-read flag,
+       page-buffer wait counts
+     - TMR, recovery, page-buffer time-out (255 ticks)
+     - none; a lost answer of the configuration engine ends the access with SLVERR
+   * - sys
+     - control registers, rail registers, status, time, PPS, watchdog, period state, bank
+       and period records, activity counters, log drop count
+     - TMR
+     - none
+   * - sys
+     - read address and read data, log slots, ``MTIME_HI`` latch
+     - rewritten per access or entry
+     - one read value or one log entry
+   * - ingress
+     - slot counter
+     - rewritten by every ``adc_frame``
+     - samples of up to three ticks go to the wrong channels
+   * - ingress
+     - baseline, trigger history, re-arm and hold state
+     - rewritten per sample, hold counts down
+     - heights offset while the baseline converges again, tracking held for at most
+       65,535 samples, one trigger added or lost
+   * - shaper
+     - filter stage registers between the delay memories and the running sums
+     - shadow compare, restart of the flagged channel at its next sample
+     - the results of one channel (or of the four channels of a lane) until that restart
+   * - shaper
+     - running sums, pending restart mask, capture open flags, result queue pointers
+     - TMR
+     - none
+   * - shaper
+     - capture and pile-up distances
+     - saturating, a distance past the window ends the capture
+     - one result
+   * - shaper
+     - settings in force
+     - compared with the table on every sample
+     - one restart of the lane
+   * - coinc
+     - slot states
+     - recovery, ``LOOKUP`` time-out (3 ticks)
+     - one event decided twice or late
+   * - coinc
+     - slot age order
+     - one register per slot pair, grant of the lowest request when age gives none
+     - events of the slots involved leave out of age order
+   * - coinc
+     - close pipeline, output registers, tracker records, tracker reload counts
+     - rewritten per close or transfer, reload counts drain by fates
+     - one event lost, doubled or given a wrong fate, at most 15 reload-pause fates
+   * - feat
+     - loop and compare steps
+     - recovery, compare time-out (16 ticks)
+     - one event with wrong levels
+   * - bnn
+     - queue pointers and count
+     - TMR
+     - none
+   * - bnn
+     - sequencer and staging state, finish entry
+     - recovery, staging time-out (4 ticks), finish time-out (256 ticks)
+     - one event lost or ended as reload pause
+   * - bnn
+     - reload requests, region and bank marks
+     - TMR
+     - none
+   * - hist
+     - close sequencer
+     - recovery, clear time-out (16 ticks), timer held at 0 when idle
+     - one packet added or lost, a close delayed by at most the close time-out
+   * - hist
+     - active and closing half, created and retired counts
+     - TMR
+     - none
+   * - hist
+     - pending counts, pipeline, fate holds, invalid map
+     - rewritten per access or period
+     - one counter of one period off, absorbed by the close time-out flush
+   * - tlm
+     - packetizer state, index and counts
+     - recovery, source time-out (1,024 ticks) that closes the packet with its CRC word
+     - one short packet
+   * - tlm
+     - packet number
+     - TMR
+     - none
+   * - tlm
+     - CRC, header, arbiter turn, prescale counts, token bucket, housekeeping request
+     - rewritten per packet or bounded by its own limit
+     - one packet with a bad CRC, one raw-event decision, one housekeeping packet
+   * - cfg
+     - byte engine, flash sequencer, upload stepping, parser, engine state, banks, release
+       tracking
+     - TMR
+     - none, so no upset can turn a read of image B into an erase or move a write into
+       B's slot
+   * - cfg
+     - received bytes, CRC registers, poll counters, load and reload results
+     - rewritten per command or attempt
+     - one failed CRC check, which is retried once before the bank is marked bad
+   * - sel
+     - every rail, step, mask, trip and log register
+     - TMR
+     - none
+   * - lib
+     - FIFO pointers and count
+     - both pointers return to slot 0 whenever the FIFO empties
+     - words of one fill misordered, lost or repeated
