@@ -184,8 +184,8 @@ The first review of the RTL found the faults below, which the plan did not cover
    * - C2
      - One upset in a shaper pipeline register between the delay memories and the running sums offsets that channel's heights until its next filter restart, which may be months away.
      - medium
-     - Every channel restarts its filter once per scrub pass, at a quiet sample or at the 256th sample after the pass start, so an offset lasts at most one pass interval plus 256 samples.
-     - test-shaper: self_heal; test-top-scrub: shaper_pipeline_upset
+     - Every stage register between the delay memories and the running sums has a shadow copy that is compared every tick (the product register a residue check), and only a channel with a mismatch restarts, at its next sample.
+     - test-shaper: no_upset_no_restart, upset_each_stage_register
 
    * - C3
      - The configuration engine's triplicated records are repaired only while its gated clock runs, so two upsets in different copies of one bit between wake-ups change the value.
@@ -210,4 +210,117 @@ The first review of the RTL found the faults below, which the plan did not cover
      - medium
      - A source holds its entry until the FIFO takes it, as the port rule of the telemetry unit requires.
      - test-tlm: log_first_tick_after_reset; test-top-telemetry: log_entry_first_tick
+
+Upset review
+============
+
+A review of the scrub, upload and telemetry work, and an audit of every control register
+that is neither triplicated nor rewritten for each event, found the faults below. The
+audit's result is the table of long-lived control state in the Interface Specification.
+
+.. list-table:: Upset review findings
+   :header-rows: 1
+   :widths: 5 35 8 32 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+
+   * - U1
+     - One upset in the scrub sequencer's waiting flag while no request is outstanding, or in its kind to a code of no memory (10 to 15), stops every later scrub pass, so upsets pile up in every memory.
+     - high
+     - The sequencer state is triplicated. An illegal kind or word restarts the walk, and a response missing 16 ticks after its request is given up, so a pass ends within the bound of the scrub section.
+     - test-scrub: upset_each_copy_of_each_register, illegal_kind_*, word_past_end_of_kind, lost_responses
+
+   * - U2
+     - Every event reads a network row with one single-bit upset until the scrub reaches it, so ``MEM_ERR5`` counts that one upset up to some 20,000 times in one pass at 400,000 events/s.
+     - medium
+     - A corrected functional read writes the word back through the scrub write-back slot, and only the read that takes the slot is counted. A functional write to the word cancels the write-back.
+     - test-lib: ecc1p and ecc2p flagged_once cases, table cases; test-bnn: netmem counted_once cases; test-hist: counter_upset_counted_once
+
+   * - U3
+     - The shaper heal restarts every channel once per scrub pass, so each channel loses up to 10 us of triggers to reload pause in every pass although nothing was upset.
+     - medium
+     - The heal acts only on a detected stage upset (row C2), so no trigger is lost when nothing was upset.
+     - test-shaper: no_upset_no_restart, upset_each_stage_register
+
+   * - U4
+     - A flip of the system unit's page-read flag, or an answer of the page buffer lost in the configuration engine, holds the AXI4-Lite read channel for ever.
+     - high
+     - The flag is triplicated, and a page-buffer access ends with SLVERR 255 ticks after its execution tick.
+     - test-sys: page_buffer_timeout, tmr_upsets
+
+   * - U5
+     - A flip of an activity counter, the activity tick count or the held write address or data of the system unit leaves a count wrong until cleared, or turns a register write into a command.
+     - medium
+     - These registers are triplicated.
+     - test-sys: tmr_upsets, clock_gates_activity
+
+   * - U6
+     - An upset moves a coincidence slot into LOOKUP outside the close pipeline. The slot never gets a decision, its half never closes and histogram packets stop.
+     - high
+     - A slot in LOOKUP for a third tick returns to WAIT and logs FSM_RECOVER.
+     - test-coinc: lookup_lost_recovers
+
+   * - U7
+     - An upset in the slot age order forms a cycle among requesting slots, so the close, output and join arbiters grant nothing and every slot stays busy.
+     - high
+     - The age order is kept as one register per slot pair, and the grant falls back to the lowest request when age gives none.
+     - test-coinc: age_order_cycle_drains
+
+   * - U8
+     - An upset moves the telemetry packetizer into a histogram packet with no readout behind it, so it waits for ever and the AXI4-Stream output stops.
+     - high
+     - After 1,024 ticks without a word to load the packet is closed with its CRC word and FSM_RECOVER is logged. The packet number is triplicated.
+     - test-tlm: counters_never_come_recover, sequence_upsets_voted
+
+   * - U9
+     - An upset in the SPI byte engine or the flash sequencer during a read of image B turns it into an erase, or moves an erase or program into B's slot. An upset in the upload stepping leaves the engine waiting with chip select low, so reloads wait for ever. An upset in the parser writes a wrong table word behind a good region CRC.
+     - high
+     - The byte engine, the sequencer control, the upload stepping and the parser control are triplicated.
+     - test-cfg: control_upsets_during_boot, program_with_control_upsets
+
+   * - U10
+     - An upset in a classifier queue pointer or count loses or repeats queue entries for good. An upset in the staging state or the finish entry holds every later event.
+     - high
+     - Pointers and count are triplicated. Staging gives up after 4 ticks and the finish entry after 256 ticks, with FSM_RECOVER, and the event ends as reload pause.
+     - test-bnn: control_upsets_recover
+
+   * - U11
+     - An upset of the classifier's outstanding-reload flag or bad mark pauses the classifier for good.
+     - high
+     - The reload requests, regions and bad marks are kept in one triplicated word.
+     - test-top-upset: upset_tmr_copies
+
+   * - U12
+     - An upset enters the histogram close sequencer's clear state without a clear, and packets stop. An upset of the active or closing half closes the wrong half.
+     - high
+     - The clear state gives up after 16 ticks with FSM_RECOVER, and the half flags are triplicated.
+     - test-hist: close_control_upsets
+
+   * - U13
+     - A response of the threshold memory lost to an upset leaves the feature unit waiting for ever.
+     - high
+     - The compare step gives up after 16 ticks.
+     - test-feat: compare_timeout
+
+   * - U14
+     - An upset of a FIFO pointer or count misorders, loses or repeats words for good in every later transfer (event log, classifier fates, histogram readout).
+     - medium
+     - Both pointers return to slot 0 whenever the FIFO empties.
+     - test-lib: fifo_upset_realigned_when_empty, fifo_pointer_upset_realigns
+
+   * - U15
+     - A lost pending-restart bit or capture open flag of a shaper lane leaves a channel's sums wrong for good or a trigger without a result. The lane's result queue count and pointers can disagree for good.
+     - medium
+     - The pending mask and the open flags are triplicated, and the lane has its own queue whose occupancy comes from triplicated pointers.
+     - test-shaper: capture_and_queue_upsets
+
+   * - U16
+     - The classifier queue is full and the oldest entry's meta word is uncorrectable. An arrival in the tick after its pop refills that entry before its response, so the reload-pause fate goes to the new arrival's half and bank.
+     - medium
+     - The bank and parity of an entry are read in the pop tick with its data words.
+     - test-bnn: queue_meta_ue_refill
 
