@@ -399,6 +399,7 @@ The outcomes below hold where two requests meet in the engine.
    reload request after an upload command is accepted           held until the command ends, then served
    scheduled boundary in the tick ``swap_set_valid`` pulses     the boundary takes the swap, so the new period runs on the staged bank
    STAGE and ``reboot_req`` in one tick                         the STAGE runs first, then the REBOOT stages A, else B, once more
+   ``reboot_req`` while a REBOOT stage runs                     kept, and served by a second stage after the first one finishes
    ERASE or PROGRAM while a bank is sourced from A              that record loses intact at the start; a later reload of the bank
                                                                 fails without a flash read and marks it bad
    uncorrectable word in a released bank                        no read; the bank is marked bad and a swap to it is cancelled

@@ -116,7 +116,7 @@ module brn_cfg_jobs (
 
   // Queued work and boot results outlive the gated clock, so their copies are
   // repaired on the free-running clock and written only in gated ticks.
-  localparam PERSIST_W = 11;
+  localparam PERSIST_W = 12;
 
   wire [PERSIST_W-1:0] persist_q;
   wire [PERSIST_W-1:0] persist_next;
@@ -131,19 +131,22 @@ module brn_cfg_jobs (
   reg [2:0] result_b_next;
   wire reboot_pending_reg;
   reg reboot_pending_next;
+  wire reboot_again_reg;
+  reg reboot_again_next;
   wire stage_b_pending_reg;
   reg stage_b_pending_next;
   wire stage_a_pending_reg;
   reg stage_a_pending_next;
 
   assign {boot_done_reg, safe_reg, result_a_reg, result_b_reg, reboot_pending_reg,
-          stage_b_pending_reg, stage_a_pending_reg} = persist_q;
+          reboot_again_reg, stage_b_pending_reg, stage_a_pending_reg} = persist_q;
   assign persist_next = {
     boot_done_next,
     safe_next,
     result_a_next,
     result_b_next,
     reboot_pending_next,
+    reboot_again_next,
     stage_b_pending_next,
     stage_a_pending_next
   };
@@ -272,6 +275,11 @@ module brn_cfg_jobs (
 
   // ---- Next state -------------------------------------------------------------
 
+  // A REBOOT that arrives while a REBOOT stage runs is served after it, so it is kept
+  // apart from the pending flag that the stage clears when it finishes.
+  wire reboot_running = (state_reg != ST_IDLE) && (job_reg == JOB_STAGE) && !a_only_reg &&
+      !b_only_reg;
+
   always @* begin
     state_next           = state_reg;
     job_next             = job_reg;
@@ -285,6 +293,7 @@ module brn_cfg_jobs (
     result_b_next        = result_b_reg;
     boot_pulse_next      = 1'b0;
     reboot_pending_next  = reboot_pending_reg || reboot_req;
+    reboot_again_next    = reboot_again_reg || (reboot_req && reboot_running);
     stage_b_pending_next = stage_b_pending_reg;
     stage_a_pending_next = stage_a_pending_reg || stage_cmd;
     stage_done_next      = 1'b0;
@@ -457,7 +466,10 @@ module brn_cfg_jobs (
         if (job_reg == JOB_BOOT) boot_done_next = 1'b1;
         if (job_reg == JOB_STAGE && b_only_reg) stage_b_pending_next = 1'b0;
         if (job_reg == JOB_STAGE && a_only_reg) stage_a_pending_next = 1'b0;
-        if (job_reg == JOB_STAGE && !b_only_reg && !a_only_reg) reboot_pending_next = 1'b0;
+        if (job_reg == JOB_STAGE && !b_only_reg && !a_only_reg) begin
+          reboot_pending_next = reboot_again_reg || reboot_req;
+          reboot_again_next   = 1'b0;
+        end
         stage_done_next = (job_reg == JOB_STAGE) && a_only_reg;
         b_only_next     = 1'b0;
         a_only_next     = 1'b0;

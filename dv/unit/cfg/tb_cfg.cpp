@@ -384,6 +384,39 @@ TEST_CASE(reboot_stages_shadow_bank) { run_reboot_stages(false); }
 // With the clock gated while idle, boundaries and closes still reach the release tracking.
 TEST_CASE(reboot_stages_shadow_bank_gated) { run_reboot_stages(true); }
 
+// A reboot request that arrives while a stage runs is kept and served after it.
+TEST_CASE(reboot_during_stage_queued) {
+  Bench bench;
+  const auto image_a = make_image(0x0101, 121);
+  const auto image_b = make_image(0x0202, 122);
+  boot_good(bench, image_a, image_b);
+  REQUIRE(bench.sys_active && bench.sys_bank == 0);
+
+  const auto image_a2 = make_image(0x0131, 123);
+  bench.flash().load(brn::kImageAAddress, image_a2);
+  const std::size_t writes_before = bench.writes.size();
+  bench.logs.clear();
+  bench.request_reboot();
+  bench.run(400);
+  REQUIRE(bench.dut().cfg_busy);
+  bench.request_reboot();
+  bench.step();
+  REQUIRE(bench.wait_idle());
+
+  auto expected = image_writes(image_a2, 1);
+  const auto second = image_writes(image_a2, 1);
+  expected.insert(expected.end(), second.begin(), second.end());
+  check_writes(bench.writes, writes_before, expected, "image A2 into bank 1, twice");
+  CHECK_EQ(bench.swap_clears.size(), std::size_t{2});
+  CHECK_EQ(bench.swap_sets.size(), std::size_t{2});
+  CHECK_LT(bench.swap_sets[0], bench.swap_clears[1]);
+  check_last_record(bench, 1, brn::kSourceA, 0x0131, true, false);
+  check_log(bench.logs, {{kLogBootGood, good_arg(brn::kSourceA, 0x0131)},
+                         {kLogBootGood, good_arg(brn::kSourceA, 0x0131)}});
+  CHECK(bench.sys_pending);
+  CHECK_EQ(bench.sys_bank, 0);
+}
+
 TEST_CASE(reboot_bad_images_leave_active) {
   Bench bench;
   const auto image_a = make_image(0x0101, 111);
