@@ -49,6 +49,7 @@ struct AxilResult {
   uint64_t offer_tick  = 0;  // first tick with the address valid
   uint64_t accept_tick = 0;  // address handshake
   uint64_t done_tick   = 0;  // response handshake
+  uint64_t data_tick   = 0;  // data handshake of a write
 };
 
 // One read and one write outstanding; the two channels run independently.
@@ -195,7 +196,10 @@ inline void AxilMaster::edge(const AxilDrive& pins, const AxilSeen& seen, uint64
       write_.aw_done     = true;
       result.accept_tick = tick;
     }
-    if (pins.wvalid && seen.wready) write_.w_done = true;
+    if (pins.wvalid && seen.wready) {
+      write_.w_done    = true;
+      result.data_tick = tick;
+    }
     if (!write_.aw_done && write_.aw_delay > 0) --write_.aw_delay;
     if (!write_.w_done && write_.w_delay > 0) --write_.w_delay;
     if (pins.bready && seen.bvalid) {

@@ -32,8 +32,8 @@ ScrubSchedule::ScrubSchedule(uint64_t first_start, uint32_t period_units) : firs
   periods_.push_back({0, period_units});
 }
 
-void ScrubSchedule::set_period(uint64_t from_tick, uint32_t value) {
-  periods_.push_back({from_tick, value});
+void ScrubSchedule::set_period(uint64_t handshake_tick, uint32_t value) {
+  periods_.push_back({handshake_tick + kRegisterWriteTicks, value});
   ++revision_;
 }
 

@@ -40,6 +40,10 @@ constexpr uint64_t kScrubTakeLimit    = 64;
 constexpr uint64_t kScrubResponseMin  = 2;
 constexpr uint64_t kScrubResponseMax  = 8;
 
+// A register holds a bus write from the second tick after the later of its address and
+// data handshakes (bus timing of the system unit).
+constexpr uint64_t kRegisterWriteTicks = 2;
+
 // Ticks after the reset release (LOCAL_TICK 0) at which every memory reports
 // initialization: a wrapper raises init_done in cycle DEPTH, and the network memory is
 // the deepest with 512 words.
@@ -65,8 +69,8 @@ class ScrubSchedule {
   ScrubSchedule() = default;
   ScrubSchedule(uint64_t first_start, uint32_t period_units);
 
-  // SCRUB_PERIOD written with effect from a tick on (the next start decision)
-  void set_period(uint64_t from_tick, uint32_t value);
+  // SCRUB_PERIOD write whose later handshake is in tick handshake_tick
+  void set_period(uint64_t handshake_tick, uint32_t value);
   // An observed pass end, for the start that follows it
   void set_end(uint64_t start, uint64_t end);
 

@@ -958,10 +958,14 @@ TEST_CASE(scrub_schedule_rules) {
   CHECK_EQ(slow.next(0), 100001u);
   CHECK_EQ(slow.next(100001), 100001 + kScrubPeriodUnit);
 
-  // A shorter period lets a waiting pass start at once; a longer one delays it.
+  // A shorter period lets a waiting pass start as soon as the register holds it, two
+  // ticks after the write's handshake; a longer one delays it.
   ScrubSchedule shorter(0, 32);
   shorter.set_period(5 * kScrubPeriodUnit + 7, 2);
-  CHECK_EQ(shorter.next(0), 5 * kScrubPeriodUnit + 7);
+  CHECK_EQ(shorter.next(0), 5 * kScrubPeriodUnit + 9);
+  ScrubSchedule due(0, 32);
+  due.set_period(2 * kScrubPeriodUnit - 2, 2);
+  CHECK_EQ(due.next(0), 2 * kScrubPeriodUnit);
   ScrubSchedule longer(0, 2);
   longer.set_period(kScrubPeriodUnit, 40);
   CHECK_EQ(longer.next(0), 40 * kScrubPeriodUnit);

@@ -220,7 +220,8 @@ class Env {
       return 0xFF;
     }
     if (address == reg::kScrubPeriod && axil_.result(id).resp == kRespOkay) {
-      epoch().model->scrub_schedule().set_period(axil_.result(id).accept_tick, data & 0x3F);
+      const AxilResult& result = axil_.result(id);
+      epoch().model->scrub_schedule().set_period(std::max(result.accept_tick, result.data_tick), data & 0x3F);
     }
     return axil_.result(id).resp;
   }
