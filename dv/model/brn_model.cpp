@@ -319,19 +319,17 @@ EventModel::EventModel(const Image& image, const Image* second) : image_(image),
   for (int channel = 0; channel < 16; ++channel) shaper_[channel].configure(shaper_cfg_[channel / 4]);
   for (int layer = 0; layer < 6; ++layer) wmax_ = std::max<int>(wmax_, image.params.window[layer]);
   pending_trigger_.fill(-1);
-  heal_samples_.fill(-1);
   slot_event_.fill(-1);
   enables_.push_back({0, 0xFFFF});
 }
 
-void EventModel::set_scrub_schedule(const ScrubSchedule& schedule) {
-  heal_schedule_ = schedule;
-  heal_revision_ = schedule.revision();
-  last_heal_     = ~uint64_t{0};
-  next_heal_     = schedule.first();
-  while (now_ && next_heal_ < now_) {
-    last_heal_ = next_heal_;
-    next_heal_ = heal_schedule_.next(next_heal_);
+void EventModel::stage_compare_failure(uint64_t upset_tick, int lane, int stage, bool select) {
+  const uint64_t first_port = upset_tick - kIngressDelay;
+  const int held_slot       = static_cast<int>((upset_tick - stage - kIngressDelay) % 4);
+  for (int slot = 0; slot < 4; ++slot) {
+    if (!select && slot != held_slot) continue;
+    const uint64_t port_tick = first_port + static_cast<uint64_t>((slot - static_cast<int>(first_port % 4) + 4) % 4);
+    heal_restarts_.push_back({port_tick, 4 * lane + slot});
   }
 }
 
@@ -350,22 +348,6 @@ void EventModel::push_tick(uint64_t tick, int slot, const std::array<uint16_t, 4
   uint16_t mask = 0;
   for (const auto& entry : enables_) {
     if (entry.first <= tick) mask = entry.second;
-  }
-
-  // A SCRUB_PERIOD write or a pass end added after the last pass start moves the next
-  // start, so it is taken again from the schedule whenever the schedule has changed.
-  if (heal_schedule_.revision() != heal_revision_) {
-    heal_revision_ = heal_schedule_.revision();
-    if (last_heal_ != ~uint64_t{0}) next_heal_ = heal_schedule_.next(last_heal_);
-  }
-
-  // The restart decision of a sample is taken 7 ticks after it was on the port (ingress
-  // latency 4, shaper stage a+3) and the request is set in the tick after the pulse, so
-  // samples on the port from 6 ticks before a pass start find it.
-  while (next_heal_ <= tick + kHealLeadTicks) {
-    heal_samples_.fill(0);
-    last_heal_ = next_heal_;
-    next_heal_ = heal_schedule_.next(next_heal_);
   }
 
   done_.clear();
@@ -387,15 +369,10 @@ void EventModel::push_tick(uint64_t tick, int slot, const std::array<uint16_t, 4
       add_trigger(channel, n, tick);
       id = static_cast<int>(triggers_.size()) - 1;
     }
-    if (heal_samples_[channel] >= 0) {
-      ++heal_samples_[channel];
-      const bool quiet = id < 0 && shaper_[channel].heal_quiet();
-      if (quiet || heal_samples_[channel] >= 256) {
-        shaper_[channel].restart(shaper_cfg_[lane], tick, done_);
-        ++stats_.heals;
-        if (!quiet) ++stats_.forced_heals;
-        heal_samples_[channel] = -1;
-      }
+    for (const auto& heal : heal_restarts_) {
+      if (heal.first != tick || heal.second != channel) continue;
+      shaper_[channel].restart(shaper_cfg_[lane], tick, done_);
+      ++stats_.heals;
     }
     shaper_[channel].step(out.v, id, tick, done_);
   }

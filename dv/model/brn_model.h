@@ -114,11 +114,6 @@ class ShaperChannelModel {
   int64_t q() const { return q_; }
   uint64_t sample_index() const { return n_; }
   bool capture_open() const { return open_; }
-  // The next sample may take a heal: more than l + 1 samples after the last trigger,
-  // counted from the trigger sample, so a pile-up trigger ended at once also holds it off.
-  bool heal_quiet() const {
-    return !have_last_trigger_ || n_ - last_trigger_n_ > static_cast<uint64_t>(config_.l) + 1;
-  }
 
  private:
   struct Capture {
@@ -248,8 +243,7 @@ struct ModelStats {
   int      max_open_slots    = 0;
   int      max_queue         = 0;
   uint64_t heights_nonzero   = 0;
-  uint64_t heals             = 0;
-  uint64_t forced_heals      = 0;
+  uint64_t heals             = 0;  // channel restarts after a stage compare failed
 };
 
 // The event path runs with the ingress, shaper, window and rule settings of the first
@@ -273,10 +267,17 @@ class EventModel {
   // samples from that tick on with the new filter.
   void restart_lanes(uint64_t tick);
 
-  // Scrub pass starts. Each start asks every channel to restart its filter at its first
-  // quiet sample (no capture open, no trigger), or at its 256th sample at the latest.
-  void set_scrub_schedule(const ScrubSchedule& schedule);
-  ScrubSchedule& scrub_schedule() { return heal_schedule_; }
+  // Scrub pass starts, kept for the cases that predict passes. The shaper does not use
+  // them.
+  void set_scrub_schedule(const ScrubSchedule& schedule) { scrub_schedule_ = schedule; }
+  ScrubSchedule& scrub_schedule() { return scrub_schedule_; }
+
+  // A filter stage register of a lane that differs from its shadow in tick upset_tick
+  // (a tick of the lane, kIngressDelay after the ADC port). A data register of stage
+  // a + stage flags the channel of the sample it holds, a select register all four
+  // channels of the lane. Each flagged channel restarts at its first sample that reaches
+  // the lane in upset_tick or later. Call before that sample is on the ADC port.
+  void stage_compare_failure(uint64_t upset_tick, int lane, int stage, bool select);
   uint64_t heals() const { return stats_.heals; }
 
   // Settles every event whose members are all known. Call before reading counters.
@@ -342,11 +343,8 @@ class EventModel {
   ModelStats                              stats_{};
   int                                     wmax_             = 0;
   uint64_t                                processing_from_  = 0;
-  ScrubSchedule                           heal_schedule_{};
-  uint64_t                                next_heal_        = ~uint64_t{0};
-  uint64_t                                last_heal_        = ~uint64_t{0};  // pass start of the last heal request
-  uint64_t                                heal_revision_    = 0;
-  std::array<int, 16>                     heal_samples_{};  // samples since the pass start, -1 when healed
+  ScrubSchedule                           scrub_schedule_{};
+  std::vector<std::pair<uint64_t, int>>   heal_restarts_;  // (ADC port tick, channel)
 };
 
 // ---- Boot -----------------------------------------------------------------------

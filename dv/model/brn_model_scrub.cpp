@@ -101,6 +101,16 @@ uint32_t ScrubCounts::status() const {
 
 uint32_t scrub_log_argument(int kind, uint32_t word) { return (word & 0xFFFFF) << 4 | (kind & 0xF); }
 
+void UpsetCounts::repaired(int kind, uint32_t word) {
+  if (pending_[kind].erase(word)) repaired_.add(kind, 1, 0);
+}
+
+ScrubCounts UpsetCounts::counts_after_reads() const {
+  ScrubCounts result = repaired_;
+  for (int kind = 0; kind < kNumMemKinds; ++kind) result.add(kind, static_cast<uint32_t>(pending_[kind].size()), 0);
+  return result;
+}
+
 // ---- SECDED -----------------------------------------------------------------
 
 int secded_check_bits(int data_width) {

@@ -7,6 +7,7 @@
 
 #include <array>
 #include <cstdint>
+#include <set>
 #include <utility>
 #include <vector>
 
@@ -39,6 +40,10 @@ constexpr uint64_t kScrubSlowTicks    = 3200000;
 constexpr uint64_t kScrubTakeLimit    = 64;
 constexpr uint64_t kScrubResponseMin  = 2;
 constexpr uint64_t kScrubResponseMax  = 8;
+// A walk restart after an illegal kind or word ends its pass within this many ticks of
+// the upset, and a response time-out gives up this many ticks after the taking tick.
+constexpr uint64_t kScrubRestartBound = 90412;
+constexpr uint64_t kScrubGiveUpTicks  = 16;
 
 // A register holds a bus write from the second tick after the later of its address and
 // data handshakes (bus timing of the system unit).
@@ -49,8 +54,6 @@ constexpr uint64_t kRegisterWriteTicks = 2;
 // the deepest with 512 words.
 constexpr uint64_t kScrubFirstStart = 512;
 
-// Samples on the port this many ticks before a pass start already take its heal request.
-constexpr uint64_t kHealLeadTicks = 6;
 
 int scrub_total_words();
 // E - S of a pass whose clients take at once and answer in two ticks
@@ -109,6 +112,24 @@ class ScrubCounts {
 };
 
 uint32_t scrub_log_argument(int kind, uint32_t word);
+
+// Corrected counts of single-bit upsets. The first read that finds an upset counts it
+// once and writes the word back, so every repair of a word counts once in its kind,
+// whichever codeword of a network row holds the upset. An upset in a word that is
+// rewritten before any read finds it is never counted.
+class UpsetCounts {
+ public:
+  void plant(int kind, uint32_t word) { pending_[kind].insert(word); }
+  void rewritten(int kind, uint32_t word) { pending_[kind].erase(word); }
+  // The word was read and written back.
+  void repaired(int kind, uint32_t word);
+  // Every planted word read and repaired
+  ScrubCounts counts_after_reads() const;
+
+ private:
+  std::array<std::set<uint32_t>, kNumMemKinds> pending_{};
+  ScrubCounts                                  repaired_{};
+};
 
 // ---- SECDED -----------------------------------------------------------------
 

@@ -986,16 +986,37 @@ TEST_CASE(scrub_counts_saturate) {
   CHECK_EQ(scrub_log_argument(kMemNetwork, 300), 300u << 4 | 5u);
 }
 
-// A pass start restarts every quiet channel: a particle whose triggers fall inside the
-// settle time after it ends as reload pause, and one well after it is classified as
-// without the pass.
-TEST_CASE(shaper_heal_at_scrub_pass) {
-  const Image image = default_image(4, rng(), plain_lanes());
-  const uint64_t pass = 400000;
-  const uint64_t early = pass + 20;
-  const uint64_t late = pass + 40000;
+// One count per repair of a word: two codewords of one row upset before the read count
+// once, an upset overwritten before any read never counts, and a word upset again after
+// its repair counts again.
+TEST_CASE(upset_counts_one_per_repair) {
+  UpsetCounts upsets;
+  upsets.plant(kMemNetwork, 5);
+  upsets.plant(kMemNetwork, 5);
+  upsets.plant(kMemCounters, 37);
+  upsets.plant(kMemIngress, 10);
+  upsets.rewritten(kMemIngress, 10);
+  upsets.repaired(kMemCounters, 37);
+  upsets.plant(kMemCounters, 37);
+  const ScrubCounts counts = upsets.counts_after_reads();
+  CHECK_EQ(counts.mem_err(kMemNetwork), 1u);
+  CHECK_EQ(counts.mem_err(kMemCounters), 2u);
+  CHECK_EQ(counts.mem_err(kMemIngress), 0u);
+  CHECK_EQ(counts.status(), 3u);
+}
 
-  auto run = [&](bool heal) {
+// A data register of stage a+8 upset in lane 3 flags only the channel of the sample it
+// holds. That channel restarts at its first sample reaching the lane in the upset tick or
+// later, so a particle whose triggers fall in the settle time after it ends as reload
+// pause, and one well after it is classified as without the upset. Scrub pass starts do
+// not restart any channel.
+TEST_CASE(shaper_stage_upset_restarts_its_channel) {
+  const Image image = default_image(4, rng(), plain_lanes());
+  const uint64_t upset = 400002;  // the stage holds the sample of port tick 399,990, slot 2
+  const uint64_t early = upset + 20;
+  const uint64_t late  = upset + 40000;
+
+  auto run = [&](bool flagged) {
     GeneratorConfig config;
     config.rate = 0.0;
     config.seed = 5;
@@ -1003,22 +1024,22 @@ TEST_CASE(shaper_heal_at_scrub_pass) {
     generator.start(1000);
     std::array<double, 16> amplitude{};
     std::array<double, 16> delay{};
-    for (int channel : {0, 6, 12, 13}) amplitude[channel] = 3000.0;
-    for (int channel : {0, 6, 12, 13}) delay[channel] = static_cast<double>(channel % 4) - 0.5;
+    for (int channel : {0, 6, 12, 14}) amplitude[channel] = 3000.0;
+    for (int channel : {0, 6, 12, 14}) delay[channel] = static_cast<double>(channel % 4) - 0.5;
     generator.add_particle(static_cast<double>(early), amplitude, delay, 0.1);
     generator.add_particle(static_cast<double>(late), amplitude, delay, 0.1);
     EventModel model(image);
     model.set_processing_from(100);
-    if (heal) model.set_scrub_schedule(ScrubSchedule(pass, 40));
+    model.set_scrub_schedule(ScrubSchedule(upset - 3000, 1));
+    if (flagged) model.stage_compare_failure(upset, 3, 8, false);
     feed(model, generator, 0, late + 20000);
     model.drain();
     return model;
   };
-  const EventModel plain = run(false);
+  const EventModel plain  = run(false);
   const EventModel healed = run(true);
   CHECK_EQ(plain.heals(), 0u);
-  CHECK_EQ(healed.heals(), 16u);
-  CHECK_EQ(healed.stats().forced_heals, 0u);
+  CHECK_EQ(healed.heals(), 1u);
 
   std::vector<const Event*> plain_events, healed_events;
   for (const Event& event : plain.events()) {
@@ -1033,65 +1054,17 @@ TEST_CASE(shaper_heal_at_scrub_pass) {
   CHECK_EQ(healed_events[0]->counter, kCntReload);
   CHECK_EQ(healed_events[1]->counter, plain_events[1]->counter);
   CHECK(healed_events[1]->counter != kCntReload);
+
+  // Only channel 14 carries the settle flag, at its first sample from port tick 399,998.
+  for (const Trigger& trigger : healed.triggers()) {
+    if (trigger.tick > late || !trigger.have_result) continue;
+    CHECK_EQ(trigger.result.settle, trigger.channel == 14);
+  }
 }
 
-// A channel that never goes quiet within 256 samples restarts at the 256th, and its open
-// capture ends with the settle flag. With l = P = 12, clean triggers 13 samples apart
-// leave no sample more than l + 1 samples after a trigger.
-TEST_CASE(shaper_heal_forced_after_256_samples) {
-  std::array<ShaperSetting, 4> lanes{};
-  for (auto& lane : lanes) {
-    lane.rise       = 8;
-    lane.flat       = 4;
-    lane.tau        = 100.0;
-    lane.pileup_pre = 0;
-  }
-  Image image = default_image(6, rng(), lanes);
-  for (auto& entry : image.params.ingress) {
-    entry.thresh = 100;
-    entry.rearm  = 20;
-    entry.gap    = 1;
-    entry.hold   = 0;
-  }
-  GeneratorConfig config;
-  config.rate        = 0.0;
-  config.noise_sigma = 0.0;
-  config.drift       = 0.0;
-  config.seed        = 9;
-  EventGenerator generator(config);
-  generator.start(1000);
-  const uint64_t pass = 200000;
-  for (uint64_t tick = pass - 2000; tick < pass + 2000; tick += 52) {
-    std::array<double, 16> amplitude{};
-    std::array<double, 16> delay{};
-    amplitude[0] = 400.0;
-    delay[0]     = -0.5;
-    generator.add_particle(static_cast<double>(tick), amplitude, delay, 0.1);
-  }
-  EventModel model(image);
-  model.set_processing_from(100);
-  model.set_scrub_schedule(ScrubSchedule(pass, 40));
-  feed(model, generator, 0, pass + 4000);
-
-  int before = 0, settled = 0, clean_after = 0;
-  for (const Trigger& trigger : model.triggers()) {
-    if (trigger.channel != 0 || !trigger.have_result) continue;
-    if (trigger.tick < pass) before += !trigger.result.pileup && !trigger.result.settle;
-    if (trigger.tick > pass && trigger.tick < pass + 1100) settled += trigger.result.settle;
-    if (trigger.tick > pass + 1100 + 4 * 24) clean_after += !trigger.result.settle && !trigger.result.pileup;
-  }
-  std::printf("  clean triggers before %d, settle-flagged after the pass %d, clean after the heal %d\n", before,
-              settled, clean_after);
-  CHECK_GT(before, 30);
-  CHECK_EQ(model.heals(), 16u);
-  CHECK_EQ(model.stats().forced_heals, 1u);
-  CHECK_GE(settled, 1);
-  CHECK_GT(clean_after, 5);
-}
-
-// A SCRUB_PERIOD write after a pass start moves the next heal to the new period, also
-// when the model had already taken the next start from the old period.
-TEST_CASE(shaper_heal_follows_period_write) {
+// A select register flags all four channels of its lane, each at its own first sample
+// reaching the lane in the upset tick or later, and no other lane.
+TEST_CASE(shaper_select_upset_restarts_its_lane) {
   const Image image = default_image(4, rng(), plain_lanes());
   GeneratorConfig config;
   config.rate = 0.0;
@@ -1100,53 +1073,10 @@ TEST_CASE(shaper_heal_follows_period_write) {
   generator.start(1000);
   EventModel model(image);
   model.set_processing_from(100);
-  const uint64_t first = 20000;
-  model.set_scrub_schedule(ScrubSchedule(first, kScrubPeriodReset));
-  feed(model, generator, 0, first + 5000);
-  CHECK_EQ(model.heals(), 16u);
-
-  model.scrub_schedule().set_period(first + 5000, 2);
-  const uint64_t second = first + 2 * kScrubPeriodUnit;
-  feed(model, generator, first + 5000, second - 100);
-  CHECK_EQ(model.heals(), 16u);
-  feed(model, generator, second - 100, second + 2000);
-  CHECK_EQ(model.heals(), 32u);
-  CHECK_EQ(model.stats().forced_heals, 0u);
-}
-
-// A heal waits until more than l + 1 samples have passed since the last trigger, also
-// when that trigger ended at once as pile-up and left no capture open.
-TEST_CASE(shaper_heal_quiet_after_last_trigger) {
-  ShaperLane lane;
-  lane.rise       = 8;
-  lane.flat       = 4;
-  lane.pileup_pre = 30;
-  lane.pz         = pz_for_tau(100);
-  lane.norm_gain  = 1;
-  lane.norm_shift = 0;
-  const ShaperConfig config = shaper_config(lane);  // l = 12, P = 30
-  ShaperChannelModel shaper;
-  shaper.configure(config);
-  std::vector<ShaperResult> done;
-  CHECK(shaper.heal_quiet());
-
-  // Lone trigger at 10, capture closed after sample 22, quiet from sample 24
-  // Pile-up trigger at 30 (inside P), ended at once, quiet again from sample 44
-  std::vector<uint64_t> quiet;
-  for (uint64_t n = 0; n < 60; ++n) {
-    if (n > 0 && shaper.heal_quiet()) quiet.push_back(n);
-    const int id = n == 10 ? 1 : n == 30 ? 2 : -1;
-    shaper.step(0, id, n, done);
-  }
-  REQUIRE(done.size() == 2u);
-  CHECK(done[1].pileup);
-  CHECK(!shaper.capture_open());
-
-  std::vector<uint64_t> expected;
-  for (uint64_t n = 1; n < 60; ++n) {
-    if (n <= 10 || (n >= 24 && n <= 30) || n >= 44) expected.push_back(n);
-  }
-  CHECK(quiet == expected);
+  model.stage_compare_failure(20001, 1, 6, true);
+  model.stage_compare_failure(30000, 2, 9, false);
+  feed(model, generator, 0, 40000);
+  CHECK_EQ(model.heals(), 5u);
 }
 
 // ---- Slots, tracker and queue -------------------------------------------------------

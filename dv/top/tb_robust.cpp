@@ -1,0 +1,594 @@
+// ============================================================================
+// tb_robust.cpp : upset recovery of control state at the top
+// ============================================================================
+
+#include <cstdio>
+#include <memory>
+#include <regex>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "brn_scrub_bench.h"
+#include "brn_tb_regs_tlm.h"
+
+using namespace brn;
+
+namespace {
+
+constexpr uint64_t kSpacing = 24000;
+constexpr uint64_t kUnit    = model::kScrubPeriodUnit;
+
+// ---- Bring-up ------------------------------------------------------------------------
+
+bool load_robust_names(Probe& probe) {
+  std::string path;
+  if (!plusarg_value("names", path)) path = "build/top/tb_robust/names.txt";
+  const bool loaded = probe.load_names(path);
+  if (!loaded) FAIL_CHECK("no public names in " << path);
+  return loaded;
+}
+
+struct Run {
+  Probe                  probe;
+  ScrubMonitor           monitor;
+  std::unique_ptr<Bench> bench;
+  uint32_t               period = model::kScrubPeriodReset;
+
+  TopEnv& env() { return bench->env(); }
+};
+
+// Boots image A with traffic and sets SCRUB_PERIOD. The model's pass schedule takes the
+// first pass start seen.
+bool start(Run& run, BenchOptions options, uint32_t period) {
+  if (!load_robust_names(run.probe)) return false;
+  run.bench = std::make_unique<Bench>(options);
+  if (!run.monitor.attach(run.env(), run.probe)) return false;
+  run.bench->reset_and_configure();
+  if (!run.bench->boot()) return false;
+  TopEnv& env = run.env();
+  CHECK_GE(run.monitor.starts().size(), 1u);
+  if (!run.monitor.starts().empty()) {
+    CHECK_EQ(run.monitor.starts().front(), run.monitor.first_init_done());
+    env.epoch().model->set_scrub_schedule(
+        model::ScrubSchedule(run.monitor.starts().front(), model::kScrubPeriodReset));
+  }
+  if (period && env.write_ok(reg::kScrubPeriod, period)) run.period = period;
+  run.bench->periods(1, kSpacing, 10000);
+  return true;
+}
+
+// Runs until the pass after the current one has ended.
+bool next_pass_end(Run& run, uint64_t limit = 0) {
+  if (!limit) limit = (run.period + 2) * kUnit;
+  const std::size_t seen = run.monitor.ends().size();
+  const bool ended = run.env().run_until([&] { return run.monitor.ends().size() > seen; }, limit);
+  if (!ended) FAIL_CHECK("no scrub pass ended within " << limit << " ticks");
+  return ended;
+}
+
+uint64_t next_start(const Run& run) {
+  const uint64_t start = run.monitor.starts().back();
+  const uint64_t end   = run.monitor.ends().empty() ? start : run.monitor.ends().back();
+  return std::max(start + run.period * kUnit, end + 1);
+}
+
+// PPS edges over a number of periods, a drain, and every packet against the model.
+void finish(Run& run, int periods, int minimum_packets) {
+  run.bench->periods(periods, kSpacing);
+  CHECK_GE(run.bench->compare(), minimum_packets);
+  CHECK_EQ(run.monitor.protocol_errors(), 0);
+  run.env().check_clean();
+}
+
+// MEM_ERRk and SCRUB_STATUS against the model's counts on top of a baseline.
+void check_counts(TopEnv& env, const std::array<uint32_t, model::kNumMemKinds>& before, uint32_t status_before,
+                  const model::ScrubCounts& added) {
+  const auto after = read_mem_errors(env);
+  for (int kind = 0; kind < model::kNumMemKinds; ++kind) {
+    const uint32_t corrected     = (after[kind] & 0xFFFF) - (before[kind] & 0xFFFF);
+    const uint32_t uncorrectable = (after[kind] >> 16) - (before[kind] >> 16);
+    note_check();
+    if (corrected != added.corrected(kind) || uncorrectable != added.uncorrectable(kind)) {
+      FAIL_CHECK("MEM_ERR" << kind << " rose by " << corrected << " corrected and " << uncorrectable
+                           << " uncorrectable, model " << added.corrected(kind) << " and "
+                           << added.uncorrectable(kind));
+    }
+  }
+  const uint32_t status = env.read(reg::kScrubStatus);
+  CHECK_EQ((status & 0xFFFF) - (status_before & 0xFFFF), added.status() & 0xFFFF);
+  CHECK_EQ((status >> 16) - (status_before >> 16), added.status() >> 16);
+}
+
+// ---- Control registers -------------------------------------------------------------------
+
+// A register by the public name of its flop, or the three copies of a triplicated one.
+struct ControlRegister {
+  std::string            label;
+  std::vector<vpiHandle> copies;
+  int                    width = 0;
+};
+
+bool resolve_register(const Probe& probe, const std::string& pattern, ControlRegister& result) {
+  result.label = pattern;
+  const std::string copy_a = find_name(probe, pattern + "\\.copy_a_reg$");
+  if (!copy_a.empty()) {
+    const std::string base = copy_a.substr(0, copy_a.size() - std::string(".copy_a_reg").size());
+    for (const char* suffix : {".copy_a_reg", ".copy_b_reg", ".copy_c_reg"}) {
+      if (vpiHandle handle = probe.handle(base + suffix)) result.copies.push_back(handle);
+    }
+    result.label = base;
+  } else {
+    const std::string name = find_name(probe, pattern + "(_reg)?$");
+    if (vpiHandle handle = name.empty() ? nullptr : probe.handle(name)) result.copies.push_back(handle);
+    result.label = name;
+  }
+  if (result.copies.empty()) {
+    FAIL_CHECK("no public register for " << pattern);
+    return false;
+  }
+  result.width = probe.width(result.copies.front());
+  return true;
+}
+
+// Flips one bit of one copy; a plain register has the one copy.
+bool upset_register(const Probe& probe, const ControlRegister& target, int bit, int copy) {
+  return probe.flip_bit(target.copies[copy % target.copies.size()], bit % target.width);
+}
+
+}  // namespace
+
+// ---- Scrub sequencer ---------------------------------------------------------------------
+
+namespace {
+
+// Triplicated sequencer registers of brn_scrub
+const char* const kSequencerRegisters[] = {
+    "\\.u_scrub\\.u_seq\\.u_running", "\\.u_scrub\\.u_seq\\.u_waiting", "\\.u_scrub\\.u_seq\\.u_first",
+    "\\.u_scrub\\.u_seq\\.u_kind",    "\\.u_scrub\\.u_seq\\.u_addr",    "\\.u_scrub\\.u_seq\\.u_timer",
+    "\\.u_scrub\\.u_seq\\.u_elapsed", "\\.u_scrub\\.u_seq\\.u_pass_ticks", "\\.u_scrub\\.u_seq\\.u_passes",
+};
+
+// Every completed pass visits every word once, in order, and starts where the model's
+// schedule puts it.
+void check_passes(Run& run) {
+  const auto& starts   = run.monitor.starts();
+  const auto& ends     = run.monitor.ends();
+  const auto& requests = run.monitor.requests();
+  const auto predicted = run.env().epoch().model->scrub_schedule().starts(starts.back());
+  const std::set<uint64_t> expected(predicted.begin(), predicted.end());
+  for (uint64_t start : starts) {
+    note_check();
+    if (!expected.count(start)) FAIL_CHECK("pass start at " << start << " not in the model's schedule");
+  }
+  std::size_t next = 0;
+  for (std::size_t pass = 0; pass < ends.size() && pass < starts.size(); ++pass) {
+    while (next < requests.size() && requests[next].tick <= starts[pass]) ++next;
+    int kind = 0;
+    uint32_t word = 0;
+    bool ordered = true;
+    int visited = 0;
+    for (; next < requests.size() && requests[next].tick <= ends[pass]; ++next, ++visited) {
+      while (kind < model::kNumMemKinds && word == uint32_t(model::kScrubWords[kind])) {
+        ++kind;
+        word = 0;
+      }
+      if (ordered && (requests[next].kind != kind || requests[next].word != word)) {
+        ordered = false;
+        FAIL_CHECK("pass " << pass << " request " << visited << " is kind " << requests[next].kind << " word "
+                           << requests[next].word << ", expected kind " << kind << " word " << word);
+      }
+      ++word;
+    }
+    if (!requests.empty() && requests.front().tick < starts[pass]) {
+      CHECK_EQ(visited, model::scrub_total_words());
+    }
+    CHECK_LE(ends[pass] - starts[pass], model::scrub_pass_ticks_bound());
+  }
+}
+
+std::vector<LogEntry> recoveries_of(const Epoch& epoch, uint32_t unit) {
+  std::vector<LogEntry> result;
+  for (const LogEntry& entry : log_entries(epoch)) {
+    if (entry.code == reg::kLogFsmRecover && (entry.argument & 0xFF) == unit) result.push_back(entry);
+  }
+  return result;
+}
+
+// One copy of each sequencer register, once with one bit and once with every bit
+// inverted, in a running pass or between passes. The voters hide every such upset, so
+// every pass keeps its order, its start in the model's schedule and its registers, no
+// recovery is logged, no error is counted and every packet equals the model.
+void sequencer_upsets(bool mid_pass) {
+  Run run;
+  BenchOptions options;
+  options.rate   = 50000;
+  options.budget = 200000000;
+  REQUIRE(start(run, options, 1));
+  TopEnv& env = run.env();
+  run.monitor.keep_requests(true);
+
+  std::vector<ControlRegister> registers;
+  for (const char* pattern : kSequencerRegisters) {
+    ControlRegister target;
+    if (resolve_register(run.probe, pattern, target)) registers.push_back(target);
+  }
+  REQUIRE(registers.size() == std::size(kSequencerRegisters));
+  for (const ControlRegister& target : registers) CHECK_EQ(target.copies.size(), 3u);
+
+  const auto errors_before     = read_mem_errors(env);
+  const uint32_t status_before = env.read(reg::kScrubStatus);
+  int index = 0;
+  for (const ControlRegister& target : registers) {
+    for (int all_bits = 0; all_bits < 2; ++all_bits, ++index) {
+      if (run.monitor.running()) REQUIRE(next_pass_end(run));
+      const uint64_t pass       = next_start(run);
+      const uint64_t upset_tick = mid_pass ? pass + 200 + (211 * index) % 3000 : pass - 9000 - 97 * index;
+      REQUIRE(env.now() < upset_tick);
+      env.run(upset_tick - env.now());
+      if (mid_pass) REQUIRE(run.monitor.running());
+      const int copy = index % 3;
+      bool flipped   = true;
+      for (int bit = 0; bit < target.width; ++bit) {
+        if (all_bits || bit == (index * 7) % target.width) flipped = upset_register(run.probe, target, bit, copy) && flipped;
+      }
+      CHECK(flipped);
+      REQUIRE(next_pass_end(run, 2 * kUnit + model::scrub_pass_ticks_bound()));
+      env.run(8);
+      CHECK_EQ(env.read(reg::kScrubPassTicks), uint32_t(run.monitor.ends().back() - run.monitor.starts().back()));
+      CHECK_EQ(env.read(reg::kScrubPasses), uint32_t(run.monitor.ends().size()));
+    }
+  }
+  std::printf("  %d upsets in %zu registers, %zu passes\n", index, registers.size(), run.monitor.ends().size());
+  check_passes(run);
+  check_counts(env, errors_before, status_before, model::ScrubCounts{});
+  CHECK_EQ(env.read(reg::kStatus) & reg::kStatusScrubSlow, 0u);
+  CHECK_EQ(recoveries_of(env.epoch(), 8).size(), 0u);
+  finish(run, 2, 3);
+}
+
+}  // namespace
+
+TEST_CASE(scrub_sequencer_upset_mid_pass) { sequencer_upsets(true); }
+
+TEST_CASE(scrub_sequencer_upset_between_passes) { sequencer_upsets(false); }
+
+// ---- One count per upset -------------------------------------------------------------
+
+// One bit in a network row, a counter word and an INGRESS word of the bank in force at
+// 200,000 events/s, planted after a pass end so that functional reads meet them first.
+// Each upset adds the model's detections to its kind and to SCRUB_STATUS, each word is
+// clean again before the second pass ends, and every packet equals the model.
+TEST_CASE(one_count_per_upset_200k) {
+  Run run;
+  BenchOptions options;
+  options.rate   = 200000;
+  options.budget = 400000000;
+  REQUIRE(start(run, options, 1));
+  TopEnv& env = run.env();
+  WordMap map(run.probe);
+
+  std::vector<MemoryWord> words = {
+      map.word(model::kMemNetwork, 5, "network bank 0 row 5"),
+      map.word(model::kMemCounters, 37, "counter TRIGGER of half 0"),
+      map.word(model::kMemIngress, 8 * 1 + 2, "INGRESS lane 1 THRESH, bank 0 slot 2"),
+  };
+  if (run.monitor.running()) REQUIRE(next_pass_end(run));
+  env.run(2000);
+  const auto errors_before     = read_mem_errors(env);
+  const uint32_t status_before = env.read(reg::kScrubStatus);
+  model::UpsetCounts upsets;
+  for (MemoryWord& word : words) {
+    REQUIRE(resolve(run.probe, word));
+    REQUIRE(decodes_clean(run.probe, word));
+    CHECK(upset(run.probe, word, false, 13));
+    upsets.plant(word.kind, word.flat);
+  }
+  run.bench->periods(1, kSpacing, 1000);
+  REQUIRE(next_pass_end(run));
+  REQUIRE(next_pass_end(run));
+  env.run(8);
+  check_counts(env, errors_before, status_before, upsets.counts_after_reads());
+  for (const MemoryWord& word : words) {
+    if (!decodes_clean(run.probe, word)) FAIL_CHECK(word.label << ": still holds the upset");
+  }
+  std::printf("  corrected detections:");
+  const auto counts = read_mem_errors(env);
+  for (int kind = 0; kind < model::kNumMemKinds; ++kind) std::printf(" %u", counts[kind] & 0xFFFF);
+  std::printf("\n");
+  finish(run, 3, 4);
+}
+
+// ---- Shaper heal ---------------------------------------------------------------------
+
+// Eight scrub passes at 100,000 events/s with no upset: the heal gives no reload pause,
+// so RELOAD stays 0 in every packet and every packet equals the model.
+TEST_CASE(shaper_heal_no_upset) {
+  Run run;
+  BenchOptions options;
+  options.rate   = 100000;
+  options.budget = 400000000;
+  REQUIRE(start(run, options, 1));
+  TopEnv& env = run.env();
+
+  const std::size_t passes_before = run.monitor.ends().size();
+  for (int period = 0; period < 8; ++period) {
+    env.pps_at(env.now() + 1000);
+    env.run(kUnit);
+  }
+  env.run(30000);
+  CHECK_GE(run.monitor.ends().size() - passes_before, 8u);
+  uint64_t reload = 0, triggers = 0;
+  for (const HistogramPacket& hist : env.histograms(env.epoch())) {
+    reload += hist.counters[model::kCntReload];
+    triggers += hist.counters[model::kCntTrigger];
+  }
+  std::printf("  %zu passes, %llu triggers, %llu reload pauses\n", run.monitor.ends().size() - passes_before,
+              static_cast<unsigned long long>(triggers), static_cast<unsigned long long>(reload));
+  CHECK_GT(triggers, 10000u);
+  CHECK_EQ(reload, 0u);
+  CHECK_GE(run.bench->compare(), 8);
+  env.check_clean();
+}
+
+namespace {
+
+// Compared stage registers of one lane's filter: (stage, register, select register)
+struct StageRegister {
+  int         stage;
+  const char* name;
+  bool        select;
+};
+
+const StageRegister kStageRegisters[] = {
+    {4, "s4_value_reg", false},   {4, "s4_run_reg", true},    {5, "s5_pz_reg", false},
+    {5, "s5_slot_reg", true},     {6, "s6_v_tap_reg", false}, {6, "s6_forward_reg", true},
+    {7, "s7_p_base_reg", false},  {7, "s7_write_reg", true},  {8, "s8_e_reg", false},
+    {8, "s8_slot_reg", true},     {9, "s9_product_reg", false}, {9, "s9_forward_reg", true},
+    {10, "s10_q_base_reg", false}, {10, "s10_write_reg", true},
+};
+
+constexpr int kUpsetLane = 1;
+
+}  // namespace
+
+// One bit of each compared stage register of lane 1 in turn, each in a quiet stretch of
+// its channels. The model restarts the flagged channels at the sample the Self-heal rules
+// give. A particle on every channel of the lane 40 ticks after the upset falls in the
+// settle time and ends as reload pause, and one 3,000 ticks later must be classified as
+// without the upset, which only a heal at the specified sample gives.
+TEST_CASE(shaper_stage_upsets) {
+  Run run;
+  BenchOptions options;
+  options.rate   = 20000;
+  options.budget = 200000000;
+  REQUIRE(start(run, options, 1));
+  TopEnv& env = run.env();
+
+  const std::string lane = "u_shaper\\.g_lane\\[" + std::to_string(kUpsetLane) + "\\]\\.u_lane\\.u_filter\\.";
+  int upsets = 0;
+  uint64_t upset_tick = env.now() + 8000;
+  for (const StageRegister& target : kStageRegisters) {
+    const std::string name = find_name(run.probe, lane + target.name + "$");
+    vpiHandle handle       = name.empty() ? nullptr : run.probe.handle(name);
+    if (!handle) {
+      FAIL_CHECK("no public register " << target.name << " in lane " << kUpsetLane);
+      continue;
+    }
+    // Quiet from well before the upset, so that no capture is open, to the first particle
+    env.generator().pause(upset_tick - 4000, upset_tick + 30);
+    env.run(upset_tick - 16 - env.now());
+    env.epoch().model->stage_compare_failure(upset_tick, kUpsetLane, target.stage, target.select);
+    sharp_particle(env.generator(), upset_tick + 40, {4 * kUpsetLane, 4 * kUpsetLane + 1, 4 * kUpsetLane + 2,
+                                                      4 * kUpsetLane + 3, 0, 8});
+    sharp_particle(env.generator(), upset_tick + 3000, {4 * kUpsetLane, 4 * kUpsetLane + 1, 4 * kUpsetLane + 2,
+                                                        4 * kUpsetLane + 3, 0, 8});
+    env.run(upset_tick - env.now());
+
+    // The lane checker asserts that every update starts from the stored sums, which the
+    // upset breaks on purpose, so assertions are off while the flipped value passes.
+    env.context().assertOn(false);
+    const int bit = target.select ? 0 : 9;
+    CHECK(run.probe.flip_bit(handle, bit % run.probe.width(handle)));
+    ++upsets;
+    env.run(24);
+    env.context().assertOn(true);
+    upset_tick += 12000;
+    if (upsets % 2 == 0) env.pps_at(env.now() + 2000);
+  }
+  env.run(upset_tick - env.now());
+  env.pps_at(env.now() + 1000);
+  env.run(30000);
+
+  uint64_t reload = 0;
+  for (const HistogramPacket& hist : env.histograms(env.epoch())) reload += hist.counters[model::kCntReload];
+  std::printf("  %d stage upsets, %llu channel restarts in the model, %llu reload pauses\n", upsets,
+              static_cast<unsigned long long>(env.epoch().model->heals()), static_cast<unsigned long long>(reload));
+  CHECK_EQ(upsets, int(std::size(kStageRegisters)));
+  CHECK_GE(reload, uint64_t(upsets));
+  CHECK_GE(run.bench->compare(), 4);
+  env.check_clean();
+}
+
+// ---- Recovery mechanisms -------------------------------------------------------------
+
+namespace {
+
+// Sets every copy of a triplicated register, or the plain register, to a value.
+void force_register(const Probe& probe, const ControlRegister& target, uint64_t value) {
+  for (vpiHandle copy : target.copies) probe.put(copy, value);
+}
+
+}  // namespace
+
+// All three copies of the walk kind set to an illegal kind while the sequencer is not
+// waiting: the walk restarts at kind 0 word 0 with the start tick kept, FSM_RECOVER
+// 0x208 is logged, and the pass ends within the specified bound. The pass registers
+// follow the ports and no error is counted. The same upset between passes has no effect.
+TEST_CASE(scrub_walk_restart) {
+  Run run;
+  BenchOptions options;
+  options.rate   = 50000;
+  options.budget = 200000000;
+  REQUIRE(start(run, options, 1));
+  TopEnv& env = run.env();
+  ControlRegister kind, waiting, addr;
+  REQUIRE(resolve_register(run.probe, "\\.u_scrub\\.u_seq\\.u_kind", kind));
+  REQUIRE(resolve_register(run.probe, "\\.u_scrub\\.u_seq\\.u_waiting", waiting));
+  REQUIRE(resolve_register(run.probe, "\\.u_scrub\\.u_seq\\.u_addr", addr));
+  const auto errors_before     = read_mem_errors(env);
+  const uint32_t status_before = env.read(reg::kScrubStatus);
+
+  for (int round = 0; round < 3; ++round) {
+    if (run.monitor.running()) REQUIRE(next_pass_end(run));
+    const uint64_t pass = next_start(run);
+    env.run(pass + 700 + 900 * round - env.now());
+    REQUIRE(run.monitor.running());
+    REQUIRE(env.run_until([&] { return run.probe.get(waiting.copies[0]) == 0; }, 20));
+    const uint64_t upset_tick = env.now();
+    const uint64_t start_tick = run.monitor.starts().back();
+    const std::size_t ends    = run.monitor.ends().size();
+    if (round < 2) {
+      force_register(run.probe, kind, 10 + 2 * round);
+    } else {
+      force_register(run.probe, addr, 4000);
+    }
+    REQUIRE(env.run_until([&] { return run.monitor.ends().size() > ends; }, model::kScrubRestartBound + 1));
+    CHECK_EQ(run.monitor.starts().back(), start_tick);
+    CHECK_LE(run.monitor.ends().back(), upset_tick + model::kScrubRestartBound);
+    env.run(8);
+    CHECK_EQ(env.read(reg::kScrubPassTicks), uint32_t(run.monitor.ends().back() - start_tick));
+    CHECK_EQ(env.read(reg::kScrubPasses), uint32_t(run.monitor.ends().size()));
+    std::printf("  round %d: upset %llu ticks into the pass, pass ended %llu ticks after it\n", round,
+                static_cast<unsigned long long>(upset_tick - start_tick),
+                static_cast<unsigned long long>(run.monitor.ends().back() - upset_tick));
+  }
+
+  // Between passes
+  if (run.monitor.running()) REQUIRE(next_pass_end(run));
+  env.run(5000);
+  force_register(run.probe, kind, 13);
+  REQUIRE(next_pass_end(run));
+  CHECK_LE(run.monitor.ends().back() - run.monitor.starts().back(), model::scrub_pass_ticks_bound());
+
+  env.pps_at(env.now() + 1000);
+  env.run(30000);
+  const auto recoveries = recoveries_of(env.epoch(), 8);
+  CHECK_EQ(recoveries.size(), 3u);
+  for (const LogEntry& entry : recoveries) CHECK_EQ(entry.argument, 0x208u);
+  check_counts(env, errors_before, status_before, model::ScrubCounts{});
+  CHECK_EQ(env.read(reg::kStatus) & reg::kStatusScrubSlow, 0u);
+  finish(run, 2, 3);
+}
+
+// The response to a page-buffer scrub read lost in its tick: the sequencer gives up
+// 16 ticks after the taking tick with FSM_RECOVER 0x108, the pass goes on and ends, the
+// lost word is not counted, and the next pass is regular.
+TEST_CASE(scrub_response_timeout) {
+  Run run;
+  BenchOptions options;
+  options.rate   = 50000;
+  options.budget = 200000000;
+  REQUIRE(start(run, options, 1));
+  TopEnv& env = run.env();
+  const std::string name = find_name(run.probe, "\\.u_cfg\\.u_upload\\.u_buffer\\.scrub_stage2_reg$");
+  vpiHandle stage = name.empty() ? nullptr : run.probe.handle(name);
+  REQUIRE(stage != nullptr);
+  const auto errors_before     = read_mem_errors(env);
+  const uint32_t status_before = env.read(reg::kScrubStatus);
+
+  if (run.monitor.running()) REQUIRE(next_pass_end(run));
+  const std::size_t ends = run.monitor.ends().size();
+  bool armed = true;
+  uint64_t lost_tick = 0;
+  env.add_hook([&](uint64_t tick) {
+    if (!armed || !run.probe.get(stage)) return;
+    env.context().assertOn(false);
+    run.probe.put(stage, 0);
+    armed     = false;
+    lost_tick = tick + 1;
+  });
+  REQUIRE(env.run_until([&] { return !armed; }, 2 * kUnit));
+  env.run(40);
+  env.context().assertOn(true);
+  REQUIRE(env.run_until([&] { return run.monitor.ends().size() > ends; }, model::scrub_pass_ticks_bound()));
+  REQUIRE(next_pass_end(run));
+  env.run(8);
+  CHECK_EQ(env.read(reg::kScrubPasses), uint32_t(run.monitor.ends().size()));
+  CHECK_EQ(env.read(reg::kScrubPassTicks), uint32_t(run.monitor.ends().back() - run.monitor.starts().back()));
+  std::printf("  response lost at tick %llu\n", static_cast<unsigned long long>(lost_tick));
+
+  env.pps_at(env.now() + 1000);
+  env.run(30000);
+  const auto recoveries = recoveries_of(env.epoch(), 8);
+  CHECK_EQ(recoveries.size(), 1u);
+  if (!recoveries.empty()) CHECK_EQ(recoveries.front().argument, 0x108u);
+  check_counts(env, errors_before, status_before, model::ScrubCounts{});
+  finish(run, 2, 3);
+}
+
+// All copies of the bus write channel state set to an illegal encoding: the channel is
+// idle in the next tick, FSM_RECOVER 0x100 is logged, and writes and reads are answered
+// afterwards.
+TEST_CASE(bus_write_state_illegal) {
+  Run run;
+  BenchOptions options;
+  options.rate = 50000;
+  REQUIRE(start(run, options, 1));
+  TopEnv& env = run.env();
+  ControlRegister state;
+  REQUIRE(resolve_register(run.probe, "\\.u_sys\\.u_axil\\.u_w_state", state));
+  for (uint64_t value : {5u, 6u, 7u}) {
+    env.run(500);
+    force_register(run.probe, state, value);
+    env.run(4);
+    CHECK(env.write_ok(reg::kScrubPeriod, 2));
+    CHECK_EQ(env.read(reg::kScrubPeriod), 2u);
+    CHECK(env.write_ok(reg::kScrubPeriod, 1));
+  }
+  env.pps_at(env.now() + 1000);
+  env.run(30000);
+  const auto recoveries = recoveries_of(env.epoch(), 0);
+  CHECK_EQ(recoveries.size(), 3u);
+  for (const LogEntry& entry : recoveries) CHECK_EQ(entry.argument, 0x100u);
+  finish(run, 2, 3);
+}
+
+// The page-read issued flag set in all copies in the execution tick of a PAGE_BUFFER
+// read, so the read is never sent to the engine: the read ends with SLVERR and data 0,
+// with rvalid no earlier than 256 ticks after execution, and the next access is OKAY.
+TEST_CASE(page_buffer_read_timeout) {
+  Run run;
+  BenchOptions options;
+  options.rate = 20000;
+  REQUIRE(start(run, options, 1));
+  TopEnv& env = run.env();
+  ControlRegister issued;
+  REQUIRE(resolve_register(run.probe, "\\.u_sys\\.u_regs\\.u_command\\.u_read_issued", issued));
+  CHECK(env.write_ok(reg::kPageBuffer + 4 * 7, 0x12345678u));
+
+  const int id = env.axil().read(reg::kPageBuffer + 4 * 7, true);
+  bool forced = false;
+  uint64_t execution = 0;
+  env.add_hook([&](uint64_t tick) {
+    const AxilResult& result = env.axil().result(id);
+    if (forced || result.accept_tick == 0 || tick != result.accept_tick) return;
+    force_register(run.probe, issued, 1);
+    forced    = true;
+    execution = tick + 1;
+  });
+  REQUIRE(env.run_until([&] { return env.axil().done(id); }, 2000));
+  const AxilResult& result = env.axil().result(id);
+  CHECK(forced);
+  CHECK_EQ(int(result.resp), int(kRespSlverr));
+  CHECK_EQ(result.data, 0u);
+  CHECK_GE(result.done_tick, execution + 256);
+  std::printf("  read executed at %llu, answered at %llu\n", static_cast<unsigned long long>(execution),
+              static_cast<unsigned long long>(result.done_tick));
+  uint8_t response = 0xFF;
+  CHECK_EQ(env.read(reg::kPageBuffer + 4 * 7, &response), 0x12345678u);
+  CHECK_EQ(int(response), int(kRespOkay));
+  finish(run, 2, 3);
+}
+
+int main(int argc, char** argv) { return brn::run(argc, argv); }

@@ -45,3 +45,17 @@ reaches the sample of channel 3 on the port at 996,283, which is quiet, so the m
 it there and flags the trigger on its next sample (996,287) settle. The design heals the
 channel later, and the event of period 5 is CLASS11 in the packet where the model gives
 RELOAD.
+
+## Upset recovery cases
+
+The cases of `tb_robust` (target `test-top-robust`) inject upsets through public access
+and take every expected value from the reference model. A pass start that the model's
+schedule did not predict is accepted only inside the window from an upset to the end of
+its recovery bound; the model then follows the start seen at the ports.
+
+| Case | Stimulus | Checks |
+|---|---|---|
+| `scrub_sequencer_upset_mid_pass` | SCRUB_PERIOD 1, 50,000 events/s, two single-bit upsets in each pass sequencer register of the scrub unit, each in a running pass | a full pass starts and ends within the recovery bound of each upset, SCRUB_PASS_TICKS and SCRUB_PASSES equal the pass ports, passes one period apart afterwards, no error count, every packet equal to the model |
+| `scrub_sequencer_upset_between_passes` | as above, each upset 9,000 ticks or more before the next pass start | as above |
+| `one_count_per_upset_200k` | 200,000 events/s, one single-bit upset in network row 5, counter TRIGGER and an INGRESS word of the bank in force, planted after a pass end | each MEM_ERRk and SCRUB_STATUS rise by the model's detections, each word clean again by the second pass end, every packet equal to the model |
+| `shaper_heal_no_upset` | 100,000 events/s, eight scrub passes at SCRUB_PERIOD 1 | RELOAD 0 in every packet, every packet equal to the model |
