@@ -591,4 +591,117 @@ TEST_CASE(page_buffer_read_timeout) {
   finish(run, 2, 3);
 }
 
+// A coincidence slot waiting for shaper results forced from WAIT (2) to LOOKUP (3): the
+// slot returns to waiting with one FSM_RECOVER entry of unit 7, its event still gets
+// exactly one outcome, and every packet equals the model.
+TEST_CASE(coinc_slot_lookup_lost) {
+  Run run;
+  BenchOptions options;
+  options.rate = 100000;
+  REQUIRE(start(run, options, 1));
+  TopEnv& env = run.env();
+  std::vector<vpiHandle> states;
+  for (int slot = 0; slot < 16; ++slot) {
+    const std::string name =
+        find_name(run.probe, "\\.u_coinc\\.g_slot\\[" + std::to_string(slot) + "\\]\\.u_slot\\.state_reg$");
+    if (vpiHandle handle = name.empty() ? nullptr : run.probe.handle(name)) states.push_back(handle);
+  }
+  REQUIRE(states.size() == 16u);
+
+  int forced = 0;
+  for (int round = 0; round < 3; ++round) {
+    env.run(7000);
+    const bool found = env.run_until(
+        [&] {
+          for (vpiHandle state : states) {
+            if (run.probe.get(state) != 2) continue;
+            run.probe.put(state, 3);
+            ++forced;
+            return true;
+          }
+          return false;
+        },
+        20000);
+    CHECK(found);
+    env.run(4);
+  }
+  env.pps_at(env.now() + 1000);
+  env.run(30000);
+  const auto recoveries = recoveries_of(env.epoch(), 7);
+  CHECK_EQ(forced, 3);
+  CHECK_EQ(int(recoveries.size()), forced);
+  for (const LogEntry& entry : recoveries) CHECK_EQ(entry.argument, 7u);
+  finish(run, 2, 3);
+}
+
+namespace {
+
+// Voted registers hit in one copy, by public name, and the tick after the reset release
+// of each hit (0 for after the boot).
+struct CopyUpset {
+  const char* pattern;
+  uint64_t    boot_tick;
+};
+
+const CopyUpset kCopyUpsets[] = {
+    {"\\.u_cfg\\.u_spi\\.u_engine", 30000},
+    {"\\.u_cfg\\.u_seq\\.u_control", 90000},
+    {"\\.u_cfg\\.u_upload\\.u_step", 150000},
+    {"\\.u_tlm\\.u_sequence", 0},
+    {"\\.u_sel\\.u_log\\.u_log_drop\\.g_tmr\\.u_drop_pending", 0},
+    {"\\.u_sys\\.u_power\\.u_ticks", 0},
+    {"\\.u_sys\\.u_log\\.u_drop_count", 0},
+    {"\\.u_sys\\.u_axil\\.u_active", 0},
+};
+
+}  // namespace
+
+// Every bit of one copy of the flash engine, flash sequencer and upload stepping
+// registers during the boot, and of the telemetry packet number, the drop counts, the
+// activity tick count and the bus ready flag after it. The voters hide each upset: the
+// boot result is the predicted one, no recovery is logged, packet numbers run on and
+// every packet equals the model.
+TEST_CASE(single_copy_control_upsets) {
+  Probe probe;
+  REQUIRE(load_robust_names(probe));
+  BenchOptions options;
+  options.rate = 50000;
+  Bench bench(options);
+  TopEnv& env = bench.env();
+  std::vector<ControlRegister> targets;
+  for (const CopyUpset& upset : kCopyUpsets) {
+    ControlRegister target;
+    if (resolve_register(probe, upset.pattern, target)) CHECK_EQ(target.copies.size(), 3u);
+    targets.push_back(target);
+  }
+  auto hit = [&](std::size_t index) {
+    const ControlRegister& target = targets[index];
+    if (target.copies.empty()) return;
+    bool flipped = true;
+    for (int bit = 0; bit < target.width; ++bit) flipped = upset_register(probe, target, bit, int(index)) && flipped;
+    CHECK(flipped);
+  };
+
+  bench.reset_and_configure();
+  const uint64_t origin = env.epoch().origin;
+  env.add_hook([&](uint64_t tick) {
+    for (std::size_t index = 0; index < targets.size(); ++index) {
+      if (kCopyUpsets[index].boot_tick && tick == origin + kCopyUpsets[index].boot_tick) hit(index);
+    }
+  });
+  REQUIRE(bench.boot());
+  bench.check_boot_registers();
+  bench.periods(1, kSpacing, 5000);
+  for (std::size_t index = 0; index < targets.size(); ++index) {
+    if (kCopyUpsets[index].boot_tick) continue;
+    hit(index);
+    env.run(1500);
+  }
+  CHECK_EQ(env.read(reg::kBootStatus), bench.prediction().boot_status());
+  bench.periods(3, kSpacing);
+  CHECK_GE(bench.compare(), 4);
+  CHECK_EQ(count_code(log_entries(env.epoch()), reg::kLogFsmRecover), 0);
+  env.check_clean();
+}
+
 int main(int argc, char** argv) { return brn::run(argc, argv); }

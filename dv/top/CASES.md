@@ -24,38 +24,32 @@ slot or queue edge ends as dead time. The model takes the values in the table.
 
 ## Shaper heal timing the reference model assumes
 
-The heal request of the Self-heal rules applies to samples that arrive at the lane from
-two ticks before `scrub_pass_pulse`, which with the ingress latency of 4 ticks is every
-sample on the ADC port from 6 ticks before the pass start. In the pass measurements at
-SCRUB_PERIOD 2 the heal signal of each lane was high in the first four ticks after every
-pass start that was checked, once for each channel that was quiet, which agrees with
-that edge. The details below are not fixed by the specification. For the first two the
-measurements do not show which value the design takes.
-
-| Detail | Value taken by the model |
-|---|---|
-| Distance from the last trigger that counts as quiet | more than `l + 1` samples, counted from the trigger sample (the first quiet sample is `nt + l + 2`) |
-| First of the 256 samples before a forced heal | the first sample that takes the request, which can arrive at the lane up to two ticks before the pulse |
-| Tick from which a SCRUB_PERIOD write counts for the start decision | the tick in which the write is accepted on the register bus |
-
-The last detail fails `tb_scrub measure_scrub_pass_200k` (SCRUB_PERIOD 2, seed 1). The
-design starts every pass after the write 2 ticks later than the model (340,930 against
-340,928, then every 131,072 ticks). At the pass of 996,290 the model's earlier heal edge
-reaches the sample of channel 3 on the port at 996,283, which is quiet, so the model heals
-it there and flags the trigger on its next sample (996,287) settle. The design heals the
-channel later, and the event of period 5 is CLASS11 in the packet where the model gives
-RELOAD.
+The model restarts a shaper channel only when a test reports a compared stage register
+upset (Self-heal rules of the shaper section), never at a scrub pass start. A register of
+stage `a + X` that differs from its shadow in tick `t` holds the sample that reached the
+lane in tick `t - X`, which was on the ADC port in tick `t - X - 4` (ingress latency 4).
+A data register flags the channel of that sample, a select register all four channels of
+the lane. Each flagged channel restarts at its first sample on the ADC port in tick
+`t - 4` or later. A SCRUB_PERIOD write counts for the pass start decision from the second
+tick after the later of its address and data handshakes, as the bus timing of the system
+section gives.
 
 ## Upset recovery cases
 
 The cases of `tb_robust` (target `test-top-robust`) inject upsets through public access
-and take every expected value from the reference model. A pass start that the model's
-schedule did not predict is accepted only inside the window from an upset to the end of
-its recovery bound; the model then follows the start seen at the ports.
+and take every expected value from the reference model or from the bounds of the
+specification. Each case boots image A once and runs at SCRUB_PERIOD 1.
 
 | Case | Stimulus | Checks |
 |---|---|---|
-| `scrub_sequencer_upset_mid_pass` | SCRUB_PERIOD 1, 50,000 events/s, two single-bit upsets in each pass sequencer register of the scrub unit, each in a running pass | a full pass starts and ends within the recovery bound of each upset, SCRUB_PASS_TICKS and SCRUB_PASSES equal the pass ports, passes one period apart afterwards, no error count, every packet equal to the model |
+| `scrub_sequencer_upset_mid_pass` | SCRUB_PERIOD 1, 50,000 events/s, one copy of each of the nine triplicated sequencer registers of the scrub unit, once one bit and once every bit, each in a running pass | every pass visits every word once in order, starts where the model's schedule puts it and stays within the pass bound, SCRUB_PASS_TICKS and SCRUB_PASSES equal the pass ports, no scrub FSM_RECOVER, no SCRUB_SLOW, no error count, every packet equal to the model |
 | `scrub_sequencer_upset_between_passes` | as above, each upset 9,000 ticks or more before the next pass start | as above |
-| `one_count_per_upset_200k` | 200,000 events/s, one single-bit upset in network row 5, counter TRIGGER and an INGRESS word of the bank in force, planted after a pass end | each MEM_ERRk and SCRUB_STATUS rise by the model's detections, each word clean again by the second pass end, every packet equal to the model |
-| `shaper_heal_no_upset` | 100,000 events/s, eight scrub passes at SCRUB_PERIOD 1 | RELOAD 0 in every packet, every packet equal to the model |
+| `one_count_per_upset_200k` | 200,000 events/s, one single-bit upset in network row 5, counter TRIGGER and an INGRESS word of the bank in force, planted after a pass end | each MEM_ERRk and SCRUB_STATUS rise by the model's count (one per repaired word), each word clean again by the second pass end, every packet equal to the model |
+| `shaper_heal_no_upset` | 100,000 events/s, eight scrub passes at SCRUB_PERIOD 1 | RELOAD 0 in every packet, every packet equal to the model (no heal at pass starts) |
+| `shaper_stage_upsets` | one bit of a data and a select register of each compared stage (a+4 to a+10) of lane 1, each in a quiet stretch, particles on the lane 40 and 3,000 ticks later | every packet equal to the model, which restarts the flagged channels at the specified samples, and at least one reload pause per upset |
+| `scrub_walk_restart` | all copies of the walk kind set to 10 and 12, and of the walk word to 4,000, mid-pass while not waiting, and the kind once between passes | pass start kept, pass ends within 90,412 ticks of the upset, three FSM_RECOVER 0x208 entries, pass registers equal to the ports, no error count, every packet equal to the model |
+| `scrub_response_timeout` | the page-buffer scrub response cleared in its tick | one FSM_RECOVER 0x108, the pass and the next one end, pass registers equal to the ports, no error count |
+| `bus_write_state_illegal` | all copies of the bus write channel state set to 5, 6 and 7 | three FSM_RECOVER 0x100 entries, writes and reads answered afterwards |
+| `page_buffer_read_timeout` | all copies of the page-read issued flag set in the execution tick of a PAGE_BUFFER read | SLVERR with data 0 no earlier than 256 ticks after execution, the next read OKAY with the written word |
+| `coinc_slot_lookup_lost` | 100,000 events/s, three times a coincidence slot in WAIT forced to LOOKUP | one FSM_RECOVER entry of unit 7 per forced slot, every packet equal to the model |
+| `single_copy_control_upsets` | every bit of one copy of the flash engine, flash sequencer and upload stepping registers during the boot, then of the packet number, both drop counts, the activity tick count and the bus ready flag | boot result as predicted, no FSM_RECOVER, packet numbers continuous, every packet equal to the model |
