@@ -268,13 +268,18 @@ TEST_CASE(one_count_per_upset_200k) {
   TopEnv& env = run.env();
   WordMap map(run.probe);
 
-  std::vector<MemoryWord> words = {
-      map.word(model::kMemNetwork, 5, "network bank 0 row 5"),
-      map.word(model::kMemCounters, 37, "counter TRIGGER of half 0"),
-      map.word(model::kMemIngress, 8 * 1 + 2, "INGRESS lane 1 THRESH, bank 0 slot 2"),
-  };
   if (run.monitor.running()) REQUIRE(next_pass_end(run));
   env.run(2000);
+
+  // Every counter access writes the word, so an increment in flight would overwrite an
+  // upset uncounted. The counter is taken from the half that neither counts nor is read
+  // out, which stays 0 until the scrub reads it.
+  const uint32_t idle_half = (env.read(reg::kPeriodNum) + 1) & 1;
+  std::vector<MemoryWord> words = {
+      map.word(model::kMemNetwork, 5, "network bank 0 row 5"),
+      map.word(model::kMemCounters, 64 * idle_half + 37, "counter TRIGGER of the idle half"),
+      map.word(model::kMemIngress, 8 * 1 + 2, "INGRESS lane 1 THRESH, bank 0 slot 2"),
+  };
   const auto errors_before     = read_mem_errors(env);
   const uint32_t status_before = env.read(reg::kScrubStatus);
   model::UpsetCounts upsets;
@@ -652,13 +657,17 @@ const CopyUpset kCopyUpsets[] = {
     {"\\.u_sys\\.u_power\\.u_ticks", 0},
     {"\\.u_sys\\.u_log\\.u_drop_count", 0},
     {"\\.u_sys\\.u_axil\\.u_active", 0},
+    {"\\.u_bnn\\.u_queue\\.u_pointers", 0},
+    {"\\.u_hist\\.u_close\\.u_active", 0},
+    {"\\.u_hist\\.u_close\\.u_close_parity", 0},
 };
 
 }  // namespace
 
 // Every bit of one copy of the flash engine, flash sequencer and upload stepping
-// registers during the boot, and of the telemetry packet number, the drop counts, the
-// activity tick count and the bus ready flag after it. The voters hide each upset: the
+// registers during the boot, and after it of the telemetry packet number, the drop
+// counts, the activity tick count, the bus ready flag, the classifier queue pointers and
+// the histogram close state. The voters hide each upset: the
 // boot result is the predicted one, no recovery is logged, packet numbers run on and
 // every packet equals the model.
 TEST_CASE(single_copy_control_upsets) {
@@ -701,6 +710,100 @@ TEST_CASE(single_copy_control_upsets) {
   bench.periods(3, kSpacing);
   CHECK_GE(bench.compare(), 4);
   CHECK_EQ(count_code(log_entries(env.epoch()), reg::kLogFsmRecover), 0);
+  env.check_clean();
+}
+
+// The classifier fetch sequencer forced to 2 while idle, and the histogram close
+// sequencer forced to 7 while idle: each returns to idle with one FSM_RECOVER entry of
+// its unit (4 and 3), no fate is added and every packet equals the model.
+TEST_CASE(classifier_and_close_idle_states) {
+  Run run;
+  BenchOptions options;
+  options.rate = 20000;
+  REQUIRE(start(run, options, 1));
+  TopEnv& env = run.env();
+  const std::string fetch_name = find_name(run.probe, "\\.u_bnn\\.u_seq\\.fetch_state_reg$");
+  const std::string close_name = find_name(run.probe, "\\.u_hist\\.u_close\\.state_reg$");
+  vpiHandle fetch = fetch_name.empty() ? nullptr : run.probe.handle(fetch_name);
+  vpiHandle close = close_name.empty() ? nullptr : run.probe.handle(close_name);
+  ControlRegister pointers;
+  REQUIRE(fetch != nullptr);
+  REQUIRE(close != nullptr);
+  REQUIRE(resolve_register(run.probe, "\\.u_bnn\\.u_queue\\.u_pointers", pointers));
+
+  // Idle: fetch state 0 and queue count (pointer bits 4:0) 0
+  for (int round = 0; round < 2; ++round) {
+    env.run(3000);
+    CHECK(env.run_until(
+        [&] { return run.probe.get(fetch) == 0 && (run.probe.get(pointers.copies[0]) & 0x1F) == 0; }, 20000));
+    run.probe.put(fetch, 2);
+    env.run(8);
+    CHECK_EQ(run.probe.get(fetch), 0u);
+    CHECK(env.run_until([&] { return run.probe.get(close) == 0; }, 20000));
+    run.probe.put(close, 7);
+    env.run(20);
+    CHECK_EQ(run.probe.get(close), 0u);
+    env.pps_at(env.now() + 1000);
+    env.run(kSpacing);
+  }
+  env.run(30000);
+  const auto classifier = recoveries_of(env.epoch(), 4);
+  const auto close_recoveries = recoveries_of(env.epoch(), 3);
+  CHECK_EQ(classifier.size(), 2u);
+  CHECK_EQ(close_recoveries.size(), 2u);
+  finish(run, 2, 4);
+}
+
+// The finish flag of the classifier sequencer inverted while an event waits for its
+// argmax: that one event is counted as reload pause instead of its class, with one
+// FSM_RECOVER entry of unit 4, and every other count equals the model.
+TEST_CASE(classifier_finish_flag_upset) {
+  Run run;
+  BenchOptions options;
+  options.rate = 20000;
+  REQUIRE(start(run, options, 1));
+  TopEnv& env = run.env();
+  const std::string flag_name  = find_name(run.probe, "\\.u_bnn\\.u_seq\\.finish_event_reg$");
+  const std::string valid_name = find_name(run.probe, "\\.u_bnn\\.u_seq\\.finish_valid_reg$");
+  vpiHandle flag  = flag_name.empty() ? nullptr : run.probe.handle(flag_name);
+  vpiHandle valid = valid_name.empty() ? nullptr : run.probe.handle(valid_name);
+  REQUIRE(flag != nullptr);
+  REQUIRE(valid != nullptr);
+
+  env.run(5000);
+  REQUIRE(env.run_until([&] { return run.probe.get(valid) == 1; }, 50000));
+  CHECK(run.probe.flip_bit(flag, 0));
+  env.run(1000);
+  for (int period = 0; period < 2; ++period) {
+    env.pps_at(env.now() + 1000);
+    env.run(kSpacing);
+  }
+  env.run(30000);
+
+  Epoch& epoch = env.epoch();
+  epoch.model->drain();
+  const auto predicted = epoch.model->counters(env.boundaries(epoch), {});
+  std::array<int64_t, 64> difference{};
+  int compared = 0;
+  for (const HistogramPacket& hist : env.histograms(epoch)) {
+    const auto found = predicted.find(hist.period);
+    if (found == predicted.end()) continue;
+    ++compared;
+    for (int index = 0; index < 64; ++index) difference[index] += int64_t{hist.counters[index]} - found->second[index];
+  }
+  CHECK_GE(compared, 3);
+  CHECK_EQ(difference[model::kCntReload], 1);
+  int64_t moved = 0;
+  for (int index = 0; index < 32; ++index) {
+    moved += difference[index];
+    CHECK_LE(difference[index], 0);
+  }
+  CHECK_EQ(moved, -1);
+  for (int index = 32; index < 64; ++index) {
+    if (index == model::kCntReload) continue;
+    if (difference[index] != 0) FAIL_CHECK(counter_name(index) << " differs by " << difference[index]);
+  }
+  CHECK_EQ(recoveries_of(epoch, 4).size(), 1u);
   env.check_clean();
 }
 

@@ -53,3 +53,5 @@ specification. Each case boots image A once and runs at SCRUB_PERIOD 1.
 | `page_buffer_read_timeout` | all copies of the page-read issued flag set in the execution tick of a PAGE_BUFFER read | SLVERR with data 0 no earlier than 256 ticks after execution, the next read OKAY with the written word |
 | `coinc_slot_lookup_lost` | 100,000 events/s, three times a coincidence slot in WAIT forced to LOOKUP | one FSM_RECOVER entry of unit 7 per forced slot, every packet equal to the model |
 | `single_copy_control_upsets` | every bit of one copy of the flash engine, flash sequencer and upload stepping registers during the boot, then of the packet number, both drop counts, the activity tick count and the bus ready flag | boot result as predicted, no FSM_RECOVER, packet numbers continuous, every packet equal to the model |
+| `classifier_and_close_idle_states` | twice, the classifier fetch state forced to 2 while idle with the queue empty, and the histogram close state forced to 7 while idle | both back to idle within 8 and 20 ticks, two FSM_RECOVER entries each of units 4 and 3, every packet equal to the model |
+| `classifier_finish_flag_upset` | the classifier finish flag inverted while an event waits for its argmax | against the model, RELOAD one higher and one class bin one lower, nothing else, one FSM_RECOVER entry of unit 4 |
