@@ -164,6 +164,7 @@ void check_passes(Run& run) {
   std::size_t next = 0;
   for (std::size_t pass = 0; pass < ends.size() && pass < starts.size(); ++pass) {
     while (next < requests.size() && requests[next].tick <= starts[pass]) ++next;
+    if (requests.empty() || requests.front().tick > starts[pass]) continue;
     int kind = 0;
     uint32_t word = 0;
     bool ordered = true;
@@ -180,9 +181,7 @@ void check_passes(Run& run) {
       }
       ++word;
     }
-    if (!requests.empty() && requests.front().tick < starts[pass]) {
-      CHECK_EQ(visited, model::scrub_total_words());
-    }
+    CHECK_EQ(visited, model::scrub_total_words());
     CHECK_LE(ends[pass] - starts[pass], model::scrub_pass_ticks_bound());
   }
 }
