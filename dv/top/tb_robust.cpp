@@ -350,6 +350,8 @@ const StageRegister kStageRegisters[] = {
     {7, "s7_p_base_reg", false},  {7, "s7_write_reg", true},  {8, "s8_e_reg", false},
     {8, "s8_slot_reg", true},     {9, "s9_product_reg", false}, {9, "s9_forward_reg", true},
     {10, "s10_q_base_reg", false}, {10, "s10_write_reg", true},
+    // Shadows flag as their registers do
+    {8, "u_shadow\\.s8_shadow_reg", false}, {4, "u_shadow\\.run_shadow_reg", true},
 };
 
 constexpr int kUpsetLane = 1;
