@@ -48,10 +48,12 @@ bool start(Run& run, BenchOptions options, uint32_t period) {
   if (!run.bench->boot()) return false;
   TopEnv& env = run.env();
   CHECK_GE(run.monitor.starts().size(), 1u);
+  // The monitor samples the ports after the clock edge, so its ticks are one below those
+  // of the bus master, in which the model takes the SCRUB_PERIOD writes.
   if (!run.monitor.starts().empty()) {
     CHECK_EQ(run.monitor.starts().front(), run.monitor.first_init_done());
     env.epoch().model->set_scrub_schedule(
-        model::ScrubSchedule(run.monitor.starts().front(), model::kScrubPeriodReset));
+        model::ScrubSchedule(run.monitor.starts().front() + 1, model::kScrubPeriodReset));
   }
   if (period && env.write_ok(reg::kScrubPeriod, period)) run.period = period;
   run.bench->periods(1, kSpacing, 10000);
@@ -155,11 +157,11 @@ void check_passes(Run& run) {
   const auto& starts   = run.monitor.starts();
   const auto& ends     = run.monitor.ends();
   const auto& requests = run.monitor.requests();
-  const auto predicted = run.env().epoch().model->scrub_schedule().starts(starts.back());
+  const auto predicted = run.env().epoch().model->scrub_schedule().starts(starts.back() + 1);
   const std::set<uint64_t> expected(predicted.begin(), predicted.end());
   for (uint64_t start : starts) {
     note_check();
-    if (!expected.count(start)) FAIL_CHECK("pass start at " << start << " not in the model's schedule");
+    if (!expected.count(start + 1)) FAIL_CHECK("pass start at " << start + 1 << " not in the model's schedule");
   }
   std::size_t next = 0;
   for (std::size_t pass = 0; pass < ends.size() && pass < starts.size(); ++pass) {
