@@ -331,7 +331,8 @@ TEST_CASE(shaper_heal_no_upset) {
   }
   std::printf("  %zu passes, %llu triggers, %llu reload pauses\n", run.monitor.ends().size() - passes_before,
               static_cast<unsigned long long>(triggers), static_cast<unsigned long long>(reload));
-  CHECK_GT(triggers, 1000u);
+  // About 820 particles arrive in eight periods of 65,536 ticks at 100,000 per second.
+  CHECK_GT(triggers, 400u);
   CHECK_EQ(reload, 0u);
   CHECK_GE(run.bench->compare(), 8);
   env.check_clean();
