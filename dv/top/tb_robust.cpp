@@ -487,7 +487,19 @@ TEST_CASE(scrub_walk_restart) {
   for (const LogEntry& entry : recoveries) CHECK_EQ(entry.argument, 0x208u);
   check_counts(env, errors_before, status_before, model::ScrubCounts{});
   CHECK_EQ(env.read(reg::kStatus) & reg::kStatusScrubSlow, 0u);
-  finish(run, 2, 3);
+
+  // The monitor samples after the clock edge, so in the forced tick it saw the request
+  // that the forced kind withdrew, and its request count stays one ahead. A second
+  // monitor attached between passes checks the protocol after the recoveries.
+  if (run.monitor.running()) REQUIRE(next_pass_end(run));
+  ScrubMonitor checker;
+  REQUIRE(checker.attach(env, run.probe));
+  REQUIRE(next_pass_end(run));
+  run.bench->periods(2, kSpacing);
+  CHECK_GE(run.bench->compare(), 3);
+  CHECK_GE(checker.ends().size(), 1u);
+  CHECK_EQ(checker.protocol_errors(), 0);
+  env.check_clean();
 }
 
 // The response to a page-buffer scrub read lost in its tick: the sequencer gives up
