@@ -32,8 +32,8 @@ ScrubSchedule::ScrubSchedule(uint64_t first_start, uint32_t period_units) : firs
   periods_.push_back({0, period_units});
 }
 
-void ScrubSchedule::set_period(uint64_t from_tick, uint32_t value) {
-  periods_.push_back({from_tick, value});
+void ScrubSchedule::set_period(uint64_t handshake_tick, uint32_t value) {
+  periods_.push_back({handshake_tick + kRegisterWriteTicks, value});
   ++revision_;
 }
 
@@ -100,6 +100,16 @@ uint32_t ScrubCounts::status() const {
 }
 
 uint32_t scrub_log_argument(int kind, uint32_t word) { return (word & 0xFFFFF) << 4 | (kind & 0xF); }
+
+void UpsetCounts::repaired(int kind, uint32_t word) {
+  if (pending_[kind].erase(word)) repaired_.add(kind, 1, 0);
+}
+
+ScrubCounts UpsetCounts::counts_after_reads() const {
+  ScrubCounts result = repaired_;
+  for (int kind = 0; kind < kNumMemKinds; ++kind) result.add(kind, static_cast<uint32_t>(pending_[kind].size()), 0);
+  return result;
+}
 
 // ---- SECDED -----------------------------------------------------------------
 
