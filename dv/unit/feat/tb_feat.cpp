@@ -833,6 +833,53 @@ TEST_CASE(corrected_counts_saturate) {
   CHECK_EQ(bench.fn_uncorrectable, 0u);
 }
 
+// A corrected GAIN read in the tick of eight corrected THERMO reads still counts 7. The
+// second event follows the first at every spacing from 0 to 39 ticks, so its first
+// GAIN read meets the first THERMO tick of the first event in one of the runs.
+TEST_CASE(corrected_counts_saturate_across_tables) {
+  auto& rng = brn::rng();
+  for (int gap = 0; gap < 40; ++gap) {
+    Bench bench;
+    bring_up(bench, rng);
+    bench.restart_budget();
+    auto* root = bench.root();
+    auto& gain = root->brn_feat__DOT__u_gain__DOT__g_mem__BRA__0__KET____DOT__u_ram__DOT__u_ram__DOT__mem;
+    for (int channel = 0; channel < 14; ++channel) gain[16 + channel] ^= uint64_t{1} << 11;
+    for (int a = 0; a < 8; ++a) {
+      root->brn_feat__DOT__u_thermo__DOT__g_lane__BRA__0__KET____DOT__u_lane__DOT__u_ram__DOT__g_mem__BRA__0__KET____DOT__u_ram__DOT__u_ram__DOT__mem[a] ^= 1u << 4;
+      if (a == 7) continue;
+      root->brn_feat__DOT__u_thermo__DOT__g_lane__BRA__1__KET____DOT__u_lane__DOT__u_ram__DOT__g_mem__BRA__0__KET____DOT__u_ram__DOT__u_ram__DOT__mem[a] ^= 1u << 4;
+      root->brn_feat__DOT__u_thermo__DOT__g_lane__BRA__2__KET____DOT__u_lane__DOT__u_ram__DOT__g_mem__BRA__0__KET____DOT__u_ram__DOT__u_ram__DOT__mem[a] ^= 1u << 4;
+      root->brn_feat__DOT__u_thermo__DOT__g_lane__BRA__3__KET____DOT__u_lane__DOT__u_ram__DOT__g_mem__BRA__0__KET____DOT__u_ram__DOT__u_ram__DOT__mem[a] ^= 1u << 4;
+      root->brn_feat__DOT__u_thermo__DOT__g_lane__BRA__4__KET____DOT__u_lane__DOT__u_ram__DOT__g_mem__BRA__0__KET____DOT__u_ram__DOT__u_ram__DOT__mem[a] ^= 1u << 4;
+      root->brn_feat__DOT__u_thermo__DOT__g_lane__BRA__5__KET____DOT__u_lane__DOT__u_ram__DOT__g_mem__BRA__0__KET____DOT__u_ram__DOT__u_ram__DOT__mem[a] ^= 1u << 4;
+      root->brn_feat__DOT__u_thermo__DOT__g_lane__BRA__6__KET____DOT__u_lane__DOT__u_ram__DOT__g_mem__BRA__0__KET____DOT__u_ram__DOT__u_ram__DOT__mem[a] ^= 1u << 4;
+      root->brn_feat__DOT__u_thermo__DOT__g_lane__BRA__7__KET____DOT__u_lane__DOT__u_ram__DOT__g_mem__BRA__0__KET____DOT__u_ram__DOT__u_ram__DOT__mem[a] ^= 1u << 4;
+    }
+
+    // Bank 0 THERMO words and bank 1 GAIN words hold the upsets, so the first event
+    // flags eight THERMO reads in its first THERMO tick and the second one GAIN read.
+    bench.top()->chan_active = 0xffff;
+    Event first = random_event(rng, 60 + gap);
+    first.bank = 0;
+    first.hit = 0x3fff;
+    Event second = random_event(rng, 100 + gap);
+    second.bank = 1;
+    second.hit = 0x3fff;
+    bench.send(first);
+    bench.run(static_cast<uint64_t>(gap));
+    bench.send(second);
+    bench.drain();
+    CHECK_EQ(bench.outputs, 2);
+    CHECK_EQ(bench.mismatches, 0);
+
+    // The first THERMO tick alone counts 7, and no upset counts more than once.
+    CHECK_GE(bench.fn_corrected, 7u);
+    CHECK_LE(bench.fn_corrected, 14u + 57u);
+    CHECK_EQ(bench.fn_uncorrectable, 0u);
+  }
+}
+
 // Writes past the table ends and to other tables change nothing
 TEST_CASE(cfg_addresses) {
   Bench bench;
