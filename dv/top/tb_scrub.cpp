@@ -94,8 +94,9 @@ std::vector<LogEntry> entries_with(const Epoch& epoch, uint8_t code) {
 
 // WINDOW words of layers 0 to 5 of both banks are read by the flop-copy refresh every
 // 12 ticks, so the refresh finds an error before the scrub does and counts it once.
-int refresh_detections(const MemoryWord& word) {
-  return word.kind == model::kMemCoinc && word.flat < 16 && (word.flat & 7) < 6 ? 1 : 0;
+// WINDOW words of layers 0 to 5, which the coincidence refresh reads all the time
+bool refreshed(const MemoryWord& word) {
+  return word.kind == model::kMemCoinc && word.flat < 16 && (word.flat & 7) < 6;
 }
 
 // Words of the bank not in force (bank 1) and words no event reads, one or more per kind.
@@ -245,7 +246,7 @@ TEST_CASE(scrub_single_shadow_words) {
     if (!resolve(run.probe, word)) continue;
     if (!valid_codeword(word)) FAIL_CHECK(word.label << ": stored word is not a codeword of the specified code");
     CHECK(upset(run.probe, word, false, 7));
-    expected.add(word.kind, 1 + refresh_detections(word), 0);
+    expected.add(word.kind, 1, 0);
   }
   REQUIRE(next_pass_end(run));
   env.run(8);
@@ -263,14 +264,21 @@ TEST_CASE(scrub_single_shadow_words) {
   }
 
   finish(run, 2, 3);
+  // A refreshed word is counted and written back by the refresh read that finds it first,
+  // so the scrub finds it clean and logs nothing for it.
   std::set<uint32_t> logged;
   for (const LogEntry& entry : entries_with(env.epoch(), reg::kLogScrubCe)) logged.insert(entry.argument);
+  std::size_t scrub_found = 0;
   for (const MemoryWord& word : words) {
-    if (!logged.count(model::scrub_log_argument(word.kind, word.flat))) {
-      FAIL_CHECK(word.label << ": no SCRUB_CE entry with kind " << word.kind << " word " << word.flat);
+    const bool seen = logged.count(model::scrub_log_argument(word.kind, word.flat)) != 0;
+    if (refreshed(word)) {
+      if (seen) FAIL_CHECK(word.label << ": SCRUB_CE entry for a word the refresh repaired");
+      continue;
     }
+    ++scrub_found;
+    if (!seen) FAIL_CHECK(word.label << ": no SCRUB_CE entry with kind " << word.kind << " word " << word.flat);
   }
-  CHECK_EQ(logged.size(), words.size());
+  CHECK_EQ(logged.size(), scrub_found);
 }
 
 // One bit in words that traffic reads (bank in force): corrected on every read, counted by
@@ -314,21 +322,12 @@ TEST_CASE(scrub_single_in_use_words) {
     corrected += counts[kind] & 0xFFFF;
     CHECK_EQ(counts[kind] >> 16, 0u);
   }
-  // Ingress and shaper read every word every four ticks, so each counts once by a read and
-  // once by the scrub. Events read every network row before the pass, once each by reads.
-  // A counter is counted once by whichever access reads it first, because every access
-  // writes it back. Only the scrub reads the page buffer.
-  CHECK_EQ(counts[model::kMemIngress] & 0xFFFF, 2u);
-  CHECK_EQ(counts[model::kMemCfg] & 0xFFFF, 1u);
-  CHECK_EQ(counts[model::kMemShaper] & 0xFFFF, 2u);
-  CHECK_EQ(counts[model::kMemNetwork] & 0xFFFF, 4u);
-  CHECK_EQ(counts[model::kMemCounters] & 0xFFFF, 2u);
-  for (int kind : {model::kMemCoinc, model::kMemClass, model::kMemPrescale}) {
-    CHECK_GE(counts[kind] & 0xFFFF, 1u);
-    CHECK_LE(counts[kind] & 0xFFFF, 2u);
-  }
-  CHECK_GE(counts[model::kMemFeat] & 0xFFFF, 2u);
-  CHECK_LE(counts[model::kMemFeat] & 0xFFFF, 4u);
+  // The first read that finds a single-bit upset, functional or scrub, counts it and
+  // writes the word back, so every planted word counts exactly once in its kind.
+  std::array<uint32_t, model::kNumMemKinds> planted{};
+  for (const MemoryWord& word : words) ++planted[word.kind];
+  for (int kind = 0; kind < model::kNumMemKinds; ++kind)
+    CHECK_EQ(counts[kind] & 0xFFFF, planted[kind]);
   CHECK_EQ(env.read(reg::kScrubStatus), corrected);
   for (const MemoryWord& word : words) {
     if (!word.handle) continue;
@@ -425,7 +424,7 @@ TEST_CASE(scrub_double_shadow_words) {
   env.run(8);
 
   model::ScrubCounts expected;
-  for (const MemoryWord& word : words) expected.add(word.kind, 0, passes + refresh_detections(word));
+  for (const MemoryWord& word : words) expected.add(word.kind, 0, passes + (refreshed(word) ? 1 : 0));
   const auto counts = read_mem_errors(env);
   for (int kind = 0; kind < model::kNumMemKinds; ++kind) {
     if (counts[kind] != expected.mem_err(kind)) {
