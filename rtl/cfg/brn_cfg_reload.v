@@ -152,9 +152,9 @@ module brn_cfg_reload (
   reg finished_next;
   reg stage_b_reg;
   reg stage_b_next;
-  reg done_reg;
+  wire done_reg;
   reg done_next;
-  reg ok_reg;
+  wire ok_reg;
   reg ok_next;
   reg rec_valid_reg;
   reg rec_valid_next;
@@ -370,8 +370,6 @@ module brn_cfg_reload (
       abort_sent_reg   <= 1'b0;
       finished_reg     <= 1'b0;
       stage_b_reg      <= 1'b0;
-      done_reg         <= 1'b0;
-      ok_reg           <= 1'b0;
       rec_valid_reg    <= 1'b0;
       rec_intact_reg   <= 1'b0;
       swap_clear_reg   <= 1'b0;
@@ -389,8 +387,6 @@ module brn_cfg_reload (
       abort_sent_reg   <= abort_sent_next;
       finished_reg     <= finished_next;
       stage_b_reg      <= stage_b_next;
-      done_reg         <= done_next;
-      ok_reg           <= ok_next;
       rec_valid_reg    <= rec_valid_next;
       rec_intact_reg   <= rec_intact_next;
       swap_clear_reg   <= swap_clear_next;
@@ -409,6 +405,18 @@ module brn_cfg_reload (
   assign stage_b_request = stage_b_reg;
   assign pending = pending_reg;
   assign recover = recover_reg;
+  // The result pulse is voted, because a lost pulse would leave the classifier paused
+  brn_tmr_reg #(
+      .WIDTH(2)
+  ) u_result (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   ({done_next, ok_next}),
+      .q       ({done_reg, ok_reg}),
+      .mismatch()
+  );
+
   assign reload_done_valid = done_reg;
   assign reload_done_ok = ok_reg;
   assign bank = bank_reg;
