@@ -136,6 +136,10 @@ worst effect of one upset in it.
      - none, so no upset can turn a read of image B into an erase or move a write into
        B's slot
    * - cfg
+     - region reload result pulse
+     - TMR
+     - none, so the classifier never waits for a lost result
+   * - cfg
      - received bytes, CRC registers, poll counters, load and reload results
      - rewritten per command or attempt
      - one failed CRC check, which is retried once before the bank is marked bad
