@@ -30,6 +30,13 @@
 
 namespace brn {
 
+// A histogram packet cut short by a recovery still carries the full payload length in
+// its header, so the word count decides whether it can be decoded.
+inline bool complete_histogram(const Packet& packet) {
+  return packet.type == kPacketHistogram && packet.length == kHistPayload &&
+         packet.words.size() == std::size_t(kHistPayload + 5);
+}
+
 constexpr uint64_t kInitTicks = 520;
 
 const char* counter_name(int index);
@@ -287,7 +294,7 @@ class Env {
   std::vector<HistogramPacket> histograms(const Epoch& epoch) const {
     std::vector<HistogramPacket> result;
     for (const Packet& packet : epoch.packets) {
-      if (packet.type == kPacketHistogram && packet.length == kHistPayload) result.push_back(decode_histogram(packet));
+      if (complete_histogram(packet)) result.push_back(decode_histogram(packet));
     }
     return result;
   }
@@ -529,7 +536,7 @@ class Env {
       return;
     }
     epochs_.back()->packets.push_back(packet);
-    if (packet.type == kPacketHistogram && packet.length == kHistPayload) {
+    if (complete_histogram(packet)) {
       const HistogramPacket hist = decode_histogram(packet);
       uint64_t sum = 0;
       for (int index = 0; index <= model::kCntReload; ++index) sum += hist.counters[index];
