@@ -276,6 +276,60 @@ TEST_CASE(tlm_packet_without_source) {
   for (const std::string& text : env.flash().errors()) FAIL_CHECK("flash: " << text);
 }
 
+// The read pointer of the event-log FIFO upset while the boot entries wait with LOG_EN
+// low: that fill may come out misordered, but once the FIFO has emptied the pointers
+// agree again, so two later bus-state recoveries come out as exactly two entries.
+TEST_CASE(tlm_log_pointer_realign) {
+  Probe probe;
+  REQUIRE(load_recovery_names(probe));
+  BenchOptions options;
+  options.rate = 20000;
+  options.ctrl = 0;
+  std::unique_ptr<Bench> bench = start(options);
+  TopEnv& env = bench->env();
+  const std::string fifo = "brn_top.u_tlm.u_log.u_entries.";
+  vpiHandle read_pointer = signal(probe, fifo + "rd_ptr_reg");
+  vpiHandle count        = signal(probe, fifo + "count_reg");
+  const auto write_state = copies(probe, "brn_top.u_sys.u_axil.u_w_state");
+  REQUIRE(read_pointer != nullptr);
+  REQUIRE(count != nullptr);
+  REQUIRE(write_state.size() == 3u);
+  const uint64_t waiting = probe.get(count);
+  std::printf("  %llu entries wait\n", static_cast<unsigned long long>(waiting));
+  REQUIRE(waiting >= 2);
+
+  // The FIFO checker follows the pointers, so it is off until the FIFO has emptied.
+  env.context().assertOn(false);
+  CHECK(probe.flip_bit(read_pointer, 0));
+  env.run(2);
+  CHECK(env.write_ok(reg::kCtrl, reg::kCtrlLogEn));
+  const bool emptied = env.run_until([&] { return probe.get(count) == 0; }, 20000);
+  env.run(4);
+  env.context().assertOn(true);
+  REQUIRE(emptied);
+  env.run(3000);
+  const std::size_t before = env.epoch().packets.size();
+
+  for (int round = 0; round < 2; ++round) {
+    force_quietly(env, probe, write_state, 5);
+    env.run(3000);
+  }
+  std::vector<LogEntry> later;
+  for (std::size_t index = before; index < env.epoch().packets.size(); ++index) {
+    const Packet& packet = env.epoch().packets[index];
+    if (packet.type != kPacketLog) continue;
+    for (const LogEntry& entry : decode_log(packet)) later.push_back(entry);
+  }
+  CHECK_EQ(later.size(), 2u);
+  for (const LogEntry& entry : later) {
+    CHECK_EQ(int(entry.code), int(reg::kLogFsmRecover));
+    CHECK_EQ(entry.argument, 0x100u);
+  }
+  bench->periods(2, kSpacing);
+  CHECK_GE(bench->compare(), 3);
+  env.check_clean();
+}
+
 // ---- Coincidence ---------------------------------------------------------------------
 
 // The age order of two held slots inverted while three or more events are held, which
