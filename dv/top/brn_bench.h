@@ -124,7 +124,9 @@ class Bench {
       CHECK(!hist.flushed);
       if (!local_moved) CHECK_EQ(uint32_t(hist.start_mtime), hist.start_tick);
     }
+    // A packet cut short by a recovery carries the header it was upset into.
     for (const Packet& packet : epoch.packets) {
+      if (packet.words.size() != std::size_t(packet.length + 5)) continue;
       CHECK_EQ(packet.mtime, packet.offer_tick - epoch.origin);
     }
     return compared;
