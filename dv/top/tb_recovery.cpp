@@ -338,7 +338,7 @@ TEST_CASE(coinc_age_order_cycle) {
   Probe probe;
   REQUIRE(load_recovery_names(probe));
   BenchOptions options;
-  options.rate         = 200000;
+  options.rate         = 100000;
   options.backpressure = Backpressure{0.5, 1e-3, 200, 3000};
   std::unique_ptr<Bench> bench = start(options);
   TopEnv& env = bench->env();
@@ -348,9 +348,15 @@ TEST_CASE(coinc_age_order_cycle) {
   }
   for (vpiHandle slot : slots) REQUIRE(slot != nullptr);
 
+  // A burst of six particles on distinct channels, 16 ticks apart, before each round
+  // keeps several slots busy at once.
   int flips = 0;
   for (int round = 0; round < 6; ++round) {
     env.run(2000);
+    const uint64_t burst = env.now() + 400;
+    for (int particle = 0; particle < 6; ++particle) {
+      sharp_particle(env.generator(), burst + 16 * particle, {(particle * 5 + round) % 16});
+    }
     std::vector<int> held;
     const bool found = env.run_until(
         [&] {
