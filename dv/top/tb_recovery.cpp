@@ -452,8 +452,8 @@ TEST_CASE(shaper_capture_limit) {
   env.check_clean();
 }
 
-// The pile-up distance of an idle channel moved to another value past its limit: the
-// next trigger is not piled up, exactly as the model has it.
+// The pile-up distance of an idle channel, saturated at 256, moved past its limit: it
+// counts as 256, so the next trigger is not piled up, exactly as the model has it.
 TEST_CASE(shaper_pileup_gap_limit) {
   Probe probe;
   REQUIRE(load_recovery_names(probe));
@@ -470,9 +470,8 @@ TEST_CASE(shaper_pileup_gap_limit) {
     REQUIRE(gap.handle != nullptr);
     REQUIRE(gap.width >= 9);
     env.run(2000);
-    if (!env.run_until([&] { return read_field(probe, gap) > 256; }, 50000)) continue;
-    const uint64_t value = read_field(probe, gap);
-    write_field(probe, gap, value == 300 ? 301 : 300);
+    if (!env.run_until([&] { return read_field(probe, gap) == 256; }, 50000)) continue;
+    write_field(probe, gap, round % 2 ? 300 : (uint64_t{1} << gap.width) - 1);
     ++hits;
   }
   CHECK_EQ(hits, 4);
