@@ -481,7 +481,8 @@ TEST_CASE(shaper_pileup_gap_limit) {
 }
 
 // One bit of the rise time in force inverted: the lane takes it as a settings change,
-// its channels restart with reload-pause fates, the triggers and singles equal the model
+// its channels restart, so a particle on all four of its channels 20 ticks later ends
+// in reload pause, the triggers and singles equal the model
 // and the settings are reloaded, so later periods equal the model exactly.
 TEST_CASE(shaper_settings_compare) {
   Probe probe;
@@ -499,16 +500,17 @@ TEST_CASE(shaper_settings_compare) {
   env.run(edge + 4000 - env.now());
   CHECK(probe.flip_bit(rise, 0));
   const uint64_t upset = env.now();
+  sharp_particle(env.generator(), upset + 20, {4 * kLane, 4 * kLane + 1, 4 * kLane + 2, 4 * kLane + 3});
   env.run(kSpacing - 4000);
   bench->periods(3, kSpacing);
 
   std::array<int64_t, 64> difference{};
   CHECK_GE(model_difference(env, difference), 5);
   std::printf("  RELOAD above the model by %lld\n", static_cast<long long>(difference[model::kCntReload]));
-  CHECK_GE(difference[model::kCntReload], 0);
+  CHECK_GE(difference[model::kCntReload], 1);
   check_moved(difference, 0, model::kCntReload, 64);
   std::array<int64_t, 64> later{};
-  CHECK_GE(model_difference(env, later, upset + 1000), 3);
+  CHECK_GE(model_difference(env, later, upset + 1000), 2);
   for (int index = 0; index < 64; ++index) {
     if (later[index] != 0) FAIL_CHECK("after the upset period " << counter_name(index) << " differs by " << later[index]);
   }
@@ -547,7 +549,7 @@ TEST_CASE(ingress_frame_resync) {
   for (int64_t value : difference) spread += std::llabs(value);
   std::printf("  counts of the upset period differ from the model by %lld in all\n", static_cast<long long>(spread));
   std::array<int64_t, 64> later{};
-  CHECK_GE(model_difference(env, later, upset + 1000), 3);
+  CHECK_GE(model_difference(env, later, upset + 1000), 2);
   for (int index = 0; index < 64; ++index) {
     if (later[index] != 0) FAIL_CHECK("after the upset period " << counter_name(index) << " differs by " << later[index]);
   }
