@@ -232,25 +232,25 @@ audit's result is the table of long-lived control state in the Interface Specifi
      - One upset in the scrub sequencer's waiting flag while no request is outstanding, or in its kind to a code of no memory (10 to 15), stops every later scrub pass, so upsets pile up in every memory.
      - high
      - The sequencer state is triplicated. An illegal kind or word restarts the walk, and a response missing 16 ticks after its request is given up, so a pass ends within the bound of the scrub section.
-     - test-scrub: upset_each_copy_of_each_register, illegal_kind_*, word_past_end_of_kind, lost_responses
+     - test-scrub: upset_each_copy_of_each_register, illegal_kind_*, word_past_end_of_kind, lost_responses; test-top-robust: scrub_sequencer_upset_mid_pass, scrub_sequencer_upset_between_passes, scrub_walk_restart, scrub_response_timeout
 
    * - U2
      - Every event reads a network row with one single-bit upset until the scrub reaches it, so ``MEM_ERR5`` counts that one upset up to some 20,000 times in one pass at 400,000 events/s.
      - medium
      - A corrected functional read writes the word back through the scrub write-back slot, and only the read that takes the slot is counted. A functional write to the word cancels the write-back.
-     - test-lib: ecc1p and ecc2p flagged_once cases, table cases; test-bnn: netmem counted_once cases; test-hist: counter_upset_counted_once
+     - test-lib: ecc1p and ecc2p flagged_once cases, table cases; test-bnn: netmem counted_once cases; test-hist: counter_upset_counted_once; test-top-robust: one_count_per_upset_200k; test-top-scrub: scrub_single_in_use_words, scrub_single_shadow_words
 
    * - U3
      - The shaper heal restarts every channel once per scrub pass, so each channel loses up to 10 us of triggers to reload pause in every pass although nothing was upset.
      - medium
      - The heal acts only on a detected stage upset (row C2), so no trigger is lost when nothing was upset.
-     - test-shaper: no_upset_no_restart, upset_each_stage_register
+     - test-shaper: no_upset_no_restart, upset_each_stage_register; test-top-robust: shaper_heal_no_upset, shaper_stage_upsets
 
    * - U4
      - A flip of the system unit's page-read flag, or an answer of the page buffer lost in the configuration engine, holds the AXI4-Lite read channel for ever.
      - high
      - The flag is triplicated, and a page-buffer access ends with SLVERR 255 ticks after its execution tick.
-     - test-sys: page_buffer_timeout, tmr_upsets
+     - test-sys: page_buffer_timeout, tmr_upsets; test-top-robust: page_buffer_read_timeout, bus_write_state_illegal; test-top-recovery: bus_read_state_illegal, bus_ready_all_copies_cleared
 
    * - U5
      - A flip of an activity counter, the activity tick count or the held write address or data of the system unit leaves a count wrong until cleared, or turns a register write into a command.
@@ -262,31 +262,31 @@ audit's result is the table of long-lived control state in the Interface Specifi
      - An upset moves a coincidence slot into LOOKUP outside the close pipeline. The slot never gets a decision, its half never closes and histogram packets stop.
      - high
      - A slot in LOOKUP for a third tick returns to WAIT and logs FSM_RECOVER.
-     - test-coinc: lookup_lost_recovers
+     - test-coinc: lookup_lost_recovers; test-top-robust: coinc_slot_lookup_lost
 
    * - U7
      - An upset in the slot age order forms a cycle among requesting slots, so the close, output and join arbiters grant nothing and every slot stays busy.
      - high
      - The age order is kept as one register per slot pair, and the grant falls back to the lowest request when age gives none.
-     - test-coinc: age_order_cycle_drains
+     - test-coinc: age_order_cycle_drains; test-top-recovery: coinc_age_order_cycle
 
    * - U8
      - An upset moves the telemetry packetizer into a histogram packet with no readout behind it, so it waits for ever and the AXI4-Stream output stops.
      - high
      - After 1,024 ticks without a word to load the packet is closed with its CRC word and FSM_RECOVER is logged. The packet number is triplicated.
-     - test-tlm: counters_never_come_recover, sequence_upsets_voted
+     - test-tlm: counters_never_come_recover, sequence_upsets_voted; test-top-recovery: tlm_packet_without_source
 
    * - U9
      - An upset in the SPI byte engine or the flash sequencer during a read of image B turns it into an erase, or moves an erase or program into B's slot. An upset in the upload stepping leaves the engine waiting with chip select low, so reloads wait for ever. An upset in the parser writes a wrong table word behind a good region CRC.
      - high
      - The byte engine, the sequencer control, the upload stepping and the parser control are triplicated.
-     - test-cfg: control_upsets_during_boot, program_with_control_upsets
+     - test-cfg: control_upsets_during_boot, program_with_control_upsets; test-top-robust: single_copy_control_upsets
 
    * - U10
      - An upset in a classifier queue pointer or count loses or repeats queue entries for good. An upset in the staging state or the finish entry holds every later event.
      - high
      - Pointers and count are triplicated. Staging gives up after 4 ticks and the finish entry after 256 ticks, with FSM_RECOVER, and the event ends as reload pause.
-     - test-bnn: control_upsets_recover
+     - test-bnn: control_upsets_recover; test-top-robust: classifier_finish_flag_upset, classifier_and_close_idle_states
 
    * - U11
      - An upset of the classifier's outstanding-reload flag or bad mark pauses the classifier for good.
@@ -298,25 +298,25 @@ audit's result is the table of long-lived control state in the Interface Specifi
      - An upset enters the histogram close sequencer's clear state without a clear, and packets stop. An upset of the active or closing half closes the wrong half.
      - high
      - The clear state gives up after 16 ticks with FSM_RECOVER, and the half flags are triplicated.
-     - test-hist: close_control_upsets
+     - test-hist: close_control_upsets; test-top-robust: classifier_and_close_idle_states
 
    * - U13
      - A response of the threshold memory lost to an upset leaves the feature unit waiting for ever.
      - high
      - The compare step gives up after 16 ticks.
-     - test-feat: compare_timeout
+     - test-feat: compare_timeout; test-top-recovery: feat_thermo_reading_lost
 
    * - U14
      - An upset of a FIFO pointer or count misorders, loses or repeats words for good in every later transfer (event log, classifier fates, histogram readout).
      - medium
      - Both pointers return to slot 0 whenever the FIFO empties.
-     - test-lib: fifo_upset_realigned_when_empty, fifo_pointer_upset_realigns
+     - test-lib: fifo_upset_realigned_when_empty, fifo_pointer_upset_realigns; test-top-recovery: tlm_log_pointer_realign
 
    * - U15
      - A lost pending-restart bit or capture open flag of a shaper lane leaves a channel's sums wrong for good or a trigger without a result. The lane's result queue count and pointers can disagree for good.
      - medium
      - The pending mask and the open flags are triplicated, and the lane has its own queue whose occupancy comes from triplicated pointers.
-     - test-shaper: capture_and_queue_upsets
+     - test-shaper: capture_and_queue_upsets; test-top-recovery: shaper_capture_limit, shaper_pileup_gap_limit, shaper_settings_compare
 
    * - U16
      - The classifier queue is full and the oldest entry's meta word is uncorrectable. An arrival in the tick after its pop refills that entry before its response, so the reload-pause fate goes to the new arrival's half and bank.
