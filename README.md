@@ -48,10 +48,16 @@ for one 64 MHz clock on IHP SG13G2.
 - Latch-up supervisor with expected-step masking of commanded load steps and permanent
   rail-off; all of its state triplicated.
 - Background scrub sequencer over ten memory kinds with paced passes, pass timing, a
-  slow-pass flag and saturating error counts per kind; the ECC RAM wrappers give a
-  waiting scrub access the port after 16 cycles.
+  slow-pass flag and saturating error counts per kind, in triplicated state with a
+  response time-out and a walk restart. A corrected functional read writes its word
+  back, so each single-bit upset is counted once.
+- Every long-lived control register is triplicated, recovers from an illegal state or
+  ends its wait by a time-out (table of long-lived control state in the specification).
+  The shaper compares its filter stages with shadow copies and restarts only a channel
+  whose stages were upset.
 
 The specification is `doc/interface.rst` (it includes the unit sections in `doc/spec/`).
+The test plan with its coverage gates and cover points is `doc/test_plan.rst`.
 The design review record is `doc/design_review.rst`. The C register header is
 `sw/include/brn_regs.h`. The commands of the team's synthesis, layout, simulator and
 equivalence tools are kept in `tools/` (see `tools/README.rst`).
@@ -64,7 +70,11 @@ make lint     # Verilator -Wall and slang on every shipped file list
 make elab     # synthesis elaboration check: no latch, loop, undriven or multiply driven net
 make formal   # formal proofs, including the equivalence proofs of mutants
 make mutants  # planted one-line faults against their catching tests
+make coverage # line, branch and cover-point coverage of the last make test run
 make synth    # full-size synthesis at 64 MHz, slow corner, proved equal to the RTL (outside CI)
+make pnr      # synthesis, then layout of each unit at 64 MHz, routed netlists proved equal (outside CI)
+make pnr-table      # one row per unit from the layout reports (part of make pnr)
+make test-netlist-x # synthesized netlist from unknown state: control outputs in and after reset (outside CI)
 make synth-tmr      # copies and voters of every triplicated register in the netlist
 make test-netlist   # netlist top-level test with upsets in triplicated copies (outside CI)
 make measure-top  # loss, stress and activity measurements at the top level (outside CI)
@@ -90,74 +100,118 @@ bytes and report each header, region and image fault as the boot does.
 The formal proofs, their cuts and depths are described in `dv/formal/proofs.rst`.
 
 `.ci/run` installs the packages the project uses (Debian packages and a Python virtual
-environment with numpy, onnx and onnxruntime) and runs lint, elab, formal, mutants and
-test.
+environment with numpy, onnx and onnxruntime) and runs lint, elab, formal, test with
+mutants beside it, and coverage. The test models carry coverage counters, so one run of
+the suite serves both test and coverage. The mutant run takes a test's passing result
+of the same sources as its baseline.
 
 ### CI time
 
-The project aims at ten minutes for CI. `.ci/run` on a clean clone, with an empty
-HOME and an empty compiler cache on an 8-core machine, took 2,439 s: about 1 minute of
-packages, 2 minutes of lint, elaboration and proofs, 10 minutes of mutants and 24
-minutes of `make test`. The seconds of each test target in that run are given in the
-table below. The targets run side by side, so the longest top-level target sets the
-test time.
+The project aims at half an hour for CI. `.ci/run` on a clean clone, with an empty
+HOME and an empty compiler cache on the 8-core machine, took 3,882 s: 33 s of
+packages, 28 s of lint, 2 s of elaboration, 61 s of proofs, 3,750 s of `make test`
+with `make mutants` beside it, and 8 s of coverage. The proofs ran on the proof file
+lists before three of them were corrected, and three cases were still listed as known
+failures although they passed, so that run ended with test, formal and coverage
+failed; the proofs were run again on their own, and the lists were corrected
+afterwards. No second full run was made. The seconds of each top-level target in
+that run are given below. The targets run side by side with the mutant builds, so the
+longest target sets the test time.
 
-| Target | Seconds | Target | Seconds |
-|---|---|---|---|
-| `test-bnn` | 306 | `test-top` | 741 |
-| `test-shaper` | 281 | `test-top-scrub` | 1,337 |
-| `test-cfg` | 165 | `test-top-telemetry` | 1,233 |
-| `test-lib` | 167 | `test-top-upset` | 866 |
-| `test-coinc` | 151 | `test-top-upload` | 750 |
-| `test-feat` | 129 | `test-top-upload-reload` | 960 |
-| `test-ingress` | 112 | `test-top-rails` | 301 |
-| `test-sel` | 109 | `formal-conservation` | 85 |
+| Target | Seconds | Processor seconds in cases |
+|---|---|---|
+| `test-top` | 1,863 | 1,584 |
+| `test-top-scrub` | 2,956 | 3,782 |
+| `test-top-robust` | 2,920 | 3,197 |
+| `test-top-telemetry` | 2,801 | 2,484 |
+| `test-top-recovery` | 2,662 | 1,622 |
+| `test-top-upload` | 2,477 | 1,696 |
+| `test-top-upset` | 2,115 | 783 |
+| `test-top-upload-reload` | 1,678 (time-out, see below) | 0 |
+| `test-top-rails` | 969 | 174 |
+
+In that run `upload_reload_during_stage` reached the old limit of 1,200 s a case
+under the load of the mutant builds, so every top-level target now allows 3,600 s a
+case. The cases of all targets used 15,934 processor seconds, about 33 minutes of the
+eight cores for the top-level cases alone, so the suite cannot meet the half-hour aim
+without shorter top-level cases. No case was moved out of CI.
 
 The top-level testbenches share three `brn_top` models (one for each set of
-public-access flags) instead of six builds. A mutant run stops at the first FAIL line
-when its baseline printed none, so a killed mutant ends sooner, and a survivor still
-runs every case. The test runner prints the seconds of every case ahead of its PASS or
-FAIL line.
+public-access flags). The test runner prints the seconds and processor seconds of
+every case ahead of its PASS or FAIL line, and the summary adds them up per target.
 
 ## Measured results
 
 The figures below were measured in this repository by the make target named beside
-each.
+each. The last column names the design: "current" is the RTL of this version, and
+"earlier" is the design before the control-state hardening of this version (scrub
+sequencer, one count per upset, shaper heal and the audit fixes), whose figures were
+not measured again.
 
-| Item | Requirement | Measured | Make target |
-|---|---|---|---|
-| Loss to queues and histogram swaps at 200,000 Poisson coincident events/s | at most 0.1 % | 0 of 209,575 events lost (three seeds of 350.1 ms, 1,050 ms at 199,600 events/s, resolution 0.0005 %) | `make measure-loss` |
-| Loss with an image swap at every boundary (22 swaps, periods of 7 ms) at 200,000 coincident events/s | at most 0.1 % | 0 of 32,077 events lost (161.1 ms at 199,151 events/s, resolution 0.0031 %), 68 of them in the 1,000 ticks before a swap | `make measure-loss-swaps` |
-| Stress at 400,000 particles/s with bursts that fill the slots and the queue | every trigger in one counter, dead time as the model predicts | TRIGGER equal to counters 0 to 36 in all 13 packets (7,765 triggers, 24.1 ms) and no checker assertion, all 16 slots busy for 253 ticks, queue full for 9,371 ticks, 344 dead-time fates (34 from the overflow tracker, 310 from the full queue), every counter of every packet equal to the model | `make measure-stress` |
-| Feature, classifier, histogram gates at 1,000 events/s | at most 1 % of ticks | 0.03 %, 0.19 %, 0.16 % | `make measure-activity` |
-| Network, queue, counter SRAM selects at 1,000 events/s | at most 1 % of ticks | 0.16 %, 0.002 %, 0.02 % | `make measure-activity` |
-| Feature, classifier, histogram gates at 1,000 events/s with raw events and housekeeping on | at most 1 % of ticks | 0.03 %, 0.22 %, 0.04 % (44 raw-event and 8 housekeeping packets in 50 ms) | `make measure-activity-raw` |
-| Network, queue, counter SRAM selects at 1,000 events/s with raw events and housekeeping on | at most 1 % of ticks | 0.19 %, 0.003 %, 0.02 % | `make measure-activity-raw` |
-| Scrub pass at 200,000 events/s, SCRUB_PERIOD 2, a boundary and its readout placed on every pass start | full pass within 50 ms (3,200,000 ticks) | longest of 6 passes 4,442 ticks (0.069 ms) at 200,284 events/s | `make measure-scrub` |
-| Scrub pass at 400,000 events/s, same schedule | full pass within 50 ms (3,200,000 ticks) | longest of 6 passes 5,129 ticks (0.080 ms) at 400,949 events/s | `make measure-scrub` |
-| Word revisit at SCRUB_PERIOD 40 (40 x 65,536 ticks plus the longest pass measured) | at most 50 ms | 2,625,882 ticks (41.03 ms) at 200,000 events/s, 2,626,569 ticks (41.04 ms) at 400,000 events/s | `make measure-scrub` |
-| Feature, classifier, histogram gates at 1,000 events/s with the scrub at its reset period | at most 1 % of ticks | 0.05 %, 0.27 %, 0.22 % (one scrub pass in 50 ms) | `make measure-scrub` |
-| Network, queue, counter SRAM selects at 1,000 events/s with the scrub at its reset period | at most 1 % of ticks | 0.21 %, 0.004 %, 0.03 % | `make measure-scrub` |
-| Stage of a full 10,524-byte image at SPI_DIV 1 (16 MHz SCLK), STAGE execution to interrupt | none (boot budget about 6 ms) | 337,002 ticks (5.27 ms) | `make measure-stage` |
-| Rail-off from the first over-threshold sample | at most 320 ticks | worst 130 ticks over 120 latch-ups | `make sel-railoff` |
-| Rail-off bound from the third over-threshold sample | 4 ticks (specified) | proved by k-induction, depth 8 | `make formal` |
-| No period mixes images (period scheduler and bank release tracking) | proved | proved by k-induction, depth 12, 9 s | `make formal-period` |
-| Counter conservation at two channels (coincidence unit) | proved | proved by k-induction, depth 1, 99 s | `make formal-conservation` |
-| Mutants M023, M027 and M030 equivalent to the design | proved | proved by k-induction, depth 4 (13 s, 16 s, 72 s) | `make formal-mutants` |
-| Planted mutants of the mutant table, each against its catching test | every row killed, proved equivalent or waived | 31 killed, 3 equivalent (proofs passed), 2 waived, no survivor | `make mutants` |
-| Peak height against a floating-point model of the same filter, noiseless pulses, every setting | 0.5 LSB RMS, 2 LSB max | 0.288 LSB RMS, 0.500 LSB max over 1,653 settings | `make shaper-accuracy` |
-| Classifier throughput | about 146 ticks an event | 143 ticks, 447,552 events/s | `make test-bnn` (case throughput) |
-| Boot of a 10,524-byte image at 16 MHz SCLK | about 6 ms | 336,994 ticks (5.27 ms) | `make test-cfg` (case boot_time_div1) |
-| Full-size synthesis, slow corner, units kept as modules | 64 MHz | worst slack +0.28 ns at 15.625 ns, 547,157 cells, 89,181 registers, 19 SRAM macros (synthesis and equivalence 12 minutes) | `make synth` |
-| Equivalence of the synthesized netlist and the RTL, unit by unit | every unit and the top level proved | all 11 units and `brn_top` proved equivalent (`brn_cfg` with the check of a single clock off, because it runs on two) | `make synth` |
-| Copies and voters of triplicated registers in the synthesized netlist | all | 157 registers, 4,601 bits: 13,803 of 13,803 copies and 4,601 of 4,601 majority voters | `make synth-tmr` |
-| Single upsets in triplicated copies, synthesized netlist (rail state, period parity and bank in force, bank records) | no output changes | 4,404 upsets over 533 bits and 5 periods: outputs equal to the run without upsets in every tick, histograms equal to the model (run on the netlist of the previous synthesis, before the padded array reads and the classifier drop count) | `make test-netlist` |
+| Item | Requirement | Measured | Make target | Design |
+|---|---|---|---|---|
+| Loss to queues and histogram swaps at 200,000 Poisson coincident events/s | at most 0.1 % | 0 of 209,575 events lost (three seeds of 350.1 ms, 1,050 ms at 199,600 events/s, resolution 0.0005 %) | `make measure-loss` | earlier |
+| Loss with an image swap at every boundary (22 swaps, periods of 7 ms) at 200,000 coincident events/s | at most 0.1 % | 0 of 32,077 events lost (161.1 ms at 199,151 events/s, resolution 0.0031 %), 68 of them in the 1,000 ticks before a swap | `make measure-loss-swaps` | earlier |
+| Stress at 400,000 particles/s with bursts that fill the slots and the queue | every trigger in one counter, dead time as the model predicts | TRIGGER equal to counters 0 to 36 in all 13 packets (7,765 triggers, 24.1 ms) and no checker assertion, all 16 slots busy for 253 ticks, queue full for 9,371 ticks, 344 dead-time fates (34 from the overflow tracker, 310 from the full queue), every counter of every packet equal to the model | `make measure-stress` | earlier |
+| Feature, classifier, histogram gates at 1,000 events/s | at most 1 % of ticks | 0.03 %, 0.19 %, 0.16 % | `make measure-activity` | earlier |
+| Network, queue, counter SRAM selects at 1,000 events/s | at most 1 % of ticks | 0.16 %, 0.002 %, 0.02 % | `make measure-activity` | earlier |
+| Feature, classifier, histogram gates at 1,000 events/s with raw events and housekeeping on | at most 1 % of ticks | 0.03 %, 0.22 %, 0.04 % (44 raw-event and 8 housekeeping packets in 50 ms) | `make measure-activity-raw` | earlier |
+| Network, queue, counter SRAM selects at 1,000 events/s with raw events and housekeeping on | at most 1 % of ticks | 0.19 %, 0.003 %, 0.02 % | `make measure-activity-raw` | earlier |
+| Scrub pass at 200,000 events/s, SCRUB_PERIOD 2, a boundary and its readout placed on every pass start | full pass within 50 ms (3,200,000 ticks) | longest of 6 passes 4,442 ticks (0.069 ms) at 200,284 events/s | `make measure-scrub` | earlier |
+| Scrub pass at 400,000 events/s, same schedule | full pass within 50 ms (3,200,000 ticks) | longest of 6 passes 5,129 ticks (0.080 ms) at 400,949 events/s | `make measure-scrub` | earlier |
+| Word revisit at SCRUB_PERIOD 40 (40 x 65,536 ticks plus the longest pass measured) | at most 50 ms | 2,625,882 ticks (41.03 ms) at 200,000 events/s, 2,626,569 ticks (41.04 ms) at 400,000 events/s | `make measure-scrub` | earlier |
+| Feature, classifier, histogram gates at 1,000 events/s with the scrub at its reset period | at most 1 % of ticks | 0.05 %, 0.27 %, 0.22 % (one scrub pass in 50 ms) | `make measure-scrub` | earlier |
+| Network, queue, counter SRAM selects at 1,000 events/s with the scrub at its reset period | at most 1 % of ticks | 0.21 %, 0.004 %, 0.03 % | `make measure-scrub` | earlier |
+| Stage of a full 10,524-byte image at SPI_DIV 1 (16 MHz SCLK), STAGE execution to interrupt | none (boot budget about 6 ms) | 337,002 ticks (5.27 ms) | `make measure-stage` | earlier |
+| Rail-off from the first over-threshold sample | at most 320 ticks | worst 130 ticks over 120 latch-ups | `make sel-railoff` | earlier |
+| Rail-off bound from the third over-threshold sample | 4 ticks (specified) | proved by k-induction, depth 8 | `make formal` | current |
+| No period mixes images (period scheduler and bank release tracking) | proved | proved by k-induction, depth 12, 9 s | `make formal-period` | current |
+| Counter conservation at two channels (coincidence unit) | proved | proved by k-induction, depth 1, 60 s | `make formal-conservation` | current |
+| Mutants M023, M027 and M030 equivalent to the design | proved | proved by k-induction, depth 4 (13 s, 16 s, 72 s) | `make formal-mutants` | current |
+| Planted mutants of the mutant table (20 control, 20 data rows), each against its catching test | every row killed, proved equivalent or waived | 35 killed, 3 equivalent (proofs passed), 2 waived, no survivor | `make mutants` | current |
+| Peak height against a floating-point model of the same filter, noiseless pulses, every setting | 0.5 LSB RMS, 2 LSB max | 0.288 LSB RMS, 0.500 LSB max over 1,653 settings | `make shaper-accuracy` | current |
+| Classifier throughput | about 146 ticks an event | 143 ticks, 447,552 events/s | `make test-bnn` (case throughput) | current |
+| Boot of a 10,524-byte image at 16 MHz SCLK | about 6 ms | 336,994 ticks (5.27 ms) | `make test-cfg` (case boot_time_div1) | current |
+| Full-size synthesis, slow corner, units kept as modules | 64 MHz | worst slack +0.21 ns at 15.625 ns (ingress baseline write-back step), 582,377 cells, 92,429 registers, 19 SRAM macros | `make synth` | current |
+| Equivalence of the synthesized netlist and the RTL, unit by unit | every unit and the top level proved | all 11 units and `brn_top` proved equivalent (`brn_cfg` with the check of a single clock off, because it runs on two) | `make synth` | current |
+| Copies and voters of triplicated registers in the synthesized netlist | all | 207 registers, 5,457 bits: 16,371 of 16,371 copies and 5,457 of 5,457 majority voters | `make synth-tmr` | current |
+| Single upsets in triplicated copies, synthesized netlist (rail state, period parity and bank in force, bank records) | no output changes | 4,404 upsets over 533 bits and 5 periods: outputs equal to the run without upsets in every tick, histograms equal to the model | `make test-netlist` | earlier |
+| One single-bit upset in a network row, a counter word and a table word of the bank in force at 200,000 events/s | each kind counted exactly once, packets equal to the model | network row, counter word and table word each counted once (MEM_ERR5, MEM_ERR7 and MEM_ERR0 rose by 1), every packet equal to the model | `make test-top-robust` (case one_count_per_upset_200k) | current |
+| Shaper heal over 8 scrub passes with no upset | no reload-pause count from the heal | 8 passes, 666 triggers, 0 reload pauses, every packet equal to the model | `make test-top-robust` (case shaper_heal_no_upset) | current |
+| Every event that enters the feature unit leaves exactly once | proved | proved by k-induction, depth 2 | `make formal-feat` | current |
+| Every event that enters the classifier ends in exactly one fate, through the 16-entry queue, pause and region reload | proved | base case passes, induction step fails at depths 2 and 6 (see the known issues); proved at depth 2 on the earlier design | `make formal-bnn` | current |
+| Every fate that enters the histogram unit is counted once in its half, across swap, guard, close time-out flush and readout | proved | proved by k-induction, depth 4 (fate links) and depth 8 (counter words) | `make formal-hist` | current |
+| Ingress tag rule (bank, parity and time of the trigger tick) | proved | proved by k-induction, depth 6 | `make formal-tag` | current |
+| Line and branch coverage of the shipped RTL, whole design | at least 90 % each | lines 99.11 % (3,909 of 3,944), branches 98.12 % (1,458 of 1,486); every unit above 95 % of lines and 91 % of branches | `make coverage` | current |
+| Cover points of the test plan | every point hit | 69 of 72 points hit; c_upload_command_refused, c_latchup_during_swap and c_boundary_takes_swap not hit (known issues) | `make coverage` | current |
+| Layout unit by unit at 64 MHz, slow and fast corners, full size | every net routed, no router DRC, no negative slack | 8 of 11 units pass (table below) | `make pnr-UNIT`, `make pnr-table` | earlier |
+| Equivalence of each routed netlist and its RTL, macros at their pins | every unit proved | 11 of 11 proved (`brn_cfg` with the check of a single clock off) | `make pnr-UNIT` | earlier |
+| Synthesized netlist started from unknown state, no timing | every control output as specified in reset and known after it | 31 control output bits as specified in reset and known for 1,024 ticks after it | `make test-netlist-x` | current |
 
-The synthesis, equivalence, triplicated-register count and netlist upset figures were
-measured on the design before the held parameter reports, the PRESCALE reload, the
-exact log drop counts (which widen the supervisor's triplicated state), the
-page-buffer write refusal and the classifier split. `make synth`, `make synth-tmr` and
-`make test-netlist` were not run again after those changes.
+The layout table below was measured on the earlier design with `make synth`, then
+`make pnr-UNIT` for each unit and `make pnr-table`. Every unit was laid out whole, at
+full size. Slacks are in ns at the slow (1.08 V) and fast (1.32 V) corners, area in
+um2, and cells include buffers, clock tree, taps and hold cells.
+
+| Unit | Cells | Area | Slow setup | Slow hold | Fast setup | Fast hold | DRC | Unrouted | Equivalence | Result |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `brn_ingress` | 52,800 | 840,561 | +0.609 | +0.400 | +2.933 | +0.188 | 0 | 0 | proved | pass |
+| `brn_shaper` | 156,579 | 3,411,379 | +0.699 | +0.471 | +2.828 | +0.122 | 0 | 0 | proved | pass |
+| `brn_coinc` | 96,413 | 1,459,382 | +1.187 | +0.557 | +2.991 | +0.117 | 0 | 0 | proved | pass |
+| `brn_feat` | 64,375 | 987,139 | +0.119 | +0.439 | +2.560 | +0.174 | 0 | 0 | proved | pass |
+| `brn_bnn` | 152,945 | 3,876,407 | +0.291 | +0.321 | +1.655 | +0.041 | 0 | 0 | proved | pass |
+| `brn_hist` | 15,131 | 292,219 | +0.068 | +0.438 | +1.601 | +0.183 | 0 | 0 | proved | pass |
+| `brn_tlm` | 75,319 | 1,182,541 | +1.225 | +0.668 | +2.093 | +0.133 | 0 | 0 | proved | pass |
+| `brn_cfg` | 38,014 | 599,059 | -1.685 | +0.190 | -0.938 | -0.085 | 0 | 0 | proved, single-clock check off | fail |
+| `brn_scrub` | 11,273 | 168,404 | -0.754 | -0.072 | -0.552 | -0.258 | 0 | 0 | proved | fail |
+| `brn_sel` | 66,054 | 751,573 | +0.229 | +0.462 | +1.687 | +0.183 | 0 | 0 | proved | pass |
+| `brn_sys` | 45,334 | 632,957 | -1.581 | +0.186 | -0.901 | -0.070 | 0 | 0 | proved | fail |
+
+Ports that reach the block's pins take the specification's budget. Between units a
+handshake request is due at 30 % of the period and its ready at 60 % (65 % for the
+ORed table-write ready), and a signal that leaves a register at 30 %, each edge the
+same on both sides of the border, with its reason in `syn/pnr/brn_unit.sdc`. The 861
+glue cells of `brn_top` are not laid out.
 
 The loss and swap runs were built before the top-level period and conservation checkers
 were added, so they ran without them. The stress run and `make test-top` ran with them.
@@ -165,12 +219,16 @@ were added, so they ran without them. The stress run and `make test-top` ran wit
 The shaper figure compares the design with a double-precision model of the same filter
 fed with the same ADC samples. Fed with the pulse before ADC rounding, the same
 filter gives 0.539 LSB RMS and 2.457 LSB maximum; that comparison is printed for
-information by `make shaper-accuracy` and is not the gated figure.
+information by `make shaper-accuracy` and is not the gated figure. The shaper figure
+was measured again on the shaper's final filter with its stage compare, with the same
+result.
 
-The netlist test runs outside CI (about 5 minutes after `make synth`). Its two cases
-drive the same stimulus, one with single upsets injected into one copy at a time, and
-their output traces are compared tick by tick. A double upset at the end shows that
-the injected values reach the logic.
+The netlist test runs outside CI. Its two cases drive the same stimulus, one with
+single upsets injected into one copy at a time, and their output traces are compared
+tick by tick. It was run again on the netlist of the earlier design. The control
+outputs of the run from unknown state are the AXI4-Lite ready and valid outputs, the
+AXI4-Stream valid and last, the SPI chip select, clock and data out, the rail and
+channel enables and the interrupt.
 
 The raw-event activity run drives a PPS edge every 6.25 ms to give housekeeping
 packets, with 60-second periods so that the edges end no period. With a period ending
@@ -178,57 +236,81 @@ at every edge the histogram gate read 1.14 %, about 4,500 ticks a boundary.
 
 The scrub pass time is taken from the pass start and end ticks at the scrub unit's
 ports and checked against `SCRUB_PASS_TICKS`. The revisit figure adds the longest pass
-measured to the longest start interval that `SCRUB_PERIOD` allows. Both pass cases meet
-the time limits. The 400,000 events/s case also matches the model in every packet,
-and the 200,000 events/s case fails on one event (see the known issues).
-The target now sets a four-hour time-out, since each case needs more than the default
-1,200 s on a loaded machine (the figures come from a run with `TEST_TIMEOUT=4800`).
-The scrub, activity-with-scrub and stage figures were measured on the design before
-the last changes (held parameter reports, the PRESCALE reload, exact log drop
-counts, the classifier split and the page-buffer write refusal) and were not run again
-after them; the two pass cases were run again after the model's scrub schedule was
-corrected. The pass cases
-were run a second time after their load check was corrected to count particles from
-the start of the stimulus rather than from `init_done`, with the same pass figures.
+measured to the longest start interval that `SCRUB_PERIOD` allows. The 200,000 events/s
+case was run again after the reference model was corrected to take a `SCRUB_PERIOD`
+write two ticks after its last handshake, and it now matches the model in every packet.
+The target sets a four-hour time-out, since each case needs more than the default
+1,200 s on a loaded machine.
 
-Not run: layout (`make pnr`), equivalence of a routed netlist, line and branch
-coverage.
+Not run on the current design: the loss, swap, stress, activity, scrub, stage and
+rail-off measurements, `make test-netlist` and layout.
 
 ## Known issues
 
-- `make measure-scrub` fails in its 200,000 events/s case although every pass-time
-  figure is within its limit. One event of period 5 is CLASS11 in the packet where the
-  model gives RELOAD. The model's pass starts after the SCRUB_PERIOD write are 2 ticks
-  earlier than the design's, so its heal request reaches one more sample, which heals
-  channel 3 just before a trigger and flags that trigger settle. The specification
-  gives the tick in which a SCRUB_PERIOD write reaches the start decision only through
-  the bus timing of the system section (the register holds a write from the second
-  tick after its last handshake), and the model takes the tick of the address
-  handshake, so the model is 2 ticks early. The model is not yet corrected. The
-  400,000 events/s case passes.
-- `MEM_ERRk` and `SCRUB_STATUS` count detections, not distinct words. A word with a
-  single upset is counted by every functional read that finds it before the scrub
-  writes it back, and once more by the scrub, because the wrappers write back only
-  after a scrub read.
-- The shaper's self-heal restarts every channel once per scrub pass, so the triggers of
-  each channel's settle time after the restart (up to 2k + m samples, 10 us at the
-  longest setting, once every 32.8 ms at the reset pass period) end as reload pause.
+- CI took 3,882 s on a clean clone, past the half-hour aim. The top-level cases alone
+  need about 33 minutes of the eight cores.
+- `make coverage` fails its cover-point gate: c_upload_command_refused,
+  c_latchup_during_swap and c_boundary_takes_swap had no hit in the last full run,
+  although cases written for the first two pass. Whether those cases miss the exact
+  condition of each point has not been analysed. CI records this failure against its
+  entry in `dv/known_failures.txt`. Line and branch coverage pass.
+
+- Layout (`make pnr`) passes for eight of the eleven units. `brn_cfg`, `brn_scrub` and
+  `brn_sys` miss setup at both corners and hold at the fast corner on paths that run
+  from one of their input ports to one of their output ports without a register: the
+  page-buffer request that `brn_sys` forms from the engine's upload accept in the same
+  tick (worst -1.685 ns slow, -0.938 ns fast in `brn_cfg`, -1.581 ns slow in `brn_sys`),
+  the `hk_data` and `chan_active` paths of `brn_sys`, and the scrub period to the pass
+  pulse of `brn_scrub` (-0.754 ns slow, -0.552 ns fast). The flow's hold repair does
+  not pad such port-to-port paths (up to -0.258 ns at the fast corner). Two budget
+  schemes were tried. Registering these paths changes upload and scrub timing by one
+  tick and is not done. The layout ran on the design before the control-state
+  hardening of this release, so its cell counts and slacks predate the added voters.
+- The error-count pipeline of the scrub unit and the corrected and uncorrectable flags
+  of the clients are rewritten every tick and not triplicated. An upset there adds or
+  removes the detections of one tick in `MEM_ERRk` and `SCRUB_STATUS`, which only a
+  reset clears.
+- An upset in a clock-gate latch can drop or add one clock edge of a gated unit. Its
+  effect on that unit's handshakes has not been analysed.
+- The triplicated registers of the configuration engine run on its gated clock, so an
+  upset in one copy is repaired only when the gate next opens. Two upsets of the same
+  bit in different copies during one long idle stretch would not be outvoted.
+- A functional write-back in a gated unit (PRESCALE, page buffer) can wait for the
+  unit's next clock, because the unit's busy flag covers only scrub write-backs. The
+  upset is still counted once and repaired at the latest by the next scrub read.
+- One upset in the coincidence close pipeline (`c2_slot_reg`) decides the wrong slot.
+  The right slot is recovered by the lookup time-out and closed again, so one event can
+  be counted twice. A histogram packet cut short by the telemetry source time-out, which
+  only an upset can cause, still pulses `HIST_READY`, and its header time is not
+  specified. The histogram close state stays a single register, so one upset in it can
+  add or lose one packet, though never hang the unit.
+- After an upset of a channel's baseline, the design's and the model's baselines meet
+  again only with noise on the input. On a noiseless flat input a difference below one
+  LSB can remain until the channel is enabled again.
+- `make formal-bnn` fails (listed in `dv/known_failures.txt`). Its induction step no
+  longer closes since the classifier's fetch step gives up after 4 ticks without a
+  response, because from a start state that no run reaches the fetch time-out drops an
+  event. A helper that ties the fetch wait to the table read pipeline is not written.
+  Until then the classifier link of the conservation chain is covered only by its
+  bound checker in simulation. On the earlier design the proof closed at depth 2, over
+  both halves together; per half it has only ever been checked in simulation. The links that are still covered
+  only by simulation are listed in `dv/formal/proofs.rst`.
+- The lib FIFO testbench makes only the pointers and the count public. Built with
+  public access to every signal, its FIFO cases fail on the FIFO checker under the
+  simulator version in use although the RTL is unchanged. This was not investigated.
 - A parameter word reported uncorrectable during a region 0 reload of its bank starts
   no new reload, because that reload rewrites it. If the word is upset again after the
   running reload has already rewritten it, only the next scrub pass reports it again.
   A network row found while its bank waits for a reload is likewise left to the next
   pass, as the classifier section specifies.
-- A reload request for the bank in force while a stage loads the shadow bank is tested
-  at the top level (`make test-top-upload-reload`). A reload request during the release
-  wait of a stage or in the tick an upload command is accepted, and a scrub access to
-  the page buffer in the tick of a register access, are not tested at the top level.
-  At the top level a scrub write-back meets a configuration write to the same row only
-  by chance; the exact meetings are covered by the unit tests. A register write meeting a
-  page-buffer write-back is directed (`writeback_meets_functional_write`).
+- A reload request during the release wait of a stage or in the tick an upload command
+  is accepted, and a scrub access to the page buffer in the tick of a register access,
+  are not tested at the top level. At the top level a scrub write-back meets a
+  configuration write to the same row only by chance; the exact meetings are covered by
+  the unit tests.
 - At the top level no unit raises a log entry in the first tick after reset, so the case
-  `log_entry_first_tick` writes the output registers of the histogram and classifier units
-  through public access. The coincidence unit's checker forbids an entry in that tick, so
-  that unit is not used.
+  `log_entry_first_tick` writes the output registers of the histogram and classifier
+  units through public access.
 - The raw-event model takes events in the order in which their last member result
   arrives; two events completed in the same tick are taken in trigger order, which the
   specification does not fix. A raw event whose trigger comes more than 2^31 ticks
@@ -241,46 +323,19 @@ coverage.
   fate link spacing, feature unit spacing), listed in `dv/top/CASES.md`. The model has
   no classifier pause, so it never predicts RELOAD for a full queue. The stress run was
   made with seed 1 only, and the loss runs were made before the model had dead time.
-- Two details of the shaper heal are not fixed by the specification: whether the
-  trigger sample counts in the distance of more than l + 1 samples that makes a channel
-  quiet, and which sample is the first of the 256 before a forced heal. The values the
-  model takes are listed in `dv/top/CASES.md`.
-- The proof that no period mixes images covers the period scheduler and the bank release
-  tracking. A region reload lies outside its cut (it rewrites the same image), and the
-  tag rule of the ingress is assumed, not proved. The conservation proof covers only
-  the coincidence unit at two channels; the queue, the classifier pause and the close
-  time-out flush are checked by the top-level conservation checker in simulation.
 - The synthesis self-check reports "simulated", not "proved", for some of its checks.
   `make synth` does not take that as a proof: it proves the netlist equal to the RTL
   unit by unit with the equivalence checker and fails unless every unit and the top
-  level pass. A proof of the whole netlist at once gave no answer within 50 minutes, so
-  units are kept as modules in synthesis. The worst path (+0.28 ns) runs inside the
-  triplicated state of a latch-up rail, from the vote of the baseline accumulator
-  through about 50 gates to the next accumulator value.
+  level pass.
 - The top-level tests run about 25,000 ticks a second, so each top-level case is short
   (periods are ended by PPS jumps) and `LOCAL_TICK` rollover is reached by writing the
   counter's copies through public signal access.
-- Mutants: the table holds 20 control and 16 data rows rather than half and half. The
-  first draw gave 20 control and 10 data rows. M022 and M026 left the table when the
-  two-bank table logic moved into a shared primitive, and the draw that replaced them
-  (M037, M038) gave two more control rows. The scrub unit's six rows were drawn from
-  data lines only. M016 is waived (a reset value seen only in the first tick after
-  reset), and M037 is waived (a limit value that is never read while it differs); these
-  are the two waivers allowed. M023, M027 and M030 count as equivalent only when their
-  proofs (`make formal-mutants`, SymbiYosys, see `dv/formal/proofs.rst`) pass. The M023
-  and M027 proofs compare the mutated unit with the design's own value of the mutated
-  register, so the claim that nothing else reads that register rests on the code.
-- CI takes 2,439 s, four times the ten-minute aim. The long parts are the top-level
-  scrub and telemetry cases (about 22 and 20 minutes, with `raw_every_event_1k` alone
-  about 12 minutes) and the mutant run (10 minutes).
-- `formal-conservation` and the test runs have wall-clock limits (300 s for the proof,
-  1,200 s for a test binary or top-level case), so on a loaded machine they can fail
-  without a design fault. Under a load of about 30 on 8 cores the conservation proof
-  used 26 s of process time in 300 s. The configuration engine's cases now run as
-  separate processes, each under the limit, and the top-level telemetry cases have a
-  one-hour limit because `raw_every_event_1k` alone takes about 12 minutes.
+- Mutants: M016 is waived (a reset value seen only in the first tick after reset), and
+  M037 is waived (a limit value that is never read while it differs); these are the two
+  waivers allowed. M023, M027 and M030 count as equivalent only when their proofs
+  (`make formal-mutants`) pass.
+- `brn_top.v` is 919 lines long and `brn_shaper_filter.v` 716, past the team's
+  600-line guide. The first holds only the wiring of the eleven units; the second keeps
+  its stage registers and their shadow compare together.
 - Only the top-level testbenches have case lists in `dv/tests/cases/`. The unit
   testbenches run every case they register.
-- `brn_top.v` is 919 lines long, past the team's 600-line guide, because it holds only
-  the wiring of the eleven units and splitting it would add a level of hierarchy
-  without a function of its own.
