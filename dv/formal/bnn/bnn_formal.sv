@@ -174,6 +174,35 @@ module bnn_formal (
     end
   end
 
+  // ---- Fetch reads -----------------------------------------------------------
+
+  // The queue and the classifier table answer two ticks after a read, so a read state
+  // is in its first or second tick with its read in the matching memory stage, and its
+  // time-out never fires. Initialization ends before the first arrival.
+  localparam logic [1:0] FETCH_EMPTY = 2'd0;
+  localparam logic [1:0] FETCH_QUEUE = 2'd1;
+  localparam logic [1:0] FETCH_TABLE = 2'd2;
+
+  wire [1:0] fetch_state = u_bnn.u_seq.fetch_state_reg;
+  wire [1:0] fetch_wait = u_bnn.u_seq.fetch_wait_reg;
+  wire queue_stage1 = u_bnn.u_queue.u_features.a_stage1_reg;
+  wire queue_stage2 = u_bnn.u_queue.u_features.a_stage2_reg;
+  wire table_stage1 = u_bnn.u_tables.u_classifier.g_mem[0].u_ram.a_stage1_reg;
+  wire table_stage2 = u_bnn.u_tables.u_classifier.g_mem[0].u_ram.a_stage2_reg;
+  wire fetch_reading = fetch_state == FETCH_QUEUE || fetch_state == FETCH_TABLE;
+
+  always_comb begin
+    if (started && rst_n) begin
+      assert (fetch_wait <= 2'd1);
+      if (!fetch_reading) assert (fetch_wait == 2'd0);
+      assert (queue_stage1 == (fetch_state == FETCH_QUEUE && fetch_wait == 2'd0));
+      assert (queue_stage2 == (fetch_state == FETCH_QUEUE && fetch_wait == 2'd1));
+      assert (table_stage1 == (fetch_state == FETCH_TABLE && fetch_wait == 2'd0));
+      assert (table_stage2 == (fetch_state == FETCH_TABLE && fetch_wait == 2'd1));
+      if (queue_count != 5'd0 || fetch_state != FETCH_EMPTY) assert (u_bnn.init_done);
+    end
+  end
+
   // Fates waiting in the FIFO name a counter of the classifier
   for (genvar index = 0; index < FIFO_DEPTH; index++) begin : g_fifo
     wire [1:0] age = 2'(index) - fifo_read;
