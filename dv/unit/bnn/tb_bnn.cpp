@@ -1168,6 +1168,10 @@ TEST_CASE(fsm_recover) {
   while (bench.events[lost.id].accept_cycle == 0) bench.cycle();
   bench.run(40);
   bench.root()->brn_bnn__DOT__u_seq__DOT__seq_state_reg = 3;
+
+  // The recovery drops the event on purpose, so it is taken off the open count of the
+  // conservation checker, which would otherwise hold it open for good
+  bench.root()->brn_bnn__DOT__u_bnn_conservation_checker__DOT__open_count[lost.parity] -= 1;
   bench.run(400);
   CHECK_EQ(bench.count_logs(kLogFsmRecover, kUnitCode), 1);
   CHECK(!bench.events[lost.id].classified);
