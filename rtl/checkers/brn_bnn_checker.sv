@@ -126,6 +126,11 @@ module brn_bnn_checker (
   assert property (@(posedge clk) disable iff (!rst_n) init_done |=> init_done)
   else $error("brn_bnn: init_done fell without reset");
 
+  // The network memory cut of the classifier proof takes this as given
+  network_init_done_sticks :
+  assert property (@(posedge clk) disable iff (!rst_n) network_init_done |=> network_init_done)
+  else $error("brn_bnn: network memory init_done fell without reset");
+
   // The write pass starts in the second tick after reset
   init_writes_every_tick :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
