@@ -1,3 +1,8 @@
 // ============================================================================
 // tb_fifo.vlt : public access for pointer and count upsets
-// =====================================================================
+// ============================================================================
+`verilator_config
+
+public_flat_rw -module "brn_fifo" -var "wr_ptr_reg"
+public_flat_rw -module "brn_fifo" -var "rd_ptr_reg"
+public_flat_rw -module "brn_fifo" -var "count_reg"
