@@ -286,18 +286,23 @@ word. ``count`` is the number of stored words and must be ``COUNT_W`` bits wide
 enough to hold ``DEPTH``.
 
 ``s_ready`` is a registered not-full flag. A full FIFO does not accept a word in
-the cycle it pops one, so ``s_ready`` never depends on ``m_ready``. Both pointers
-return to slot 0 in every cycle in which the FIFO becomes or stays empty. This
-changes nothing in operation, and it ends the effect of an upset in a pointer or the
-count once the FIFO drains, after at most ``DEPTH`` words were lost or repeated. A FIFO of two
+the cycle it pops one, so ``s_ready`` never depends on ``m_ready``. A FIFO of two
 or more words sustains one transfer per cycle in and out, and a one-word FIFO
 moves one word every second cycle. ``s_ready`` is low while ``rst_n`` is low and
 in the first cycle after reset.
 
-Whenever the count becomes zero, the read pointer is set to the write pointer. In
-normal operation the two are then equal anyway. After an upset in a pointer the words
-come out in the wrong order only until the FIFO next empties, and an upset in the count
-is repaired the same way, at the cost of the words it hid.
+Both pointers return to slot 0 in every cycle in which the FIFO becomes or stays
+empty. This changes nothing in operation, because an empty FIFO holds no word.
+After an upset in a pointer the words come out in the wrong order only until the
+FIFO next empties, and an upset in the count is repaired the same way, at the
+cost of at most ``DEPTH`` words lost or repeated.
+
+With ``TMR`` = 1 the write pointer, the read pointer and the count are each held
+in a triplicated register (``brn_tmr_reg``) that reloads all copies from the vote
+in every cycle. An upset in one copy then never changes the FIFO's behaviour, and
+the copies agree again in the next cycle. The registered not-full flag is not
+triplicated, because an upset in it lasts one cycle. The default, ``TMR`` = 0,
+keeps single registers.
 
 Clock gate
 ~~~~~~~~~~

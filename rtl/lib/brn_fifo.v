@@ -5,7 +5,8 @@
 module brn_fifo #(
     parameter WIDTH   = 32,
     parameter DEPTH   = 4,
-    parameter COUNT_W = 3
+    parameter COUNT_W = 3,
+    parameter TMR     = 0
 ) (
     input  wire               clk,
     input  wire               rst_n,
@@ -35,12 +36,22 @@ module brn_fifo #(
   localparam [COUNT_W-1:0] FULL_COUNT = DEPTH_VALUE[COUNT_W-1:0];
 
   reg  [  WIDTH-1:0] slot_reg                  [0:DEPTH-1];
-  reg  [  PTR_W-1:0] wr_ptr_reg;
+  wire [  PTR_W-1:0] wr_ptr;
   reg  [  PTR_W-1:0] wr_ptr_next;
-  reg  [  PTR_W-1:0] rd_ptr_reg;
+  wire [  PTR_W-1:0] rd_ptr;
   reg  [  PTR_W-1:0] rd_ptr_next;
-  reg  [COUNT_W-1:0] count_reg;
+  wire [COUNT_W-1:0] count_value;
   reg  [COUNT_W-1:0] count_next;
+
+  // The plain registers stay at module level, where testbenches and proofs name them.
+  // With TMR they are neither loaded nor read.
+  /* verilator lint_off UNDRIVEN */
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg  [  PTR_W-1:0] wr_ptr_reg;
+  reg  [  PTR_W-1:0] rd_ptr_reg;
+  reg  [COUNT_W-1:0] count_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_on UNDRIVEN */
 
   // ---- Handshake -----------------------------------------------------------
 
@@ -51,23 +62,23 @@ module brn_fifo #(
   wire               pop = m_valid && m_ready;
 
   assign s_ready = not_full_reg;
-  assign m_valid = (count_reg != {COUNT_W{1'b0}});
-  assign m_data  = slot_reg[rd_ptr_reg];
-  assign count   = count_reg;
+  assign m_valid = (count_value != {COUNT_W{1'b0}});
+  assign m_data  = slot_reg[rd_ptr];
+  assign count   = count_value;
 
   // ---- Pointers and count --------------------------------------------------
 
   always @* begin
-    wr_ptr_next = wr_ptr_reg;
-    rd_ptr_next = rd_ptr_reg;
-    count_next  = count_reg;
+    wr_ptr_next = wr_ptr;
+    rd_ptr_next = rd_ptr;
+    count_next  = count_value;
 
-    if (push) wr_ptr_next = (wr_ptr_reg == LAST_SLOT) ? {PTR_W{1'b0}} : wr_ptr_reg + 1'b1;
+    if (push) wr_ptr_next = (wr_ptr == LAST_SLOT) ? {PTR_W{1'b0}} : wr_ptr + 1'b1;
 
-    if (pop) rd_ptr_next = (rd_ptr_reg == LAST_SLOT) ? {PTR_W{1'b0}} : rd_ptr_reg + 1'b1;
+    if (pop) rd_ptr_next = (rd_ptr == LAST_SLOT) ? {PTR_W{1'b0}} : rd_ptr + 1'b1;
 
-    if (push && !pop) count_next = count_reg + 1'b1;
-    else if (pop && !push) count_next = count_reg - 1'b1;
+    if (push && !pop) count_next = count_value + 1'b1;
+    else if (pop && !push) count_next = count_value - 1'b1;
 
     // An empty FIFO holds no word, so both pointers restart at slot 0. This ends the
     // effect of an upset in a pointer or the count once the FIFO drains.
@@ -77,24 +88,73 @@ module brn_fifo #(
     end
   end
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      wr_ptr_reg <= {PTR_W{1'b0}};
-      rd_ptr_reg <= {PTR_W{1'b0}};
-      count_reg <= {COUNT_W{1'b0}};
-      not_full_reg <= 1'b0;
-    end else begin
-      wr_ptr_reg <= wr_ptr_next;
-      rd_ptr_reg <= rd_ptr_next;
-      count_reg <= count_next;
-      not_full_reg <= (count_next != FULL_COUNT);
+  generate
+    if (TMR != 0) begin : g_tmr
+      /* verilator lint_off PINCONNECTEMPTY */  // the voter repairs a copy by itself
+      brn_tmr_reg #(
+          .WIDTH      (PTR_W),
+          .RESET_VALUE({PTR_W{1'b0}})
+      ) u_wr_ptr (
+          .clk     (clk),
+          .rst_n   (rst_n),
+          .we      (1'b1),
+          .wdata   (wr_ptr_next),
+          .q       (wr_ptr),
+          .mismatch()
+      );
+
+      brn_tmr_reg #(
+          .WIDTH      (PTR_W),
+          .RESET_VALUE({PTR_W{1'b0}})
+      ) u_rd_ptr (
+          .clk     (clk),
+          .rst_n   (rst_n),
+          .we      (1'b1),
+          .wdata   (rd_ptr_next),
+          .q       (rd_ptr),
+          .mismatch()
+      );
+
+      brn_tmr_reg #(
+          .WIDTH      (COUNT_W),
+          .RESET_VALUE({COUNT_W{1'b0}})
+      ) u_count (
+          .clk     (clk),
+          .rst_n   (rst_n),
+          .we      (1'b1),
+          .wdata   (count_next),
+          .q       (count_value),
+          .mismatch()
+      );
+      /* verilator lint_on PINCONNECTEMPTY */
+    end else begin : g_plain
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          wr_ptr_reg <= {PTR_W{1'b0}};
+          rd_ptr_reg <= {PTR_W{1'b0}};
+          count_reg  <= {COUNT_W{1'b0}};
+        end else begin
+          wr_ptr_reg <= wr_ptr_next;
+          rd_ptr_reg <= rd_ptr_next;
+          count_reg  <= count_next;
+        end
+      end
+
+      assign wr_ptr      = wr_ptr_reg;
+      assign rd_ptr      = rd_ptr_reg;
+      assign count_value = count_reg;
     end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) not_full_reg <= 1'b0;
+    else not_full_reg <= (count_next != FULL_COUNT);
   end
 
   // ---- Storage -------------------------------------------------------------
 
   always @(posedge clk) begin
-    if (push) slot_reg[wr_ptr_reg] <= s_data;
+    if (push) slot_reg[wr_ptr] <= s_data;
   end
 
 endmodule

@@ -15,10 +15,17 @@
 #ifndef TB_DEPTH
 #error "TB_DEPTH must give the FIFO depth of the build"
 #endif
+#ifndef TB_COUNT_W
+#error "TB_COUNT_W must give the count width of the build"
+#endif
+#ifndef TB_TMR
+#define TB_TMR 0
+#endif
 
 namespace {
 
 constexpr int kDepth = TB_DEPTH;
+constexpr bool kTmr = TB_TMR != 0;
 constexpr uint32_t kDataMask = TB_WIDTH >= 32 ? 0xffffffffu : (1u << TB_WIDTH) - 1;
 
 struct Bench {
@@ -43,6 +50,61 @@ struct Bench {
     top->eval();
     top->clk = 0;
     top->eval();
+  }
+
+  // ---- Pointer and count registers ---------------------------------------
+
+  // Target 0 is the write pointer, 1 the read pointer and 2 the count. With TMR,
+  // copies has one bit for each of the copies a, b and c.
+  template <typename Action>
+  void on_copies(int target, unsigned copies, Action action) {
+    auto* root = top->rootp;
+#if TB_TMR
+    if (target == 0) {
+      if (copies & 1) action(root->brn_fifo__DOT__g_tmr__DOT__u_wr_ptr__DOT__copy_a_reg);
+      if (copies & 2) action(root->brn_fifo__DOT__g_tmr__DOT__u_wr_ptr__DOT__copy_b_reg);
+      if (copies & 4) action(root->brn_fifo__DOT__g_tmr__DOT__u_wr_ptr__DOT__copy_c_reg);
+    } else if (target == 1) {
+      if (copies & 1) action(root->brn_fifo__DOT__g_tmr__DOT__u_rd_ptr__DOT__copy_a_reg);
+      if (copies & 2) action(root->brn_fifo__DOT__g_tmr__DOT__u_rd_ptr__DOT__copy_b_reg);
+      if (copies & 4) action(root->brn_fifo__DOT__g_tmr__DOT__u_rd_ptr__DOT__copy_c_reg);
+    } else {
+      if (copies & 1) action(root->brn_fifo__DOT__g_tmr__DOT__u_count__DOT__copy_a_reg);
+      if (copies & 2) action(root->brn_fifo__DOT__g_tmr__DOT__u_count__DOT__copy_b_reg);
+      if (copies & 4) action(root->brn_fifo__DOT__g_tmr__DOT__u_count__DOT__copy_c_reg);
+    }
+#else
+    (void)copies;
+    if (target == 0) action(root->brn_fifo__DOT__wr_ptr_reg);
+    if (target == 1) action(root->brn_fifo__DOT__rd_ptr_reg);
+    if (target == 2) action(root->brn_fifo__DOT__count_reg);
+#endif
+  }
+
+  // An upset of the whole register: every copy of it under TMR
+  void flip(int target, uint32_t mask) {
+    on_copies(target, 7, [&](auto& signal) { signal ^= mask; });
+  }
+
+  void set(int target, uint32_t value) {
+    on_copies(target, 7, [&](auto& signal) { signal = static_cast<std::decay_t<decltype(signal)>>(value); });
+  }
+
+  uint32_t get(int target) {
+    uint32_t value = 0;
+    on_copies(target, 1, [&](auto& signal) { value = signal; });
+    return value;
+  }
+
+  // The three copies of every triplicated register agree
+  bool copies_agree() {
+    for (int target = 0; target < 3; ++target) {
+      uint32_t seen[3] = {0, 0, 0};
+      for (int copy = 0; copy < 3; ++copy)
+        on_copies(target, 1u << copy, [&](auto& signal) { seen[copy] = signal; });
+      if (seen[0] != seen[1] || seen[1] != seen[2]) return false;
+    }
+    return true;
   }
 
   void reset(int cycles) {
@@ -97,7 +159,7 @@ struct Bench {
 int main(int argc, char** argv) {
   Bench bench(argc, argv);
   TestReport report;
-  const std::string suffix = "_d" + std::to_string(kDepth);
+  const std::string suffix = "_d" + std::to_string(kDepth) + (kTmr ? "_tmr" : "");
   bench.reset(2);
 
   // ---- Random traffic ------------------------------------------------------
@@ -203,10 +265,7 @@ int main(int argc, char** argv) {
       bool pushed = false;
       bool popped = false;
       for (int count = 0; count < 30 && reason.empty(); ++count) reason = bench.cycle(80, 30, pushed, popped);
-      auto* root = bench.top->rootp;
-      if (target == 0) root->brn_fifo__DOT__wr_ptr_reg ^= 1;
-      if (target == 1) root->brn_fifo__DOT__rd_ptr_reg ^= 1;
-      if (target == 2) root->brn_fifo__DOT__count_reg ^= 1;
+      bench.flip(target, 1);
       // Words around the upset may be lost or repeated until the FIFO drains
       bench.top->s_valid = 0;
       bench.holding = false;
@@ -239,8 +298,7 @@ int main(int argc, char** argv) {
     while (bench.model.size() < static_cast<std::size_t>(kDepth) && reason.empty())
       reason = bench.cycle(100, 0, pushed, popped);
     if (reason.empty()) reason = bench.cycle(0, 100, pushed, popped);
-    auto& pointer = bench.top->rootp->brn_fifo__DOT__rd_ptr_reg;
-    pointer = static_cast<CData>((pointer + 1) % kDepth);
+    bench.set(1, (bench.get(1) + 1) % kDepth);
     bench.top->s_valid = 0;
     bench.top->m_ready = 1;
     for (int count = 0; count < 4 * kDepth && bench.top->m_valid; ++count) bench.step();
@@ -249,6 +307,49 @@ int main(int argc, char** argv) {
     bench.holding = false;
     for (int count = 0; count < 2000 && reason.empty(); ++count) reason = bench.cycle(60, 50, pushed, popped);
     report.end(bench.context, "fifo_pointer_upset_realigns" + suffix, reason);
+  }
+
+  // ---- Upset of one copy under TMR -----------------------------------------
+  // A single copy of a pointer or the count is flipped every few cycles, full and
+  // empty included. The vote hides it, so every word comes out in order, no
+  // assertion fires and the copies agree again one cycle later.
+  if (kTmr) {
+    report.begin(bench.context);
+    std::string reason;
+    bench.reset(1);
+    bool pushed = false;
+    bool popped = false;
+    int flips = 0;
+    int flips_full = 0;
+    int flips_empty = 0;
+    const int ptr_bits = kDepth <= 2 ? 1 : 32 - __builtin_clz(unsigned(kDepth - 1));
+    const int count_bits = TB_COUNT_W;
+    const int phases[][2] = {{90, 20}, {20, 90}, {60, 60}};
+    for (int round = 0; round < 30 && reason.empty(); ++round) {
+      for (const auto& phase : phases) {
+        for (int count = 0; count < 100 && reason.empty(); ++count) {
+          if (count % 5 == 2) {
+            const int target = int(bench.rng() % 3);
+            const int bits = target == 2 ? count_bits : ptr_bits;
+            const uint32_t mask = 1u << (bench.rng() % unsigned(bits));
+            bench.on_copies(target, 1u << (bench.rng() % 3), [&](auto& signal) { signal ^= mask; });
+            ++flips;
+            if (bench.model.size() == static_cast<std::size_t>(kDepth)) ++flips_full;
+            if (bench.model.empty()) ++flips_empty;
+            bench.top->eval();
+            reason = bench.cycle(phase[0], phase[1], pushed, popped);
+            if (reason.empty() && !bench.copies_agree()) reason = "copies differ a cycle after the upset";
+            if (!reason.empty()) reason += " (upset of target " + std::to_string(target) + ")";
+          } else {
+            reason = bench.cycle(phase[0], phase[1], pushed, popped);
+          }
+        }
+      }
+    }
+    if (reason.empty() && (flips_full == 0 || flips_empty == 0))
+      reason = "no copy was flipped while full and while empty";
+    std::printf("  %d single-copy upsets, %d while full, %d while empty\n", flips, flips_full, flips_empty);
+    report.end(bench.context, "fifo_tmr_copy_upset_masked" + suffix, reason);
   }
 
   bench.top->final();

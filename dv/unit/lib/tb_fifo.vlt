@@ -6,3 +6,6 @@
 public_flat_rw -module "brn_fifo" -var "wr_ptr_reg"
 public_flat_rw -module "brn_fifo" -var "rd_ptr_reg"
 public_flat_rw -module "brn_fifo" -var "count_reg"
+public_flat_rw -module "brn_tmr_reg" -var "copy_a_reg"
+public_flat_rw -module "brn_tmr_reg" -var "copy_b_reg"
+public_flat_rw -module "brn_tmr_reg" -var "copy_c_reg"

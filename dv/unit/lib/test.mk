@@ -32,19 +32,27 @@ $(LIB_BUILD)/secded_%/tb: $(LIB_TB)/tb_secded.cpp $(LIB_TB)/tb_secded_top.sv $(L
 	$(call lib_verilate,$(@D),tb_secded_top,$(LIB_TB)/tb_secded_top.sv $<,\
 	  -GDATA_W=$* -CFLAGS -DTB_DATA_W=$*)
 
-# ---- FIFO at three depths ----------------------------------------------------
+# ---- FIFO at three depths, and with triplicated pointers and count -----------
 
 $(LIB_BUILD)/fifo_d4/tb: $(LIB_TB)/tb_fifo.cpp $(LIB_TB)/tb_fifo.vlt $(LIB_DEPS)
 	$(call lib_verilate,$(@D),brn_fifo,$< $(LIB_TB)/tb_fifo.vlt,-GWIDTH=32 -GDEPTH=4 -GCOUNT_W=3 \
-	  -CFLAGS "-DTB_DEPTH=4 -DTB_WIDTH=32")
+	  -CFLAGS "-DTB_DEPTH=4 -DTB_WIDTH=32 -DTB_COUNT_W=3")
 
 $(LIB_BUILD)/fifo_d3/tb: $(LIB_TB)/tb_fifo.cpp $(LIB_TB)/tb_fifo.vlt $(LIB_DEPS)
 	$(call lib_verilate,$(@D),brn_fifo,$< $(LIB_TB)/tb_fifo.vlt,-GWIDTH=8 -GDEPTH=3 -GCOUNT_W=2 \
-	  -CFLAGS "-DTB_DEPTH=3 -DTB_WIDTH=8")
+	  -CFLAGS "-DTB_DEPTH=3 -DTB_WIDTH=8 -DTB_COUNT_W=2")
 
 $(LIB_BUILD)/fifo_d1/tb: $(LIB_TB)/tb_fifo.cpp $(LIB_TB)/tb_fifo.vlt $(LIB_DEPS)
 	$(call lib_verilate,$(@D),brn_fifo,$< $(LIB_TB)/tb_fifo.vlt,-GWIDTH=16 -GDEPTH=1 -GCOUNT_W=1 \
-	  -CFLAGS "-DTB_DEPTH=1 -DTB_WIDTH=16")
+	  -CFLAGS "-DTB_DEPTH=1 -DTB_WIDTH=16 -DTB_COUNT_W=1")
+
+$(LIB_BUILD)/fifo_d8_tmr/tb: $(LIB_TB)/tb_fifo.cpp $(LIB_TB)/tb_fifo.vlt $(LIB_DEPS)
+	$(call lib_verilate,$(@D),brn_fifo,$< $(LIB_TB)/tb_fifo.vlt,-GWIDTH=13 -GDEPTH=8 -GCOUNT_W=4 -GTMR=1 \
+	  -CFLAGS "-DTB_DEPTH=8 -DTB_WIDTH=13 -DTB_COUNT_W=4 -DTB_TMR=1")
+
+$(LIB_BUILD)/fifo_d3_tmr/tb: $(LIB_TB)/tb_fifo.cpp $(LIB_TB)/tb_fifo.vlt $(LIB_DEPS)
+	$(call lib_verilate,$(@D),brn_fifo,$< $(LIB_TB)/tb_fifo.vlt,-GWIDTH=8 -GDEPTH=3 -GCOUNT_W=2 -GTMR=1 \
+	  -CFLAGS "-DTB_DEPTH=3 -DTB_WIDTH=8 -DTB_COUNT_W=2 -DTB_TMR=1")
 
 # ---- ECC RAM wrappers --------------------------------------------------------
 
@@ -102,7 +110,8 @@ $(LIB_BUILD)/clock_gate/tb: $(LIB_TB)/tb_clock_gate.cpp $(LIB_DEPS)
 
 # ---- Test list ---------------------------------------------------------------
 
-LIB_TESTS := $(addprefix secded_,$(LIB_SECDED_WIDTHS)) fifo_d4 fifo_d3 fifo_d1 ecc1p_w64 \
+LIB_TESTS := $(addprefix secded_,$(LIB_SECDED_WIDTHS)) fifo_d4 fifo_d3 fifo_d1 fifo_d8_tmr \
+             fifo_d3_tmr ecc1p_w64 \
              ecc1p_w16 ecc2p_w32 table2bank ram1p ram2p tmr log_drop log_drop_tmr crc8 crc32 sync clock_gate
 LIB_TEST_BINS := $(foreach test,$(LIB_TESTS),$(LIB_BUILD)/$(test)/tb)
 
@@ -181,6 +190,7 @@ LIB_LINT_SPECS := brn_secded_enc:-GDATA_W=16 brn_secded_enc:-GDATA_W=137 \
                   brn_ecc_ram_1p:-GDATA_W=16,-GDEPTH=10,-GADDR_W=4,-GSCRUB_EN=0 \
                   brn_ecc_ram_2p: brn_ecc_ram_2p:-GDATA_W=39,-GDEPTH=128,-GADDR_W=7,-GSCRUB_EN=0 \
                   brn_fifo: brn_fifo:-GDEPTH=1,-GCOUNT_W=1 brn_fifo:-GWIDTH=300,-GDEPTH=16,-GCOUNT_W=5 \
+                  brn_fifo:-GWIDTH=13,-GDEPTH=8,-GCOUNT_W=4,-GTMR=1 brn_fifo:-GDEPTH=3,-GCOUNT_W=2,-GTMR=1 \
                   brn_clock_gate: brn_sync: brn_sync:-GWIDTH=3,-GSTAGES=3,-GRESET_VALUE=3\'h5 \
                   brn_crc32: brn_crc32:-GDATA_W=8 brn_tmr_reg: brn_tmr_reg:-GWIDTH=40 \
                   brn_log_drop: brn_log_drop:-GCOUNT_W=6,-GLOST_W=6,-GTMR=1
