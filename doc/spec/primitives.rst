@@ -302,7 +302,7 @@ in a triplicated register (``brn_tmr_reg``) that reloads all copies from the vot
 in every cycle. An upset in one copy then never changes the FIFO's behaviour, and
 the copies agree again in the next cycle. The registered not-full flag is not
 triplicated, because an upset in it lasts one cycle. The default, ``TMR`` = 0,
-keeps single registers.
+keeps single registers. The shaper's result queues use ``TMR`` = 1.
 
 Clock gate
 ~~~~~~~~~~

@@ -65,19 +65,3 @@ bind brn_shaper brn_shaper_checker u_shaper_checker (
     .fn_uncorrectable(fn_uncorrectable),
     .init_done(init_done)
 );
-
-bind brn_shaper_queue brn_fifo_checker #(
-    .WIDTH  (WIDTH),
-    .DEPTH  (DEPTH),
-    .COUNT_W(COUNT_W)
-) u_queue_checker (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .s_valid(s_valid),
-    .s_ready(s_ready),
-    .s_data (s_data),
-    .m_valid(m_valid),
-    .m_ready(m_ready),
-    .m_data (m_data),
-    .count  (count)
-);

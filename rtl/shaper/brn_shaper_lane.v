@@ -432,10 +432,11 @@ module brn_shaper_lane #(
   wire [FIFO_COUNT_W-1:0] queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  brn_shaper_queue #(
+  brn_fifo #(
       .WIDTH  (ENTRY_W),
       .DEPTH  (FIFO_DEPTH),
-      .COUNT_W(FIFO_COUNT_W)
+      .COUNT_W(FIFO_COUNT_W),
+      .TMR    (1)
   ) u_queue (
       .clk    (clk),
       .rst_n  (rst_n),

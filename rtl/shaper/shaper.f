@@ -6,6 +6,5 @@ rtl/shaper/brn_shaper_shadow.v
 rtl/shaper/brn_shaper_filter.v
 rtl/shaper/brn_shaper_capture.v
 rtl/shaper/brn_shaper_norm.v
-rtl/shaper/brn_shaper_queue.v
 rtl/shaper/brn_shaper_lane.v
 rtl/shaper/brn_shaper.v

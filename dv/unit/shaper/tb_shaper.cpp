@@ -1314,8 +1314,8 @@ TEST_CASE(upset_each_stage_register) {
 
 // ---- Upsets in the capture and queue state ---------------------------------------------
 
-// One copy of the open flags, the pending restarts and the queue pointers is flipped many
-// times, which must change nothing. An open capture whose distance is flipped past the window ends at the
+// One copy of the open flags, the pending restarts, the queue pointers and the queue count is
+// flipped many times, which must change nothing. An open capture whose distance is flipped past the window ends at the
 // channel's next sample, and a pile-up distance flipped to a value above 256 counts as no
 // earlier trigger. Every result other than the one of the flipped distance equals the model.
 TEST_CASE(capture_and_queue_upsets) {
@@ -1329,17 +1329,20 @@ TEST_CASE(capture_and_queue_upsets) {
   std::map<uint64_t, uint64_t> result_tick[kLanes];
   bench.on_result = [&](int lane, const Result& result, uint64_t tick) { result_tick[lane][result.tag] = tick; };
 
-  // Single copies of the triplicated flags and pointers
-  for (int round = 0; round < 75; ++round) {
+  // Single copies of the triplicated flags, pointers and count. The queue pointers are
+  // three bits wide and its count four.
+  for (int round = 0; round < 90; ++round) {
     stream.run(40 + int(rng() % 80));
     const int lane = int(rng() % kLanes);
     const uint8_t bit = uint8_t(1u << (rng() % 4));
-    switch (round % 5) {
+    const uint8_t pointer_bit = uint8_t(1u << (rng() % 3));
+    switch (round % 6) {
       case 4: SHAPER_ON_LANE(top, lane, u_pending__DOT__copy_b_reg, signal ^= bit); break;
       case 0: SHAPER_ON_LANE(top, lane, u_capture__DOT__u_open__DOT__copy_a_reg, signal ^= bit); break;
       case 1: SHAPER_ON_LANE(top, lane, u_capture__DOT__u_open__DOT__copy_c_reg, signal ^= bit); break;
-      case 2: SHAPER_ON_LANE(top, lane, u_queue__DOT__u_wr_ptr__DOT__copy_b_reg, signal ^= bit); break;
-      default: SHAPER_ON_LANE(top, lane, u_queue__DOT__u_rd_ptr__DOT__copy_a_reg, signal ^= bit); break;
+      case 2: SHAPER_ON_LANE(top, lane, u_queue__DOT__g_tmr__DOT__u_wr_ptr__DOT__copy_b_reg, signal ^= pointer_bit); break;
+      case 3: SHAPER_ON_LANE(top, lane, u_queue__DOT__g_tmr__DOT__u_count__DOT__copy_c_reg, signal ^= bit); break;
+      default: SHAPER_ON_LANE(top, lane, u_queue__DOT__g_tmr__DOT__u_rd_ptr__DOT__copy_a_reg, signal ^= pointer_bit); break;
     }
   }
 
