@@ -16,7 +16,6 @@ rtl/checkers/brn_feat_checker.sv
 rtl/checkers/brn_feat_bind.sv
 rtl/checkers/brn_bnn_checker.sv
 rtl/checkers/brn_bnn_bind.sv
-rtl/checkers/brn_netmem_checker.sv
 rtl/checkers/brn_netmem_bind.sv
 rtl/checkers/brn_hist_checker.sv
 rtl/checkers/brn_hist_bind.sv

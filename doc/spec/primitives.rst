@@ -372,7 +372,9 @@ Checkers
 
 Bound checkers attach to every ``brn_fifo``, ``brn_log_drop`` and ECC RAM
 instance. Each rule below is a concurrent assertion and is disabled while
-``rst_n`` is low.
+``rst_n`` is low. The ECC RAM checker also serves the classifier's network
+memory, which has a port timing of its own. There it checks the write-back rules
+only, and a free cycle is a side slot without a row write.
 
 =============== =================================================================
 Block           Rules

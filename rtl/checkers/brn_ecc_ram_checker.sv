@@ -1,25 +1,22 @@
 // ============================================================================
-// brn_ecc_ram_checker.sv : init, latency and scrub assertions for ECC RAMs
+// brn_ecc_ram_checker.sv : port and write-back assertions for ECC memories
 // ============================================================================
 
 `include "brn_defs.vh"
 
 module brn_ecc_ram_checker #(
-    parameter int ADDR_W   = 8,
-    parameter int SCRUB_EN = 1
+    parameter int    ADDR_W     = 8,
+    parameter int    SCRUB_EN   = 1,
+    parameter int    PORT_RULES = 1,
+    parameter string NAME       = "ecc ram"
 ) (
     input logic              clk,
     input logic              rst_n,
     input logic              init_done,
-    input logic              req_valid,
-    input logic              req_ready,
-    input logic              read_fire,
     input logic [ADDR_W-1:0] read_addr,
     input logic              write_fire,
     input logic [ADDR_W-1:0] write_addr,
-    input logic              rsp_valid,
     input logic              rsp_corrected,
-    input logic              rsp_uncorrectable,
     input logic              scrub_valid,
     input logic              scrub_ready,
     input logic [ADDR_W-1:0] scrub_addr,
@@ -27,10 +24,19 @@ module brn_ecc_ram_checker #(
     input logic [ADDR_W-1:0] scrub_rsp_addr,
     input logic              scrub_rsp_corrected,
     input logic              scrub_rsp_uncorrectable,
-    input logic              scrub_waiting,
-    input logic              scrub_urgent,
+    input logic              writeback_slot,
     input logic              ram_write,
-    input logic [ADDR_W-1:0] ram_addr
+    input logic [ADDR_W-1:0] ram_addr,
+    // Read only by the port rules
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic              req_valid,
+    input logic              req_ready,
+    input logic              read_fire,
+    input logic              rsp_valid,
+    input logic              rsp_uncorrectable,
+    input logic              scrub_waiting,
+    input logic              scrub_urgent
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   logic scrub_fire;
@@ -40,76 +46,80 @@ module brn_ecc_ram_checker #(
   // Any write after init that is not a functional write is a scrub write-back
   assign writeback  = ram_write && init_done && !write_fire;
 
-  // ---- Initialization ------------------------------------------------------
+  // ---- Port rules ----------------------------------------------------------
 
-  no_accept_before_init :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !init_done |-> !req_ready && !scrub_ready && !read_fire && !write_fire)
-  else $error("ecc ram: request accepted before init_done");
+  // A memory with its own port timing, such as the network row memory, sets
+  // PORT_RULES to 0 and keeps the write-back rules only
+  if (PORT_RULES != 0) begin : g_port
+    no_accept_before_init :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !init_done |-> !req_ready && !scrub_ready && !read_fire && !write_fire)
+    else $error("%s: request accepted before init_done", NAME);
 
-  init_done_sticks :
-  assert property (@(posedge clk) disable iff (!rst_n) init_done |=> init_done)
-  else $error("ecc ram: init_done fell without reset");
+    init_done_sticks :
+    assert property (@(posedge clk) disable iff (!rst_n) init_done |=> init_done)
+    else $error("%s: init_done fell without reset", NAME);
 
-  // ---- Read latency --------------------------------------------------------
+    // ---- Read latency --------------------------------------------------------
 
-  response_two_cycles_after_read :
-  assert property (@(posedge clk) disable iff (!rst_n) read_fire |-> ##2 rsp_valid)
-  else $error("ecc ram: no response two cycles after an accepted read");
+    response_two_cycles_after_read :
+    assert property (@(posedge clk) disable iff (!rst_n) read_fire |-> ##2 rsp_valid)
+    else $error("%s: no response two cycles after an accepted read", NAME);
 
-  no_response_without_read :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> $past(read_fire, 2))
-  else $error("ecc ram: response without a read two cycles before");
+    no_response_without_read :
+    assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> $past(read_fire, 2))
+    else $error("%s: response without a read two cycles before", NAME);
 
-  response_flags_exclusive :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(rsp_corrected && rsp_uncorrectable) && ((rsp_corrected || rsp_uncorrectable) -> rsp_valid))
-  else $error("ecc ram: inconsistent response flags");
+    response_flags_exclusive :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(rsp_corrected && rsp_uncorrectable) && ((rsp_corrected || rsp_uncorrectable) -> rsp_valid))
+    else $error("%s: inconsistent response flags", NAME);
 
-  // ---- Scrub reads ---------------------------------------------------------
+    // ---- Scrub reads ---------------------------------------------------------
 
-  scrub_only_in_free_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) scrub_ready |-> !req_valid)
-  else $error("ecc ram: scrub granted beside a functional request");
+    scrub_only_in_free_cycle :
+    assert property (@(posedge clk) disable iff (!rst_n) scrub_ready |-> !req_valid)
+    else $error("%s: scrub granted beside a functional request", NAME);
 
-  scrub_response_two_cycles_after_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      scrub_fire |-> ##2 scrub_rsp_valid && scrub_rsp_addr == $past(
-      scrub_addr, 2
-  ))
-  else $error("ecc ram: scrub response missing or with the wrong address");
+    scrub_response_two_cycles_after_read :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        scrub_fire |-> ##2 scrub_rsp_valid && scrub_rsp_addr == $past(
+        scrub_addr, 2
+    ))
+    else $error("%s: scrub response missing or with the wrong address", NAME);
 
-  no_scrub_response_without_read :
-  assert property (@(posedge clk) disable iff (!rst_n) scrub_rsp_valid |-> $past(scrub_fire, 2))
-  else $error("ecc ram: scrub response without a scrub read");
+    no_scrub_response_without_read :
+    assert property (@(posedge clk) disable iff (!rst_n) scrub_rsp_valid |-> $past(scrub_fire, 2))
+    else $error("%s: scrub response without a scrub read", NAME);
 
-  scrub_flags_exclusive :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(scrub_rsp_corrected && scrub_rsp_uncorrectable) &&
-      ((scrub_rsp_corrected || scrub_rsp_uncorrectable) -> scrub_rsp_valid))
-  else $error("ecc ram: inconsistent scrub response flags");
+    scrub_flags_exclusive :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(scrub_rsp_corrected && scrub_rsp_uncorrectable) &&
+        ((scrub_rsp_corrected || scrub_rsp_uncorrectable) -> scrub_rsp_valid))
+    else $error("%s: inconsistent scrub response flags", NAME);
 
-  waiting_only_when_port_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) scrub_waiting |-> req_valid && init_done)
-  else $error("ecc ram: scrub_waiting without a functional request");
+    waiting_only_when_port_taken :
+    assert property (@(posedge clk) disable iff (!rst_n) scrub_waiting |-> req_valid && init_done)
+    else $error("%s: scrub_waiting without a functional request", NAME);
 
-  // ---- Waiting bound -------------------------------------------------------
+    // ---- Waiting bound -------------------------------------------------------
 
-  int unsigned waited;
+    int unsigned waited;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) waited <= 0;
-    else if (!scrub_waiting) waited <= 0;
-    else if (waited < `BRN_SCRUB_MAX_WAIT) waited <= waited + 1;
+    always_ff @(posedge clk) begin
+      if (!rst_n) waited <= 0;
+      else if (!scrub_waiting) waited <= 0;
+      else if (waited < `BRN_SCRUB_MAX_WAIT) waited <= waited + 1;
+    end
+
+    urgent_after_max_wait :
+    assert property (@(posedge clk) disable iff (!rst_n) scrub_urgent == (waited >= `BRN_SCRUB_MAX_WAIT))
+    else $error("%s: scrub_urgent does not follow %0d waiting cycles", NAME, `BRN_SCRUB_MAX_WAIT);
+
+    no_request_while_urgent :
+    assert property (@(posedge clk) disable iff (!rst_n) scrub_urgent |-> !req_valid)
+    else $error("%s: functional request while scrub_urgent is high", NAME);
   end
-
-  urgent_after_max_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) scrub_urgent == (waited >= `BRN_SCRUB_MAX_WAIT))
-  else $error("ecc ram: scrub_urgent does not follow %0d waiting cycles", `BRN_SCRUB_MAX_WAIT);
-
-  no_request_while_urgent :
-  assert property (@(posedge clk) disable iff (!rst_n) scrub_urgent |-> !req_valid)
-  else $error("ecc ram: functional request while scrub_urgent is high");
 
   // ---- Write-back tracking -------------------------------------------------
 
@@ -135,8 +145,8 @@ module brn_ecc_ram_checker #(
   logic              read_loads;
 
   assign read_stale = read_stale_s2 || (ram_write && ram_addr == read_addr_s2);
-  assign scrub_loads = scrub_rsp_valid && scrub_rsp_corrected && !scrub_dirty &&
-      !(write_fire && write_addr == scrub_rsp_addr);
+  assign scrub_loads = scrub_rsp_valid && scrub_rsp_corrected && !scrub_rsp_uncorrectable &&
+      !scrub_dirty && !(write_fire && write_addr == scrub_rsp_addr);
   assign read_loads = (SCRUB_EN != 0) && rsp_corrected;
 
   always_ff @(posedge clk) begin
@@ -180,15 +190,17 @@ module brn_ecc_ram_checker #(
   writeback_only_from_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
       writeback |-> slot_pending && ram_addr == slot_addr)
-  else $error("ecc ram: write-back without a pending corrected read of that word");
+  else $error("%s: write-back without a pending corrected read of that word", NAME);
 
+  // writeback_slot marks the cycles free for a write-back: no functional request for
+  // the wrappers, a side slot without a row write for the network memory
   writeback_in_free_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) writeback |-> !req_valid)
-  else $error("ecc ram: write-back beside a functional request");
+  assert property (@(posedge clk) disable iff (!rst_n) writeback |-> writeback_slot)
+  else $error("%s: write-back outside a free cycle", NAME);
 
   writeback_when_port_free :
-  assert property (@(posedge clk) disable iff (!rst_n) slot_pending && !req_valid |-> writeback)
-  else $error("ecc ram: pending write-back not made in a free cycle");
+  assert property (@(posedge clk) disable iff (!rst_n) slot_pending && writeback_slot |-> writeback)
+  else $error("%s: pending write-back not made in a free cycle", NAME);
 
   // ---- Functional corrections ----------------------------------------------
 
@@ -198,15 +210,15 @@ module brn_ecc_ram_checker #(
     flagged_read_takes_free_slot :
     assert property (@(posedge clk) disable iff (!rst_n)
         rsp_corrected |-> !slot_pending && !scrub_in_flight && !scrub_fire)
-    else $error("ecc ram: corrected read flagged while the write-back slot is taken");
+    else $error("%s: corrected read flagged while the write-back slot is taken", NAME);
 
     flagged_read_not_stale :
     assert property (@(posedge clk) disable iff (!rst_n) rsp_corrected |-> !read_stale)
-    else $error("ecc ram: corrected read flagged for a word written since the read");
+    else $error("%s: corrected read flagged for a word written since the read", NAME);
   end
 
   no_scrub_while_slot_taken :
   assert property (@(posedge clk) disable iff (!rst_n) scrub_fire |-> !slot_pending)
-  else $error("ecc ram: scrub read granted while a write-back is pending");
+  else $error("%s: scrub read granted while a write-back is pending", NAME);
 
 endmodule

@@ -43,6 +43,7 @@ bind brn_ecc_ram_1p brn_ecc_ram_checker #(
     .scrub_rsp_uncorrectable(scrub_rsp_uncorrectable),
     .scrub_waiting          (scrub_waiting),
     .scrub_urgent           (scrub_urgent),
+    .writeback_slot         (!s_req_valid),
     .ram_write              (ram_cs && ram_we),
     .ram_addr               (ram_addr)
 );
@@ -72,6 +73,7 @@ bind brn_ecc_ram_2p brn_ecc_ram_checker #(
     .scrub_rsp_uncorrectable(scrub_rsp_uncorrectable),
     .scrub_waiting          (scrub_waiting),
     .scrub_urgent           (scrub_urgent),
+    .writeback_slot         (!s_wr_valid),
     .ram_write              (b_cs && b_we),
     .ram_addr               (b_addr)
 );

@@ -16,9 +16,8 @@ BNN_PY_READY  := $(if $(VENV),$(VENV)/.installed)
 BNN_RTL       := $(patsubst rtl/%,$(BNN_ROOT)/%,$(filter %.v,$(shell sed 's@//.*@@' \
                    $(BNN_ROOT)/lib/lib.f $(BNN_ROOT)/bnn/bnn.f 2>/dev/null)))
 BNN_CHECKERS  := $(addprefix $(BNN_ROOT)/checkers/,brn_fifo_checker.sv brn_ecc_ram_checker.sv \
-                   brn_lib_bind.sv brn_bnn_checker.sv brn_bnn_bind.sv brn_netmem_checker.sv \
-                   brn_netmem_bind.sv)
-BNN_MEM_CHECKERS := $(addprefix $(BNN_ROOT)/checkers/,brn_netmem_checker.sv brn_netmem_bind.sv)
+                   brn_lib_bind.sv brn_bnn_checker.sv brn_bnn_bind.sv brn_netmem_bind.sv)
+BNN_MEM_CHECKERS := $(addprefix $(BNN_ROOT)/checkers/,brn_ecc_ram_checker.sv brn_netmem_bind.sv)
 BNN_CHECKERS  += $(addprefix $(BNN_ROOT)/checkers/,brn_log_drop_checker.sv brn_log_drop_bind.sv)
 BNN_HEADERS   := $(BNN_TB)/bnn_model.h dv/common/test_runner.h
 
