@@ -203,6 +203,11 @@ exception. It is checked by its residue modulo 3, which is predicted from the re
 PZ and ``e`` in tick ``a+8``, so the multiplier output drives nothing but its register. Every
 single bit flip changes the residue, because no power of 2 is a multiple of 3.
 
+The filter of a lane (``u_filter``) holds the stage registers, the running state and the
+stage data that is compared. Three blocks are placed inside it: the two ECC delay lines
+(``u_delay``), the shadow registers with their compares (``u_shadow``) and the residue
+prediction and check of the product register (``u_residue``).
+
 The compared registers of each lane are listed below by the tick of the sample they hold.
 Data registers carry values of one sample. Select registers decide which channel's state
 and delay words a sample reaches.

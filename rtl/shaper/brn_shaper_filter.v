@@ -329,104 +329,31 @@ module brn_shaper_filter #(
   wire [     U_W-1:0] u_tap;
   wire                v_tap_ue;
   wire                u_tap_ue;
-  wire                v_init;
-  wire                u_init;
   reg  [     U_W-1:0] s8_u_reg;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Write readiness equals init_done. Scrub and activity outputs stay open because the
-  // lines are rewritten every few microseconds.
-  wire                v_tap_valid;
-  wire                v_tap_corrected;
-  wire                v_wr_ready;
-  wire                v_scrub_ready;
-  wire                v_scrub_rsp_valid;
-  wire [V_ADDR_W-1:0] v_scrub_rsp_addr;
-  wire                v_scrub_rsp_corrected;
-  wire                v_scrub_rsp_uncorrectable;
-  wire                v_scrub_waiting;
-  wire                v_scrub_urgent;
-  wire                v_a_cs;
-  wire                v_b_cs;
-  wire                u_tap_valid;
-  wire                u_tap_corrected;
-  wire                u_wr_ready;
-  wire                u_scrub_ready;
-  wire                u_scrub_rsp_valid;
-  wire [U_ADDR_W-1:0] u_scrub_rsp_addr;
-  wire                u_scrub_rsp_corrected;
-  wire                u_scrub_rsp_uncorrectable;
-  wire                u_scrub_waiting;
-  wire                u_scrub_urgent;
-  wire                u_a_cs;
-  wire                u_b_cs;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  brn_ecc_ram_2p #(
-      .DATA_W  (V_W),
-      .DEPTH   (256),
-      .ADDR_W  (V_ADDR_W),
-      .SCRUB_EN(0)
-  ) u_v_line (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .init_done              (v_init),
-      .a_rd_en                (delay_read),
-      .a_rd_addr              (v_rd_addr),
-      .a_rsp_valid            (v_tap_valid),
-      .a_rsp_data             (v_tap),
-      .a_rsp_corrected        (v_tap_corrected),
-      .a_rsp_uncorrectable    (v_tap_ue),
-      .s_wr_valid             (s4_run_reg),
-      .s_wr_ready             (v_wr_ready),
-      .s_wr_addr              (v_wr_addr),
-      .s_wr_data              (s4_value_reg),
-      .s_scrub_valid          (1'b0),
-      .s_scrub_ready          (v_scrub_ready),
-      .s_scrub_addr           ({V_ADDR_W{1'b0}}),
-      .scrub_rsp_valid        (v_scrub_rsp_valid),
-      .scrub_rsp_addr         (v_scrub_rsp_addr),
-      .scrub_rsp_corrected    (v_scrub_rsp_corrected),
-      .scrub_rsp_uncorrectable(v_scrub_rsp_uncorrectable),
-      .scrub_waiting          (v_scrub_waiting),
-      .scrub_urgent           (v_scrub_urgent),
-      .a_cs_active            (v_a_cs),
-      .b_cs_active            (v_b_cs)
+  brn_shaper_delay #(
+      .V_W     (V_W),
+      .U_W     (U_W),
+      .V_ADDR_W(V_ADDR_W),
+      .U_ADDR_W(U_ADDR_W)
+  ) u_delay (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .init_done(init_done),
+      .rd_en    (delay_read),
+      .v_rd_addr(v_rd_addr),
+      .u_rd_addr(u_rd_addr),
+      .v_tap    (v_tap),
+      .v_tap_ue (v_tap_ue),
+      .u_tap    (u_tap),
+      .u_tap_ue (u_tap_ue),
+      .v_wr_en  (s4_run_reg),
+      .v_wr_addr(v_wr_addr),
+      .v_wr_data(s4_value_reg),
+      .u_wr_en  (s8_run_reg),
+      .u_wr_addr(u_wr_addr),
+      .u_wr_data(s8_u_reg)
   );
-
-  brn_ecc_ram_2p #(
-      .DATA_W  (U_W),
-      .DEPTH   (512),
-      .ADDR_W  (U_ADDR_W),
-      .SCRUB_EN(0)
-  ) u_u_line (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .init_done              (u_init),
-      .a_rd_en                (delay_read),
-      .a_rd_addr              (u_rd_addr),
-      .a_rsp_valid            (u_tap_valid),
-      .a_rsp_data             (u_tap),
-      .a_rsp_corrected        (u_tap_corrected),
-      .a_rsp_uncorrectable    (u_tap_ue),
-      .s_wr_valid             (s8_run_reg),
-      .s_wr_ready             (u_wr_ready),
-      .s_wr_addr              (u_wr_addr),
-      .s_wr_data              (s8_u_reg),
-      .s_scrub_valid          (1'b0),
-      .s_scrub_ready          (u_scrub_ready),
-      .s_scrub_addr           ({U_ADDR_W{1'b0}}),
-      .scrub_rsp_valid        (u_scrub_rsp_valid),
-      .scrub_rsp_addr         (u_scrub_rsp_addr),
-      .scrub_rsp_corrected    (u_scrub_rsp_corrected),
-      .scrub_rsp_uncorrectable(u_scrub_rsp_uncorrectable),
-      .scrub_waiting          (u_scrub_waiting),
-      .scrub_urgent           (u_scrub_urgent),
-      .a_cs_active            (u_a_cs),
-      .b_cs_active            (u_b_cs)
-  );
-
-  assign init_done = v_init && u_init;
 
   // ---- Taps (s5 to s6) -----------------------------------------------------------
 
@@ -555,46 +482,21 @@ module brn_shaper_filter #(
   // ---- Product residue -------------------------------------------------------------------
 
   // The product register is checked by its residue modulo 3 instead of a shadow, so the
-  // multiplier output drives no extra load on the longest path of the lane. Because 4 is 1
-  // modulo 3, a word's residue is that of the sum of its base-4 digits, and every single
-  // bit flip changes it.
-  function [1:0] mod3_add;
-    input [1:0] a;
-    input [1:0] b;
-    reg [2:0] sum;
-    begin
-      sum      = {1'b0, a} + {1'b0, b};
-      mod3_add = (sum >= 3'd3) ? sum[1:0] - 2'd3 : sum[1:0];
-    end
-  endfunction
+  // multiplier output drives no extra load on the longest path of the lane
+  wire [1:0] product_residue_now;
+  wire [1:0] product_residue;
 
-  function [1:0] residue3;
-    input [47:0] value;
-    reg [1:0] level[0:23];
-    integer digit;
-    begin
-      for (digit = 0; digit < 24; digit = digit + 1)
-      level[digit] = (value[2*digit+:2] == 2'd3) ? 2'd0 : value[2*digit+:2];
-      for (digit = 0; digit < 12; digit = digit + 1)
-      level[digit] = mod3_add(level[2*digit], level[2*digit+1]);
-      for (digit = 0; digit < 6; digit = digit + 1)
-      level[digit] = mod3_add(level[2*digit], level[2*digit+1]);
-      for (digit = 0; digit < 3; digit = digit + 1)
-      level[digit] = mod3_add(level[2*digit], level[2*digit+1]);
-      residue3 = mod3_add(mod3_add(level[0], level[1]), level[2]);
-    end
-  endfunction
-
-  // e = E - 2^17 s for the bit pattern E, and 2^17 is 2 modulo 3. The product word is the
-  // product plus 2^42 when it is negative, and 2^42 is 1 modulo 3.
-  wire e_negative = s8_e_reg[E_W-1];
-  wire [1:0] pz_residue = residue3({{(48 - PZ_W) {1'b0}}, s8_pz_reg});
-  wire [1:0] e_residue = mod3_add(residue3({{(48 - E_W) {1'b0}}, s8_e_reg}), {1'b0, e_negative});
-  wire [1:0] product_residue_raw = ((pz_residue == 2'd0) || (e_residue == 2'd0)) ? 2'd0 :
-      (pz_residue == e_residue) ? 2'd1 : 2'd2;
-  wire product_negative = e_negative && (s8_pz_reg != {PZ_W{1'b0}});
-  wire [1:0] product_residue_now = mod3_add(product_residue_raw, {1'b0, product_negative});
-  wire [1:0] product_residue = residue3({{(48 - ME_W) {1'b0}}, s9_product_reg});
+  brn_shaper_residue #(
+      .PZ_W(PZ_W),
+      .E_W (E_W),
+      .ME_W(ME_W)
+  ) u_residue (
+      .pz      (s8_pz_reg),
+      .e       (s8_e_reg),
+      .product (s9_product_reg),
+      .expected(product_residue_now),
+      .actual  (product_residue)
+  );
 
   // ---- Upset detection -----------------------------------------------------------------
 

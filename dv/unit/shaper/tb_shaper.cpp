@@ -573,10 +573,10 @@ void delay_word_case(bool u_line) {
   for (int index = 0; index < kLanes; ++index) base[index] = bench.want[index].size();
   const int64_t planted_at = bench.model().count(lane, channel);
   if (u_line) {
-    SHAPER_ON_LANE(bench.root(), lane, u_filter__DOT__u_u_line__DOT__u_ram__DOT__mem,
+    SHAPER_ON_LANE(bench.root(), lane, u_filter__DOT__u_delay__DOT__u_u_line__DOT__u_ram__DOT__mem,
                    for (int word = 0; word < 128; ++word) signal[channel * 128 + word] ^= 0x3u);
   } else {
-    SHAPER_ON_LANE(bench.root(), lane, u_filter__DOT__u_v_line__DOT__u_ram__DOT__mem,
+    SHAPER_ON_LANE(bench.root(), lane, u_filter__DOT__u_delay__DOT__u_v_line__DOT__u_ram__DOT__mem,
                    for (int word = 0; word < 64; ++word) signal[channel * 64 + word] ^= 0x3u);
   }
 
