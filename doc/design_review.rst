@@ -315,7 +315,7 @@ audit's result is the table of long-lived control state in the Interface Specifi
    * - U15
      - A lost pending-restart bit or capture open flag of a shaper lane leaves a channel's sums wrong for good or a trigger without a result. The lane's result queue count and pointers can disagree for good.
      - medium
-     - The pending mask and the open flags are triplicated, and the lane has its own queue whose occupancy comes from triplicated pointers.
+     - The pending mask and the open flags are triplicated, and the lane's result queue is the shared FIFO with its pointers and count triplicated.
      - test-shaper: capture_and_queue_upsets; test-top-recovery: shaper_capture_limit, shaper_pileup_gap_limit, shaper_settings_compare
 
    * - U16
@@ -323,4 +323,10 @@ audit's result is the table of long-lived control state in the Interface Specifi
      - medium
      - The bank and parity of an entry are read in the pop tick with its data words.
      - test-bnn: queue_meta_ue_refill
+
+   * - U17
+     - An upset clears the registered not-full flag of a shaper lane's result queue in a tick with a push. The lane ignores ``s_ready`` because the queue cannot overflow, so the results of that sample are lost and their triggers never answered.
+     - medium
+     - With TMR the shared FIFO triplicates its not-full flag as well, and the shaper's queue uses TMR.
+     - test-lib: fifo_tmr_copy_upset_masked; test-shaper: capture_and_queue_upsets
 

@@ -297,12 +297,12 @@ After an upset in a pointer the words come out in the wrong order only until the
 FIFO next empties, and an upset in the count is repaired the same way, at the
 cost of at most ``DEPTH`` words lost or repeated.
 
-With ``TMR`` = 1 the write pointer, the read pointer and the count are each held
-in a triplicated register (``brn_tmr_reg``) that reloads all copies from the vote
-in every cycle. An upset in one copy then never changes the FIFO's behaviour, and
-the copies agree again in the next cycle. The registered not-full flag is not
-triplicated, because an upset in it lasts one cycle. The default, ``TMR`` = 0,
-keeps single registers. The shaper's result queues use ``TMR`` = 1.
+With ``TMR`` = 1 the write pointer, the read pointer, the count and the registered
+not-full flag are each held in a triplicated register (``brn_tmr_reg``) that
+reloads all copies from the vote in every cycle. An upset in one copy then never
+changes the FIFO's behaviour, and the copies agree again in the next cycle. The
+default, ``TMR`` = 0, keeps single registers. The shaper's result queues use
+``TMR`` = 1.
 
 Clock gate
 ~~~~~~~~~~

@@ -288,8 +288,10 @@ Result queue
 
 Each lane queues its results in an eight-entry FIFO whose entries hold the one or two
 results of one sample, and sends one result a tick. The queue is the shared ``brn_fifo``
-with ``TMR`` = 1, so its write pointer, read pointer and count are triplicated and an
-upset in one copy changes no result. Results of one lane leave in the order
+with ``TMR`` = 1, so its pointers, its count and its not-full flag are triplicated and an
+upset in one copy changes no result. The lane does not look at ``s_ready``, because the
+queue cannot overflow, so a single not-full flop would drop the results of a sample
+pushed in the tick of its upset. Results of one lane leave in the order
 of the samples that produced them. The queue cannot overflow: every result belongs to a
 trigger, and at most one trigger arrives per lane and tick, so from the moment the queue
 becomes non-empty the results pushed exceed the results sent by at most the captures that
@@ -351,9 +353,9 @@ three taps of the specification. Its cases are listed below; all pass.
                                          flagged or restarted, no late settle flag
    upset_each_stage_register             every compared register and three shadows flipped twice,
                                          flagged channels, restart sample and settle flags
-   capture_and_queue_upsets              single copies of the open flags, queue pointers and queue
-                                         count, capture distances flipped past the window and above
-                                         256
+   capture_and_queue_upsets              single copies of the open flags and of the queue pointers,
+                                         count and not-full flag, capture distances flipped past the
+                                         window and above 256
    ===================================== ===========================================================
 
 The accuracy case sends two pulses on each channel at every RISE and FLAT setting, four

@@ -50,18 +50,19 @@ module brn_fifo #(
   reg  [  PTR_W-1:0] wr_ptr_reg;
   reg  [  PTR_W-1:0] rd_ptr_reg;
   reg  [COUNT_W-1:0] count_reg;
+  reg                not_full_reg;
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_on UNDRIVEN */
 
   // ---- Handshake -----------------------------------------------------------
 
-  reg                not_full_reg;
+  wire               not_full;
 
   // s_ready is a registered not-full flag, so it ignores m_ready and is low in reset
   wire               push = s_valid && s_ready;
   wire               pop = m_valid && m_ready;
 
-  assign s_ready = not_full_reg;
+  assign s_ready = not_full;
   assign m_valid = (count_value != {COUNT_W{1'b0}});
   assign m_data  = slot_reg[rd_ptr];
   assign count   = count_value;
@@ -126,30 +127,40 @@ module brn_fifo #(
           .q       (count_value),
           .mismatch()
       );
+
+      brn_tmr_reg #(
+          .WIDTH      (1),
+          .RESET_VALUE(1'b0)
+      ) u_not_full (
+          .clk     (clk),
+          .rst_n   (rst_n),
+          .we      (1'b1),
+          .wdata   (count_next != FULL_COUNT),
+          .q       (not_full),
+          .mismatch()
+      );
       /* verilator lint_on PINCONNECTEMPTY */
     end else begin : g_plain
       always @(posedge clk) begin
         if (!rst_n) begin
-          wr_ptr_reg <= {PTR_W{1'b0}};
-          rd_ptr_reg <= {PTR_W{1'b0}};
-          count_reg  <= {COUNT_W{1'b0}};
+          wr_ptr_reg   <= {PTR_W{1'b0}};
+          rd_ptr_reg   <= {PTR_W{1'b0}};
+          count_reg    <= {COUNT_W{1'b0}};
+          not_full_reg <= 1'b0;
         end else begin
-          wr_ptr_reg <= wr_ptr_next;
-          rd_ptr_reg <= rd_ptr_next;
-          count_reg  <= count_next;
+          wr_ptr_reg   <= wr_ptr_next;
+          rd_ptr_reg   <= rd_ptr_next;
+          count_reg    <= count_next;
+          not_full_reg <= (count_next != FULL_COUNT);
         end
       end
 
       assign wr_ptr      = wr_ptr_reg;
       assign rd_ptr      = rd_ptr_reg;
       assign count_value = count_reg;
+      assign not_full    = not_full_reg;
     end
   endgenerate
-
-  always @(posedge clk) begin
-    if (!rst_n) not_full_reg <= 1'b0;
-    else not_full_reg <= (count_next != FULL_COUNT);
-  end
 
   // ---- Storage -------------------------------------------------------------
 

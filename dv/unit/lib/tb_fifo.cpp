@@ -54,8 +54,8 @@ struct Bench {
 
   // ---- Pointer and count registers ---------------------------------------
 
-  // Target 0 is the write pointer, 1 the read pointer and 2 the count. With TMR,
-  // copies has one bit for each of the copies a, b and c.
+  // Target 0 is the write pointer, 1 the read pointer, 2 the count and 3 the
+  // not-full flag. With TMR, copies has one bit for each of the copies a, b and c.
   template <typename Action>
   void on_copies(int target, unsigned copies, Action action) {
     auto* root = top->rootp;
@@ -68,16 +68,21 @@ struct Bench {
       if (copies & 1) action(root->brn_fifo__DOT__g_tmr__DOT__u_rd_ptr__DOT__copy_a_reg);
       if (copies & 2) action(root->brn_fifo__DOT__g_tmr__DOT__u_rd_ptr__DOT__copy_b_reg);
       if (copies & 4) action(root->brn_fifo__DOT__g_tmr__DOT__u_rd_ptr__DOT__copy_c_reg);
-    } else {
+    } else if (target == 2) {
       if (copies & 1) action(root->brn_fifo__DOT__g_tmr__DOT__u_count__DOT__copy_a_reg);
       if (copies & 2) action(root->brn_fifo__DOT__g_tmr__DOT__u_count__DOT__copy_b_reg);
       if (copies & 4) action(root->brn_fifo__DOT__g_tmr__DOT__u_count__DOT__copy_c_reg);
+    } else {
+      if (copies & 1) action(root->brn_fifo__DOT__g_tmr__DOT__u_not_full__DOT__copy_a_reg);
+      if (copies & 2) action(root->brn_fifo__DOT__g_tmr__DOT__u_not_full__DOT__copy_b_reg);
+      if (copies & 4) action(root->brn_fifo__DOT__g_tmr__DOT__u_not_full__DOT__copy_c_reg);
     }
 #else
     (void)copies;
     if (target == 0) action(root->brn_fifo__DOT__wr_ptr_reg);
     if (target == 1) action(root->brn_fifo__DOT__rd_ptr_reg);
     if (target == 2) action(root->brn_fifo__DOT__count_reg);
+    if (target == 3) action(root->brn_fifo__DOT__not_full_reg);
 #endif
   }
 
@@ -98,7 +103,7 @@ struct Bench {
 
   // The three copies of every triplicated register agree
   bool copies_agree() {
-    for (int target = 0; target < 3; ++target) {
+    for (int target = 0; target < 4; ++target) {
       uint32_t seen[3] = {0, 0, 0};
       for (int copy = 0; copy < 3; ++copy)
         on_copies(target, 1u << copy, [&](auto& signal) { seen[copy] = signal; });
@@ -310,9 +315,9 @@ int main(int argc, char** argv) {
   }
 
   // ---- Upset of one copy under TMR -----------------------------------------
-  // A single copy of a pointer or the count is flipped every few cycles, full and
-  // empty included. The vote hides it, so every word comes out in order, no
-  // assertion fires and the copies agree again one cycle later.
+  // A single copy of a pointer, the count or the not-full flag is flipped every
+  // few cycles, full and empty included. The vote hides it, so every word comes
+  // out in order, no assertion fires and the copies agree again one cycle later.
   if (kTmr) {
     report.begin(bench.context);
     std::string reason;
@@ -322,15 +327,15 @@ int main(int argc, char** argv) {
     int flips = 0;
     int flips_full = 0;
     int flips_empty = 0;
-    const int ptr_bits = kDepth <= 2 ? 1 : 32 - __builtin_clz(unsigned(kDepth - 1));
+    const int pointer_bits = kDepth <= 2 ? 1 : 32 - __builtin_clz(unsigned(kDepth - 1));
     const int count_bits = TB_COUNT_W;
     const int phases[][2] = {{90, 20}, {20, 90}, {60, 60}};
     for (int round = 0; round < 30 && reason.empty(); ++round) {
       for (const auto& phase : phases) {
         for (int count = 0; count < 100 && reason.empty(); ++count) {
           if (count % 5 == 2) {
-            const int target = int(bench.rng() % 3);
-            const int bits = target == 2 ? count_bits : ptr_bits;
+            const int target = int(bench.rng() % 4);
+            const int bits = target == 3 ? 1 : target == 2 ? count_bits : pointer_bits;
             const uint32_t mask = 1u << (bench.rng() % unsigned(bits));
             bench.on_copies(target, 1u << (bench.rng() % 3), [&](auto& signal) { signal ^= mask; });
             ++flips;

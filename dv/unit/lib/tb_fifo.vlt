@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_fifo.vlt : public access for pointer and count upsets
+// tb_fifo.vlt : public access for pointer, count and flag upsets
 // ============================================================================
 `verilator_config
 
@@ -10,6 +10,7 @@
 public_flat_rw -module "brn_fifo" -var "wr_ptr_reg"
 public_flat_rw -module "brn_fifo" -var "rd_ptr_reg"
 public_flat_rw -module "brn_fifo" -var "count_reg"
+public_flat_rw -module "brn_fifo" -var "not_full_reg"
 public_flat_rw -module "brn_tmr_reg" -var "copy_a_reg"
 public_flat_rw -module "brn_tmr_reg" -var "copy_b_reg"
 public_flat_rw -module "brn_tmr_reg" -var "copy_c_reg"

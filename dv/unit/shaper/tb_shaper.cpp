@@ -1314,8 +1314,8 @@ TEST_CASE(upset_each_stage_register) {
 
 // ---- Upsets in the capture and queue state ---------------------------------------------
 
-// One copy of the open flags, the pending restarts, the queue pointers and the queue count is
-// flipped many times, which must change nothing. An open capture whose distance is flipped past the window ends at the
+// One copy of the open flags, the pending restarts, the queue pointers, the queue count and
+// the queue's not-full flag is flipped many times, which must change nothing. An open capture whose distance is flipped past the window ends at the
 // channel's next sample, and a pile-up distance flipped to a value above 256 counts as no
 // earlier trigger. Every result other than the one of the flipped distance equals the model.
 TEST_CASE(capture_and_queue_upsets) {
@@ -1330,13 +1330,14 @@ TEST_CASE(capture_and_queue_upsets) {
   bench.on_result = [&](int lane, const Result& result, uint64_t tick) { result_tick[lane][result.tag] = tick; };
 
   // Single copies of the triplicated flags, pointers and count. The queue pointers are
-  // three bits wide and its count four.
-  for (int round = 0; round < 90; ++round) {
+  // three bits wide, its count four and its not-full flag one.
+  for (int round = 0; round < 105; ++round) {
     stream.run(40 + int(rng() % 80));
     const int lane = int(rng() % kLanes);
     const uint8_t bit = uint8_t(1u << (rng() % 4));
     const uint8_t pointer_bit = uint8_t(1u << (rng() % 3));
-    switch (round % 6) {
+    switch (round % 7) {
+      case 5: SHAPER_ON_LANE(top, lane, u_queue__DOT__g_tmr__DOT__u_not_full__DOT__copy_b_reg, signal ^= 1u); break;
       case 4: SHAPER_ON_LANE(top, lane, u_pending__DOT__copy_b_reg, signal ^= bit); break;
       case 0: SHAPER_ON_LANE(top, lane, u_capture__DOT__u_open__DOT__copy_a_reg, signal ^= bit); break;
       case 1: SHAPER_ON_LANE(top, lane, u_capture__DOT__u_open__DOT__copy_c_reg, signal ^= bit); break;
