@@ -203,6 +203,11 @@ exception. It is checked by its residue modulo 3, which is predicted from the re
 PZ and ``e`` in tick ``a+8``, so the multiplier output drives nothing but its register. Every
 single bit flip changes the residue, because no power of 2 is a multiple of 3.
 
+The filter of a lane (``u_filter``) holds the stage registers, the running state and the
+stage data that is compared. Three blocks are placed inside it: the two ECC delay lines
+(``u_delay``), the shadow registers with their compares (``u_shadow``) and the residue
+prediction and check of the product register (``u_residue``).
+
 The compared registers of each lane are listed below by the tick of the sample they hold.
 Data registers carry values of one sample. Select registers decide which channel's state
 and delay words a sample reaches.
@@ -282,9 +287,11 @@ Result queue
 ~~~~~~~~~~~~
 
 Each lane queues its results in an eight-entry FIFO whose entries hold the one or two
-results of one sample, and sends one result a tick. The occupancy of the queue is the
-difference of its write and read pointers, which are triplicated, so the queue holds no
-count that an upset could set apart from the pointers. Results of one lane leave in the order
+results of one sample, and sends one result a tick. The queue is the shared ``brn_fifo``
+with ``TMR`` = 1, so its pointers, its count and its not-full flag are triplicated and an
+upset in one copy changes no result. The lane does not look at ``s_ready``, because the
+queue cannot overflow, so a single not-full flop would drop the results of a sample
+pushed in the tick of its upset. Results of one lane leave in the order
 of the samples that produced them. The queue cannot overflow: every result belongs to a
 trigger, and at most one trigger arrives per lane and tick, so from the moment the queue
 becomes non-empty the results pushed exceed the results sent by at most the captures that
@@ -346,8 +353,9 @@ three taps of the specification. Its cases are listed below; all pass.
                                          flagged or restarted, no late settle flag
    upset_each_stage_register             every compared register and three shadows flipped twice,
                                          flagged channels, restart sample and settle flags
-   capture_and_queue_upsets              single copies of the open flags and queue pointers, capture
-                                         distances flipped past the window and above 256
+   capture_and_queue_upsets              single copies of the open flags and of the queue pointers,
+                                         count and not-full flag, capture distances flipped past the
+                                         window and above 256
    ===================================== ===========================================================
 
 The accuracy case sends two pulses on each channel at every RISE and FLAT setting, four
