@@ -132,6 +132,8 @@ module brn_cfg (
 
   brn_cfg_spi u_spi (
       .clk            (clk),
+      .clk_free       (clk_free),
+      .tick_en        (tick_en),
       .rst_n          (sub_rst_n),
       .spi_div        (spi_div),
       .s_byte_valid   (byte_valid || restart_fill),
@@ -155,6 +157,8 @@ module brn_cfg (
 
   brn_cfg_seq u_seq (
       .clk            (clk),
+      .clk_free       (clk_free),
+      .tick_en        (tick_en),
       .rst_n          (sub_rst_n),
       .flash_timeout  (flash_timeout),
       .s_req_valid    (seq_req_valid),
@@ -211,6 +215,8 @@ module brn_cfg (
 
   brn_cfg_parse u_parse (
       .clk         (clk),
+      .clk_free    (clk_free),
+      .tick_en     (tick_en),
       .rst_n       (rst_n),
       .start       (jobs_parse_start || reload_parse_start),
       .start_mode  (reload_parse_start ? MODE_REGION : jobs_parse_mode),

@@ -114,8 +114,9 @@ module brn_cfg_jobs (
 
   // ---- Long-lived state ---------------------------------------------------------
 
-  // Queued work and boot results outlive the gated clock, so their copies are
-  // repaired on the free-running clock and written only in gated ticks.
+  // Queued work and boot results outlive every sequence. Like every triplicated
+  // register of the engine, their copies are repaired on the free-running clock and
+  // written only in gated ticks.
   localparam PERSIST_W = 12;
 
   wire [PERSIST_W-1:0] persist_q;
@@ -167,9 +168,9 @@ module brn_cfg_jobs (
       .WIDTH      (STATE_W),
       .RESET_VALUE(ST_IDLE)
   ) u_state (
-      .clk     (clk),
+      .clk     (clk_free),
       .rst_n   (rst_n),
-      .we      (1'b1),
+      .we      (tick_en),
       .wdata   (state_next),
       .q       (state_reg),
       .mismatch()

@@ -8,6 +8,8 @@
 
 module brn_cfg_parse (
     input  wire                        clk,
+    input  wire                        clk_free,
+    input  wire                        tick_en,
     input  wire                        rst_n,
     // Job
     input  wire                        start,
@@ -422,8 +424,9 @@ module brn_cfg_parse (
 
   // The region CRC takes each byte before its word is written, so an upset in the
   // assembly or write registers would put a wrong word in a table behind a good CRC.
-  // These registers are therefore triplicated. The CRCs themselves are not, because
-  // an upset there only fails a check, and the load is retried or falls back.
+  // These registers are therefore triplicated, on the free-running clock with new
+  // values only in gated ticks. The CRCs themselves are not, because an upset there
+  // only fails a check, and the load is retried or falls back.
   localparam PARSE_W = 3 + 3 + 2 + 1 + 2 + 8 + 8 + 5 + 3 + 1 + 24 + `BRN_VERSION_W + 1 +
       `BRN_CFG_TABLE_W + `BRN_CFG_ADDR_W + `BRN_CFG_DATA_W;
   localparam [PARSE_W-1:0] PARSE_RESET = {
@@ -434,9 +437,9 @@ module brn_cfg_parse (
       .WIDTH      (PARSE_W),
       .RESET_VALUE(PARSE_RESET)
   ) u_parse_state (
-      .clk(clk),
+      .clk(clk_free),
       .rst_n(rst_n),
-      .we(1'b1),
+      .we(tick_en),
       .wdata({
         state_next,
         section_next,

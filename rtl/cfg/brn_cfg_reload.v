@@ -96,9 +96,9 @@ module brn_cfg_reload (
       .WIDTH      (STATE_W),
       .RESET_VALUE(ST_IDLE)
   ) u_state (
-      .clk     (clk),
+      .clk     (clk_free),
       .rst_n   (rst_n),
-      .we      (1'b1),
+      .we      (tick_en),
       .wdata   (state_next),
       .q       (state_reg),
       .mismatch()
@@ -409,9 +409,9 @@ module brn_cfg_reload (
   brn_tmr_reg #(
       .WIDTH(2)
   ) u_result (
-      .clk     (clk),
+      .clk     (clk_free),
       .rst_n   (rst_n),
-      .we      (1'b1),
+      .we      (tick_en),
       .wdata   ({done_next, ok_next}),
       .q       ({done_reg, ok_reg}),
       .mismatch()

@@ -8,6 +8,8 @@
 
 module brn_cfg_seq (
     input  wire        clk,
+    input  wire        clk_free,
+    input  wire        tick_en,
     input  wire        rst_n,
     input  wire [15:0] flash_timeout,
     // Read request
@@ -319,7 +321,8 @@ module brn_cfg_seq (
 
   // The sequencer holds the opcode and address of a flash command for the whole
   // status poll, and one flipped bit could turn a read of image B into an erase or
-  // move a write into B's slot, so its control state is triplicated.
+  // move a write into B's slot, so its control state is triplicated. The copies run on
+  // the free-running clock and take new values only in gated ticks.
   localparam CONTROL_W = STATE_W + 24 + 17 + 2 + 1 + 2 + 2 + 1 + 1 + 1 + 1 + 1;
   localparam [CONTROL_W-1:0] CONTROL_RESET = {
     ST_IDLE, 24'd0, 17'd0, OP_READ, 1'b0, 2'd0, 2'd0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0
@@ -329,9 +332,9 @@ module brn_cfg_seq (
       .WIDTH      (CONTROL_W),
       .RESET_VALUE(CONTROL_RESET)
   ) u_control (
-      .clk(clk),
+      .clk(clk_free),
       .rst_n(rst_n),
-      .we(1'b1),
+      .we(tick_en),
       .wdata({
         state_next,
         addr_next,

@@ -8,6 +8,8 @@
 
 module brn_cfg_spi (
     input  wire       clk,
+    input  wire       clk_free,
+    input  wire       tick_en,
     input  wire       rst_n,
     input  wire [3:0] spi_div,
     // Byte to send, with capture of the byte received meanwhile
@@ -184,6 +186,8 @@ module brn_cfg_spi (
   // A slip of one SCLK edge or of the bit count would shift every later bit of the
   // command on the pins, and a flipped address bit could reach image B's slot, so the
   // byte engine is triplicated. The received bytes are covered by the CRCs instead.
+  // The copies run on the free-running clock and take new values only in gated ticks,
+  // so an upset copy is repaired while the gate is closed.
   localparam ENGINE_W = STATE_W + 4 + 4 + GAP_W + 3 + 1 + 1 + 1 + 1 + 1 + 1 + 8;
   localparam [ENGINE_W-1:0] ENGINE_RESET = {
     ST_IDLE, 4'd0, 4'd0, {GAP_W{1'b0}}, 3'd0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0, 8'd0
@@ -193,9 +197,9 @@ module brn_cfg_spi (
       .WIDTH      (ENGINE_W),
       .RESET_VALUE(ENGINE_RESET)
   ) u_engine (
-      .clk(clk),
+      .clk(clk_free),
       .rst_n(rst_n),
-      .we(1'b1),
+      .we(tick_en),
       .wdata({
         state_next,
         div_next,

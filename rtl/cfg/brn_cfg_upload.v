@@ -175,9 +175,9 @@ module brn_cfg_upload (
       .WIDTH      (STATE_W),
       .RESET_VALUE(ST_IDLE)
   ) u_state (
-      .clk     (clk),
+      .clk     (clk_free),
       .rst_n   (rst_n),
-      .we      (1'b1),
+      .we      (tick_en),
       .wdata   (state_next),
       .q       (state_reg),
       .mismatch()
@@ -511,9 +511,9 @@ module brn_cfg_upload (
       .WIDTH      (STEP_W),
       .RESET_VALUE(STEP_RESET)
   ) u_step (
-      .clk(clk),
+      .clk(clk_free),
       .rst_n(rst_n),
-      .we(1'b1),
+      .we(tick_en),
       .wdata({
         bank_index_next,
         read_addr_next,
