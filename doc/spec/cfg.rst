@@ -459,25 +459,53 @@ FSM_RECOVER entry that finds an entry waiting is dropped and counted with
 Long-lived state
 ~~~~~~~~~~~~~~~~
 
-State that outlives one sequence is kept in self-correcting triplicated registers
-clocked by ``clk_free``, so every copy is repaired in every tick, whether the
-configuration gate is open or not. These registers are written only in ticks with
-``tick_en`` high, so they change exactly as registers on the gated clock would. They
-hold the bank records, the release tracking and staged flag, ``BOOT_STATUS``, queued
-work (REBOOT, stage of B, reload, upload command), ``UPLOAD_STATUS`` and
-``FLASH_CRC``. The state registers of the sequencing and upload state machines are
-triplicated on the gated clock, which runs whenever those machines are away from
-idle. So are the byte engine (state, bit count, clock divider and phase, chip-select gap,
-pin registers and transmit shifter), the control of the flash command sequencer (state,
-opcode, address, byte counts and poll flags), the word stepping of the upload engine
-(buffer read address, answer count, read and word flags, byte lane and outcome) and the
-parser (state, section, counters, word assembly, version and the table write). One upset
-in any of these therefore never changes a bit on the SPI pins, so a read can never
-become an erase and no address can move into image B's slot, and never changes a table
-word written behind a good region CRC. Received bytes, the CRC registers, the expected
-CRC and the status-poll time-out counters are not triplicated. An upset in them fails
-one CRC check or ends one poll early, and the attempt is retried or reported as for a
-flash fault.
+Every triplicated register of the engine is clocked by ``clk_free`` and takes a new
+value only in ticks with ``tick_en`` high. In every other tick each copy reloads the
+vote of the three copies. The registers therefore change exactly as registers on the
+gated clock would, and an upset copy is repaired in the next tick whether the
+configuration gate is open or not. Two upsets in different copies of one bit change the
+value only when they fall in the same tick. ``tick_en`` must be the gate request of the
+configuration clock, because a register written in a tick without a gated edge would
+take a value that the logic on the gated clock never sees. The registers are listed
+below.
+
+.. table:: Triplicated registers of the configuration engine
+
+   ===================== ===== ===========================================================
+   Register              Bits  Contents
+   ===================== ===== ===========================================================
+   u_spi.u_engine        32    byte engine: state, bit count, clock divider and phase,
+                               chip-select gap, pin registers, transmit shifter
+   u_seq.u_control       57    flash command sequencer: state, opcode, address, byte
+                               counts, poll flags
+   u_parse.u_parse_state 126   parser: state, section, counters, word assembly, version,
+                               table write
+   u_jobs.u_state        4     boot, stage and reload sequencing state
+   u_jobs.u_persist      12    ``BOOT_STATUS`` fields, queued REBOOT, stage of A and B
+   u_reload.u_state      4     region reload state
+   u_reload.u_request    7     queued reload request
+   u_reload.u_result     2     reload result pulse
+   u_upload.u_state      3     upload command state
+   u_upload.u_step       24    word stepping: buffer read address, answer count, read and
+                               word flags, byte lane, outcome
+   u_upload.u_keep       56    ``UPLOAD_STATUS``, ``FLASH_CRC``, queued upload command
+   u_banks.u_records     40    local bank records
+   u_banks.u_track       6     release tracking and staged flag
+   ===================== ===== ===========================================================
+
+One upset in any of these registers never changes a bit on the SPI pins, so a read can
+never become an erase and no address can move into image B's slot. It never changes a
+table word written behind a good region CRC either. Received bytes, the CRC registers,
+the expected CRC and the status-poll time-out counters are not triplicated and stay on
+the gated clock. An upset in them fails one CRC check or ends one poll early, and the
+attempt is retried or reported as for a flash fault.
+
+The repair costs clocked flops on the free-running clock. Counted in the RTL after
+elaboration, 1,119 flops (373 bits in three copies) run on ``clk_free``, of which 756
+(the byte engine, sequencer, parser, stepping, state and result registers) ran on the
+gated clock before. On the gated clock remain 621 flops, the region CRC store (32 words
+of 39 bits), the two-byte read-data FIFO and the page buffer. While the engine is idle,
+the copies on ``clk_free`` are clocked in every tick and each reloads its own vote.
 
 Illegal states
 ~~~~~~~~~~~~~~

@@ -132,12 +132,13 @@ worst effect of one upset in it.
    * - cfg
      - byte engine, flash sequencer, upload stepping, parser, engine state, banks, release
        tracking
-     - TMR
+     - TMR on the free-running clock, written only in gated ticks, so a copy is repaired
+       in the next tick while the gate is closed
      - none, so no upset can turn a read of image B into an erase or move a write into
        B's slot
    * - cfg
      - region reload result pulse
-     - TMR
+     - TMR on the free-running clock, written only in gated ticks
      - none, so the classifier never waits for a lost result
    * - cfg
      - received bytes, CRC registers, poll counters, load and reload results
