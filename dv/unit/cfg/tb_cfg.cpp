@@ -3,6 +3,7 @@
 // ============================================================================
 
 #include <cstdio>
+#include <functional>
 #include <random>
 #include <string>
 #include <vector>
@@ -711,6 +712,196 @@ TEST_CASE(control_upsets_during_boot) {
   check_log(bench.logs, {{kLogBootGood, good_arg(brn::kSourceA, 0x3456)}});
   CHECK(bench.flash().errors().empty());
   check_spi_timing(bench, 1, false);
+}
+
+// ---- Upsets while the gate is closed ---------------------------------------------------
+
+template <typename T>
+bool bit_of(const T& value, int bit) {
+  return (static_cast<uint64_t>(value) >> bit) & 1u;
+}
+
+template <std::size_t N>
+bool bit_of(const VlWide<N>& value, int bit) {
+  return (value[bit / 32] >> (bit % 32)) & 1u;
+}
+
+template <typename T>
+void flip(T& value, int bit) {
+  value = static_cast<T>(value ^ (uint64_t{1} << bit));
+}
+
+template <std::size_t N>
+void flip(VlWide<N>& value, int bit) {
+  value[bit / 32] ^= 1u << (bit % 32);
+}
+
+// The three copies of one triplicated register of the engine.
+struct Triplicated {
+  std::string                            name;
+  int                                    width = 0;
+  std::function<bool(int copy, int bit)> get;
+  std::function<void(int copy, int bit)> upset;
+
+  bool agree(int bit) const { return get(0, bit) == get(1, bit) && get(1, bit) == get(2, bit); }
+};
+
+template <typename T>
+Triplicated triplicated(const char* name, int width, T& copy_a, T& copy_b, T& copy_c) {
+  T* copies[3] = {&copy_a, &copy_b, &copy_c};
+  Triplicated entry;
+  entry.name  = name;
+  entry.width = width;
+  entry.get   = [=](int copy, int bit) { return bit_of(*copies[copy], bit); };
+  entry.upset = [=](int copy, int bit) { flip(*copies[copy], bit); };
+  return entry;
+}
+
+#define BRN_TRIPLICATED(path, width)                                                \
+  triplicated(#path, width, root->brn_cfg__DOT__##path##__DOT__copy_a_reg,         \
+              root->brn_cfg__DOT__##path##__DOT__copy_b_reg,                       \
+              root->brn_cfg__DOT__##path##__DOT__copy_c_reg)
+
+// Every triplicated register of the engine, with its width in the RTL.
+std::vector<Triplicated> engine_registers(Bench& bench) {
+  auto* root = bench.dut().rootp;
+  return {
+      BRN_TRIPLICATED(u_spi__DOT__u_engine, 32),
+      BRN_TRIPLICATED(u_seq__DOT__u_control, 57),
+      BRN_TRIPLICATED(u_parse__DOT__u_parse_state, 126),
+      BRN_TRIPLICATED(u_jobs__DOT__u_state, 4),
+      BRN_TRIPLICATED(u_jobs__DOT__u_persist, 12),
+      BRN_TRIPLICATED(u_reload__DOT__u_state, 4),
+      BRN_TRIPLICATED(u_reload__DOT__u_request, 7),
+      BRN_TRIPLICATED(u_reload__DOT__u_result, 2),
+      BRN_TRIPLICATED(u_upload__DOT__u_keep, 56),
+      BRN_TRIPLICATED(u_upload__DOT__u_state, 3),
+      BRN_TRIPLICATED(u_upload__DOT__u_step, 24),
+      BRN_TRIPLICATED(u_banks__DOT__u_records, 40),
+      BRN_TRIPLICATED(u_banks__DOT__u_track, 6),
+  };
+}
+
+#undef BRN_TRIPLICATED
+
+// One copy of a bit is upset while the engine is idle and its clock gated, the engine
+// stays idle for kIdleSpan ticks, and then a second copy of the same bit is upset. The
+// first copy must have been repaired meanwhile, so the vote keeps the right value, the
+// pins stay idle, and a region reload and a stage afterwards run as if undisturbed.
+// Each register is hit three times, once in each pair of copies.
+TEST_CASE(upsets_repaired_while_gated) {
+  constexpr uint64_t kIdleSpan = 4096;
+  Bench bench;
+  const auto image_a = make_image(0x0101, 181);
+  const auto image_b = make_image(0x0202, 182);
+  boot_good(bench, image_a, image_b);
+  bench.gate_clock = true;
+  bench.run(200);
+  const uint32_t boot_value = boot_status(1, 0, false);
+  REQUIRE(bench.dut().boot_status == boot_value);
+
+  auto registers = engine_registers(bench);
+  std::vector<std::vector<bool>> before;
+  for (const Triplicated& entry : registers) {
+    std::vector<bool> bits(static_cast<std::size_t>(entry.width));
+    for (int bit = 0; bit < entry.width; ++bit) {
+      if (!entry.agree(bit)) FAIL_CHECK(entry.name << " bit " << bit << " differs before any upset");
+      bits[bit] = entry.get(0, bit);
+    }
+    before.push_back(bits);
+  }
+
+  // The engine's outputs while idle, from the port table and the boot above
+  const std::size_t writes   = bench.writes.size();
+  const std::size_t records  = bench.records.size();
+  const std::size_t logs     = bench.logs.size();
+  const std::size_t commands = bench.flash().commands().size();
+  int idle_errors = 0;
+  auto check_idle = [&](const char* when, const Triplicated& entry, int bit) {
+    const Vbrn_cfg& d = bench.dut();
+    const bool idle = d.spi_cs_n && !d.spi_sclk && !d.spi_mosi && !d.busy && !d.cfg_busy && !d.cfg_wr_valid &&
+                      !d.rec_wr_valid && !d.activate_valid && !d.swap_set_valid && !d.swap_clear_valid &&
+                      !d.m_log_valid && !d.log_drop_pulse && !d.boot_done_pulse && !d.reload_done_valid &&
+                      !d.upload_busy && !d.upload_done_pulse && d.upload_status == 0 && d.flash_crc == 0 &&
+                      d.boot_status == boot_value && d.reload_req_ready && d.pb_req_ready;
+    if (!idle && idle_errors++ < 4) {
+      FAIL_CHECK("outputs leave idle after " << when << " upset of " << entry.name << " bit " << bit);
+    }
+  };
+
+  std::mt19937 rng(183);
+  int upsets = 0;
+  for (int pair = 0; pair < 3; ++pair) {
+    const int first  = pair;
+    const int second = (pair + 1) % 3;
+    for (std::size_t index = 0; index < registers.size(); ++index) {
+      const Triplicated& entry = registers[index];
+      const int bit = static_cast<int>(rng() % static_cast<uint32_t>(entry.width));
+      const uint64_t gated_before = bench.gated_ticks;
+
+      entry.upset(first, bit);
+      CHECK(!entry.agree(bit));
+      for (uint64_t tick = 0; tick < kIdleSpan; ++tick) {
+        bench.step();
+        check_idle("one", entry, bit);
+      }
+      if (bench.gated_ticks != gated_before + kIdleSpan) {
+        FAIL_CHECK("the gate opened " << kIdleSpan - (bench.gated_ticks - gated_before) << " times after an upset of "
+                                      << entry.name << " bit " << bit);
+      }
+      if (!entry.agree(bit)) FAIL_CHECK(entry.name << " bit " << bit << " not repaired while the gate was closed");
+
+      entry.upset(second, bit);
+      for (int tick = 0; tick < 64; ++tick) {
+        bench.step();
+        check_idle("a second", entry, bit);
+      }
+      upsets += 2;
+
+      for (std::size_t other = 0; other < registers.size(); ++other) {
+        int wrong = 0;
+        for (int check = 0; check < registers[other].width; ++check) {
+          wrong += !registers[other].agree(check) || registers[other].get(0, check) != before[other][check];
+        }
+        if (wrong) {
+          FAIL_CHECK(wrong << " bits of " << registers[other].name << " wrong after two upsets of " << entry.name
+                           << " bit " << bit);
+        }
+      }
+    }
+  }
+  std::printf("  %d upsets in %zu registers, %llu gated ticks\n", upsets, registers.size(),
+              static_cast<unsigned long long>(bench.gated_ticks));
+  CHECK_EQ(upsets, static_cast<int>(6 * registers.size()));
+  CHECK_EQ(idle_errors, 0);
+  CHECK_EQ(bench.writes.size(), writes);
+  CHECK_EQ(bench.records.size(), records);
+  CHECK_EQ(bench.logs.size(), logs);
+  CHECK_EQ(bench.flash().commands().size(), commands);
+
+  // A region reload and a stage afterwards behave as without upsets.
+  const std::size_t reload_commands = bench.flash().commands().size();
+  bench.request_reload(0, 3);
+  bench.step();
+  REQUIRE(bench.wait_idle());
+  check_writes(bench.writes, writes, region_writes(image_a, 0, 3), "region 3");
+  check_reload_commands(bench, reload_commands, brn::kImageAAddress, 3, 1);
+  CHECK(bench.reload_results == std::vector<bool>({true}));
+
+  const auto image_a2 = make_image(0x0111, 184);
+  bench.flash().load(brn::kImageAAddress, image_a2);
+  const std::size_t stage_writes = bench.writes.size();
+  bench.logs.clear();
+  bench.request_reboot();
+  bench.step();
+  REQUIRE(bench.wait_idle());
+  check_writes(bench.writes, stage_writes, image_writes(image_a2, 1), "image A2 into bank 1");
+  check_last_record(bench, 1, brn::kSourceA, 0x0111, true, false);
+  check_log(bench.logs, {{kLogBootGood, good_arg(brn::kSourceA, 0x0111)}});
+  CHECK_EQ(bench.dut().boot_status, boot_status(1, 0, false));
+  CHECK_EQ(bench.swap_sets.size(), std::size_t{1});
+  check_spi_timing(bench, 1, false);
+  CHECK_EQ(bench.log_drops, uint64_t{0});
 }
 
 }  // namespace
