@@ -8,6 +8,7 @@
 
 #include "brn_bench.h"
 #include "brn_probe.h"
+#include "brn_tb_regs_tlm.h"
 
 using namespace brn;
 
@@ -360,6 +361,181 @@ TEST_CASE(local_tick_rollover) {
   CHECK(wrapped);
   CHECK_GE(bench->compare(true), 4);
   check_lengths(env, env.epoch());
+  env.check_clean();
+}
+
+// ---- Configuration engine upsets while gated -----------------------------------------------
+
+// One copy of one bit of every triplicated register of the configuration engine is upset
+// while the engine is idle and its clock gated, and the copies must agree again before
+// that clock ticks. After one scrub pass the second copy of each bit is upset. Then two
+// copies of new bits are upset 256 ticks apart with the gate closed throughout. The vote
+// of every register must stay as it was, the pins must stay idle, and afterwards a
+// FLASH_CRC command must give zlib's CRC-32 of the flash and the packets must count as
+// the model.
+TEST_CASE(cfg_upsets_while_gated) {
+  Probe probe;
+  REQUIRE(load_probe(probe));
+  BenchOptions options;
+  options.rate = 20000;
+  Bench bench(options);
+  TopEnv& env = bench.env();
+  bench.reset_and_configure();
+  REQUIRE(bench.boot());
+
+  std::vector<TmrRegister> registers;
+  for (const TmrRegister& entry : tmr_registers(probe)) {
+    if (entry.name.rfind("brn_top.u_cfg.", 0) == 0) registers.push_back(entry);
+  }
+  std::printf("  %zu triplicated registers in the configuration engine\n", registers.size());
+  REQUIRE(registers.size() >= 10);
+  vpiHandle cfg_clock = probe.handle("brn_top.u_cfg.clk");
+  REQUIRE(cfg_clock != nullptr);
+
+  // The hook runs after each rising edge, where the gated clock is high exactly when it ticked.
+  uint64_t cfg_ticks = 0;
+  uint64_t last_cfg_tick = 0;
+  bool watch_pins = false;
+  int pin_faults = 0;
+  env.add_hook([&](uint64_t tick) {
+    if (probe.get_bit(cfg_clock, 0)) {
+      ++cfg_ticks;
+      last_cfg_tick = tick;
+    }
+    const TopOutputs& out = env.outputs();
+    if (watch_pins && (!out.cs_n || out.sclk || out.mosi) && pin_faults++ < 4) {
+      FAIL_CHECK("SPI pins moved at tick " << tick);
+    }
+  });
+
+  const uint32_t boot_status = env.read(reg::kBootStatus);
+  const uint32_t records[2] = {env.read(reg::kBank0Record), env.read(reg::kBank1Record)};
+  CHECK_EQ(boot_status, bench.prediction().boot_status());
+  CHECK_EQ(records[0], bench.prediction().bank_record());
+  const std::size_t commands = env.flash().commands().size();
+
+  // Helpers: wait for a closed gate, vote of every register, copies still differing
+  auto wait_gated = [&](uint64_t ticks) {
+    return env.run_until([&] { return env.now() > last_cfg_tick + ticks; }, 200000);
+  };
+  auto votes = [&]() {
+    std::vector<std::vector<bool>> result;
+    for (const TmrRegister& entry : registers) {
+      std::vector<bool> bits(static_cast<std::size_t>(entry.width));
+      for (int bit = 0; bit < entry.width; ++bit) {
+        const int ones = probe.get_bit(entry.copies[0], bit) + probe.get_bit(entry.copies[1], bit) +
+                         probe.get_bit(entry.copies[2], bit);
+        bits[bit] = ones >= 2;
+      }
+      result.push_back(bits);
+    }
+    return result;
+  };
+  auto check_repaired = [&](const char* when) {
+    for (const TmrRegister& entry : registers) {
+      int count = 0;
+      for (int bit = 0; bit < entry.width; ++bit) {
+        const bool a = probe.get_bit(entry.copies[0], bit);
+        count += a != probe.get_bit(entry.copies[1], bit) || a != probe.get_bit(entry.copies[2], bit);
+      }
+      if (count) FAIL_CHECK(count << " bits of " << entry.name << " not repaired while gated " << when);
+    }
+  };
+  auto check_votes = [&](const std::vector<std::vector<bool>>& before, const char* when) {
+    const auto after = votes();
+    for (std::size_t index = 0; index < registers.size(); ++index) {
+      if (after[index] != before[index]) FAIL_CHECK("vote of " << registers[index].name << " changed " << when);
+    }
+  };
+  std::uniform_int_distribution<int> pick(0, 1 << 20);
+  auto pick_bits = [&]() {
+    std::vector<int> bits;
+    for (const TmrRegister& entry : registers) bits.push_back(pick(rng()) % entry.width);
+    return bits;
+  };
+  auto upset = [&](const std::vector<int>& bits, int copy) {
+    for (std::size_t index = 0; index < registers.size(); ++index) {
+      CHECK(probe.flip_bit(registers[index].copies[(index + copy) % 3], bits[index]));
+    }
+  };
+
+  // First copy, with the engine idle and gated
+  REQUIRE(wait_gated(256));
+  watch_pins = true;
+  const auto bits = pick_bits();
+  uint64_t gated_from = cfg_ticks;
+  upset(bits, 0);
+  env.run(16);
+  CHECK_EQ(cfg_ticks, gated_from);
+  check_repaired("after the first upsets");
+
+  // One scrub pass, which starts at once because the period is shortened to its minimum
+  const uint32_t passes = env.read(reg::kScrubPasses);
+  CHECK(env.write_ok(reg::kScrubPeriod, 1));
+  bool passed = false;
+  for (int poll = 0; poll < 40 && !passed; ++poll) {
+    env.run(256);
+    passed = env.read(reg::kScrubPasses) > passes;
+  }
+  REQUIRE(passed);
+
+  // Second copy of the same bits, again while gated
+  REQUIRE(wait_gated(256));
+  auto before = votes();
+  gated_from = cfg_ticks;
+  upset(bits, 1);
+  env.run(256);
+  CHECK_EQ(cfg_ticks, gated_from);
+  check_votes(before, "by two upsets a scrub pass apart");
+  check_repaired("after the second upsets");
+
+  // Two copies of new bits, 256 ticks apart within one closed span of the gate
+  const auto more_bits = pick_bits();
+  upset(more_bits, 2);
+  env.run(256);
+  upset(more_bits, 0);
+  env.run(256);
+  CHECK_EQ(cfg_ticks, gated_from);
+  check_votes(before, "by two upsets in one closed span");
+
+  CHECK_EQ(env.read(reg::kStatus) & reg::kStatusCfgBusy, 0u);
+  CHECK_EQ(env.read(reg::kBootStatus), boot_status);
+  CHECK_EQ(env.read(reg::kBank0Record), records[0]);
+  CHECK_EQ(env.read(reg::kBank1Record), records[1]);
+  CHECK_EQ(env.read(reg::kUploadStatus), 0u);
+  CHECK_EQ(env.read(reg::kFlashCrc), 0u);
+  CHECK_EQ(env.flash().commands().size(), commands);
+  watch_pins = false;
+  CHECK_EQ(pin_faults, 0);
+
+  // FLASH_CRC of pages 0 to 3 of slot A at the fastest divider
+  CHECK(env.write_ok(reg::kSpiDiv, 0));
+  const uint16_t value = 0x0300;
+  CHECK(env.write_ok(reg::kCommand, uint32_t(reg::kCmdFlashCrc) | uint32_t(value) << 16));
+  bool done = false;
+  for (int poll = 0; poll < 80 && !done; ++poll) {
+    env.run(512);
+    done = !(env.read(reg::kUploadStatus) & reg::kUploadBusyBit);
+  }
+  REQUIRE(done);
+  CHECK_EQ(env.read(reg::kUploadStatus), reg::upload_status(reg::kUploadCrc, false, reg::kResultGood, value));
+  CHECK_EQ(env.read(reg::kFlashCrc), crc32_bytes(env.flash().memory(), kImageAAddress, 4 * 256));
+  const FlashCommand* read = nullptr;
+  for (std::size_t index = commands; index < env.flash().commands().size(); ++index) {
+    if (env.flash().commands()[index].opcode == 0x03) read = &env.flash().commands()[index];
+  }
+  REQUIRE(read != nullptr);
+  CHECK_EQ(read->address, kImageAAddress);
+  CHECK_EQ(read->bytes_out, uint64_t{4 * 256});
+  CHECK_EQ(read->min_half, uint64_t{1});
+  CHECK_EQ(read->max_half, uint64_t{1});
+  CHECK(env.flash().errors().empty());
+
+  bench.periods(2, kSpacing, 10000);
+  CHECK_GE(bench.compare(), 2);
+  const auto entries = log_entries(env.epoch());
+  CHECK_EQ(count_code(entries, reg::kLogFsmRecover), 0);
+  CHECK_EQ(count_code(entries, reg::kLogImageBad), 0);
   env.check_clean();
 }
 
