@@ -324,3 +324,9 @@ audit's result is the table of long-lived control state in the Interface Specifi
      - The bank and parity of an entry are read in the pop tick with its data words.
      - test-bnn: queue_meta_ue_refill
 
+   * - U17
+     - The byte engine, the sequencer control, the parser, the upload stepping and the state registers of the configuration engine are triplicated on its gated clock. A copy upset while the engine is idle is repaired only when the gate next opens, at the next boundary or when the scrub pass reaches the page buffer, and a second upset in another copy of the same bit before then changes the value. An idle byte engine can then pull chip select low or start a command, and a sequencer address or opcode can change.
+     - high
+     - Every triplicated register of the engine is clocked by the free-running clock and takes a new value only in ticks with the gate's enable, so each copy is repaired in the next tick. This moves 756 flops to the free-running clock.
+     - test-cfg: upsets_repaired_while_gated; test-top-upset: cfg_upsets_while_gated
+
