@@ -330,3 +330,9 @@ audit's result is the table of long-lived control state in the Interface Specifi
      - With TMR the shared FIFO triplicates its not-full flag as well, and the shaper's queue uses TMR.
      - test-lib: fifo_tmr_copy_upset_masked; test-shaper: capture_and_queue_upsets
 
+   * - U18
+     - The byte engine, the sequencer control, the parser, the upload stepping and the state registers of the configuration engine are triplicated on its gated clock. A copy upset while the engine is idle is repaired only when the gate next opens, at the next boundary or when the scrub pass reaches the page buffer, and a second upset in another copy of the same bit before then changes the value. An idle byte engine can then pull chip select low or start a command, and a sequencer address or opcode can change.
+     - high
+     - Every triplicated register of the engine is clocked by the free-running clock and takes a new value only in ticks with the gate's enable, so each copy is repaired in the next tick. This moves 756 flops to the free-running clock.
+     - test-cfg: upsets_repaired_while_gated; test-top-upset: cfg_upsets_while_gated
+
