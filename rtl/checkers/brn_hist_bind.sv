@@ -60,7 +60,7 @@ bind brn_hist brn_hist_checker #(
     .take              (grant[1]),
     .arrive            (u_pending.arrive),
     .pending_count     (u_pending.count_reg),
-    .close_state       (u_close.state_reg),
+    .close_state       (u_close.state),
     .active_valid      (u_close.active_valid),
     .active_parity     (u_close.active_parity),
     .close_illegal     (u_close.state_recover),

@@ -68,13 +68,13 @@ module brn_hist_close (
   localparam [STATE_W-1:0] ST_READOUT = 4'd6;
   localparam [STATE_W-1:0] ST_CLEAR = 4'd7;
 
-  reg [STATE_W-1:0] state_reg;
+  wire [STATE_W-1:0] state;
   reg [STATE_W-1:0] state_next;
   wire close_parity;
   reg close_parity_next;
-  reg [TIMER_W-1:0] timer_reg;
+  wire [TIMER_W-1:0] timer;
   reg [TIMER_W-1:0] timer_next;
-  reg flush_flag_reg;
+  wire flush_flag;
   reg flush_flag_next;
   reg flush_step_reg;
   reg flush_step_next;
@@ -93,7 +93,7 @@ module brn_hist_close (
 
   wire left_parity = !cur_parity;
   wire start_close = boundary_pulse && active_valid && (active_parity == left_parity);
-  wire closing_open = (state_reg == ST_GUARD) || (state_reg == ST_WAIT);
+  wire closing_open = (state == ST_GUARD) || (state == ST_WAIT);
 
   // The active half and the closing half live for a whole period, so they are
   // triplicated. An upset in either would close the wrong half.
@@ -134,7 +134,7 @@ module brn_hist_close (
       assign half_free[parity] = init_done &&
           !(active_valid && (active_parity == parity)) &&
           !(boundary_pulse && (cur_parity == parity)) &&
-          !((state_reg != ST_IDLE) && (close_parity == parity));
+          !((state != ST_IDLE) && (close_parity == parity));
     end
   endgenerate
 
@@ -147,7 +147,7 @@ module brn_hist_close (
   wire [CNT_W-1:0] retired_count[0:1];
 
   wire [CNT_W-1:0] open_count = created_count[close_parity] - retired_count[close_parity];
-  wire             flush_take = (state_reg == ST_DRAIN) && !pending_parity[close_parity] &&
+  wire             flush_take = (state == ST_DRAIN) && !pending_parity[close_parity] &&
       !inflight_fate[close_parity];
 
   // Both counts of each parity live as long as a period, so they are triplicated
@@ -201,17 +201,17 @@ module brn_hist_close (
   reg state_recover;
 
   always @* begin
-    state_next         = state_reg;
+    state_next         = state;
     close_parity_next  = close_parity;
-    timer_next         = timer_reg;
-    flush_flag_next    = flush_flag_reg;
+    timer_next         = timer;
+    flush_flag_next    = flush_flag;
     flush_step_next    = flush_step_reg;
     flush_amount_next  = flush_amount_reg;
     readout_index_next = readout_index_reg;
     closed_pulse_next  = 1'b0;
     state_recover      = 1'b0;
 
-    case (state_reg)
+    case (state)
       // The timer is held at zero, so a state entered by an upset keeps its limit
       ST_IDLE: begin
         timer_next = {TIMER_W{1'b0}};
@@ -224,11 +224,11 @@ module brn_hist_close (
       end
 
       ST_GUARD: begin
-        if (timer_reg >= GUARD_LAST) begin
+        if (timer >= GUARD_LAST) begin
           state_next = ST_WAIT;
           timer_next = {TIMER_W{1'b0}};
         end else begin
-          timer_next = timer_reg + 1'b1;
+          timer_next = timer + 1'b1;
         end
       end
 
@@ -236,11 +236,11 @@ module brn_hist_close (
         if (close_ready) begin
           state_next        = ST_OFFER;
           closed_pulse_next = 1'b1;
-        end else if (timer_reg >= TIMEOUT) begin
+        end else if (timer >= TIMEOUT) begin
           state_next      = ST_DRAIN;
           flush_flag_next = 1'b1;
         end else if (!classifier_paused) begin
-          timer_next = timer_reg + 1'b1;
+          timer_next = timer + 1'b1;
         end
       end
 
@@ -284,11 +284,11 @@ module brn_hist_close (
       ST_CLEAR: begin
         if (clear_last_retired) begin
           state_next = ST_IDLE;
-        end else if (timer_reg >= CLEAR_LIMIT) begin
+        end else if (timer >= CLEAR_LIMIT) begin
           state_next    = ST_IDLE;
           state_recover = 1'b1;
         end else begin
-          timer_next = timer_reg + 1'b1;
+          timer_next = timer + 1'b1;
         end
       end
 
@@ -299,19 +299,60 @@ module brn_hist_close (
     endcase
   end
 
+  // ---- Sequencer state -------------------------------------------------------
+
+  // The state, its timer and the flush flag live through a whole close, so they are
+  // triplicated. A single upset in them would otherwise add or lose a packet, end a
+  // guard or close wait early, or change the flush bit of the packet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire state_mismatch;
+  wire timer_mismatch;
+  wire flush_flag_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  brn_tmr_reg #(
+      .WIDTH      (STATE_W),
+      .RESET_VALUE(ST_IDLE)
+  ) u_state (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (state_next),
+      .q       (state),
+      .mismatch(state_mismatch)
+  );
+
+  brn_tmr_reg #(
+      .WIDTH      (TIMER_W),
+      .RESET_VALUE({TIMER_W{1'b0}})
+  ) u_timer (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (timer_next),
+      .q       (timer),
+      .mismatch(timer_mismatch)
+  );
+
+  brn_tmr_reg #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_flush_flag (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (flush_flag_next),
+      .q       (flush_flag),
+      .mismatch(flush_flag_mismatch)
+  );
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg         <= ST_IDLE;
-      timer_reg         <= {TIMER_W{1'b0}};
-      flush_flag_reg    <= 1'b0;
       flush_step_reg    <= 1'b0;
       readout_index_reg <= {IDX_W{1'b0}};
       closed_pulse_reg  <= 1'b0;
       flush_log_reg     <= 1'b0;
     end else begin
-      state_reg         <= state_next;
-      timer_reg         <= timer_next;
-      flush_flag_reg    <= flush_flag_next;
       flush_step_reg    <= flush_step_next;
       readout_index_reg <= readout_index_next;
       closed_pulse_reg  <= closed_pulse_next;
@@ -328,15 +369,15 @@ module brn_hist_close (
   assign half_closed_valid = closed_pulse_reg;
   assign half_closed_parity = close_parity;
 
-  assign m_half_valid = (state_reg == ST_OFFER);
+  assign m_half_valid = (state == ST_OFFER);
   assign m_half_parity = close_parity;
-  assign m_half_flush = flush_flag_reg;
-  assign readout_start = (state_reg == ST_OFFER) && m_half_ready;
+  assign m_half_flush = flush_flag;
+  assign readout_start = (state == ST_OFFER) && m_half_ready;
 
-  assign readout_req = (state_reg == ST_READOUT);
+  assign readout_req = (state == ST_READOUT);
   assign readout_addr = {close_parity, readout_index_reg};
 
-  assign flush_req = (state_reg == ST_FLUSH);
+  assign flush_req = (state == ST_FLUSH);
   assign flush_addr = {close_parity, flush_step_reg ? `BRN_CNT_FLUSHED : `BRN_CNT_RELOAD};
   assign flush_amount = flush_amount_reg;
 
@@ -349,6 +390,6 @@ module brn_hist_close (
   assign log_flush_arg   = {flush_logged, 7'd0, close_parity};
   assign log_recover     = state_recover;
 
-  assign busy            = (state_reg != ST_IDLE);
+  assign busy            = (state != ST_IDLE);
 
 endmodule

@@ -217,14 +217,14 @@ module hist_formal (
 `ifdef LINK_PROOF
   // Helpers: a close by the time-out runs with its flag set, the half being closed is
   // never the active one, and the closed pulse comes as the offer starts.
-  wire [3:0] close_state = u_hist.u_close.state_reg;
+  wire [3:0] close_state = u_hist.u_close.state;
   wire close_parity = u_hist.u_close.close_parity;
 
   always_comb begin
     if (started && rst_n) begin
       assert (close_state <= 4'd7);
-      if (close_state == 4'd3 || close_state == 4'd4) assert (u_hist.u_close.flush_flag_reg);
-      if (close_state == 4'd1 || close_state == 4'd2) assert (!u_hist.u_close.flush_flag_reg);
+      if (close_state == 4'd3 || close_state == 4'd4) assert (u_hist.u_close.flush_flag);
+      if (close_state == 4'd1 || close_state == 4'd2) assert (!u_hist.u_close.flush_flag);
       if (close_state != 4'd0 && u_hist.u_close.active_valid)
         assert (u_hist.u_close.active_parity != close_parity);
       if (u_hist.u_close.closed_pulse_reg) assert (close_state == 4'd5);

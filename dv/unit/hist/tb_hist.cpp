@@ -39,6 +39,23 @@ constexpr uint32_t kHistUnitCode = 3;
 
 using Counts = std::array<uint32_t, kCounters>;
 
+// ---- Close sequencer state ------------------------------------------------------
+
+// The state is triplicated: it reads as the vote of its copies, and a planted state
+// is written into every copy.
+int close_state(const Vbrn_hist___024root* root) {
+  const int a = root->brn_hist__DOT__u_close__DOT__u_state__DOT__copy_a_reg;
+  const int b = root->brn_hist__DOT__u_close__DOT__u_state__DOT__copy_b_reg;
+  const int c = root->brn_hist__DOT__u_close__DOT__u_state__DOT__copy_c_reg;
+  return (a & b) | (b & c) | (a & c);
+}
+
+void set_close_state(Vbrn_hist___024root* root, int value) {
+  root->brn_hist__DOT__u_close__DOT__u_state__DOT__copy_a_reg = value;
+  root->brn_hist__DOT__u_close__DOT__u_state__DOT__copy_b_reg = value;
+  root->brn_hist__DOT__u_close__DOT__u_state__DOT__copy_c_reg = value;
+}
+
 // ---- Stimulus settings ----------------------------------------------------------
 
 struct Knobs {
@@ -608,7 +625,7 @@ class Env {
                 "state %d busy %d half_free %d holds %d pending %d\n",
                 (unsigned long long)now, cur_period, packets.size(), events.size(), creations.size(),
                 bnn_jobs.size(), coinc.queue.size(), bnn.queue.size(),
-                int{root->brn_hist__DOT__u_close__DOT__state_reg}, int{dut->busy}, int{dut->half_free},
+                close_state(root), int{dut->busy}, int{dut->half_free},
                 int{dut->holds_parity}, int{root->brn_hist__DOT__pending_parity});
   }
 
@@ -812,11 +829,11 @@ TEST_CASE(readout_scrub_race) {
   uint64_t readout_ticks = 0;
   for (int index = 0; index < 50000; ++index) {
     // Aim half of the scrubs at the half being read out
-    if (!env.scrub_valid && env.root->brn_hist__DOT__u_close__DOT__state_reg == 6 && index % 2 == 0) {
+    if (!env.scrub_valid && close_state(env.root) == 6 && index % 2 == 0) {
       env.scrub_valid = true;
       env.scrub_addr = static_cast<uint8_t>((1 - env.cur_parity) << 6 | env.below(64));
     }
-    if (env.root->brn_hist__DOT__u_close__DOT__state_reg == 6) ++readout_ticks;
+    if (close_state(env.root) == 6) ++readout_ticks;
     env.step();
   }
   env.drain();
@@ -969,7 +986,7 @@ TEST_CASE(reset_mid_traffic) {
   env.knobs.cnt_ready_rate = 0.2;
   start_periods(env);
   brn::Watchdog watchdog(100000);
-  while (env.root->brn_hist__DOT__u_close__DOT__state_reg != 6) {
+  while (close_state(env.root) != 6) {
     env.step();
     watchdog.tick();
   }
@@ -1005,10 +1022,10 @@ TEST_CASE(fsm_recover) {
   env.knobs.period_len = 6000;
   start_periods(env);
   env.run(1000);
-  REQUIRE(env.root->brn_hist__DOT__u_close__DOT__state_reg == 0);
-  env.root->brn_hist__DOT__u_close__DOT__state_reg = 0xB;
+  REQUIRE(close_state(env.root) == 0);
+  set_close_state(env.root, 0xB);
   env.step();
-  CHECK_EQ(int{env.root->brn_hist__DOT__u_close__DOT__state_reg}, 0);
+  CHECK_EQ(close_state(env.root), 0);
   env.run(12000);
   env.drain();
   env.compare_packets();
@@ -1026,7 +1043,6 @@ TEST_CASE(log_drops_same_tick) {
   start_periods(env);
   env.stimulus = false;
   env.run(200);
-  auto& state = env.root->brn_hist__DOT__u_close__DOT__state_reg;
 
   auto recover_with_scrub = [&](int addr) {
     env.memory_word(addr) ^= (1ull << 4) | (1ull << 21);
@@ -1037,8 +1053,8 @@ TEST_CASE(log_drops_same_tick) {
       env.step();
       watchdog.tick();
     }
-    REQUIRE(state == 0);
-    state = 0xB;
+    REQUIRE(close_state(env.root) == 0);
+    set_close_state(env.root, 0xB);
     env.dut->eval();
     REQUIRE(env.root->brn_hist__DOT__log_recover != 0);
     REQUIRE(env.root->brn_hist__DOT__ue_valid != 0);
@@ -1046,8 +1062,8 @@ TEST_CASE(log_drops_same_tick) {
   };
 
   // Port taken: an entry waits, both new entries are lost
-  REQUIRE(state == 0);
-  state = 0xB;
+  REQUIRE(close_state(env.root) == 0);
+  set_close_state(env.root, 0xB);
   env.run(4);
   REQUIRE(env.dut->m_log_valid == 1);
   recover_with_scrub(env.cur_parity << 6 | kVeto);
@@ -1206,7 +1222,7 @@ TEST_CASE(close_control_upsets) {
   auto* root = env.root;
   int flipped = 0;
   for (int index = 0; index < 40000; ++index) {
-    const int state = root->brn_hist__DOT__u_close__DOT__state_reg;
+    const int state = close_state(root);
     if (index % 997 == 0) {
       root->brn_hist__DOT__u_close__DOT__u_active__DOT__copy_b_reg ^= 1 + (index & 1);
       ++flipped;
@@ -1229,10 +1245,10 @@ TEST_CASE(close_control_upsets) {
     env.step();
     quiet.tick();
   }
-  REQUIRE(root->brn_hist__DOT__u_close__DOT__state_reg == 0);
-  root->brn_hist__DOT__u_close__DOT__state_reg = 7;
+  REQUIRE(close_state(root) == 0);
+  set_close_state(root, 7);
   int held = 0;
-  while (root->brn_hist__DOT__u_close__DOT__state_reg == 7 && held < 100) {
+  while (close_state(root) == 7 && held < 100) {
     env.step();
     ++held;
   }
@@ -1243,6 +1259,85 @@ TEST_CASE(close_control_upsets) {
   env.compare_packets();
   REQUIRE(env.logs.size() == 1u);
   CHECK_EQ(env.logs[0], kLogFsmRecover << 24 | kHistUnitCode);
+}
+
+// One copy of the close state, its timer or its flush flag flipped in every state of
+// the sequencer, through normal closes and one close by time-out. The voters hide every
+// upset: each half is closed and read out exactly once, as the model predicts.
+TEST_CASE(close_state_copy_upsets) {
+  Env env;
+  env.knobs.event_rate = 0.02;
+  env.knobs.nocoinc_share = 0.0;
+  env.knobs.deadtime_share = 0.0;
+  env.knobs.coinc_fate_share = 0.0;
+  env.knobs.period_len = 6000;
+  env.knobs.half_ready_rate = 0.5;
+  env.knobs.cnt_ready_rate = 0.5;
+  start_periods(env);
+  auto* root = env.root;
+  CData* const states[] = {&root->brn_hist__DOT__u_close__DOT__u_state__DOT__copy_a_reg,
+                           &root->brn_hist__DOT__u_close__DOT__u_state__DOT__copy_b_reg,
+                           &root->brn_hist__DOT__u_close__DOT__u_state__DOT__copy_c_reg};
+  IData* const timers[] = {&root->brn_hist__DOT__u_close__DOT__u_timer__DOT__copy_a_reg,
+                           &root->brn_hist__DOT__u_close__DOT__u_timer__DOT__copy_b_reg,
+                           &root->brn_hist__DOT__u_close__DOT__u_timer__DOT__copy_c_reg};
+  CData* const flags[] = {&root->brn_hist__DOT__u_close__DOT__u_flush_flag__DOT__copy_a_reg,
+                          &root->brn_hist__DOT__u_close__DOT__u_flush_flag__DOT__copy_b_reg,
+                          &root->brn_hist__DOT__u_close__DOT__u_flush_flag__DOT__copy_c_reg};
+
+  // A state is hit on entry and then every 61 ticks, one copy and one bit at a time
+  std::array<int, 8> hits{};
+  int last_state = -1;
+  int turn = 0;
+  auto step = [&] {
+    const int state = close_state(root);
+    if (state != last_state || env.now % 61 == 0) {
+      const int copy = turn % 3;
+      switch ((turn / 3) % 3) {
+        case 0: *states[copy] ^= 1u << (turn % 4); break;
+        case 1: *timers[copy] ^= 1u << (turn % 21); break;
+        default: *flags[copy] ^= 1u; break;
+      }
+      ++hits[state & 7];
+      ++turn;
+    }
+    last_state = state;
+    env.step();
+  };
+
+  for (int index = 0; index < 20000; ++index) step();
+
+  // One fate kept back, so the next half closes by time-out and is flushed
+  env.withheld = 1;
+  brn::Watchdog wait_withheld(20000);
+  while (env.withheld > 0) {
+    step();
+    wait_withheld.tick();
+  }
+  const int flushed_period = env.cur_period;
+  env.boundary_due = true;
+  while (env.cur_period == flushed_period) step();
+  env.stimulus = false;
+  env.boundaries = false;
+  brn::Watchdog watchdog(kCloseTimeout + 200000);
+  while (env.closes.size() < static_cast<std::size_t>(flushed_period + 1)) {
+    step();
+    watchdog.tick();
+  }
+  for (const Message& message : env.late_fates) env.bnn.queue.push_back(message);
+  env.boundaries = true;
+  env.stimulus = true;
+  for (int index = 0; index < 12000; ++index) step();
+  env.drain(2000000);
+
+  for (int state = 0; state < 8; ++state) CHECK_GT(hits[state], 0);
+  env.compare_packets();
+  CHECK(env.packets[flushed_period].flush);
+  CHECK_EQ(env.packets[flushed_period].counters[kFlushed], 1u);
+  for (uint32_t entry : env.logs) {
+    if ((entry >> 24) != kLogCloseFlush) FAIL_CHECK("unexpected log entry 0x" << std::hex << entry);
+  }
+  CHECK_EQ(env.logs.size(), 1u);
 }
 
 // Every word through the scrub client, addresses past the last word, planted errors,
