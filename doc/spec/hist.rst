@@ -235,13 +235,20 @@ gate request of the unit must also include ``boundary_pulse``, ``trig_valid``,
 ``created_valid``, both fate valids and ``s_scrub_valid``; ``holds_parity`` and
 ``classifier_paused`` are read only while the unit is busy.
 
-The close sequencer recovers from an illegal state to idle in the next tick and logs
-``FSM_RECOVER``. A half that was being closed is then lost. The close timer is held at
-0 while the sequencer is idle, and the guard, the close wait and the clear wait end
-when the timer reaches their limit or any larger value, so an upset in the state or
-the timer delays a close by at most the close time-out. The clear state waits for the
-clear of counter 63, which retires four ticks after its grant. If it has not retired
-after 16 ticks in the state, the sequencer returns to idle and logs ``FSM_RECOVER``.
+The close sequencer state, the close timer and the flush flag live through a whole
+close and are triplicated registers with voters (``brn_tmr_reg``). The voted values
+drive the next-state logic and the outputs, so an upset in one copy never adds, loses
+or delays a packet and never changes its flush flag. The copy is repaired on the next
+clock edge of the unit.
+
+An illegal state can only follow upsets in two copies. The sequencer then recovers to
+idle in the next tick and logs ``FSM_RECOVER``, and a half that was being closed is
+lost. The close timer is held at 0 while the sequencer is idle, and the guard, the
+close wait and the clear wait end when the timer reaches their limit or any larger
+value, so even such a double upset delays a close by at most the close time-out. The
+clear state waits for the clear of counter 63, which retires four ticks after its
+grant. If it has not retired after 16 ticks in the state, the sequencer returns to
+idle and logs ``FSM_RECOVER``.
 
 The active half (``active_valid``, ``active_parity``) and the half being closed
 (``close_parity``) live for a whole period and are triplicated registers, so an upset
@@ -273,4 +280,6 @@ added for memory errors, upsets and log drops are listed below.
                                 and scrub reads on nearly every tick, counted exactly once
    close_control_upsets         copies of the active and closing half flipped during traffic,
                                 a clear state entered with no readout behind it
+   close_state_copy_upsets      one copy of the close state, timer or flush flag flipped in
+                                every state, through normal closes and a close by time-out
    ============================ ================================================================

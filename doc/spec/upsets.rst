@@ -106,9 +106,13 @@ worst effect of one upset in it.
      - TMR
      - none
    * - hist
-     - close sequencer
-     - recovery, clear time-out (16 ticks), timer held at 0 when idle
-     - one packet added or lost, a close delayed by at most the close time-out
+     - close sequencer state, close timer, flush flag
+     - TMR, recovery, clear time-out (16 ticks), timer held at 0 when idle
+     - none
+   * - hist
+     - readout index, flush step and flush amount
+     - rewritten per close
+     - wrong counters in one or two packets of one half, or one wrong flush count
    * - hist
      - active and closing half, created and retired counts
      - TMR
