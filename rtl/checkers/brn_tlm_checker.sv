@@ -109,6 +109,10 @@ module brn_tlm_checker #(
   ))
   else $error("brn_tlm: hist_sent without a packet end");
 
+  cut_short_not_sent :
+  assert property (@(posedge clk) disable iff (!rst_n) hist_sent |-> !$past(cut_short))
+  else $error("brn_tlm: hist_sent for a packet cut short by the time-out");
+
   // ---- Inputs ----------------------------------------------------------------
 
   no_transfer_before_init :

@@ -122,6 +122,8 @@ module brn_tlm (
   reg                                      flush_next;
   reg                                      time_taken_reg;
   reg                                      time_taken_next;
+  reg                                      cut_reg;
+  reg                                      cut_next;
   reg  [                 `BRN_MTIME_W-1:0] time_reg;
   reg  [            `BRN_NUM_COUNTERS-1:0] invalid_reg;
 
@@ -242,7 +244,8 @@ module brn_tlm (
   // ---- Output skid buffer ------------------------------------------------------
 
   // Two entries decouple the word source from m_axis_tready. Each entry keeps
-  // {histogram, first, last, word} for the send pulse and the time stamp.
+  // {histogram, first, last, word} for the send pulse and the time stamp. A histogram
+  // packet closed by the source time-out is not marked, so it gives no send pulse.
   wire             out_room;
   wire             out_valid;
   wire [OUT_W-1:0] out_head;
@@ -253,6 +256,7 @@ module brn_tlm (
 
   wire             load_first = (state_reg == ST_HEADER) && (index_reg == 7'd0);
   wire             load_last = (state_reg == ST_CRC);
+  wire             load_hist = (kind_reg == KIND_HIST) && !cut_reg;
 
   brn_fifo #(
       .WIDTH  (OUT_W),
@@ -263,7 +267,7 @@ module brn_tlm (
       .rst_n  (rst_n),
       .s_valid(load),
       .s_ready(out_room),
-      .s_data ({kind_reg == KIND_HIST, load_first, load_last, load_word}),
+      .s_data ({load_hist, load_first, load_last, load_word}),
       .m_valid(out_valid),
       .m_ready(m_axis_tready),
       .m_data (out_head),
@@ -418,17 +422,21 @@ module brn_tlm (
     hdr_parity_next   = hdr_parity_reg;
     flush_next        = flush_reg;
     time_taken_next   = time_taken_reg || head_first;
+    cut_next          = cut_reg;
     recover           = 1'b0;
 
     if (load && (state_reg != ST_CRC)) crc_next = crc_update;
 
     case (state_reg)
+      // The time flag is cleared here, not only at a start, so that a packet entered
+      // by an upset still stamps the time of its own word 0
       ST_IDLE: begin
-        crc_next   = CRC_INIT;
-        index_next = 7'd0;
+        crc_next        = CRC_INIT;
+        index_next      = 7'd0;
+        time_taken_next = 1'b0;
+        cut_next        = 1'b0;
         if (start_hist || start_hk || start_raw || start_log) begin
-          state_next      = ST_HEADER;
-          time_taken_next = 1'b0;
+          state_next = ST_HEADER;
         end
         if (start_hist) begin
           kind_next       = KIND_HIST;
@@ -533,6 +541,7 @@ module brn_tlm (
 
     if (stall_out) begin
       state_next = ST_CRC;
+      cut_next   = 1'b1;
       recover    = 1'b1;
     end
   end
@@ -550,6 +559,7 @@ module brn_tlm (
       hdr_parity_reg   <= 1'b0;
       flush_reg        <= 1'b0;
       time_taken_reg   <= 1'b0;
+      cut_reg          <= 1'b0;
     end else begin
       state_reg        <= state_next;
       index_reg        <= index_next;
@@ -562,6 +572,7 @@ module brn_tlm (
       hdr_parity_reg   <= hdr_parity_next;
       flush_reg        <= flush_next;
       time_taken_reg   <= time_taken_next;
+      cut_reg          <= cut_next;
     end
   end
 

@@ -1020,7 +1020,8 @@ TEST_CASE(fsm_recover) {
 
 // A packetizer upset from idle into a histogram header, with no half handed over,
 // waits for counters that never come. The packet is closed with its CRC word after
-// the source time-out, FSM_RECOVER is logged, and the next half is sent in full.
+// the source time-out, stamped with the first offer of its own word 0, without
+// hist_sent. FSM_RECOVER is logged, and the next half is sent in full.
 TEST_CASE(counters_never_come_recover) {
   Env env;
   env.tready_rate = 1.0;
@@ -1049,16 +1050,74 @@ TEST_CASE(counters_never_come_recover) {
   CHECK_EQ(cut.words[1], 1u);
   CHECK_EQ(cut.words.size(), std::size_t{4 + 8 + 1});
   CHECK_EQ(cut.words.back(), brn::crc32_words(cut.words.data(), cut.words.size() - 1));
+  CHECK_EQ(uint64_t{cut.words[3]} << 32 | cut.words[2], cut.offered_time);
   CHECK_GE(env.now - planted, uint64_t{1024});
-  CHECK_EQ(env.hist_sent, 1u);
+  CHECK_EQ(env.hist_sent, 0u);
   env.packets.erase(env.packets.begin());
-  env.hist_sent = 0;
 
   env.offer_half(1, false);
   env.run_until_idle();
   env.check_framing(2);
   env.check_hist_packets();
   env.check_log_packets(kFsmRecover << 24 | kTlmUnitCode);
+  int recover_entries = 0;
+  for (const Packet& packet : env.packets)
+    if ((packet.words[0] >> 24) == kTypeLog)
+      for (std::size_t word = 4; word + 1 < packet.words.size(); word += 3)
+        recover_entries += packet.words[word] == (kFsmRecover << 24 | kTlmUnitCode);
+  CHECK_EQ(recover_entries, 1);
+}
+
+// The counter index of a histogram packet lowered by an upset in the middle of the
+// readout: every counter of the half is still loaded, then the packetizer waits for
+// counters that never come. The source time-out closes the packet with its CRC word
+// and no hist_sent, FSM_RECOVER is logged once, and the next half is sent in full.
+TEST_CASE(counter_index_upset_cut_short) {
+  Env env;
+  env.tready_rate = 1.0;
+  env.cnt_valid_rate = 1.0;
+  start(env);
+  env.dut->log_en = 1;
+  env.offer_half(1, false);
+  brn::Watchdog watchdog(2000);
+  while (!(env.root->brn_tlm__DOT__state_reg == 3 && env.root->brn_tlm__DOT__index_reg == 40)) {
+    env.step();
+    watchdog.tick();
+  }
+
+  // The checker ties s_cnt_last to index 63, which the upset breaks on purpose, so
+  // assertions are off until the last counter is taken.
+  const uint64_t planted = env.now;
+  env.context->assertOn(false);
+  env.root->brn_tlm__DOT__index_reg = 40 - 32;
+  brn::Watchdog readout(2000);
+  while (env.streaming) {
+    env.step();
+    readout.tick();
+  }
+  env.step();
+  env.context->assertOn(true);
+  env.run_until_idle(3000);
+
+  REQUIRE(env.packets.size() >= 1u);
+  const Packet cut = env.packets[0];
+  CHECK_EQ(cut.words[0] >> 24, kTypeHist);
+  CHECK_EQ(cut.words[0] & 0xFFFF, kHistPayload);
+  CHECK_EQ(cut.words[1], 0u);
+  CHECK_EQ(uint64_t{cut.words[3]} << 32 | cut.words[2], cut.offered_time);
+  REQUIRE(cut.words.size() == std::size_t{4 + 8 + 64 + 1});
+  REQUIRE(env.sent_halves.size() == 1u);
+  for (int counter = 0; counter < 64; ++counter) CHECK_EQ(cut.words[12 + counter], env.sent_halves[0].counters[counter]);
+  CHECK_EQ(cut.words.back(), brn::crc32_words(cut.words.data(), cut.words.size() - 1));
+  CHECK_GE(env.now - planted, uint64_t{1024});
+  CHECK_EQ(env.hist_sent, 0u);
+  env.packets.erase(env.packets.begin());
+  env.sent_halves.clear();
+
+  env.offer_half(0, false);
+  env.run_until_idle();
+  env.check_framing(1);
+  env.check_hist_packets();
   int recover_entries = 0;
   for (const Packet& packet : env.packets)
     if ((packet.words[0] >> 24) == kTypeLog)
