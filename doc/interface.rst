@@ -323,7 +323,7 @@ triplicated, so a single upset never changes them.
    4     LOG_DROP     an event-log entry is dropped
    5     PPS_JUMP     a PPS jump is recognized
    6     WEIGHT_UE    an uncorrectable network or table word is read
-   7     HIST_READY   a histogram packet has been sent
+   7     HIST_READY   a histogram packet has been sent in full
    8     SCRUB_SLOW   a scrub pass has run longer than 50 ms
    9     UPLOAD_DONE  an erase, program, stage or CRC command ends
    ===== ============ ===========================================

@@ -53,7 +53,7 @@ are marked as added.
    half_free                      in  2        half p is read out and cleared
    classifier_paused              in  1        ``STATUS.PAUSED``
    weight_ue_pulse                in  1        an uncorrectable network or table word was read (added)
-   hist_sent_pulse                in  1        a histogram packet was sent (added)
+   hist_sent_pulse                in  1        a histogram packet was sent in full (added)
    hdr_parity                     in  1        parity of the record to show
    hdr_record, hdr_chan_mask      out 224, 16  record of the period of parity ``hdr_parity``
    scrub_status                   in  32       ``SCRUB_STATUS`` (added)

@@ -53,7 +53,7 @@ are marked as added. The links from the histogram unit arrive on ``s_`` ports.
    s_log_valid, s_log_ready            --  9, 9         log entries, bit s from log source s
    s_log_data                          in  288          entry of source s in bits 32s+31:32s
    log_drop_pulse                      out 1            a log entry was dropped (added)
-   hist_sent                           out 1            a histogram packet was sent (added)
+   hist_sent                           out 1            a histogram packet was sent in full (added)
    cfg_wr_valid, _bank, _table         in  1, 1, 4      configuration write bus
    cfg_wr_addr, cfg_wr_data            in  13, 32
    cfg_wr_ready                        out 1            a PRESCALE write is taken
@@ -87,7 +87,8 @@ triplicated register, so an upset never leaves the numbering offset.
 
 Words 2 and 3 carry the mission time in the first tick in which word 0 is at the head of
 the buffer with ``m_axis_tvalid`` high. Word 2 is not loaded before that tick has
-passed.
+passed. The flag that records this tick is cleared in every idle tick, so the rule also
+holds for a packet that the packetizer enters by an upset.
 
 Histogram packet
 ~~~~~~~~~~~~~~~~
@@ -115,7 +116,7 @@ payload words are listed below.
 ``s_cnt_ready`` is high only while a counter word can be loaded, so the counter stream
 advances with the packet stream and a stalled stream never loses a counter.
 ``hist_sent`` is high in the tick after the transfer of the CRC word of a histogram
-packet.
+packet that was not cut short by the source time-out (see below).
 
 Raw-event sampler
 ~~~~~~~~~~~~~~~~~
@@ -248,5 +249,14 @@ next tick, and ``FSM_RECOVER`` with argument 9 is logged. This ends a packet who
 or count was upset, for example one that waits for counters while no readout runs, so
 the stream never stops. In normal operation the source is silent for at most a few tens
 of ticks (the readout gives a counter at least every 16 ticks), so the time-out never
-fires. A cut-short packet has a good CRC but fewer words than its length field, and a
-histogram packet cut short this way still pulses ``hist_sent``.
+fires.
+
+A packet cut short by the source time-out has a good CRC but fewer words than its
+length field. Its words 0 to 3 are those of a complete packet, and its sequence number
+is counted. Words 2 and 3, if they were loaded before the time-out, hold the mission
+time of the first offer of its own word 0, as for every packet. A histogram packet cut
+short this way gives no ``hist_sent`` pulse, so ``HIST_READY`` is not set by it. The
+ground recognizes the packet by its length and by the ``FSM_RECOVER`` entry with
+argument 9. The counts of its half are lost to the ground, but the readout in
+``brn_hist`` still runs to its end and clears them, so the next period of that half
+starts from zero.
