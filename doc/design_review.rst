@@ -324,3 +324,15 @@ audit's result is the table of long-lived control state in the Interface Specifi
      - The bank and parity of an entry are read in the pop tick with its data words.
      - test-bnn: queue_meta_ue_refill
 
+
+   * - U17
+     - One upset in the histogram close sequencer state adds or loses one packet, and a lost packet loses the counts of a whole period. An upset of the close timer can take the close time-out early and flush a half that would have closed normally.
+     - high
+     - The close state, the close timer and the flush flag are triplicated, with the voters in front of the next-state logic. The illegal-state recovery and the clear time-out remain for upsets in two copies.
+     - test-hist: close_state_copy_upsets; test-top-upset: hist_close_state_upsets_200k
+
+   * - U18
+     - A histogram packet cut short by the telemetry source time-out still sets HIST_READY, although the ground gets no histogram from it. A packet that the packetizer enters by an upset from idle carries the time stamp of the packet before it.
+     - medium
+     - A packet closed by the source time-out gives no hist_sent pulse, so HIST_READY is not set. The time flag is cleared in every idle tick, so words 2 and 3 always hold the first offer of the packet's own word 0.
+     - test-tlm: counters_never_come_recover, counter_index_upset_cut_short; test-top-upset: hist_packet_cut_short
