@@ -12,6 +12,7 @@
 #include <vector>
 
 #include "brn_axis.h"
+#include "brn_crc.h"
 #include "brn_image.h"
 #include "brn_model.h"
 
@@ -83,6 +84,30 @@ RawPacket expected_raw(const RawOffer& offer, uint64_t trigger_mtime, int source
 
 // RAW_SENT and RAW_DROPPED of each period.
 void add_raw_counts(std::map<uint32_t, Counters>& counters, const std::vector<RawOutcome>& outcomes);
+
+// ---- Histogram packets ------------------------------------------------------------
+
+// A histogram packet carries its whole payload unless the source time-out of the
+// telemetry unit closed it early, which only an upset can cause. Only a whole packet
+// sets HIST_READY. Both rules are inline, so that testbenches linking only the event
+// model can use them.
+inline bool sets_hist_ready(const Packet& packet) {
+  return packet.type == kPacketHistogram && packet.length == kHistPayload &&
+         packet.words.size() == std::size_t(kHistPayload + 5);
+}
+
+// Words of a histogram packet closed by the source time-out after counter_words counter
+// words: the header of a whole packet stamped with the first offer of its word 0, the
+// period record, the counters of the period and the CRC of the words before it.
+inline std::vector<uint32_t> cut_histogram(uint32_t sequence, uint64_t mtime, const std::array<uint32_t, 8>& record,
+                                           const Counters& counters, int counter_words) {
+  std::vector<uint32_t> words = {uint32_t(kPacketHistogram) << 24 | 1u << 16 | uint32_t(kHistPayload), sequence,
+                                 static_cast<uint32_t>(mtime), static_cast<uint32_t>(mtime >> 32)};
+  words.insert(words.end(), record.begin(), record.end());
+  for (int index = 0; index < counter_words && index < kNumCounters; ++index) words.push_back(counters[index]);
+  words.push_back(crc32_words(words.data(), words.size()));
+  return words;
+}
 
 // ---- Uploads ----------------------------------------------------------------------
 

@@ -7,6 +7,7 @@
 #include <string>
 
 #include "brn_bench.h"
+#include "brn_model_tlm.h"
 #include "brn_probe.h"
 
 using namespace brn;
@@ -361,6 +362,286 @@ TEST_CASE(local_tick_rollover) {
   CHECK_GE(bench->compare(true), 4);
   check_lengths(env, env.epoch());
   env.check_clean();
+}
+
+// ---- Histogram close state ---------------------------------------------------------------
+
+namespace {
+
+constexpr uint64_t kCloseIdle    = 0;
+constexpr uint64_t kCloseReadout = 6;
+constexpr int      kCloseStates  = 8;
+
+// The three copies of a triplicated register, by the name of its instance.
+struct Copies {
+  std::array<vpiHandle, 3> copies{};
+  int                      width = 0;
+};
+
+bool find_copies(const Probe& probe, const std::string& name, Copies& result) {
+  const char* const suffixes[] = {".copy_a_reg", ".copy_b_reg", ".copy_c_reg"};
+  for (int copy = 0; copy < 3; ++copy) {
+    result.copies[copy] = probe.handle(name + suffixes[copy]);
+    if (!result.copies[copy]) {
+      FAIL_CHECK("no public handle for " << name << suffixes[copy]);
+      return false;
+    }
+  }
+  result.width = probe.width(result.copies[0]);
+  return true;
+}
+
+uint64_t voted(const Probe& probe, const Copies& entry) {
+  const uint64_t a = probe.get(entry.copies[0]);
+  const uint64_t b = probe.get(entry.copies[1]);
+  const uint64_t c = probe.get(entry.copies[2]);
+  return (a & b) | (b & c) | (a & c);
+}
+
+bool copies_agree(const Probe& probe, const Copies& entry) {
+  const uint64_t a = probe.get(entry.copies[0]);
+  return a == probe.get(entry.copies[1]) && a == probe.get(entry.copies[2]);
+}
+
+}  // namespace
+
+// One copy of the histogram close state flipped in every state that a period close
+// passes through at 200,000 events/s, each state once per copy, with copies of the close
+// timer and the flush flag flipped along. The drain and flush states, which only a close
+// time-out reaches, are covered by the unit test. The voters hide every upset: each
+// period's packet is sent exactly once, no recovery is logged and every packet equals
+// the model.
+TEST_CASE(hist_close_state_upsets_200k) {
+  Probe probe;
+  REQUIRE(load_probe(probe));
+  BenchOptions options;
+  options.rate   = 200000;
+  options.budget = 100000000;
+  std::unique_ptr<Bench> bench(start_traffic(options));
+  TopEnv& env = bench->env();
+  Copies state, timer, flag;
+  REQUIRE(find_copies(probe, "brn_top.u_hist.u_close.u_state", state));
+  REQUIRE(find_copies(probe, "brn_top.u_hist.u_close.u_timer", timer));
+  REQUIRE(find_copies(probe, "brn_top.u_hist.u_close.u_flush_flag", flag));
+
+  // Each visit of a state takes one upset as soon as all copies agree. The unit's clock
+  // may be gated in idle, so a copy can stay unrepaired for a while and must not be hit
+  // a second time.
+  std::array<int, kCloseStates> hits{};
+  int timer_hits = 0, flag_hits = 0;
+  uint64_t last_state = kCloseIdle;
+  bool visit_hit = true;
+  bool armed = true;
+  env.add_hook([&](uint64_t tick) {
+    if (!armed) return;
+    const uint64_t current = voted(probe, state);
+    if (current != last_state) visit_hit = false;
+    last_state = current;
+    if (current >= kCloseStates) return;
+    const bool agree = copies_agree(probe, state) && copies_agree(probe, timer) && copies_agree(probe, flag);
+    if (!agree) return;
+    if (!visit_hit) {
+      const int copy = hits[current] % 3;
+      CHECK(probe.flip_bit(state.copies[copy], hits[current] % state.width));
+      ++hits[current];
+      visit_hit = true;
+    } else if (current != kCloseIdle && tick % 512 == 0) {
+      if (tick % 1024 == 0) {
+        CHECK(probe.flip_bit(timer.copies[timer_hits % 3], timer_hits % timer.width));
+        ++timer_hits;
+      } else {
+        CHECK(probe.flip_bit(flag.copies[flag_hits % 3], 0));
+        ++flag_hits;
+      }
+    }
+  });
+
+  const std::size_t packets_before = env.epoch().packets.size();
+  bench->periods(3, kSpacing, 10000);
+  armed = false;
+  env.run(2000);
+
+  for (int index = 0; index < kCloseStates; ++index) {
+    std::printf("  close state %d: %d upsets\n", index, hits[index]);
+    if (index == 3 || index == 4) continue;
+    CHECK_GE(hits[index], 3);
+  }
+  std::printf("  timer copies: %d upsets, flush flag copies: %d upsets\n", timer_hits, flag_hits);
+  CHECK_GE(timer_hits, 3);
+  CHECK_GE(flag_hits, 3);
+
+  // Exactly one whole packet per period, in order, and none cut short
+  int histogram_packets = 0;
+  for (std::size_t index = packets_before; index < env.epoch().packets.size(); ++index) {
+    const Packet& packet = env.epoch().packets[index];
+    if (packet.type != kPacketHistogram) continue;
+    ++histogram_packets;
+    CHECK(complete_histogram(packet));
+  }
+  CHECK_EQ(histogram_packets, 3);
+  CHECK_GE(bench->compare(), 4);
+  CHECK_EQ(env.read(reg::kPeriodNum), 4u);
+  const auto entries = log_entries(env.epoch());
+  CHECK_EQ(count_code(entries, reg::kLogFsmRecover), 0);
+  env.check_clean();
+}
+
+// ---- Histogram packet cut short ------------------------------------------------------------
+
+// The counter index of the telemetry packetizer lowered from 40 to 8 by an upset while it
+// loads the counters of a histogram packet. The readout still runs to its end, then the
+// packetizer waits for counters that never come, and the source time-out closes the
+// packet with its CRC word. That packet is stamped with the first offer of its own word
+// 0, carries the model's counters, sets no HIST_READY and is logged once with
+// FSM_RECOVER 9. The next packets are whole and equal the model.
+TEST_CASE(hist_packet_cut_short) {
+  Probe probe;
+  REQUIRE(load_probe(probe));
+  BenchOptions options;
+  options.rate = 20000;
+  std::unique_ptr<Bench> bench(start_traffic(options));
+  TopEnv& env = bench->env();
+  vpiHandle state = probe.handle("brn_top.u_tlm.state_reg");
+  vpiHandle kind  = probe.handle("brn_top.u_tlm.kind_reg");
+  vpiHandle index = probe.handle("brn_top.u_tlm.index_reg");
+  Copies sequencer;
+  REQUIRE(state != nullptr);
+  REQUIRE(kind != nullptr);
+  REQUIRE(index != nullptr);
+  REQUIRE(find_copies(probe, "brn_top.u_hist.u_close.u_state", sequencer));
+
+  CHECK(env.write_ok(reg::kIrqStatus, reg::kIrqHistReady));
+  CHECK_EQ(env.read(reg::kIrqStatus) & reg::kIrqHistReady, 0u);
+  Epoch& epoch = env.epoch();
+  const std::size_t before = epoch.packets.size();
+
+  // Counter word 40 of the next histogram packet (packetizer state 3, kind 0)
+  env.pps_at(env.now() + 1000);
+  REQUIRE(env.run_until([&] { return probe.get(state) == 3 && probe.get(kind) == 0 && probe.get(index) == 40; },
+                        kSpacing));
+  const uint64_t upset = env.now();
+
+  // The checker ties the last counter to index 63, which the upset breaks on purpose,
+  // so assertions are off until the last counter is loaded, at index 8 + 24.
+  env.context().assertOn(false);
+  CHECK(probe.flip_bit(index, 5));
+  const bool read_out = env.run_until([&] { return probe.get(index) == 32; }, 2000);
+  env.run(1);
+  env.context().assertOn(true);
+  REQUIRE(read_out);
+  CHECK_NE(voted(probe, sequencer), kCloseReadout);
+
+  std::size_t cut_index = 0;
+  REQUIRE(env.run_until(
+      [&] {
+        for (std::size_t at = before; at < epoch.packets.size(); ++at) {
+          if (epoch.packets[at].type == kPacketHistogram) {
+            cut_index = at;
+            return true;
+          }
+        }
+        return false;
+      },
+      3000));
+  const Packet cut = epoch.packets[cut_index];
+  std::printf("  packet of %zu words closed %llu ticks after the upset\n", cut.words.size(),
+              static_cast<unsigned long long>(cut.end_tick - upset));
+  CHECK_EQ(cut.words.size(), std::size_t{4 + 8 + 64 + 1});
+  CHECK(cut.crc_ok);
+  CHECK_GE(cut.end_tick - upset, 1024u);
+  CHECK(!model::sets_hist_ready(cut));
+
+  // HIST_READY as the model has it: set by no packet since it was cleared
+  bool ready_expected = false;
+  for (std::size_t at = before; at < epoch.packets.size(); ++at) {
+    ready_expected = ready_expected || model::sets_hist_ready(epoch.packets[at]);
+  }
+  CHECK_EQ(bool(env.read(reg::kIrqStatus) & reg::kIrqHistReady), ready_expected);
+
+  env.run(kSpacing - (env.now() - upset));
+  bench->periods(2, kSpacing, 10000);
+  CHECK(env.read(reg::kIrqStatus) & reg::kIrqHistReady);
+
+  // The model's counters of every period, with the boundary of the cut packet's period
+  // taken from its record
+  REQUIRE(cut.words.size() >= 12);
+  std::array<uint32_t, 8> record{};
+  for (int word = 0; word < 8; ++word) record[word] = cut.payload(word);
+  const uint32_t cut_period = record[0];
+  auto bounds = env.boundaries(epoch);
+  model::Boundary boundary;
+  boundary.tick   = epoch.bench_tick(record[3], env.now());
+  boundary.period = cut_period;
+  boundary.bank   = epoch.slot_of((record[6] >> 16) & 3, record[6] & 0xFFFF);
+  bounds.push_back(boundary);
+  std::sort(bounds.begin(), bounds.end(),
+            [](const model::Boundary& left, const model::Boundary& right) { return left.period < right.period; });
+  epoch.model->drain();
+  auto predicted = epoch.model->counters(bounds, {});
+  if (epoch.add_counts) epoch.add_counts(predicted, bounds);
+
+  const auto found = predicted.find(cut_period);
+  REQUIRE(found != predicted.end());
+  REQUIRE(cut_index > 0);
+  const auto expected = model::cut_histogram(epoch.packets[cut_index - 1].sequence + 1,
+                                             cut.offer_tick - epoch.origin, record, found->second, 64);
+  CHECK_EQ(cut.words.size(), expected.size());
+  for (std::size_t word = 0; word < std::min(cut.words.size(), expected.size()); ++word) {
+    if (cut.words[word] != expected[word]) {
+      FAIL_CHECK("cut packet word " << word << ": 0x" << std::hex << cut.words[word] << ", model 0x"
+                                    << expected[word]);
+    }
+  }
+
+  // Whole packets: one per period but the cut one, each equal to the model
+  uint32_t next_period = 0;
+  int compared = 0;
+  for (const HistogramPacket& hist : env.histograms(epoch)) {
+    if (next_period == cut_period) ++next_period;
+    CHECK_EQ(hist.period, next_period);
+    ++next_period;
+    const auto model_counts = predicted.find(hist.period);
+    if (model_counts == predicted.end()) {
+      FAIL_CHECK("no prediction for period " << hist.period);
+      continue;
+    }
+    for (int counter = 0; counter < model::kNumCounters; ++counter) {
+      if (hist.counters[counter] != model_counts->second[counter]) {
+        FAIL_CHECK("period " << hist.period << " " << counter_name(counter) << ": model "
+                             << model_counts->second[counter] << ", packet " << hist.counters[counter]);
+      }
+    }
+    CHECK_EQ(hist.invalid, uint64_t{0});
+    CHECK(!hist.flushed);
+    CHECK_EQ(uint32_t(hist.start_mtime), hist.start_tick);
+    ++compared;
+  }
+  CHECK_GE(compared, 3);
+  env.check_period_starts(epoch);
+  for (const Packet& packet : epoch.packets) {
+    if (packet.words.size() == std::size_t(packet.length + 5) || &packet == &epoch.packets[cut_index]) {
+      CHECK_EQ(packet.mtime, packet.offer_tick - epoch.origin);
+    }
+  }
+
+  int recoveries = 0;
+  for (const LogEntry& entry : log_entries(epoch)) {
+    if (entry.code != reg::kLogFsmRecover) continue;
+    ++recoveries;
+    CHECK_EQ(entry.argument, 9u);
+  }
+  CHECK_EQ(recoveries, 1);
+
+  // The cut packet is the one stream fault allowed
+  int short_packets = 0;
+  for (const std::string& text : env.sink().errors()) {
+    if (text.rfind("tlast on word 77 of a packet of 79", 0) == 0) ++short_packets;
+    else FAIL_CHECK("stream: " << text);
+  }
+  CHECK_EQ(short_packets, 1);
+  for (const std::string& text : env.errors()) FAIL_CHECK(text);
+  for (const std::string& text : env.axil().errors()) FAIL_CHECK("AXI4-Lite: " << text);
+  for (const std::string& text : env.flash().errors()) FAIL_CHECK("flash: " << text);
 }
 
 int main(int argc, char** argv) { return brn::run(argc, argv); }
