@@ -729,8 +729,8 @@ TEST_CASE(single_copy_control_upsets) {
   env.check_clean();
 }
 
-// The classifier fetch sequencer forced to 2 while idle, and the histogram close
-// sequencer forced to 7 while idle: each returns to idle with one FSM_RECOVER entry of
+// The classifier fetch sequencer forced to 2 while idle, and every copy of the histogram
+// close state forced to 7 while idle: each returns to idle with one FSM_RECOVER entry of
 // its unit (4 and 3), no fate is added and every packet equals the model.
 TEST_CASE(classifier_and_close_idle_states) {
   Run run;
@@ -739,12 +739,11 @@ TEST_CASE(classifier_and_close_idle_states) {
   REQUIRE(start(run, options, 1));
   TopEnv& env = run.env();
   const std::string fetch_name = find_name(run.probe, "\\.u_bnn\\.u_seq\\.fetch_state_reg$");
-  const std::string close_name = find_name(run.probe, "\\.u_hist\\.u_close\\.state_reg$");
   vpiHandle fetch = fetch_name.empty() ? nullptr : run.probe.handle(fetch_name);
-  vpiHandle close = close_name.empty() ? nullptr : run.probe.handle(close_name);
-  ControlRegister pointers;
+  ControlRegister close, pointers;
   REQUIRE(fetch != nullptr);
-  REQUIRE(close != nullptr);
+  REQUIRE(resolve_register(run.probe, "\\.u_hist\\.u_close\\.u_state", close));
+  REQUIRE(close.copies.size() == 3u);
   REQUIRE(resolve_register(run.probe, "\\.u_bnn\\.u_queue\\.u_pointers", pointers));
 
   // Idle: fetch state 0 and queue count (pointer bits 4:0) 0
@@ -755,10 +754,10 @@ TEST_CASE(classifier_and_close_idle_states) {
     run.probe.put(fetch, 2);
     env.run(8);
     CHECK_EQ(run.probe.get(fetch), 0u);
-    CHECK(env.run_until([&] { return run.probe.get(close) == 0; }, 20000));
-    run.probe.put(close, 7);
+    CHECK(env.run_until([&] { return run.probe.get(close.copies[0]) == 0; }, 20000));
+    for (vpiHandle copy : close.copies) run.probe.put(copy, 7);
     env.run(20);
-    CHECK_EQ(run.probe.get(close), 0u);
+    CHECK_EQ(run.probe.get(close.copies[0]), 0u);
     env.pps_at(env.now() + 1000);
     env.run(kSpacing);
   }

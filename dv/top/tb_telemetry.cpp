@@ -604,10 +604,12 @@ constexpr uint32_t kUnitCoinc      = 7;
 
 // Illegal encodings of the coincidence slots, the histogram close sequencer and the
 // classifier row sequencer, each of which recovers in one tick and logs FSM_RECOVER.
+// The close state is triplicated, so its other two copies are written along.
 struct IllegalState {
-  std::string name;
-  uint64_t    value  = 0;
-  vpiHandle   handle = nullptr;
+  std::string            name;
+  uint64_t               value  = 0;
+  vpiHandle              handle = nullptr;
+  std::vector<vpiHandle> copies;
 };
 
 std::vector<IllegalState> illegal_states(const Probe& probe) {
@@ -615,18 +617,28 @@ std::vector<IllegalState> illegal_states(const Probe& probe) {
   for (int slot = 0; slot < kCoincSlots; ++slot) {
     states.push_back({"brn_top.u_coinc.g_slot[" + std::to_string(slot) + "].u_slot.state_reg", 7});
   }
-  states.push_back({"brn_top.u_hist.u_close.state_reg", 0xB});
+  states.push_back({"brn_top.u_hist.u_close.u_state.copy_a_reg", 0xB});
   states.push_back({"brn_top.u_bnn.u_seq.seq_state_reg", 3});
   for (IllegalState& state : states) {
     state.handle = probe.handle(state.name);
     if (!state.handle) FAIL_CHECK("no public signal " << state.name);
+  }
+  IllegalState& close = states[kCoincSlots];
+  for (const char* copy : {"brn_top.u_hist.u_close.u_state.copy_b_reg", "brn_top.u_hist.u_close.u_state.copy_c_reg"}) {
+    close.copies.push_back(probe.handle(copy));
+    if (!close.copies.back()) FAIL_CHECK("no public signal " << copy);
   }
   return states;
 }
 
 // Writes the illegal value, runs one tick and checks that the state has left it.
 bool force_for_one_tick(TopEnv& env, const Probe& probe, const std::vector<const IllegalState*>& states) {
-  for (const IllegalState* state : states) probe.put(state->handle, state->value);
+  for (const IllegalState* state : states) {
+    probe.put(state->handle, state->value);
+    for (vpiHandle copy : state->copies) {
+      if (copy) probe.put(copy, state->value);
+    }
+  }
   env.run(1);
   bool recovered = true;
   for (const IllegalState* state : states) {
