@@ -46,6 +46,12 @@ module brn_coinc_close #(
 
   localparam PATTERN_W = `BRN_PATTERN_W;
 
+  localparam SLOT_W = $clog2(NUM_SLOTS);
+  localparam CONTROL_W = SLOT_W + 3;
+  localparam CONTROL_PARITY = SLOT_W;
+  localparam CONTROL_TRACKER = SLOT_W + 1;
+  localparam CONTROL_VALID = SLOT_W + 2;
+
   localparam [1:0] FATE_RELOAD = 2'd0;
   localparam [1:0] FATE_VETO = 2'd1;
   localparam [1:0] FATE_PILEUP = 2'd2;
@@ -113,55 +119,85 @@ module brn_coinc_close #(
   assign rule_rd_en   = issue_tracker || issue_slot;
   assign rule_rd_addr = {pick_bank, pick_pattern[PATTERN_W-1:4]};
 
-  // ---- Lookup (C1, C2) -----------------------------------------------------
+  // Slot number of the granted slot
+  reg     [SLOT_W-1:0] pick_slot;
+  integer              number;
 
-  reg                 c1_valid_reg;
-  reg                 c1_tracker_reg;
-  reg [NUM_SLOTS-1:0] c1_slot_reg;
-  reg [          3:0] c1_index_reg;
-  reg                 c1_bank_reg;
-  reg                 c1_parity_reg;
-  reg                 c1_settle_reg;
-  reg                 c1_pileup_reg;
-  reg                 c1_ue_reg;
-  reg                 c1_missing_reg;
-
-  reg                 c2_valid_reg;
-  reg                 c2_tracker_reg;
-  reg [NUM_SLOTS-1:0] c2_slot_reg;
-  reg [          3:0] c2_index_reg;
-  reg                 c2_bank_reg;
-  reg                 c2_parity_reg;
-  reg                 c2_settle_reg;
-  reg                 c2_pileup_reg;
-  reg                 c2_ue_reg;
-  reg                 c2_missing_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      c1_valid_reg <= 1'b0;
-      c2_valid_reg <= 1'b0;
-    end else begin
-      c1_valid_reg <= rule_rd_en;
-      c2_valid_reg <= c1_valid_reg;
-    end
+  always @* begin
+    pick_slot = {SLOT_W{1'b0}};
+    for (number = 0; number < NUM_SLOTS; number = number + 1)
+    if (oldest_ready[number]) pick_slot = pick_slot | number[SLOT_W-1:0];
   end
 
+  // ---- Lookup (C1, C2) -----------------------------------------------------
+
+  // An upset in the stage valid, tracker flag or slot number would decide the wrong
+  // slot or none, and the lost slot would be closed and counted again. These fields
+  // are triplicated and voted. The parity is voted too, because it picks the half.
+  wire [CONTROL_W-1:0] c0_control = {rule_rd_en, issue_tracker, pick_parity, pick_slot};
+  wire [CONTROL_W-1:0] c1_control;
+  wire [CONTROL_W-1:0] c2_control;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                 c1_control_mismatch;
+  wire                 c2_control_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  brn_tmr_reg #(
+      .WIDTH(CONTROL_W)
+  ) u_c1_control (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (c0_control),
+      .q       (c1_control),
+      .mismatch(c1_control_mismatch)
+  );
+
+  brn_tmr_reg #(
+      .WIDTH(CONTROL_W)
+  ) u_c2_control (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (c1_control),
+      .q       (c2_control),
+      .mismatch(c2_control_mismatch)
+  );
+
+  wire              c1_valid = c1_control[CONTROL_VALID];
+  wire              c1_tracker = c1_control[CONTROL_TRACKER];
+  wire              c1_parity = c1_control[CONTROL_PARITY];
+  // verilator lint_off UNUSEDSIGNAL
+  wire [SLOT_W-1:0] c1_slot = c1_control[SLOT_W-1:0];  // read by the conservation proof only
+  // verilator lint_on UNUSEDSIGNAL
+  wire              c2_valid = c2_control[CONTROL_VALID];
+  wire              c2_tracker = c2_control[CONTROL_TRACKER];
+  wire              c2_parity = c2_control[CONTROL_PARITY];
+  wire [SLOT_W-1:0] c2_slot = c2_control[SLOT_W-1:0];
+
+  reg  [       3:0] c1_index_reg;
+  reg               c1_bank_reg;
+  reg               c1_settle_reg;
+  reg               c1_pileup_reg;
+  reg               c1_ue_reg;
+  reg               c1_missing_reg;
+
+  reg  [       3:0] c2_index_reg;
+  reg               c2_bank_reg;
+  reg               c2_settle_reg;
+  reg               c2_pileup_reg;
+  reg               c2_ue_reg;
+  reg               c2_missing_reg;
+
   always @(posedge clk) begin
-    c1_tracker_reg <= issue_tracker;
-    c1_slot_reg    <= close_issue;
     c1_index_reg   <= pick_pattern[3:0];
     c1_bank_reg    <= pick_bank;
-    c1_parity_reg  <= pick_parity;
     c1_settle_reg  <= pick_settle;
     c1_pileup_reg  <= pick_pileup;
     c1_ue_reg      <= pick_ue;
     c1_missing_reg <= pick_missing;
-    c2_tracker_reg <= c1_tracker_reg;
-    c2_slot_reg    <= c1_slot_reg;
     c2_index_reg   <= c1_index_reg;
     c2_bank_reg    <= c1_bank_reg;
-    c2_parity_reg  <= c1_parity_reg;
     c2_settle_reg  <= c1_settle_reg;
     c2_pileup_reg  <= c1_pileup_reg;
     c2_ue_reg      <= c1_ue_reg;
@@ -176,11 +212,11 @@ module brn_coinc_close #(
 
   // A bad table word leaves the pattern or the rule unknown, so the event
   // still makes a trigger and it ends as reload pause.
-  wire create = c2_valid_reg && (rule_bad || action);
+  wire create = c2_valid && (rule_bad || action);
   wire reload = rule_bad || c2_ue_reg || !bank_usable[c2_bank_reg] || c2_settle_reg ||
       c2_missing_reg;
-  wire slot_decide = c2_valid_reg && !c2_tracker_reg;
-  wire tracker_reload = c2_valid_reg && c2_tracker_reg && create && reload;
+  wire slot_decide = c2_valid && !c2_tracker;
+  wire tracker_reload = c2_valid && c2_tracker && create && reload;
 
   reg [1:0] fate_pick;
   reg event_pick;
@@ -197,39 +233,42 @@ module brn_coinc_close #(
     end
   end
 
-  assign decide        = slot_decide ? c2_slot_reg : {NUM_SLOTS{1'b0}};
+  genvar decide_slot;
+  generate
+    for (decide_slot = 0; decide_slot < NUM_SLOTS; decide_slot = decide_slot + 1) begin : g_decide
+      localparam [SLOT_W-1:0] NUMBER = decide_slot;
+      assign decide[decide_slot] = slot_decide && (c2_slot == NUMBER);
+    end
+  endgenerate
+
   assign decide_event  = event_pick;
   assign decide_fate   = fate_pick;
-  assign reload_add[0] = tracker_reload && !c2_parity_reg;
-  assign reload_add[1] = tracker_reload && c2_parity_reg;
-  assign rule_ue_event = c2_valid_reg && rule_bad;
+  assign reload_add[0] = tracker_reload && !c2_parity;
+  assign reload_add[1] = tracker_reload && c2_parity;
+  assign rule_ue_event = c2_valid && rule_bad;
 
   // ---- Created trigger -----------------------------------------------------
 
-  reg created_valid_reg;
-  reg created_parity_reg;
-  reg created_deadtime_reg;
+  // Triplicated, so one upset neither adds nor loses a created trigger
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire created_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  always @(posedge clk) begin
-    if (!rst_n) created_valid_reg <= 1'b0;
-    else created_valid_reg <= create;
-  end
-
-  always @(posedge clk) begin
-    created_parity_reg   <= c2_parity_reg;
-    created_deadtime_reg <= c2_tracker_reg && !reload;
-  end
-
-  assign created_valid = created_valid_reg;
-  assign created_parity = created_parity_reg;
-  assign created_deadtime = created_deadtime_reg;
+  brn_tmr_reg #(
+      .WIDTH(3)
+  ) u_created (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   ({create, c2_parity, c2_tracker && !reload}),
+      .q       ({created_valid, created_parity, created_deadtime}),
+      .mismatch(created_mismatch)
+  );
 
   // Tracker records in flight, and a created pulse not yet seen by the histogram
-  assign holds[0] = (c1_valid_reg && c1_tracker_reg && !c1_parity_reg) ||
-      (c2_valid_reg && c2_tracker_reg && !c2_parity_reg) ||
-      (created_valid_reg && !created_parity_reg);
-  assign holds[1] = (c1_valid_reg && c1_tracker_reg && c1_parity_reg) ||
-      (c2_valid_reg && c2_tracker_reg && c2_parity_reg) ||
-      (created_valid_reg && created_parity_reg);
+  assign holds[0] = (c1_valid && c1_tracker && !c1_parity) ||
+      (c2_valid && c2_tracker && !c2_parity) || (created_valid && !created_parity);
+  assign holds[1] = (c1_valid && c1_tracker && c1_parity) ||
+      (c2_valid && c2_tracker && c2_parity) || (created_valid && created_parity);
 
 endmodule

@@ -228,8 +228,8 @@ module conservation_formal (
   end
 
   for (genvar parity = 0; parity < 2; parity++) begin : g_held
-    wire pending = u_coinc.u_close.created_valid_reg && u_coinc.u_close.created_parity_reg == parity &&
-        !u_coinc.u_close.created_deadtime_reg;
+    wire pending = u_coinc.u_close.created_valid && u_coinc.u_close.created_parity == parity &&
+        !u_coinc.u_close.created_deadtime;
     wire signed [9:0] held = 10'($countones(
         holding[parity]
     )) + 10'(u_coinc.u_out.reload_count_reg[parity]) - 10'(pending);
@@ -241,6 +241,8 @@ module conservation_formal (
 
   // The close pipeline carries at most one slot, and that slot waits in its lookup
   logic [SLOTS-1:0] lookup;
+  wire [SLOTS-1:0] c1_slot = SLOTS'(1) << u_coinc.u_close.c1_slot;
+  wire [SLOTS-1:0] c2_slot = SLOTS'(1) << u_coinc.u_close.c2_slot;
 
   for (genvar index = 0; index < SLOTS; index++) begin : g_lookup
     assign lookup[index] = u_coinc.g_slot[index].u_slot.state_reg == 3'd3;
@@ -248,27 +250,25 @@ module conservation_formal (
 
   always_comb begin
     if (started && rst_n) begin
-      if (u_coinc.u_close.c1_valid_reg && !u_coinc.u_close.c1_tracker_reg) begin
-        assert ((u_coinc.u_close.c1_slot_reg & lookup) == u_coinc.u_close.c1_slot_reg);
-        assert ($countones(u_coinc.u_close.c1_slot_reg) == 1);
+      if (u_coinc.u_close.c1_valid && !u_coinc.u_close.c1_tracker) begin
+        assert ((c1_slot & lookup) == c1_slot);
       end
-      if (u_coinc.u_close.c2_valid_reg && !u_coinc.u_close.c2_tracker_reg) begin
-        assert ((u_coinc.u_close.c2_slot_reg & lookup) == u_coinc.u_close.c2_slot_reg);
-        assert ($countones(u_coinc.u_close.c2_slot_reg) == 1);
+      if (u_coinc.u_close.c2_valid && !u_coinc.u_close.c2_tracker) begin
+        assert ((c2_slot & lookup) == c2_slot);
       end
-      if (u_coinc.u_close.c1_valid_reg && !u_coinc.u_close.c1_tracker_reg &&
-          u_coinc.u_close.c2_valid_reg && !u_coinc.u_close.c2_tracker_reg)
-        assert ((u_coinc.u_close.c1_slot_reg & u_coinc.u_close.c2_slot_reg) == '0);
+      if (u_coinc.u_close.c1_valid && !u_coinc.u_close.c1_tracker &&
+          u_coinc.u_close.c2_valid && !u_coinc.u_close.c2_tracker)
+        assert ((c1_slot & c2_slot) == '0);
     end
   end
 
   // A slot in its lookup is carried by the stage that matches its lookup tick count
   for (genvar index = 0; index < SLOTS; index++) begin : g_lookup_ticks
     wire [1:0] ticks = u_coinc.g_slot[index].u_slot.lookup_ticks_reg;
-    wire in_c1 = u_coinc.u_close.c1_valid_reg && !u_coinc.u_close.c1_tracker_reg &&
-        u_coinc.u_close.c1_slot_reg[index];
-    wire in_c2 = u_coinc.u_close.c2_valid_reg && !u_coinc.u_close.c2_tracker_reg &&
-        u_coinc.u_close.c2_slot_reg[index];
+    wire in_c1 = u_coinc.u_close.c1_valid && !u_coinc.u_close.c1_tracker &&
+        c1_slot[index];
+    wire in_c2 = u_coinc.u_close.c2_valid && !u_coinc.u_close.c2_tracker &&
+        c2_slot[index];
 
     always_comb begin
       if (started && rst_n && lookup[index]) assert ((in_c1 && ticks == 2'd0) || (in_c2 && ticks == 2'd1));
@@ -295,12 +295,12 @@ module conservation_formal (
 
   always_comb begin
     if (started && rst_n) begin
-      if (u_coinc.u_close.c1_valid_reg && !u_coinc.u_close.c1_tracker_reg)
-        assert ((u_coinc.u_close.c1_slot_reg & parity_of) ==
-                (u_coinc.u_close.c1_parity_reg ? u_coinc.u_close.c1_slot_reg : '0));
-      if (u_coinc.u_close.c2_valid_reg && !u_coinc.u_close.c2_tracker_reg)
-        assert ((u_coinc.u_close.c2_slot_reg & parity_of) ==
-                (u_coinc.u_close.c2_parity_reg ? u_coinc.u_close.c2_slot_reg : '0));
+      if (u_coinc.u_close.c1_valid && !u_coinc.u_close.c1_tracker)
+        assert ((c1_slot & parity_of) ==
+                (u_coinc.u_close.c1_parity ? c1_slot : '0));
+      if (u_coinc.u_close.c2_valid && !u_coinc.u_close.c2_tracker)
+        assert ((c2_slot & parity_of) ==
+                (u_coinc.u_close.c2_parity ? c2_slot : '0));
     end
   end
 
@@ -374,8 +374,8 @@ module conservation_formal (
 
   // The count is below 12 when a record is issued, and two more may be in the
   // lookup, so it never wraps.
-  wire [3:0] in_lookup = 4'(u_coinc.u_close.c1_valid_reg && u_coinc.u_close.c1_tracker_reg) +
-      4'(u_coinc.u_close.c2_valid_reg && u_coinc.u_close.c2_tracker_reg);
+  wire [3:0] in_lookup = 4'(u_coinc.u_close.c1_valid && u_coinc.u_close.c1_tracker) +
+      4'(u_coinc.u_close.c2_valid && u_coinc.u_close.c2_tracker);
 
   always_comb begin
     if (started && rst_n) begin
