@@ -166,6 +166,33 @@ void fill_slots(Bench& bench, int bank = 0, int parity = 0) {
   bench.run(20 * kSlots + 80);
 }
 
+// Slot views for the upset cases
+#define COINC_SLOT(n) root->__PVT__brn_coinc__DOT__g_slot__BRA__##n##__KET____DOT__u_slot
+
+bool slot_in_lookup(Vbrn_coinc___024root* root) {
+  Vbrn_coinc_brn_coinc_slot* const slots[kSlots] = {
+      COINC_SLOT(0),  COINC_SLOT(1),  COINC_SLOT(2),  COINC_SLOT(3),  COINC_SLOT(4),  COINC_SLOT(5),
+      COINC_SLOT(6),  COINC_SLOT(7),  COINC_SLOT(8),  COINC_SLOT(9),  COINC_SLOT(10), COINC_SLOT(11),
+      COINC_SLOT(12), COINC_SLOT(13), COINC_SLOT(14), COINC_SLOT(15)};
+  for (auto* slot : slots)
+    if (slot->state_reg == 3) return true;
+  return false;
+}
+
+// Flips one slot-number bit in one copy of one close stage (bits 3:0 of the stage word)
+void flip_close_slot(Vbrn_coinc___024root* root, std::mt19937_64& rng) {
+  const int stage = int(rng() % 2);
+  const int copy = int(rng() % 3);
+  const uint8_t mask = uint8_t(1u << (rng() % 4));
+  CData* const copies[2][3] = {{&root->brn_coinc__DOT__u_close__DOT__u_c1_control__DOT__copy_a_reg,
+                                &root->brn_coinc__DOT__u_close__DOT__u_c1_control__DOT__copy_b_reg,
+                                &root->brn_coinc__DOT__u_close__DOT__u_c1_control__DOT__copy_c_reg},
+                               {&root->brn_coinc__DOT__u_close__DOT__u_c2_control__DOT__copy_a_reg,
+                                &root->brn_coinc__DOT__u_close__DOT__u_c2_control__DOT__copy_b_reg,
+                                &root->brn_coinc__DOT__u_close__DOT__u_c2_control__DOT__copy_c_reg}};
+  *copies[stage][copy] ^= mask;
+}
+
 }  // namespace
 
 // ---- Directed cases ---------------------------------------------------------------
@@ -756,6 +783,47 @@ TEST_CASE(lookup_lost_recovers) {
   CHECK_EQ(bench.logs[0].argument, 7u);
   CHECK_EQ(int(bench.dut->holds_parity), 0);
   CHECK_EQ(int(bench.events.size()), 1);
+  bench.compare_model();
+}
+
+// One slot-number bit of the close pipeline is flipped in every tick in which a slot waits
+// for its decision. Every event must still leave once with its own fate, and no slot may
+// lose its lookup.
+TEST_CASE(close_slot_upsets) {
+  auto& rng = brn::rng();
+  Bench bench;
+  const Tables tables = random_tables(rng, 24);
+  bench.configure(0, tables);
+  bench.configure(1, tables);
+  auto* root = bench.dut->rootp;
+  Traffic traffic;
+  traffic.particle_rate = 0.06;
+  Generator generator(bench, rng, traffic);
+  bench.evt_ready = random_ready(rng, 0.8);
+  bench.fate_ready = random_ready(rng, 0.8);
+
+  int flips = 0;
+  for (int index = 0; index < 12000; ++index) {
+    generator.run(1);
+    if (!slot_in_lookup(root)) continue;
+    flip_close_slot(root, rng);
+    ++flips;
+  }
+  generator.finish();
+  bench.evt_ready = [] { return true; };
+  bench.fate_ready = [] { return true; };
+  bench.drain();
+
+  const int fates = bench.fate_count(kCntVeto) + bench.fate_count(kCntPileup) + bench.fate_count(kCntReload) +
+                    bench.fate_count(kCntNocoinc);
+  std::printf("  close_slot_upsets: %d flips, %zu events, %d fates\n", flips, bench.events.size(), fates);
+  CHECK_GT(flips, 500);
+  CHECK_GT(int(bench.events.size()) + fates, 250);
+  int recovers = 0;
+  for (const SeenLog& log : bench.logs)
+    if (log.code == kEvFsmRecover) ++recovers;
+  CHECK_EQ(recovers, 0);
+  CHECK_EQ(int(bench.dut->holds_parity), 0);
   bench.compare_model();
 }
 
