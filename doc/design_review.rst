@@ -330,3 +330,9 @@ audit's result is the table of long-lived control state in the Interface Specifi
      - With TMR the shared FIFO triplicates its not-full flag as well, and the shaper's queue uses TMR.
      - test-lib: fifo_tmr_copy_upset_masked; test-shaper: capture_and_queue_upsets
 
+   * - U18
+     - One upset in the slot number of the coincidence close pipeline decides another slot or none. The slot left without a decision is recovered by the lookup time-out and closed again, so its event creates two triggers.
+     - high
+     - The valid, tracker flag, slot number and parity of both close stages, and the created trigger with its parity and dead-time flag, are triplicated registers with voters.
+     - test-coinc: close_slot_upsets
+

@@ -305,6 +305,14 @@ the lookup one tick later has lost its place in the close pipeline to an upset. 
 returns to waiting, raises an ``FSM_RECOVER`` entry and is closed again, so its event
 still gets exactly one outcome.
 
+The control fields of both close pipeline stages (valid, tracker record, slot number and
+parity) and the created trigger with its parity and dead-time flag are triplicated
+registers, voted before use. One upset in one copy therefore neither decides another
+slot, nor leaves a slot without its decision, nor adds or loses a created trigger. The
+lookup time-out above is not needed for such an upset. The pattern bits and event flags
+that travel with a close are single registers, because an upset in them changes only the
+rule or fate of that one event, which still ends exactly once.
+
 Verification
 ~~~~~~~~~~~~
 
@@ -345,12 +353,16 @@ the input timing.
    reset_mid_traffic              reset with events held, a trigger and a write in the first tick after it
    cfg_other_bank_during_traffic  bank 1 rewritten during bank 0 traffic, then bank 1 traffic
    scrub_client                   every address, single and double errors, reports and counts
+   close_slot_upsets              one slot-number bit of one copy of a close stage flipped in every lookup tick of 12,000 ticks of traffic, every event and fate once, no FSM_RECOVER
    ============================== ================================================================
 
 The first 18 cases pass with base seeds 1 to 30, about 3 s a run. All cases pass with
 seed 1, and the two upset cases added last have been run with that seed only. Each of
 them fails on a copy of the RTL without its fix. Twenty-two single-line faults were
 applied by hand to a copy of the RTL, and each made at least one case fail.
-The lint runs (Verilator ``-Wall`` and slang, checkers included) are clean. Unit-level
-synthesis meets the 15.625 ns clock before repair, with more than 7 ns of slack on the P1
-compare.
+close_slot_upsets passes with base seeds 1 to 30. With the close pipeline held in single
+registers it fails, because two slots are decided in one tick and created triggers are
+counted twice. The lint runs (Verilator ``-Wall`` and slang, checkers included) are
+clean. Unit-level synthesis met the 15.625 ns clock before repair, with more than 7 ns of
+slack on the P1 compare. It has not been run again since the close pipeline was
+triplicated.

@@ -86,7 +86,13 @@ worst effect of one upset in it.
      - one register per slot pair, grant of the lowest request when age gives none
      - events of the slots involved leave out of age order
    * - coinc
-     - close pipeline, output registers, tracker records, tracker reload counts
+     - close pipeline stage valid, tracker flag, slot number and parity, created trigger
+       with its parity and dead-time flag
+     - TMR
+     - none
+   * - coinc
+     - close pipeline pattern bits and event flags, output registers, tracker records,
+       tracker reload counts
      - rewritten per close or transfer, reload counts drain by fates
      - one event lost, doubled or given a wrong fate, at most 15 reload-pause fates
    * - feat
