@@ -54,8 +54,8 @@ module brn_coinc_out #(
 
   // ---- Events --------------------------------------------------------------
 
-  reg  [NUM_SLOTS-1:0] evt_slot_reg;
-  wire                 evt_valid = |evt_slot_reg;
+  wire [NUM_SLOTS-1:0] evt_slot;
+  wire                 evt_valid = |evt_slot;
   wire                 evt_take = evt_valid && m_evt_ready;
   wire                 evt_load = !evt_valid || evt_take;
   wire [NUM_SLOTS-1:0] evt_grant;
@@ -63,17 +63,28 @@ module brn_coinc_out #(
   brn_coinc_oldest #(
       .NUM_SLOTS(NUM_SLOTS)
   ) u_evt_oldest (
-      .request   (slot_is_event & ~evt_slot_reg),
+      .request   (slot_is_event & ~evt_slot),
       .older_flat(older_flat),
       .grant     (evt_grant)
   );
 
   // The presented slot is held one-hot until the transfer, and an event slot
-  // does not change, so the data stays fixed.
-  always @(posedge clk) begin
-    if (!rst_n) evt_slot_reg <= {NUM_SLOTS{1'b0}};
-    else if (evt_load) evt_slot_reg <= evt_grant;
-  end
+  // does not change, so the data stays fixed. It is triplicated, because one
+  // upset in it would free a second slot or present a slot twice.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire evt_slot_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  brn_tmr_reg #(
+      .WIDTH(NUM_SLOTS)
+  ) u_evt_slot (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (evt_load),
+      .wdata   (evt_grant),
+      .q       (evt_slot),
+      .mismatch(evt_slot_mismatch)
+  );
 
   reg     [EVENT_W-1:0] evt_data;
   integer               slot;
@@ -81,7 +92,7 @@ module brn_coinc_out #(
   always @* begin
     evt_data = {EVENT_W{1'b0}};
     for (slot = 0; slot < NUM_SLOTS; slot = slot + 1) begin
-      if (evt_slot_reg[slot]) begin
+      if (evt_slot[slot]) begin
         evt_data = evt_data | {
           slot_double[slot],
           slot_heights_flat[slot*HEIGHTS_W+:HEIGHTS_W],
@@ -98,45 +109,58 @@ module brn_coinc_out #(
 
   // ---- Tracker reload fates ------------------------------------------------
 
-  reg  [    COUNT_W-1:0] reload_count_reg                           [0:1];
-  reg                    fate_valid_reg;
-  reg                    fate_tracker_reg;
-  reg  [  NUM_SLOTS-1:0] fate_slot_reg;
-  reg  [`BRN_FATE_W-1:0] fate_data_reg;
-  wire                   fate_take = fate_valid_reg && m_fate_ready;
-  wire                   fate_load = !fate_valid_reg || fate_take;
+  wire                   fate_valid;
+  wire                   fate_tracker;
+  wire [  NUM_SLOTS-1:0] fate_slot;
+  wire [`BRN_FATE_W-1:0] fate_data;
+  wire                   fate_take = fate_valid && m_fate_ready;
+  wire                   fate_load = !fate_valid || fate_take;
   wire [            1:0] tracker_take;
   wire [            1:0] tracker_waiting;
+  wire [    COUNT_W-1:0] reload_count                           [0:1];
 
+  // The reload counts are triplicated, because one upset would add or lose
+  // reload-pause fates for good.
   genvar parity;
   generate
     for (parity = 0; parity < 2; parity = parity + 1) begin : g_parity
-      assign tracker_take[parity] = fate_take && fate_tracker_reg &&
-          (fate_data_reg[`BRN_FATE_W-1] == parity);
-      assign tracker_waiting[parity] = (reload_count_reg[parity] > {3'd0, tracker_take[parity]});
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire count_mismatch;
+      /* verilator lint_on UNUSEDSIGNAL */
 
-      always @(posedge clk) begin
-        if (!rst_n) reload_count_reg[parity] <= {COUNT_W{1'b0}};
-        else
-          reload_count_reg[parity] <= reload_count_reg[parity] + {3'd0, reload_add[parity]} -
-              {3'd0, tracker_take[parity]};
-      end
+      assign tracker_take[parity] = fate_take && fate_tracker &&
+          (fate_data[`BRN_FATE_W-1] == parity);
+      assign tracker_waiting[parity] = (reload_count[parity] > {3'd0, tracker_take[parity]});
 
-      assign reload_count_flat[parity*COUNT_W+:COUNT_W] = reload_count_reg[parity];
+      wire [COUNT_W-1:0] count_next = reload_count[parity] + {3'd0, reload_add[parity]} -
+          {3'd0, tracker_take[parity]};
+
+      brn_tmr_reg #(
+          .WIDTH(COUNT_W)
+      ) u_reload_count (
+          .clk     (clk),
+          .rst_n   (rst_n),
+          .we      (1'b1),
+          .wdata   (count_next),
+          .q       (reload_count[parity]),
+          .mismatch(count_mismatch)
+      );
+
+      assign reload_count_flat[parity*COUNT_W+:COUNT_W] = reload_count[parity];
     end
   endgenerate
 
-  assign reload_room = (reload_count_reg[0] < ROOM_LIMIT) && (reload_count_reg[1] < ROOM_LIMIT);
+  assign reload_room = (reload_count[0] < ROOM_LIMIT) && (reload_count[1] < ROOM_LIMIT);
 
   // ---- Fates ---------------------------------------------------------------
 
-  wire [NUM_SLOTS-1:0] fate_presented = fate_tracker_reg ? {NUM_SLOTS{1'b0}} : fate_slot_reg;
+  wire [NUM_SLOTS-1:0] fate_presented = fate_tracker ? {NUM_SLOTS{1'b0}} : fate_slot;
   wire [NUM_SLOTS-1:0] fate_grant;
 
   brn_coinc_oldest #(
       .NUM_SLOTS(NUM_SLOTS)
   ) u_fate_oldest (
-      .request   (slot_is_fate & ~(fate_valid_reg ? fate_presented : {NUM_SLOTS{1'b0}})),
+      .request   (slot_is_fate & ~(fate_valid ? fate_presented : {NUM_SLOTS{1'b0}})),
       .older_flat(older_flat),
       .grant     (fate_grant)
   );
@@ -155,32 +179,45 @@ module brn_coinc_out #(
     end
   end
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      fate_valid_reg   <= 1'b0;
-      fate_tracker_reg <= 1'b0;
-      fate_slot_reg    <= {NUM_SLOTS{1'b0}};
-    end else if (fate_load) begin
-      fate_valid_reg   <= (|tracker_waiting) || (|fate_grant);
-      fate_tracker_reg <= |tracker_waiting;
-      fate_slot_reg    <= (|tracker_waiting) ? {NUM_SLOTS{1'b0}} : fate_grant;
-    end
+  reg [`BRN_FATE_W-1:0] fate_data_next;
+
+  always @* begin
+    if (tracker_waiting[0]) fate_data_next = {1'b0, `BRN_CNT_RELOAD};
+    else if (tracker_waiting[1]) fate_data_next = {1'b1, `BRN_CNT_RELOAD};
+    else fate_data_next = {grant_parity, counter_of(grant_fate)};
   end
 
-  always @(posedge clk) begin
-    if (fate_load) begin
-      if (tracker_waiting[0]) fate_data_reg <= {1'b0, `BRN_CNT_RELOAD};
-      else if (tracker_waiting[1]) fate_data_reg <= {1'b1, `BRN_CNT_RELOAD};
-      else fate_data_reg <= {grant_parity, counter_of(grant_fate)};
-    end
-  end
+  // The presented fate is triplicated, because one upset in it would free a
+  // second slot, lose a fate or count it in another counter.
+  localparam FATE_WORD_W = NUM_SLOTS + `BRN_FATE_W + 2;
 
-  assign m_fate_valid = fate_valid_reg;
-  assign m_fate_data = fate_data_reg;
+  wire [FATE_WORD_W-1:0] fate_word_next = {
+    (|tracker_waiting) || (|fate_grant),
+    |tracker_waiting,
+    (|tracker_waiting) ? {NUM_SLOTS{1'b0}} : fate_grant,
+    fate_data_next
+  };
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire fate_word_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  brn_tmr_reg #(
+      .WIDTH(FATE_WORD_W)
+  ) u_fate_word (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (fate_load),
+      .wdata   (fate_word_next),
+      .q       ({fate_valid, fate_tracker, fate_slot, fate_data}),
+      .mismatch(fate_word_mismatch)
+  );
+
+  assign m_fate_valid = fate_valid;
+  assign m_fate_data = fate_data;
 
   // ---- Slot release --------------------------------------------------------
 
-  assign slot_taken = (evt_take ? evt_slot_reg : {NUM_SLOTS{1'b0}}) |
+  assign slot_taken = (evt_take ? evt_slot : {NUM_SLOTS{1'b0}}) |
       (fate_take ? fate_presented : {NUM_SLOTS{1'b0}});
 
 endmodule

@@ -232,7 +232,7 @@ module conservation_formal (
         !u_coinc.u_close.created_deadtime;
     wire signed [9:0] held = 10'($countones(
         holding[parity]
-    )) + 10'(u_coinc.u_out.reload_count_reg[parity]) - 10'(pending);
+    )) + 10'(u_coinc.u_out.reload_count[parity]) - 10'(pending);
 
     always_comb begin
       if (started && rst_n) assert (open_count[parity] == held);
@@ -326,15 +326,15 @@ module conservation_formal (
 
   // ---- Output registers ------------------------------------------------------
 
-  wire [SLOTS-1:0] evt_slot = u_coinc.u_out.evt_slot_reg;
-  wire fate_valid = u_coinc.u_out.fate_valid_reg;
-  wire fate_tracker = u_coinc.u_out.fate_tracker_reg;
-  wire [SLOTS-1:0] fate_slot = u_coinc.u_out.fate_slot_reg;
-  wire [`BRN_FATE_W-1:0] fate_data = u_coinc.u_out.fate_data_reg;
+  wire [SLOTS-1:0] evt_slot = u_coinc.u_out.evt_slot;
+  wire fate_valid = u_coinc.u_out.fate_valid;
+  wire fate_tracker = u_coinc.u_out.fate_tracker;
+  wire [SLOTS-1:0] fate_slot = u_coinc.u_out.fate_slot;
+  wire [`BRN_FATE_W-1:0] fate_data = u_coinc.u_out.fate_data;
   wire [3:0] reload_count[2];
 
-  assign reload_count[0] = u_coinc.u_out.reload_count_reg[0];
-  assign reload_count[1] = u_coinc.u_out.reload_count_reg[1];
+  assign reload_count[0] = u_coinc.u_out.reload_count[0];
+  assign reload_count[1] = u_coinc.u_out.reload_count[1];
 
   function automatic logic [`BRN_FATE_W-2:0] counter_of(input logic [1:0] fate);
     case (fate)
