@@ -193,6 +193,36 @@ void flip_close_slot(Vbrn_coinc___024root* root, std::mt19937_64& rng) {
   *copies[stage][copy] ^= mask;
 }
 
+// Flips one bit of one copy of the presented event slot or the presented fate word
+void flip_output_register(Vbrn_coinc___024root* root, std::mt19937_64& rng) {
+  const int copy = int(rng() % 3);
+  if (rng() % 2 == 0) {
+    SData* const copies[3] = {&root->brn_coinc__DOT__u_out__DOT__u_evt_slot__DOT__copy_a_reg,
+                              &root->brn_coinc__DOT__u_out__DOT__u_evt_slot__DOT__copy_b_reg,
+                              &root->brn_coinc__DOT__u_out__DOT__u_evt_slot__DOT__copy_c_reg};
+    *copies[copy] ^= SData(1u << (rng() % 16));
+  } else {
+    IData* const copies[3] = {&root->brn_coinc__DOT__u_out__DOT__u_fate_word__DOT__copy_a_reg,
+                              &root->brn_coinc__DOT__u_out__DOT__u_fate_word__DOT__copy_b_reg,
+                              &root->brn_coinc__DOT__u_out__DOT__u_fate_word__DOT__copy_c_reg};
+    *copies[copy] ^= IData(1u << (rng() % 25));
+  }
+}
+
+// Flips one bit of one copy of the tracker reload count of one parity
+void flip_reload_count(Vbrn_coinc___024root* root, std::mt19937_64& rng) {
+  const int copy = int(rng() % 3);
+  const CData mask = CData(1u << (rng() % 4));
+  CData* const copies[2][3] = {
+      {&root->brn_coinc__DOT__u_out__DOT__g_parity__BRA__0__KET____DOT__u_reload_count__DOT__copy_a_reg,
+       &root->brn_coinc__DOT__u_out__DOT__g_parity__BRA__0__KET____DOT__u_reload_count__DOT__copy_b_reg,
+       &root->brn_coinc__DOT__u_out__DOT__g_parity__BRA__0__KET____DOT__u_reload_count__DOT__copy_c_reg},
+      {&root->brn_coinc__DOT__u_out__DOT__g_parity__BRA__1__KET____DOT__u_reload_count__DOT__copy_a_reg,
+       &root->brn_coinc__DOT__u_out__DOT__g_parity__BRA__1__KET____DOT__u_reload_count__DOT__copy_b_reg,
+       &root->brn_coinc__DOT__u_out__DOT__g_parity__BRA__1__KET____DOT__u_reload_count__DOT__copy_c_reg}};
+  *copies[rng() % 2][copy] ^= mask;
+}
+
 }  // namespace
 
 // ---- Directed cases ---------------------------------------------------------------
@@ -827,6 +857,59 @@ TEST_CASE(close_slot_upsets) {
   bench.compare_model();
 }
 
+// One bit of one copy of an output register is flipped in every tick, first under random
+// traffic with backpressure, then in the tracker reload counts while they drain. Every
+// event and fate must still leave once, each fate in its own counter.
+TEST_CASE(output_register_upsets) {
+  auto& rng = brn::rng();
+  Bench bench;
+  const Tables tables = random_tables(rng, 24);
+  bench.configure(0, tables);
+  bench.configure(1, tables);
+  auto* root = bench.dut->rootp;
+  Traffic traffic;
+  traffic.particle_rate = 0.06;
+  Generator generator(bench, rng, traffic);
+  bench.evt_ready = random_ready(rng, 0.4);
+  bench.fate_ready = random_ready(rng, 0.4);
+  for (int index = 0; index < 12000; ++index) {
+    generator.run(1);
+    flip_output_register(root, rng);
+  }
+  generator.finish();
+  bench.drain();
+  const int fates = bench.fate_count(kCntVeto) + bench.fate_count(kCntPileup) + bench.fate_count(kCntReload) +
+                    bench.fate_count(kCntNocoinc);
+  std::printf("  output_register_upsets: %zu events, %d fates\n", bench.events.size(), fates);
+  CHECK_GT(int(bench.events.size()) + fates, 250);
+  CHECK_EQ(int(bench.dut->holds_parity), 0);
+  bench.compare_model();
+
+  // Four tracker triggers of a bank that is not usable wait as reload fates of parity 1
+  bench.new_phase();
+  bench.configure(0, uniform_tables(10, [](int pattern) { return (pattern & 0x0F) ? kRuleClassify : kRuleNone; }));
+  bench.configure(1, uniform_tables(10, [](int pattern) { return (pattern & 0x0F) ? kRuleClassify : kRuleNone; }));
+  bench.set_usable(1);
+  bench.fate_ready = [] { return false; };
+  fill_slots(bench);
+  for (int index = 0; index < 4; ++index) bench.trigger(bench.now() + 10 + uint32_t(40 * index), {0, 12}, 1, 1);
+  bench.run(220);
+  CHECK_EQ(int(root->brn_coinc__DOT__reload_count_flat >> 4), 4);
+  bench.reload_fates_not_slots = 4;
+  bench.evt_ready = random_ready(rng, 0.3);
+  bench.fate_ready = random_ready(rng, 0.3);
+  for (int index = 0; index < 200; ++index) {
+    flip_reload_count(root, rng);
+    bench.step();
+  }
+  bench.evt_ready = [] { return true; };
+  bench.fate_ready = [] { return true; };
+  bench.drain();
+  CHECK_EQ(bench.fates[std::make_pair(1, kCntReload)], 4);
+  CHECK_EQ(int(bench.dut->holds_parity), 0);
+  bench.compare_model();
+}
+
 // An upset in the age order can make a cycle among waiting slots, in which each one
 // is beaten by another. The oldest-first grant then falls back to the lowest slot, so
 // every event still leaves and the slots are freed.
@@ -840,7 +923,7 @@ TEST_CASE(age_order_cycle_drains) {
     bench.trigger(start + uint32_t(20 * index), {0}, 0, 0, ResultSpec{2, uint16_t(100 + index)});
   bench.run(20 * 4 + 80);
   REQUIRE(bench.dut->m_evt_valid == 1);
-  REQUIRE(root->brn_coinc__DOT__u_out__DOT__evt_slot_reg == 0x1);
+  REQUIRE(root->brn_coinc__DOT__u_out__DOT__evt_slot == 0x1);
 
   // Slots 1, 2 and 3 wait behind the presented slot 0. Slot 3 is made older than slot 1,
   // while slot 1 stays older than 2 and 2 older than 3.
