@@ -46,46 +46,55 @@ module brn_coinc_tracker (
 
   // ---- Tracker -------------------------------------------------------------
 
-  reg open_reg;
+  wire window_open;
   reg [`BRN_TAG_W-1:0] tag_reg;
   reg [PATTERN_W-1:0] pattern_reg;
   reg ue_reg;
 
-  reg record_valid_reg;
+  wire record_held;
   reg [PATTERN_W-1:0] record_pattern_reg;
   reg record_bank_reg;
-  reg record_parity_reg;
+  wire record_half;
   reg record_ue_reg;
 
   // The tracker after this tick's joins or opening
-  wire next_open = open_reg || open_now;
-  wire [`BRN_TAG_W-1:0] next_tag = open_reg ? tag_reg : group_tag;
+  wire next_open = window_open || open_now;
+  wire [`BRN_TAG_W-1:0] next_tag = window_open ? tag_reg : group_tag;
   wire next_bank = next_tag[`BRN_TAG_BANK];
-  wire [PATTERN_W-1:0] next_pattern = open_reg ? (pattern_reg | lane_layers(
+  wire [PATTERN_W-1:0] next_pattern = window_open ? (pattern_reg | lane_layers(
       join_lanes, group_slot
   )) : lane_layers(
       open_lanes, group_slot
   );
-  wire next_ue = (open_reg && ue_reg) || bank_ue[next_bank];
+  wire next_ue = (window_open && ue_reg) || bank_ue[next_bank];
 
   // Handed to the close stage once no later trigger can fall in its window,
   // so the next overflow trigger finds the tracker free.
   wire [AGE_W-1:0] age = tau - next_tag[AGE_W-1:0];
   wire [WINDOW_W-1:0] wmax = next_bank ? wmax_flat[2*WINDOW_W-1:WINDOW_W] : wmax_flat[WINDOW_W-1:0];
   wire window_done = (age > {{(AGE_W - WINDOW_W) {1'b0}}, wmax});
-  wire record_free = !record_valid_reg || record_take;
+  wire record_free = !record_held || record_take;
   wire hand_over = next_open && window_done && record_free;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      open_reg         <= 1'b0;
-      record_valid_reg <= 1'b0;
-    end else begin
-      open_reg <= next_open && !hand_over;
-      if (hand_over) record_valid_reg <= 1'b1;
-      else if (record_take) record_valid_reg <= 1'b0;
-    end
-  end
+  // The open flag, the record flag and the record parity are triplicated,
+  // because one upset in them would add or lose a tracker trigger or count it
+  // in the other half.
+  wire control_held_next = hand_over || (record_held && !record_take);
+  wire control_half_next = hand_over ? next_tag[`BRN_TAG_PARITY] : record_half;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire control_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  brn_tmr_reg #(
+      .WIDTH(3)
+  ) u_control (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   ({next_open && !hand_over, control_held_next, control_half_next}),
+      .q       ({window_open, record_held, record_half}),
+      .mismatch(control_mismatch)
+  );
 
   always @(posedge clk) begin
     tag_reg     <= next_tag;
@@ -97,25 +106,22 @@ module brn_coinc_tracker (
     if (hand_over) begin
       record_pattern_reg <= next_pattern;
       record_bank_reg    <= next_bank;
-      record_parity_reg  <= next_tag[`BRN_TAG_PARITY];
       record_ue_reg      <= next_ue;
     end
   end
 
   // ---- Outputs -------------------------------------------------------------
 
-  assign tracker_open = open_reg;
+  assign tracker_open = window_open;
   assign tracker_t0 = tag_reg[`BRN_TAG_TIME];
   assign tracker_bank = tag_reg[`BRN_TAG_BANK];
-  assign record_valid = record_valid_reg;
+  assign record_valid = record_held;
   assign record_pattern = record_pattern_reg;
   assign record_bank = record_bank_reg;
-  assign record_parity = record_parity_reg;
+  assign record_parity = record_half;
   assign record_ue = record_ue_reg;
 
-  assign holds[0] = (open_reg && !tag_reg[`BRN_TAG_PARITY]) ||
-      (record_valid_reg && !record_parity_reg);
-  assign holds[1] = (open_reg && tag_reg[`BRN_TAG_PARITY]) ||
-      (record_valid_reg && record_parity_reg);
+  assign holds[0] = (window_open && !tag_reg[`BRN_TAG_PARITY]) || (record_held && !record_half);
+  assign holds[1] = (window_open && tag_reg[`BRN_TAG_PARITY]) || (record_held && record_half);
 
 endmodule
