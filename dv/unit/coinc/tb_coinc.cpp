@@ -223,6 +223,14 @@ void flip_reload_count(Vbrn_coinc___024root* root, std::mt19937_64& rng) {
   *copies[rng() % 2][copy] ^= mask;
 }
 
+// Flips one bit of one copy of the tracker's open flag, record flag and record parity
+void flip_tracker_control(Vbrn_coinc___024root* root, std::mt19937_64& rng) {
+  CData* const copies[3] = {&root->brn_coinc__DOT__u_tracker__DOT__u_control__DOT__copy_a_reg,
+                            &root->brn_coinc__DOT__u_tracker__DOT__u_control__DOT__copy_b_reg,
+                            &root->brn_coinc__DOT__u_tracker__DOT__u_control__DOT__copy_c_reg};
+  *copies[rng() % 3] ^= CData(1u << (rng() % 3));
+}
+
 }  // namespace
 
 // ---- Directed cases ---------------------------------------------------------------
@@ -906,6 +914,31 @@ TEST_CASE(output_register_upsets) {
   bench.fate_ready = [] { return true; };
   bench.drain();
   CHECK_EQ(bench.fates[std::make_pair(1, kCntReload)], 4);
+  CHECK_EQ(int(bench.dut->holds_parity), 0);
+  bench.compare_model();
+}
+
+// With every slot held, particles of both parities go to the tracker while one bit of one
+// copy of its control flags is flipped in every tick. Each particle must make exactly one
+// dead-time trigger in its own half.
+TEST_CASE(tracker_control_upsets) {
+  auto& rng = brn::rng();
+  Bench bench;
+  bench.configure(0, uniform_tables(10, [](int pattern) { return (pattern & 0x0F) ? kRuleClassify : kRuleNone; }));
+  auto* root = bench.dut->rootp;
+  fill_slots(bench);
+  const uint32_t start = bench.now() + 10;
+  for (int index = 0; index < 12; ++index)
+    bench.trigger(start + uint32_t(30 * index), {0, 12}, 0, index % 2);
+  for (int index = 0; index < 12 * 30 + 60; ++index) {
+    flip_tracker_control(root, rng);
+    bench.step();
+  }
+  CHECK_EQ(bench.created[std::make_pair(0, 1)], 6);
+  CHECK_EQ(bench.created[std::make_pair(1, 1)], 6);
+  bench.evt_ready = [] { return true; };
+  bench.drain();
+  CHECK_EQ(int(bench.events.size()), kSlots);
   CHECK_EQ(int(bench.dut->holds_parity), 0);
   bench.compare_model();
 }
