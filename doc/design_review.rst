@@ -331,8 +331,8 @@ audit's result is the table of long-lived control state in the Interface Specifi
      - test-lib: fifo_tmr_copy_upset_masked; test-shaper: capture_and_queue_upsets
 
    * - U18
-     - One upset in the slot number of the coincidence close pipeline decides another slot or none. The slot left without a decision is recovered by the lookup time-out and closed again, so its event creates two triggers.
+     - One upset in the slot number of the coincidence close pipeline decides another slot or none. The slot left without a decision is recovered by the lookup time-out and closed again, so its event creates two triggers. An upset in the presented event slot or fate frees a second slot or moves a fate to another counter, and one in the tracker's open or record flag adds or loses a tracker trigger.
      - high
-     - The valid, tracker flag, slot number and parity of both close stages, and the created trigger with its parity and dead-time flag, are triplicated registers with voters.
-     - test-coinc: close_slot_upsets
+     - The valid, tracker flag, slot number and parity of both close stages, the created trigger with its parity and dead-time flag, the presented event slot and fate, the tracker reload counts and the tracker's open flag, record flag and record parity are triplicated registers with voters.
+     - test-coinc: close_slot_upsets, output_register_upsets, tracker_control_upsets
 

@@ -313,6 +313,17 @@ lookup time-out above is not needed for such an upset. The pattern bits and even
 that travel with a close are single registers, because an upset in them changes only the
 rule or fate of that one event, which still ends exactly once.
 
+The presented event slot, the presented fate (valid, tracker flag, slot, parity and
+counter) and both tracker reload counts are triplicated as well. A held word is repaired
+from its vote in every tick while it waits for the transfer. One upset in them can
+therefore not free a second slot, present a slot twice, move a fate to another counter,
+or add or lose a reload-pause fate. The tracker's open flag, its close record flag and
+the record parity are triplicated too, so one upset in them neither adds nor loses a
+tracker trigger. The tracker's tag and pattern and the record's pattern, bank and
+bad-table flag remain single registers. One upset in the tag can close the tracker window
+early or late or move it to the other half, so one tracker trigger can still be added,
+lost or counted in the other half.
+
 Verification
 ~~~~~~~~~~~~
 
@@ -354,15 +365,21 @@ the input timing.
    cfg_other_bank_during_traffic  bank 1 rewritten during bank 0 traffic, then bank 1 traffic
    scrub_client                   every address, single and double errors, reports and counts
    close_slot_upsets              one slot-number bit of one copy of a close stage flipped in every lookup tick of 12,000 ticks of traffic, every event and fate once, no FSM_RECOVER
+   output_register_upsets         one bit of one copy of the presented event slot or fate word flipped in every tick of 12,000 ticks of traffic with backpressure, then of a reload count while four tracker reload fates drain
+   tracker_control_upsets         every slot held, twelve particles of both parities through the tracker, one bit of one copy of its control word flipped in every tick, one dead-time trigger each
    ============================== ================================================================
 
 The first 18 cases pass with base seeds 1 to 30, about 3 s a run. All cases pass with
 seed 1, and the two upset cases added last have been run with that seed only. Each of
 them fails on a copy of the RTL without its fix. Twenty-two single-line faults were
 applied by hand to a copy of the RTL, and each made at least one case fail.
-close_slot_upsets passes with base seeds 1 to 30. With the close pipeline held in single
-registers it fails, because two slots are decided in one tick and created triggers are
-counted twice. The lint runs (Verilator ``-Wall`` and slang, checkers included) are
-clean. Unit-level synthesis met the 15.625 ns clock before repair, with more than 7 ns of
-slack on the P1 compare. It has not been run again since the close pipeline was
-triplicated.
+close_slot_upsets, output_register_upsets and tracker_control_upsets pass with base seeds
+1 to 30. With the close pipeline held in single registers, close_slot_upsets fails
+because two slots are decided in one tick and created triggers are counted twice.
+output_register_upsets fails with the output registers held in single registers, because
+events leave from slots that hold none, fates reach other counters and the tracker reload
+fates are miscounted. tracker_control_upsets fails with the tracker flags held in single
+registers. The lint runs (Verilator ``-Wall`` and slang, checkers included) are clean.
+Unit-level synthesis met the 15.625 ns clock before repair, with more than 7 ns of slack
+on the P1 compare. It has not been run again since the close pipeline, the output
+registers and the tracker flags were triplicated.

@@ -87,14 +87,15 @@ worst effect of one upset in it.
      - events of the slots involved leave out of age order
    * - coinc
      - close pipeline stage valid, tracker flag, slot number and parity, created trigger
-       with its parity and dead-time flag
+       with its parity and dead-time flag, presented event slot and fate, tracker reload
+       counts, tracker open and record flags, record parity
      - TMR
      - none
    * - coinc
-     - close pipeline pattern bits and event flags, output registers, tracker records,
-       tracker reload counts
-     - rewritten per close or transfer, reload counts drain by fates
-     - one event lost, doubled or given a wrong fate, at most 15 reload-pause fates
+     - close pipeline pattern bits and event flags, tracker tag and pattern, record fields
+     - rewritten per close or window
+     - one event given a wrong fate, one tracker trigger added, lost or counted in the
+       other half
    * - feat
      - loop and compare steps
      - recovery, compare time-out (16 ticks)
