@@ -347,3 +347,9 @@ audit's result is the table of long-lived control state in the Interface Specifi
      - medium
      - A packet closed by the source time-out gives no hist_sent pulse, so HIST_READY is not set. The time flag is cleared in every idle tick, so words 2 and 3 always hold the first offer of the packet's own word 0.
      - test-tlm: counters_never_come_recover, counter_index_upset_cut_short; test-top-upset: hist_packet_cut_short
+
+   * - U21
+     - One upset in the slot number of the coincidence close pipeline decides another slot or none. The slot left without a decision is recovered by the lookup time-out and closed again, so its event creates two triggers. An upset in the presented event slot or fate frees a second slot or moves a fate to another counter, and one in the tracker's open or record flag adds or loses a tracker trigger.
+     - high
+     - The valid, tracker flag, slot number and parity of both close stages, the created trigger with its parity and dead-time flag, the presented event slot and fate, the tracker reload counts and the tracker's open flag, record flag and record parity are triplicated registers with voters.
+     - test-coinc: close_slot_upsets, output_register_upsets, tracker_control_upsets
