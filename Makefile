@@ -150,9 +150,9 @@ read_cases = $(or $(shell sed -e 's/\#.*//' $(CASE_DIR)/$(1).txt),$(error no cas
 include dv/tests/test.mk
 ALL_TESTS := $(UNIT_TESTS) $(TOP_TESTS)
 
-# A top-level case on a machine that also runs the mutants takes up to about 1,700 s,
-# so every top-level target allows an hour a case.
-$(TOP_TESTS): TEST_TIMEOUT = 3600
+# A top-level case is stopped after 1,200 s. The measurements outside make test set
+# longer limits of their own.
+$(TOP_TESTS): TEST_TIMEOUT = 1200
 RESULTS   := $(BUILD)/results
 
 # A test.mk may add lint runs of its own, such as other parameter sets, to LINT_EXTRA.

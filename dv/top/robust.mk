@@ -21,9 +21,6 @@ $(eval $(call top_binary,tb_robust,public,$(ROBUST_HARNESS)))
 
 build-test-top-robust: $(ROBUST_BINARY)
 
-# Each case boots once and then runs several scrub passes at SCRUB_PERIOD 1, so the
-# cases get the one-hour limit of the scrub cases.
-test-top-robust: TEST_TIMEOUT = 3600
 test-top-robust: build-test-top-robust
 	$(call top_run,tb_robust,$(ROBUST_CASES),test-top-robust,+names=$(ROBUST_DIR)/names.txt)
 

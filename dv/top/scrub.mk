@@ -26,9 +26,6 @@ $(eval $(call top_binary,tb_scrub,public,$(SCRUB_HARNESS)))
 
 build-test-top-scrub: $(SCRUB_BINARY)
 
-# table_ue_bank_in_force waits for seven region 0 reloads and takes about 4 minutes on
-# an idle core, so the cases get a one-hour limit rather than the default 20 minutes.
-test-top-scrub: TEST_TIMEOUT = 3600
 test-top-scrub: build-test-top-scrub
 	$(call top_run,tb_scrub,$(SCRUB_CASES),test-top-scrub,+names=$(SCRUB_DIR)/names.txt)
 

@@ -26,10 +26,6 @@ $(TELEMETRY_DIR)/test_model_tlm: dv/model/test_model_tlm.cpp $(TELEMETRY_HARNESS
 
 build-test-top-telemetry: $(TELEMETRY_BINARY) $(TELEMETRY_DIR)/test_model_tlm
 
-# raw_every_event_1k simulates about 12 minutes on an idle core, so the cases get the
-# measurements' one-hour limit rather than the default 20 minutes.
-test-top-telemetry: TEST_TIMEOUT = 3600
-
 # The self-test of the raw-event and upload models runs first and leads the log.
 test-top-telemetry: build-test-top-telemetry
 	@mkdir -p $(TOP_BUILD)/log
