@@ -8,22 +8,28 @@
 #include <cstdint>
 #include <fstream>
 #include <regex>
+#include <stdexcept>
 #include <string>
+#include <unordered_set>
 #include <vector>
 
 #include "verilated_vpi.h"
 
 namespace brn {
 
-// Signals come from a list of the design's public names, one a line, made from the
-// generated model headers at build time.
+// Signals come from a list of every signal name of the design, one a line, made at
+// build time. The model makes only some of them public. A listed name that the model
+// cannot find throws, so that a case never passes without a signal it asked for.
 class Probe {
  public:
   bool load_names(const std::string& path) {
     std::ifstream in(path);
     std::string line;
     while (std::getline(in, line)) {
-      if (!line.empty()) names_.push_back(line);
+      if (!line.empty()) {
+        names_.push_back(line);
+        listed_.insert(line);
+      }
     }
     return !names_.empty();
   }
@@ -42,13 +48,15 @@ class Probe {
       vpiHandle found = vpi_handle_by_name(const_cast<PLI_BYTE8*>((prefix + name).c_str()), nullptr);
       if (found) return found;
     }
+    if (listed_.count(name)) throw std::runtime_error(name + " is a design signal but not public in the model");
     return nullptr;
   }
 
-  int width(vpiHandle signal) const { return vpi_get(vpiSize, signal); }
+  int width(vpiHandle signal) const { return vpi_get(vpiSize, valid(signal)); }
 
   // Bit access on vectors of any width.
   bool get_bit(vpiHandle signal, int bit) const {
+    valid(signal);
     s_vpi_value value{};
     value.format = vpiVectorVal;
     vpi_get_value(signal, &value);
@@ -72,6 +80,7 @@ class Probe {
   }
 
   uint64_t get(vpiHandle signal) const {
+    valid(signal);
     s_vpi_value value{};
     value.format = vpiVectorVal;
     vpi_get_value(signal, &value);
@@ -81,6 +90,7 @@ class Probe {
   }
 
   void put(vpiHandle signal, uint64_t data) const {
+    valid(signal);
     const int words = (width(signal) + 31) / 32;
     std::vector<s_vpi_vecval> vector(static_cast<std::size_t>(words));
     vector[0].aval = static_cast<PLI_INT32>(data);
@@ -92,13 +102,19 @@ class Probe {
   }
 
   // Word index of an unpacked array.
-  vpiHandle word(vpiHandle array, int index) const { return vpi_handle_by_index(array, index); }
-  int depth(vpiHandle array) const { return vpi_get(vpiSize, array); }
+  vpiHandle word(vpiHandle array, int index) const { return vpi_handle_by_index(valid(array), index); }
+  int depth(vpiHandle array) const { return vpi_get(vpiSize, valid(array)); }
 
   const std::vector<std::string>& names() const { return names_; }
 
  private:
-  std::vector<std::string> names_;
+  static vpiHandle valid(vpiHandle signal) {
+    if (!signal) throw std::invalid_argument("access through a null signal handle");
+    return signal;
+  }
+
+  std::vector<std::string>        names_;
+  std::unordered_set<std::string> listed_;
 };
 
 }  // namespace brn
