@@ -9,30 +9,35 @@ TOP_MODEL_ROOT    := $(BUILD)/top/model
 TOP_MODEL_JOBS    ?= 3
 TOP_MODEL_OPT     := OPT_FAST=-O2 OPT_GLOBAL=-O2
 TOP_MODEL_HARNESS := $(sort $(wildcard dv/common/brn_*.cpp dv/model/brn_*.cpp))
-TOP_MODEL_INPUTS  := $(TOP_MODEL_HARNESS) dv/top/model.mk scripts/link_model.mk \
+TOP_MODEL_INPUTS  := $(TOP_MODEL_HARNESS) dv/top/model.mk dv/top/public.vlt scripts/link_model.mk \
                      $(wildcard $(RTL_ROOT)/*/*.v $(RTL_ROOT)/*/*.sv $(RTL_ROOT)/include/*.vh \
                                 $(RTL_ROOT)/*.f $(RTL_ROOT)/*/*.f)
 TOP_MODEL_DEPENDS := $(TOP_MODEL_INPUTS) $(wildcard dv/common/*.h dv/model/*.h dv/top/*.h)
 
 # ---- Flavours ---------------------------------------------------------------
 
-# One model per set of public-access flags. A testbench links the model of the
-# flags it needs, so no testbench runs with more public signals than before.
+# One model per set of public-access flags. The public model makes public only the
+# signals of dv/top/public.vlt.
 TOP_MODEL_FLAGS_plain  =
 TOP_MODEL_FLAGS_public = $(TOP_PUBLIC)
-TOP_MODEL_FLAGS_depth1 = $(UPLOAD_PUBLIC)
 
 # ---- Model ------------------------------------------------------------------
 
-# The public names go to names.txt for the upset injection.
+# names.txt lists every signal of the design, public or not, for the upset injection.
+# It comes from the headers of a model that is verilated with every signal public
+# and never compiled. Names that Verilator makes up (__V*, _Vpast*, clk__0) are left out.
 $(TOP_MODEL_ROOT)/%/built: $(TOP_MODEL_INPUTS)
 	@mkdir -p $(dir $@)
-	@rm -f $@
+	@rm -rf $@ $(dir $@)names
 	$(VERILATOR) $(VERILATOR_TEST_FLAGS) $(TOP_CFLAGS) $(TOP_MODEL_FLAGS_$*) \
 	  --top-module brn_top --Mdir $(dir $@) -o brn_top_model \
 	  +incdir+$(RTL_ROOT)/include -f $(TOP_LIST) -f $(CHECKER_LIST) $(abspath $(TOP_MODEL_HARNESS))
-	@grep -oh 'brn_top__DOT__[A-Za-z0-9_]*' $(dir $@)Vbrn_top*.h | sort -u | \
-	  sed -e 's/__DOT__/./g' -e 's/__BRA__/[/g' -e 's/__KET__/]/g' > $(dir $@)names.txt
+	$(VERILATOR) --cc --quiet --assert --public-flat-rw --top-module brn_top --Mdir $(dir $@)names \
+	  +incdir+$(RTL_ROOT)/include -f $(TOP_LIST) -f $(CHECKER_LIST)
+	@grep -oh 'brn_top__DOT__[A-Za-z0-9_]*' $(dir $@)names/Vbrn_top*.h | sort -u | \
+	  sed -e 's/__DOT__/./g' -e 's/__BRA__/[/g' -e 's/__KET__/]/g' | \
+	  grep -v -e '__V' -e '\._V' -e '__[0-9][0-9]*$$' > $(dir $@)names.txt
+	@rm -rf $(dir $@)names
 	@touch $@
 
 # The stamp is reached through a pattern rule, so make would delete it as intermediate.

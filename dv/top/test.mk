@@ -12,7 +12,7 @@ TOP_HARNESS  := dv/common/brn_image.cpp dv/common/brn_events.cpp dv/model/brn_mo
 TOP_HEADERS  := $(wildcard dv/common/*.h dv/model/*.h dv/top/*.h)
 TOP_RTL      := $(wildcard $(RTL_ROOT)/*/*.v $(RTL_ROOT)/*/*.sv $(RTL_ROOT)/include/*.vh $(RTL_ROOT)/*.f $(RTL_ROOT)/*/*.f)
 TOP_CFLAGS   := -CFLAGS -std=gnu++20 -CFLAGS -I$(abspath dv/top) -O3 -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2"
-TOP_PUBLIC   := --public-flat-rw --vpi
+TOP_PUBLIC   := dv/top/public.vlt --vpi
 
 # Cases of make test; the long measurements have targets of their own.
 TOP_CASES    := $(call read_cases,test-top)

@@ -7,17 +7,15 @@ UPLOAD_BINARY  := $(BUILD)/top/tb_upload/tb_upload
 UPLOAD_HARNESS := dv/common/brn_image.cpp dv/common/brn_events.cpp dv/model/brn_model.cpp \
                   dv/model/brn_model_scrub.cpp dv/model/brn_model_tlm.cpp
 
-# The meeting cases watch nets of brn_top itself, so only the top level is made public.
-UPLOAD_PUBLIC := --public-depth 1 --vpi
-
 test-top-upload_TOP     = brn_top
 test-top-upload_LISTS   = $(TOP_LIST) $(CHECKER_LIST)
 test-top-upload_SOURCES = dv/top/tb_upload.cpp $(UPLOAD_HARNESS)
-test-top-upload_FLAGS   = $(TOP_CFLAGS) $(UPLOAD_PUBLIC)
+test-top-upload_FLAGS   = $(TOP_CFLAGS) $(TOP_PUBLIC)
 
-$(eval $(call top_binary,tb_upload,depth1,$(UPLOAD_HARNESS)))
+# The meeting cases watch nets of brn_top itself.
+$(eval $(call top_binary,tb_upload,public,$(UPLOAD_HARNESS)))
 
-# The reload meeting plants upsets in a table memory, so it links the public model.
+# The reload meeting plants upsets in a table memory.
 UPLOAD_RELOAD_CASES := $(call read_cases,test-top-upload-reload)
 
 test-top-upload-reload_TOP     = brn_top
