@@ -108,9 +108,16 @@ VERILATE_BUILD       ?=
 # registered test without changes to its file. The checkers keep their cover points
 # but get no line or branch counters.
 COVERAGE_FLAGS := --coverage-line --coverage-user $(CURDIR)/dv/coverage/coverage.vlt
+VERILATOR_BASE := $(VERILATOR)
 ifeq ($(COVERAGE),1)
 override VERILATOR := $(VERILATOR) $(COVERAGE_FLAGS)
 endif
+
+# The brn_top models count the cover points only. Line counters took 60 % of a
+# top-level case's processor time, and the unit tests alone reach the same line and
+# branch figures, because brn_top itself is wiring.
+TOP_COVERAGE_FLAGS := --coverage-user $(CURDIR)/dv/coverage/coverage.vlt
+TOP_VERILATOR      := $(VERILATOR_BASE) $(if $(filter 1,$(COVERAGE)),$(TOP_COVERAGE_FLAGS))
 
 # The many test and mutant builds compile the same runtime files, so they share
 # a compiler cache where ccache is installed.

@@ -29,10 +29,10 @@ TOP_MODEL_FLAGS_public = $(TOP_PUBLIC)
 $(TOP_MODEL_ROOT)/%/built: $(TOP_MODEL_INPUTS)
 	@mkdir -p $(dir $@)
 	@rm -rf $@ $(dir $@)names
-	$(VERILATOR) $(VERILATOR_TEST_FLAGS) $(TOP_CFLAGS) $(TOP_MODEL_FLAGS_$*) \
+	$(TOP_VERILATOR) $(VERILATOR_TEST_FLAGS) $(TOP_CFLAGS) $(TOP_MODEL_FLAGS_$*) \
 	  --top-module brn_top --Mdir $(dir $@) -o brn_top_model \
 	  +incdir+$(RTL_ROOT)/include -f $(TOP_LIST) -f $(CHECKER_LIST) $(abspath $(TOP_MODEL_HARNESS))
-	$(VERILATOR) --cc --quiet --assert --public-flat-rw --top-module brn_top --Mdir $(dir $@)names \
+	$(VERILATOR_BASE) --cc --quiet --assert --public-flat-rw --top-module brn_top --Mdir $(dir $@)names \
 	  +incdir+$(RTL_ROOT)/include -f $(TOP_LIST) -f $(CHECKER_LIST)
 	@grep -oh 'brn_top__DOT__[A-Za-z0-9_]*' $(dir $@)names/Vbrn_top*.h | sort -u | \
 	  sed -e 's/__DOT__/./g' -e 's/__BRA__/[/g' -e 's/__KET__/]/g' | \
