@@ -31,6 +31,7 @@ public_flat_rd -module "brn_scrub" -var "init_done"
 public_flat_rd -module "brn_scrub" -var "scrub_pass_pulse"
 public_flat_rd -module "brn_scrub" -var "scrub_req_*"
 public_flat_rd -module "brn_scrub" -var "scrub_rsp_valid"
+public_flat_rd -module "brn_cfg" -var "clk"
 public_flat_rd -module "brn_cfg" -var "pb_req_*"
 public_flat_rd -module "brn_cfg" -var "reload_req_*"
 public_flat_rd -module "brn_cfg" -var "reload_done_*"
@@ -69,6 +70,7 @@ public_flat_rw -module "brn_shaper_filter" -var "*_reg"
 public_flat_rw -module "brn_shaper_lane" -var "lane_rise_reg"
 public_flat_rw -module "brn_shaper_shadow" -var "run_shadow_reg"
 public_flat_rw -module "brn_shaper_shadow" -var "s8_shadow_reg"
+public_flat_rw -module "brn_tlm" -var "index_reg"
 public_flat_rw -module "brn_tlm" -var "kind_reg"
 public_flat_rw -module "brn_tlm" -var "state_reg"
 
