@@ -6,6 +6,7 @@
 #define BRN_BENCH_H
 
 #include <cstdio>
+#include <functional>
 
 #include "Vbrn_top.h"
 #include "brn_env.h"
@@ -191,6 +192,35 @@ inline const LogEntry* first_code(const std::vector<LogEntry>& entries, uint8_t 
     if (entry.code == code) return &entry;
   }
   return nullptr;
+}
+
+inline std::vector<LogEntry> entries_with(const Epoch& epoch, uint8_t code) {
+  std::vector<LogEntry> result;
+  for (const LogEntry& entry : log_entries(epoch)) {
+    if (entry.code == code) result.push_back(entry);
+  }
+  return result;
+}
+
+// Counter differences to the model, summed over the periods that start at or after
+// from (bench tick). Each compared packet goes to check first. Returns the number of
+// periods compared.
+inline int model_difference(TopEnv& env, std::array<int64_t, 64>& difference, uint64_t from = 0,
+                            const std::function<void(const HistogramPacket&)>& check = {}) {
+  Epoch& epoch = env.epoch();
+  epoch.model->drain();
+  const auto predicted = epoch.model->counters(env.boundaries(epoch), {});
+  difference.fill(0);
+  int compared = 0;
+  for (const HistogramPacket& hist : env.histograms(epoch)) {
+    if (epoch.bench_tick(hist.start_tick, env.now()) < from) continue;
+    const auto found = predicted.find(hist.period);
+    if (found == predicted.end()) continue;
+    ++compared;
+    if (check) check(hist);
+    for (int index = 0; index < 64; ++index) difference[index] += int64_t{hist.counters[index]} - found->second[index];
+  }
+  return compared;
 }
 
 inline uint64_t plusarg_number(const char* name, uint64_t fallback) {

@@ -8,6 +8,7 @@
 #include <algorithm>
 #include <cstdio>
 #include <map>
+#include <memory>
 #include <regex>
 #include <set>
 #include <string>
@@ -19,9 +20,10 @@
 
 namespace brn {
 
-inline bool load_scrub_names(Probe& probe) {
+// Public names from +names, or from the testbench's own build folder.
+inline bool load_public_names(Probe& probe, const std::string& fallback) {
   std::string path;
-  if (!plusarg_value("names", path)) path = "build/top/tb_scrub/names.txt";
+  if (!plusarg_value("names", path)) path = fallback;
   const bool loaded = probe.load_names(path);
   if (!loaded) FAIL_CHECK("no public names in " << path);
   return loaded;
@@ -370,6 +372,170 @@ inline int flash_reads_since(const TopEnv& env, std::size_t from) {
   int count = 0;
   for (std::size_t index = from; index < commands.size(); ++index) count += commands[index].opcode == 0x03;
   return count;
+}
+
+// MEM_ERRk and SCRUB_STATUS against the model's totals.
+inline void check_mem_errors(TopEnv& env, const model::ScrubCounts& expected) {
+  const auto counts = read_mem_errors(env);
+  for (int kind = 0; kind < model::kNumMemKinds; ++kind) {
+    if (counts[kind] != expected.mem_err(kind)) {
+      FAIL_CHECK("MEM_ERR" << kind << " 0x" << std::hex << counts[kind] << ", expected 0x" << expected.mem_err(kind)
+                           << std::dec);
+    }
+  }
+  CHECK_EQ(env.read(reg::kScrubStatus), expected.status());
+}
+
+// MEM_ERRk and SCRUB_STATUS against the model's counts on top of a baseline.
+inline void check_added_counts(TopEnv& env, const std::array<uint32_t, model::kNumMemKinds>& before,
+                               uint32_t status_before, const model::ScrubCounts& added) {
+  const auto after = read_mem_errors(env);
+  for (int kind = 0; kind < model::kNumMemKinds; ++kind) {
+    const uint32_t corrected     = (after[kind] & 0xFFFF) - (before[kind] & 0xFFFF);
+    const uint32_t uncorrectable = (after[kind] >> 16) - (before[kind] >> 16);
+    note_check();
+    if (corrected != added.corrected(kind) || uncorrectable != added.uncorrectable(kind)) {
+      FAIL_CHECK("MEM_ERR" << kind << " rose by " << corrected << " corrected and " << uncorrectable
+                           << " uncorrectable, model " << added.corrected(kind) << " and "
+                           << added.uncorrectable(kind));
+    }
+  }
+  const uint32_t status = env.read(reg::kScrubStatus);
+  CHECK_EQ((status & 0xFFFF) - (status_before & 0xFFFF), added.status() & 0xFFFF);
+  CHECK_EQ((status >> 16) - (status_before >> 16), added.status() >> 16);
+}
+
+// ---- Scrub runs ---------------------------------------------------------------------------
+
+// A booted bench with the scrub monitor attached, and the SCRUB_PERIOD in force.
+struct ScrubRun {
+  Probe                  probe;
+  ScrubMonitor           monitor;
+  std::unique_ptr<Bench> bench;
+  uint32_t               period  = model::kScrubPeriodReset;
+  uint64_t               spacing = 24000;
+
+  TopEnv& env() { return bench->env(); }
+};
+
+struct ScrubStart {
+  std::string names;
+  uint32_t    period          = 1;
+  uint64_t    schedule_offset = 0;  // added to the monitor's first start for the model
+  bool        traffic_period  = true;
+};
+
+// Boots image A with traffic, sets SCRUB_PERIOD (0 keeps the reset value) and runs one
+// period. The model's pass schedule takes the first pass start seen, which the
+// specification ties to init_done.
+inline bool start_scrub_run(ScrubRun& run, const BenchOptions& options, const ScrubStart& settings) {
+  if (!load_public_names(run.probe, settings.names)) return false;
+  run.bench = std::make_unique<Bench>(options);
+  if (!run.monitor.attach(run.env(), run.probe)) return false;
+  run.bench->reset_and_configure();
+  if (!run.bench->boot()) return false;
+  TopEnv& env = run.env();
+  CHECK_GE(run.monitor.starts().size(), 1u);
+  if (!run.monitor.starts().empty()) {
+    CHECK_EQ(run.monitor.starts().front(), run.monitor.first_init_done());
+    env.epoch().model->set_scrub_schedule(
+        model::ScrubSchedule(run.monitor.starts().front() + settings.schedule_offset, model::kScrubPeriodReset));
+  }
+  // A refused write fails the case, which then goes on at the reset period.
+  if (settings.period && env.write_ok(reg::kScrubPeriod, settings.period)) run.period = settings.period;
+  if (settings.traffic_period) run.bench->periods(1, run.spacing, 10000);
+  return true;
+}
+
+// Runs until the pass after the current one has ended.
+inline bool next_pass_end(ScrubRun& run, uint64_t limit = 0) {
+  if (!limit) limit = (run.period + 2) * model::kScrubPeriodUnit;
+  const std::size_t seen = run.monitor.ends().size();
+  const bool ended = run.env().run_until([&] { return run.monitor.ends().size() > seen; }, limit);
+  if (!ended) FAIL_CHECK("no scrub pass ended within " << limit << " ticks");
+  return ended;
+}
+
+// Predicted start of the next pass from the last one seen.
+inline uint64_t next_start(const ScrubRun& run) {
+  const uint64_t start = run.monitor.starts().back();
+  const uint64_t end   = run.monitor.ends().empty() ? start : run.monitor.ends().back();
+  return std::max(start + run.period * model::kScrubPeriodUnit, end + 1);
+}
+
+// PPS edges over a number of periods, a drain, and every packet against the model.
+inline void finish(ScrubRun& run, int periods, int minimum_packets, bool check_protocol = false) {
+  run.bench->periods(periods, run.spacing);
+  CHECK_GE(run.bench->compare(), minimum_packets);
+  if (check_protocol) CHECK_EQ(run.monitor.protocol_errors(), 0);
+  run.env().check_clean();
+}
+
+// ---- Control registers -------------------------------------------------------------------
+
+// The three copies of a triplicated register by its instance name.
+inline std::vector<vpiHandle> register_copies(const Probe& probe, const std::string& base) {
+  std::vector<vpiHandle> result;
+  for (const char* suffix : {".copy_a_reg", ".copy_b_reg", ".copy_c_reg"}) {
+    vpiHandle handle = probe.handle(base + suffix);
+    if (handle) result.push_back(handle);
+    else FAIL_CHECK("no public handle for " << base << suffix);
+  }
+  return result;
+}
+
+// A register by the public name of its flop, or the three copies of a triplicated one.
+struct ControlRegister {
+  std::string            label;
+  std::vector<vpiHandle> copies;
+  int                    width = 0;
+};
+
+inline bool resolve_register(const Probe& probe, const std::string& pattern, ControlRegister& result) {
+  result.label = pattern;
+  const std::string copy_a = find_name(probe, pattern + "\\.copy_a_reg$");
+  if (!copy_a.empty()) {
+    result.label  = copy_a.substr(0, copy_a.size() - std::string(".copy_a_reg").size());
+    result.copies = register_copies(probe, result.label);
+  } else {
+    const std::string name = find_name(probe, pattern + "(_reg)?$");
+    if (vpiHandle handle = name.empty() ? nullptr : probe.handle(name)) result.copies.push_back(handle);
+    result.label = name;
+  }
+  if (result.copies.empty()) {
+    FAIL_CHECK("no public register for " << pattern);
+    return false;
+  }
+  result.width = probe.width(result.copies.front());
+  return true;
+}
+
+// Flips one bit of one copy; a plain register has the one copy.
+inline bool upset_register(const Probe& probe, const ControlRegister& target, int bit, int copy) {
+  return probe.flip_bit(target.copies[copy % target.copies.size()], bit % target.width);
+}
+
+// Sets every copy of a triplicated register, or the plain register, to a value.
+inline void force_register(const Probe& probe, const ControlRegister& target, uint64_t value) {
+  for (vpiHandle copy : target.copies) probe.put(copy, value);
+}
+
+// Assertions off for a few ticks around a write that breaks a checked encoding.
+inline void force_quietly(TopEnv& env, const Probe& probe, const std::vector<vpiHandle>& targets, uint64_t value,
+                          uint64_t ticks = 4) {
+  env.context().assertOn(false);
+  for (vpiHandle target : targets) probe.put(target, value);
+  env.run(ticks);
+  env.context().assertOn(true);
+}
+
+// FSM_RECOVER entries of one unit
+inline std::vector<LogEntry> recoveries_of(const Epoch& epoch, uint32_t unit) {
+  std::vector<LogEntry> result;
+  for (const LogEntry& entry : entries_with(epoch, reg::kLogFsmRecover)) {
+    if ((entry.argument & 0xFF) == unit) result.push_back(entry);
+  }
+  return result;
 }
 
 }  // namespace brn

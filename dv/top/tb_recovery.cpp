@@ -9,8 +9,7 @@
 #include <string>
 #include <vector>
 
-#include "brn_bench.h"
-#include "brn_probe.h"
+#include "brn_scrub_bench.h"
 
 using namespace brn;
 
@@ -21,27 +20,12 @@ constexpr int      kLane    = 1;
 
 // ---- Public names --------------------------------------------------------------------
 
-bool load_recovery_names(Probe& probe) {
-  std::string path;
-  if (!plusarg_value("names", path)) path = "build/top/tb_recovery/names.txt";
-  const bool loaded = probe.load_names(path);
-  if (!loaded) FAIL_CHECK("no public names in " << path);
-  return loaded;
-}
+const char* const kNames = "build/top/tb_recovery/names.txt";
 
 vpiHandle signal(const Probe& probe, const std::string& name) {
   vpiHandle handle = probe.handle(name);
   if (!handle) FAIL_CHECK("no public handle for " << name);
   return handle;
-}
-
-// The three copies of a triplicated register.
-std::vector<vpiHandle> copies(const Probe& probe, const std::string& base) {
-  std::vector<vpiHandle> result;
-  for (const char* suffix : {".copy_a_reg", ".copy_b_reg", ".copy_c_reg"}) {
-    if (vpiHandle handle = signal(probe, base + suffix)) result.push_back(handle);
-  }
-  return result;
 }
 
 // One word of an unpacked register array, or one field of a packed one.
@@ -91,32 +75,6 @@ std::unique_ptr<Bench> start(const BenchOptions& options) {
   return bench;
 }
 
-std::vector<LogEntry> recoveries(const Epoch& epoch) {
-  std::vector<LogEntry> result;
-  for (const LogEntry& entry : log_entries(epoch)) {
-    if (entry.code == reg::kLogFsmRecover) result.push_back(entry);
-  }
-  return result;
-}
-
-// Counter differences to the model, summed over the periods that start at or after
-// from (bench tick); returns the number of periods compared.
-int model_difference(TopEnv& env, std::array<int64_t, 64>& difference, uint64_t from = 0) {
-  Epoch& epoch = env.epoch();
-  epoch.model->drain();
-  const auto predicted = epoch.model->counters(env.boundaries(epoch), {});
-  difference.fill(0);
-  int compared = 0;
-  for (const HistogramPacket& hist : env.histograms(epoch)) {
-    if (epoch.bench_tick(hist.start_tick, env.now()) < from) continue;
-    const auto found = predicted.find(hist.period);
-    if (found == predicted.end()) continue;
-    ++compared;
-    for (int index = 0; index < 64; ++index) difference[index] += int64_t{hist.counters[index]} - found->second[index];
-  }
-  return compared;
-}
-
 // Counters outside first..last must equal the model; inside, the differences move
 // events between counters only, at most moved of them.
 void check_moved(const std::array<int64_t, 64>& difference, int first, int last, int moved) {
@@ -134,15 +92,6 @@ void check_moved(const std::array<int64_t, 64>& difference, int first, int last,
   std::printf("  %lld events moved between counters %d to %d\n", static_cast<long long>(spread / 2), first, last);
 }
 
-// Assertions off for a few ticks around a write that breaks a checked encoding.
-void force_quietly(TopEnv& env, const Probe& probe, const std::vector<vpiHandle>& targets, uint64_t value,
-                   uint64_t ticks = 4) {
-  env.context().assertOn(false);
-  for (vpiHandle target : targets) probe.put(target, value);
-  env.run(ticks);
-  env.context().assertOn(true);
-}
-
 }  // namespace
 
 // ---- System unit ---------------------------------------------------------------------
@@ -151,12 +100,12 @@ void force_quietly(TopEnv& env, const Probe& probe, const std::vector<vpiHandle>
 // idle again, FSM_RECOVER 0x200 is logged, and reads and writes are answered.
 TEST_CASE(bus_read_state_illegal) {
   Probe probe;
-  REQUIRE(load_recovery_names(probe));
+  REQUIRE(load_public_names(probe, kNames));
   BenchOptions options;
   options.rate = 50000;
   std::unique_ptr<Bench> bench = start(options);
   TopEnv& env = bench->env();
-  const auto state = copies(probe, "brn_top.u_sys.u_axil.u_r_state");
+  const auto state = register_copies(probe, "brn_top.u_sys.u_axil.u_r_state");
   REQUIRE(state.size() == 3u);
 
   const int rounds = 3;
@@ -170,7 +119,7 @@ TEST_CASE(bus_read_state_illegal) {
     CHECK_EQ(env.read(reg::kChanEn, &response, 200), 0xFFFFu);
   }
   bench->periods(2, kSpacing);
-  const auto entries = recoveries(env.epoch());
+  const auto entries = entries_with(env.epoch(), reg::kLogFsmRecover);
   CHECK_EQ(int(entries.size()), rounds);
   for (const LogEntry& entry : entries) CHECK_EQ(entry.argument, 0x200u);
   CHECK_GE(bench->compare(), 3);
@@ -181,12 +130,12 @@ TEST_CASE(bus_read_state_illegal) {
 // taken at once and answered.
 TEST_CASE(bus_ready_all_copies_cleared) {
   Probe probe;
-  REQUIRE(load_recovery_names(probe));
+  REQUIRE(load_public_names(probe, kNames));
   BenchOptions options;
   options.rate = 50000;
   std::unique_ptr<Bench> bench = start(options);
   TopEnv& env = bench->env();
-  const auto active = copies(probe, "brn_top.u_sys.u_axil.u_active");
+  const auto active = register_copies(probe, "brn_top.u_sys.u_axil.u_active");
   REQUIRE(active.size() == 3u);
 
   for (int round = 0; round < 3; ++round) {
@@ -213,7 +162,7 @@ TEST_CASE(bus_ready_all_copies_cleared) {
 // sequence number and the next histogram packet is complete.
 TEST_CASE(tlm_packet_without_source) {
   Probe probe;
-  REQUIRE(load_recovery_names(probe));
+  REQUIRE(load_public_names(probe, kNames));
   BenchOptions options;
   options.rate = 20000;
   std::unique_ptr<Bench> bench = start(options);
@@ -259,7 +208,7 @@ TEST_CASE(tlm_packet_without_source) {
   }
   CHECK(complete);
 
-  const auto entries = recoveries(env.epoch());
+  const auto entries = entries_with(env.epoch(), reg::kLogFsmRecover);
   CHECK_EQ(entries.size(), 1u);
   if (!entries.empty()) CHECK_EQ(entries.front().argument, 9u);
   CHECK_GE(bench->compare(), 3);
@@ -281,7 +230,7 @@ TEST_CASE(tlm_packet_without_source) {
 // agree again, so two later bus-state recoveries come out as exactly two entries.
 TEST_CASE(tlm_log_pointer_realign) {
   Probe probe;
-  REQUIRE(load_recovery_names(probe));
+  REQUIRE(load_public_names(probe, kNames));
   BenchOptions options;
   options.rate = 20000;
   options.ctrl = 0;
@@ -290,7 +239,7 @@ TEST_CASE(tlm_log_pointer_realign) {
   const std::string fifo = "brn_top.u_tlm.u_log.u_entries.";
   vpiHandle read_pointer = signal(probe, fifo + "rd_ptr_reg");
   vpiHandle count        = signal(probe, fifo + "count_reg");
-  const auto write_state = copies(probe, "brn_top.u_sys.u_axil.u_w_state");
+  const auto write_state = register_copies(probe, "brn_top.u_sys.u_axil.u_w_state");
   REQUIRE(read_pointer != nullptr);
   REQUIRE(count != nullptr);
   REQUIRE(write_state.size() == 3u);
@@ -336,7 +285,7 @@ TEST_CASE(tlm_log_pointer_realign) {
 // can close a cycle: every event still leaves and every count equals the model.
 TEST_CASE(coinc_age_order_cycle) {
   Probe probe;
-  REQUIRE(load_recovery_names(probe));
+  REQUIRE(load_public_names(probe, kNames));
   BenchOptions options;
   options.rate         = 100000;
   options.backpressure = Backpressure{0.5, 1e-3, 200, 3000};
@@ -389,7 +338,7 @@ TEST_CASE(coinc_age_order_cycle) {
 // other count equals the model.
 TEST_CASE(feat_thermo_reading_lost) {
   Probe probe;
-  REQUIRE(load_recovery_names(probe));
+  REQUIRE(load_public_names(probe, kNames));
   BenchOptions options;
   options.rate = 20000;
   std::unique_ptr<Bench> bench = start(options);
@@ -411,7 +360,7 @@ TEST_CASE(feat_thermo_reading_lost) {
   std::array<int64_t, 64> difference{};
   CHECK_GE(model_difference(env, difference), 4);
   check_moved(difference, 0, model::kCntAmbiguous, rounds);
-  CHECK_EQ(recoveries(env.epoch()).size(), 0u);
+  CHECK_EQ(entries_with(env.epoch(), reg::kLogFsmRecover).size(), 0u);
   env.check_clean();
 }
 
@@ -422,7 +371,7 @@ TEST_CASE(feat_thermo_reading_lost) {
 // triggers and the singles equal the model.
 TEST_CASE(shaper_capture_limit) {
   Probe probe;
-  REQUIRE(load_recovery_names(probe));
+  REQUIRE(load_public_names(probe, kNames));
   BenchOptions options;
   options.rate = 50000;
   std::unique_ptr<Bench> bench = start(options);
@@ -456,7 +405,7 @@ TEST_CASE(shaper_capture_limit) {
 // counts as 256, so the next trigger is not piled up, exactly as the model has it.
 TEST_CASE(shaper_pileup_gap_limit) {
   Probe probe;
-  REQUIRE(load_recovery_names(probe));
+  REQUIRE(load_public_names(probe, kNames));
   BenchOptions options;
   options.rate = 10000;
   std::unique_ptr<Bench> bench = start(options);
@@ -486,7 +435,7 @@ TEST_CASE(shaper_pileup_gap_limit) {
 // and the settings are reloaded, so later periods equal the model exactly.
 TEST_CASE(shaper_settings_compare) {
   Probe probe;
-  REQUIRE(load_recovery_names(probe));
+  REQUIRE(load_public_names(probe, kNames));
   BenchOptions options;
   options.rate = 50000;
   std::unique_ptr<Bench> bench = start(options);
@@ -524,7 +473,7 @@ TEST_CASE(shaper_settings_compare) {
 // the upset equal the model exactly.
 TEST_CASE(ingress_frame_resync) {
   Probe probe;
-  REQUIRE(load_recovery_names(probe));
+  REQUIRE(load_public_names(probe, kNames));
   BenchOptions options;
   options.rate = 50000;
   std::unique_ptr<Bench> bench = start(options);

@@ -19,123 +19,18 @@ namespace {
 constexpr uint64_t kSpacing = 24000;
 constexpr uint64_t kUnit    = model::kScrubPeriodUnit;
 
+const char* const kNames = "build/top/tb_robust/names.txt";
+
 // ---- Bring-up ------------------------------------------------------------------------
 
-bool load_robust_names(Probe& probe) {
-  std::string path;
-  if (!plusarg_value("names", path)) path = "build/top/tb_robust/names.txt";
-  const bool loaded = probe.load_names(path);
-  if (!loaded) FAIL_CHECK("no public names in " << path);
-  return loaded;
-}
-
-struct Run {
-  Probe                  probe;
-  ScrubMonitor           monitor;
-  std::unique_ptr<Bench> bench;
-  uint32_t               period = model::kScrubPeriodReset;
-
-  TopEnv& env() { return bench->env(); }
-};
-
-// Boots image A with traffic and sets SCRUB_PERIOD. The model's pass schedule takes the
-// first pass start seen.
-bool start(Run& run, BenchOptions options, uint32_t period) {
-  if (!load_robust_names(run.probe)) return false;
-  run.bench = std::make_unique<Bench>(options);
-  if (!run.monitor.attach(run.env(), run.probe)) return false;
-  run.bench->reset_and_configure();
-  if (!run.bench->boot()) return false;
-  TopEnv& env = run.env();
-  CHECK_GE(run.monitor.starts().size(), 1u);
-  // The monitor samples the ports after the clock edge, so its ticks are one below those
-  // of the bus master, in which the model takes the SCRUB_PERIOD writes.
-  if (!run.monitor.starts().empty()) {
-    CHECK_EQ(run.monitor.starts().front(), run.monitor.first_init_done());
-    env.epoch().model->set_scrub_schedule(
-        model::ScrubSchedule(run.monitor.starts().front() + 1, model::kScrubPeriodReset));
-  }
-  if (period && env.write_ok(reg::kScrubPeriod, period)) run.period = period;
-  run.bench->periods(1, kSpacing, 10000);
-  return true;
-}
-
-// Runs until the pass after the current one has ended.
-bool next_pass_end(Run& run, uint64_t limit = 0) {
-  if (!limit) limit = (run.period + 2) * kUnit;
-  const std::size_t seen = run.monitor.ends().size();
-  const bool ended = run.env().run_until([&] { return run.monitor.ends().size() > seen; }, limit);
-  if (!ended) FAIL_CHECK("no scrub pass ended within " << limit << " ticks");
-  return ended;
-}
-
-uint64_t next_start(const Run& run) {
-  const uint64_t start = run.monitor.starts().back();
-  const uint64_t end   = run.monitor.ends().empty() ? start : run.monitor.ends().back();
-  return std::max(start + run.period * kUnit, end + 1);
-}
-
-// PPS edges over a number of periods, a drain, and every packet against the model.
-void finish(Run& run, int periods, int minimum_packets) {
-  run.bench->periods(periods, kSpacing);
-  CHECK_GE(run.bench->compare(), minimum_packets);
-  CHECK_EQ(run.monitor.protocol_errors(), 0);
-  run.env().check_clean();
-}
-
-// MEM_ERRk and SCRUB_STATUS against the model's counts on top of a baseline.
-void check_counts(TopEnv& env, const std::array<uint32_t, model::kNumMemKinds>& before, uint32_t status_before,
-                  const model::ScrubCounts& added) {
-  const auto after = read_mem_errors(env);
-  for (int kind = 0; kind < model::kNumMemKinds; ++kind) {
-    const uint32_t corrected     = (after[kind] & 0xFFFF) - (before[kind] & 0xFFFF);
-    const uint32_t uncorrectable = (after[kind] >> 16) - (before[kind] >> 16);
-    note_check();
-    if (corrected != added.corrected(kind) || uncorrectable != added.uncorrectable(kind)) {
-      FAIL_CHECK("MEM_ERR" << kind << " rose by " << corrected << " corrected and " << uncorrectable
-                           << " uncorrectable, model " << added.corrected(kind) << " and "
-                           << added.uncorrectable(kind));
-    }
-  }
-  const uint32_t status = env.read(reg::kScrubStatus);
-  CHECK_EQ((status & 0xFFFF) - (status_before & 0xFFFF), added.status() & 0xFFFF);
-  CHECK_EQ((status >> 16) - (status_before >> 16), added.status() >> 16);
-}
-
-// ---- Control registers -------------------------------------------------------------------
-
-// A register by the public name of its flop, or the three copies of a triplicated one.
-struct ControlRegister {
-  std::string            label;
-  std::vector<vpiHandle> copies;
-  int                    width = 0;
-};
-
-bool resolve_register(const Probe& probe, const std::string& pattern, ControlRegister& result) {
-  result.label = pattern;
-  const std::string copy_a = find_name(probe, pattern + "\\.copy_a_reg$");
-  if (!copy_a.empty()) {
-    const std::string base = copy_a.substr(0, copy_a.size() - std::string(".copy_a_reg").size());
-    for (const char* suffix : {".copy_a_reg", ".copy_b_reg", ".copy_c_reg"}) {
-      if (vpiHandle handle = probe.handle(base + suffix)) result.copies.push_back(handle);
-    }
-    result.label = base;
-  } else {
-    const std::string name = find_name(probe, pattern + "(_reg)?$");
-    if (vpiHandle handle = name.empty() ? nullptr : probe.handle(name)) result.copies.push_back(handle);
-    result.label = name;
-  }
-  if (result.copies.empty()) {
-    FAIL_CHECK("no public register for " << pattern);
-    return false;
-  }
-  result.width = probe.width(result.copies.front());
-  return true;
-}
-
-// Flips one bit of one copy; a plain register has the one copy.
-bool upset_register(const Probe& probe, const ControlRegister& target, int bit, int copy) {
-  return probe.flip_bit(target.copies[copy % target.copies.size()], bit % target.width);
+// The monitor samples the ports after the clock edge, so its ticks are one below those
+// of the bus master, in which the model takes the SCRUB_PERIOD writes.
+bool start(ScrubRun& run, const BenchOptions& options, uint32_t period) {
+  ScrubStart settings;
+  settings.names           = kNames;
+  settings.period          = period;
+  settings.schedule_offset = 1;
+  return start_scrub_run(run, options, settings);
 }
 
 }  // namespace
@@ -153,7 +48,7 @@ const char* const kSequencerRegisters[] = {
 
 // Every completed pass visits every word once, in order, and starts where the model's
 // schedule puts it.
-void check_passes(Run& run) {
+void check_passes(ScrubRun& run) {
   const auto& starts   = run.monitor.starts();
   const auto& ends     = run.monitor.ends();
   const auto& requests = run.monitor.requests();
@@ -188,20 +83,12 @@ void check_passes(Run& run) {
   }
 }
 
-std::vector<LogEntry> recoveries_of(const Epoch& epoch, uint32_t unit) {
-  std::vector<LogEntry> result;
-  for (const LogEntry& entry : log_entries(epoch)) {
-    if (entry.code == reg::kLogFsmRecover && (entry.argument & 0xFF) == unit) result.push_back(entry);
-  }
-  return result;
-}
-
 // One copy of each sequencer register, once with one bit and once with every bit
 // inverted, in a running pass or between passes. The voters hide every such upset, so
 // every pass keeps its order, its start in the model's schedule and its registers, no
 // recovery is logged, no error is counted and every packet equals the model.
 void sequencer_upsets(bool mid_pass) {
-  Run run;
+  ScrubRun run;
   BenchOptions options;
   options.rate   = 50000;
   options.budget = 200000000;
@@ -242,10 +129,10 @@ void sequencer_upsets(bool mid_pass) {
   }
   std::printf("  %d upsets in %zu registers, %zu passes\n", index, registers.size(), run.monitor.ends().size());
   check_passes(run);
-  check_counts(env, errors_before, status_before, model::ScrubCounts{});
+  check_added_counts(env, errors_before, status_before, model::ScrubCounts{});
   CHECK_EQ(env.read(reg::kStatus) & reg::kStatusScrubSlow, 0u);
   CHECK_EQ(recoveries_of(env.epoch(), 8).size(), 0u);
-  finish(run, 2, 3);
+  finish(run, 2, 3, true);
 }
 
 }  // namespace
@@ -261,7 +148,7 @@ TEST_CASE(scrub_sequencer_upset_between_passes) { sequencer_upsets(false); }
 // Each upset adds the model's detections to its kind and to SCRUB_STATUS, each word is
 // clean again before the second pass ends, and every packet equals the model.
 TEST_CASE(one_count_per_upset_200k) {
-  Run run;
+  ScrubRun run;
   BenchOptions options;
   options.rate   = 200000;
   options.budget = 400000000;
@@ -294,7 +181,7 @@ TEST_CASE(one_count_per_upset_200k) {
   REQUIRE(next_pass_end(run));
   REQUIRE(next_pass_end(run));
   env.run(8);
-  check_counts(env, errors_before, status_before, upsets.counts_after_reads());
+  check_added_counts(env, errors_before, status_before, upsets.counts_after_reads());
   for (const MemoryWord& word : words) {
     if (!decodes_clean(run.probe, word)) FAIL_CHECK(word.label << ": still holds the upset");
   }
@@ -302,7 +189,7 @@ TEST_CASE(one_count_per_upset_200k) {
   const auto counts = read_mem_errors(env);
   for (int kind = 0; kind < model::kNumMemKinds; ++kind) std::printf(" %u", counts[kind] & 0xFFFF);
   std::printf("\n");
-  finish(run, 3, 4);
+  finish(run, 3, 4, true);
 }
 
 // ---- Shaper heal ---------------------------------------------------------------------
@@ -310,7 +197,7 @@ TEST_CASE(one_count_per_upset_200k) {
 // Eight scrub passes at 100,000 events/s with no upset: the heal gives no reload pause,
 // so RELOAD stays 0 in every packet and every packet equals the model.
 TEST_CASE(shaper_heal_no_upset) {
-  Run run;
+  ScrubRun run;
   BenchOptions options;
   options.rate   = 100000;
   options.budget = 400000000;
@@ -367,7 +254,7 @@ constexpr int kUpsetLane = 1;
 // settle time and ends as reload pause, and one 3,000 ticks later must be classified as
 // without the upset, which only a heal at the specified sample gives.
 TEST_CASE(shaper_stage_upsets) {
-  Run run;
+  ScrubRun run;
   BenchOptions options;
   options.rate   = 20000;
   options.budget = 200000000;
@@ -421,21 +308,12 @@ TEST_CASE(shaper_stage_upsets) {
 
 // ---- Recovery mechanisms -------------------------------------------------------------
 
-namespace {
-
-// Sets every copy of a triplicated register, or the plain register, to a value.
-void force_register(const Probe& probe, const ControlRegister& target, uint64_t value) {
-  for (vpiHandle copy : target.copies) probe.put(copy, value);
-}
-
-}  // namespace
-
 // All three copies of the walk kind set to an illegal kind while the sequencer is not
 // waiting: the walk restarts at kind 0 word 0 with the start tick kept, FSM_RECOVER
 // 0x208 is logged, and the pass ends within the specified bound. The pass registers
 // follow the ports and no error is counted. The same upset between passes has no effect.
 TEST_CASE(scrub_walk_restart) {
-  Run run;
+  ScrubRun run;
   BenchOptions options;
   options.rate   = 50000;
   options.budget = 200000000;
@@ -485,7 +363,7 @@ TEST_CASE(scrub_walk_restart) {
   const auto recoveries = recoveries_of(env.epoch(), 8);
   CHECK_EQ(recoveries.size(), 3u);
   for (const LogEntry& entry : recoveries) CHECK_EQ(entry.argument, 0x208u);
-  check_counts(env, errors_before, status_before, model::ScrubCounts{});
+  check_added_counts(env, errors_before, status_before, model::ScrubCounts{});
   CHECK_EQ(env.read(reg::kStatus) & reg::kStatusScrubSlow, 0u);
 
   // The monitor samples after the clock edge, so in the forced tick it saw the request
@@ -506,7 +384,7 @@ TEST_CASE(scrub_walk_restart) {
 // 16 ticks after the taking tick with FSM_RECOVER 0x108, the pass goes on and ends, the
 // lost word is not counted, and the next pass is regular.
 TEST_CASE(scrub_response_timeout) {
-  Run run;
+  ScrubRun run;
   BenchOptions options;
   options.rate   = 50000;
   options.budget = 200000000;
@@ -544,15 +422,15 @@ TEST_CASE(scrub_response_timeout) {
   const auto recoveries = recoveries_of(env.epoch(), 8);
   CHECK_EQ(recoveries.size(), 1u);
   if (!recoveries.empty()) CHECK_EQ(recoveries.front().argument, 0x108u);
-  check_counts(env, errors_before, status_before, model::ScrubCounts{});
-  finish(run, 2, 3);
+  check_added_counts(env, errors_before, status_before, model::ScrubCounts{});
+  finish(run, 2, 3, true);
 }
 
 // All copies of the bus write channel state set to an illegal encoding: the channel is
 // idle in the next tick, FSM_RECOVER 0x100 is logged, and writes and reads are answered
 // afterwards.
 TEST_CASE(bus_write_state_illegal) {
-  Run run;
+  ScrubRun run;
   BenchOptions options;
   options.rate = 50000;
   REQUIRE(start(run, options, 1));
@@ -572,14 +450,14 @@ TEST_CASE(bus_write_state_illegal) {
   const auto recoveries = recoveries_of(env.epoch(), 0);
   CHECK_EQ(recoveries.size(), 3u);
   for (const LogEntry& entry : recoveries) CHECK_EQ(entry.argument, 0x100u);
-  finish(run, 2, 3);
+  finish(run, 2, 3, true);
 }
 
 // The page-read issued flag set in all copies in the execution tick of a PAGE_BUFFER
 // read, so the read is never sent to the engine: the read ends with SLVERR and data 0,
 // with rvalid no earlier than 256 ticks after execution, and the next access is OKAY.
 TEST_CASE(page_buffer_read_timeout) {
-  Run run;
+  ScrubRun run;
   BenchOptions options;
   options.rate = 20000;
   REQUIRE(start(run, options, 1));
@@ -609,14 +487,14 @@ TEST_CASE(page_buffer_read_timeout) {
   uint8_t response = 0xFF;
   CHECK_EQ(env.read(reg::kPageBuffer + 4 * 7, &response), 0x12345678u);
   CHECK_EQ(int(response), int(kRespOkay));
-  finish(run, 2, 3);
+  finish(run, 2, 3, true);
 }
 
 // A coincidence slot waiting for shaper results forced from WAIT (2) to LOOKUP (3): the
 // slot returns to waiting with one FSM_RECOVER entry of unit 7, its event still gets
 // exactly one outcome, and every packet equals the model.
 TEST_CASE(coinc_slot_lookup_lost) {
-  Run run;
+  ScrubRun run;
   BenchOptions options;
   options.rate = 100000;
   REQUIRE(start(run, options, 1));
@@ -652,7 +530,7 @@ TEST_CASE(coinc_slot_lookup_lost) {
   CHECK_EQ(forced, 3);
   CHECK_EQ(int(recoveries.size()), forced);
   for (const LogEntry& entry : recoveries) CHECK_EQ(entry.argument, 7u);
-  finish(run, 2, 3);
+  finish(run, 2, 3, true);
 }
 
 namespace {
@@ -688,7 +566,7 @@ const CopyUpset kCopyUpsets[] = {
 // every packet equals the model.
 TEST_CASE(single_copy_control_upsets) {
   Probe probe;
-  REQUIRE(load_robust_names(probe));
+  REQUIRE(load_public_names(probe, kNames));
   BenchOptions options;
   options.rate = 50000;
   Bench bench(options);
@@ -733,7 +611,7 @@ TEST_CASE(single_copy_control_upsets) {
 // sequencer forced to 7 while idle: each returns to idle with one FSM_RECOVER entry of
 // its unit (4 and 3), no fate is added and every packet equals the model.
 TEST_CASE(classifier_and_close_idle_states) {
-  Run run;
+  ScrubRun run;
   BenchOptions options;
   options.rate = 20000;
   REQUIRE(start(run, options, 1));
@@ -767,14 +645,14 @@ TEST_CASE(classifier_and_close_idle_states) {
   const auto close_recoveries = recoveries_of(env.epoch(), 3);
   CHECK_EQ(classifier.size(), 2u);
   CHECK_EQ(close_recoveries.size(), 2u);
-  finish(run, 2, 4);
+  finish(run, 2, 4, true);
 }
 
 // The finish flag of the classifier sequencer inverted while an event waits for its
 // argmax: that one event is counted as reload pause instead of its class, with one
 // FSM_RECOVER entry of unit 4, and every other count equals the model.
 TEST_CASE(classifier_finish_flag_upset) {
-  Run run;
+  ScrubRun run;
   BenchOptions options;
   options.rate = 20000;
   REQUIRE(start(run, options, 1));
@@ -797,17 +675,8 @@ TEST_CASE(classifier_finish_flag_upset) {
   env.run(30000);
 
   Epoch& epoch = env.epoch();
-  epoch.model->drain();
-  const auto predicted = epoch.model->counters(env.boundaries(epoch), {});
   std::array<int64_t, 64> difference{};
-  int compared = 0;
-  for (const HistogramPacket& hist : env.histograms(epoch)) {
-    const auto found = predicted.find(hist.period);
-    if (found == predicted.end()) continue;
-    ++compared;
-    for (int index = 0; index < 64; ++index) difference[index] += int64_t{hist.counters[index]} - found->second[index];
-  }
-  CHECK_GE(compared, 3);
+  CHECK_GE(model_difference(env, difference), 3);
   CHECK_EQ(difference[model::kCntReload], 1);
   int64_t moved = 0;
   for (int index = 0; index < 32; ++index) {

@@ -16,80 +16,26 @@ namespace {
 constexpr uint64_t kSpacing = 24000;
 constexpr uint64_t kUnit    = model::kScrubPeriodUnit;
 
+const char* const kNames = "build/top/tb_scrub/names.txt";
+
 // ---- Common bring-up ---------------------------------------------------------------------
 
-struct Run {
-  Probe                  probe;
-  ScrubMonitor           monitor;
-  std::unique_ptr<Bench> bench;
-  uint32_t               period = model::kScrubPeriodReset;
-
-  TopEnv& env() { return bench->env(); }
-};
-
-// Boots image A with traffic, sets SCRUB_PERIOD and runs one period. The model's pass
-// schedule takes the first pass start seen, which the specification ties to init_done.
-bool start(Run& run, BenchOptions options, uint32_t period, bool traffic_period = true) {
-  if (!load_scrub_names(run.probe)) return false;
-  run.bench = std::make_unique<Bench>(options);
-  if (!run.monitor.attach(run.env(), run.probe)) return false;
-  run.bench->reset_and_configure();
-  if (!run.bench->boot()) return false;
-  TopEnv& env = run.env();
-  CHECK_GE(run.monitor.starts().size(), 1u);
-  if (!run.monitor.starts().empty()) {
-    CHECK_EQ(run.monitor.starts().front(), run.monitor.first_init_done());
-    env.epoch().model->set_scrub_schedule(
-        model::ScrubSchedule(run.monitor.starts().front(), model::kScrubPeriodReset));
-  }
-  // A refused write fails the case, which then goes on at the reset period.
-  if (period) {
-    if (env.write_ok(reg::kScrubPeriod, period)) run.period = period;
-  }
-  if (traffic_period) run.bench->periods(1, kSpacing, 10000);
-  return true;
-}
-
-// Runs until the pass after the current one has ended.
-bool next_pass_end(Run& run, uint64_t limit = 0) {
-  if (!limit) limit = (run.period + 2) * kUnit;
-  const std::size_t seen = run.monitor.ends().size();
-  const bool ended = run.env().run_until([&] { return run.monitor.ends().size() > seen; }, limit);
-  if (!ended) FAIL_CHECK("no scrub pass ended within " << limit << " ticks");
-  return ended;
-}
-
-// Predicted start of the next pass from the last one seen.
-uint64_t next_start(const Run& run) {
-  const uint32_t period = run.period;
-  const uint64_t start = run.monitor.starts().back();
-  const uint64_t end   = run.monitor.ends().empty() ? start : run.monitor.ends().back();
-  return std::max(start + period * kUnit, end + 1);
+bool start(ScrubRun& run, const BenchOptions& options, uint32_t period, bool traffic_period = true) {
+  ScrubStart settings;
+  settings.names          = kNames;
+  settings.period         = period;
+  settings.traffic_period = traffic_period;
+  return start_scrub_run(run, options, settings);
 }
 
 // Runs to a number of ticks before the next pass start, with no particle and no PPS edge
 // from then until after the pass, so that only the scrub reads the words planted then.
-void quiet_before_pass(Run& run, uint64_t lead = 3000, uint64_t after = 8000) {
+void quiet_before_pass(ScrubRun& run, uint64_t lead = 3000, uint64_t after = 8000) {
   TopEnv& env = run.env();
   if (run.monitor.running()) next_pass_end(run);
   const uint64_t pass = next_start(run);
   env.generator().pause(pass - lead - 6000, pass + after);
   if (env.now() + lead < pass) env.run(pass - lead - env.now());
-}
-
-// PPS edges over a number of periods, then a drain, and every packet against the model.
-void finish(Run& run, int periods, int minimum_packets) {
-  run.bench->periods(periods, kSpacing);
-  CHECK_GE(run.bench->compare(), minimum_packets);
-  run.env().check_clean();
-}
-
-std::vector<LogEntry> entries_with(const Epoch& epoch, uint8_t code) {
-  std::vector<LogEntry> result;
-  for (const LogEntry& entry : log_entries(epoch)) {
-    if (entry.code == code) result.push_back(entry);
-  }
-  return result;
 }
 
 // WINDOW words of layers 0 to 5 of both banks are read by the flop-copy refresh every
@@ -144,10 +90,10 @@ int rows_differing_between_banks(Probe& probe, vpiHandle memory) {
 // Reset values, SCRUB_PERIOD range, the first pass at init_done, the visit order of every
 // word, the start interval and the pass registers against the monitor.
 TEST_CASE(scrub_pass_timing) {
-  Run run;
+  ScrubRun run;
   BenchOptions options;
   options.rate = 50000;
-  REQUIRE(load_scrub_names(run.probe));
+  REQUIRE(load_public_names(run.probe, kNames));
   run.bench = std::make_unique<Bench>(options);
   TopEnv& env = run.env();
   REQUIRE(run.monitor.attach(env, run.probe));
@@ -232,7 +178,7 @@ TEST_CASE(scrub_pass_timing) {
 // counted once in its kind (twice for a refreshed WINDOW word), logged with its word and
 // written back.
 TEST_CASE(scrub_single_shadow_words) {
-  Run run;
+  ScrubRun run;
   BenchOptions options;
   options.rate = 50000;
   REQUIRE(start(run, options, 1));
@@ -251,14 +197,7 @@ TEST_CASE(scrub_single_shadow_words) {
   REQUIRE(next_pass_end(run));
   env.run(8);
 
-  const auto counts = read_mem_errors(env);
-  for (int kind = 0; kind < model::kNumMemKinds; ++kind) {
-    if (counts[kind] != expected.mem_err(kind)) {
-      FAIL_CHECK("MEM_ERR" << kind << " 0x" << std::hex << counts[kind] << ", expected 0x" << expected.mem_err(kind)
-                           << std::dec);
-    }
-  }
-  CHECK_EQ(env.read(reg::kScrubStatus), expected.status());
+  check_mem_errors(env, expected);
   for (const MemoryWord& word : words) {
     if (word.handle && !unchanged(run.probe, word)) FAIL_CHECK(word.label << ": not written back");
   }
@@ -284,7 +223,7 @@ TEST_CASE(scrub_single_shadow_words) {
 // One bit in words that traffic reads (bank in force): corrected on every read, counted by
 // the rules of each unit, written back by the scrub, and every packet equal to the model.
 TEST_CASE(scrub_single_in_use_words) {
-  Run run;
+  ScrubRun run;
   BenchOptions options;
   options.rate = 100000;
   REQUIRE(start(run, options, 1));
@@ -349,7 +288,7 @@ TEST_CASE(scrub_single_in_use_words) {
 // as corrected in MEM_ERR6 and no event ends as reload pause. Every arrival rewrites its
 // entry, so the words are planted again every 50 ticks.
 TEST_CASE(queue_single_under_traffic) {
-  Run run;
+  ScrubRun run;
   BenchOptions options;
   options.rate = 300000;
   REQUIRE(start(run, options, model::kScrubPeriodMax));
@@ -394,7 +333,7 @@ TEST_CASE(queue_single_under_traffic) {
 // page buffer: counted uncorrectable by every pass and once by the WINDOW refresh, logged,
 // never written back, and no reload starts, because no image uses the bank.
 TEST_CASE(scrub_double_shadow_words) {
-  Run run;
+  ScrubRun run;
   BenchOptions options;
   options.rate = 50000;
   REQUIRE(start(run, options, 1));
@@ -425,14 +364,7 @@ TEST_CASE(scrub_double_shadow_words) {
 
   model::ScrubCounts expected;
   for (const MemoryWord& word : words) expected.add(word.kind, 0, passes + (refreshed(word) ? 1 : 0));
-  const auto counts = read_mem_errors(env);
-  for (int kind = 0; kind < model::kNumMemKinds; ++kind) {
-    if (counts[kind] != expected.mem_err(kind)) {
-      FAIL_CHECK("MEM_ERR" << kind << " 0x" << std::hex << counts[kind] << ", expected 0x" << expected.mem_err(kind)
-                           << std::dec);
-    }
-  }
-  CHECK_EQ(env.read(reg::kScrubStatus), expected.status());
+  check_mem_errors(env, expected);
   CHECK_EQ(flash_reads_since(env, commands), 0);
   CHECK_EQ(env.read(reg::kBank0Record), record0);
   CHECK_EQ(env.read(reg::kBank1Record), record1);
@@ -453,7 +385,7 @@ TEST_CASE(scrub_double_shadow_words) {
 // the event ends as reload pause, region 13 is read again from image A, the row is
 // repaired, the classifier resumes, and only that one event moves against the model.
 TEST_CASE(weight_ue_mid_event) {
-  Run run;
+  ScrubRun run;
   BenchOptions options;
   options.rate = 10000;
   REQUIRE(start(run, options, 0));
@@ -497,19 +429,8 @@ TEST_CASE(weight_ue_mid_event) {
   CHECK_EQ(weight[0].argument, 100u);
 
   // One classified event moved to RELOAD, nothing else
-  Epoch& epoch = env.epoch();
-  epoch.model->drain();
-  const auto predicted = epoch.model->counters(env.boundaries(epoch), {});
   std::array<int64_t, 64> difference{};
-  int compared = 0;
-  for (const HistogramPacket& hist : env.histograms(epoch)) {
-    const auto found = predicted.find(hist.period);
-    if (found == predicted.end()) continue;
-    ++compared;
-    CHECK_EQ(hist.invalid, 0u);
-    for (int index = 0; index < 64; ++index) difference[index] += int64_t{hist.counters[index]} - found->second[index];
-  }
-  CHECK_GE(compared, 4);
+  CHECK_GE(model_difference(env, difference, 0, [](const HistogramPacket& hist) { CHECK_EQ(hist.invalid, 0u); }), 4);
   CHECK_EQ(difference[model::kCntReload], 1);
   int64_t moved = 0;
   for (int index = 0; index <= model::kCntAmbiguous; ++index) {
@@ -530,7 +451,7 @@ TEST_CASE(weight_ue_mid_event) {
 // the word is rewritten and the classifier resumes. With no event during the reload,
 // every packet equals the model.
 TEST_CASE(table_ue_bank_in_force) {
-  Run run;
+  ScrubRun run;
   BenchOptions options;
   options.rate = 50000;
   REQUIRE(start(run, options, 1));
@@ -578,7 +499,7 @@ TEST_CASE(table_ue_bank_in_force) {
 // can differ from the model's by a fraction of a code, so counts are checked only before
 // the upset.
 TEST_CASE(ingress_ue_bank_in_force) {
-  Run run;
+  ScrubRun run;
   BenchOptions options;
   options.rate = 50000;
   REQUIRE(start(run, options, 1));
@@ -616,7 +537,7 @@ TEST_CASE(ingress_ue_bank_in_force) {
 // Two bits in a counter word that the readout reads next: the packet marks that counter
 // invalid, COUNTER_UE is logged, and every other counter equals the model.
 TEST_CASE(counter_ue_during_readout) {
-  Run run;
+  ScrubRun run;
   BenchOptions options;
   options.rate = 50000;
   REQUIRE(start(run, options, 0));
@@ -668,7 +589,7 @@ TEST_CASE(counter_ue_during_readout) {
 // model only by those events. Every arrival rewrites its entry, so only an event that
 // waits in the queue after a plant meets a bad word, and plants come every 50 ticks.
 TEST_CASE(queue_ue_under_traffic) {
-  Run run;
+  ScrubRun run;
   BenchOptions options;
   options.rate = 300000;
   REQUIRE(start(run, options, model::kScrubPeriodMax));
@@ -701,15 +622,8 @@ TEST_CASE(queue_ue_under_traffic) {
   std::printf("  %d words planted\n", planted);
 
   Epoch& epoch = env.epoch();
-  epoch.model->drain();
-  const auto predicted = epoch.model->counters(env.boundaries(epoch), {});
   std::array<int64_t, 64> difference{};
-  for (const HistogramPacket& hist : env.histograms(epoch)) {
-    const auto found = predicted.find(hist.period);
-    if (found == predicted.end()) continue;
-    CHECK(!hist.flushed);
-    for (int index = 0; index < 64; ++index) difference[index] += int64_t{hist.counters[index]} - found->second[index];
-  }
+  model_difference(env, difference, 0, [](const HistogramPacket& hist) { CHECK(!hist.flushed); });
   // Each read of a queue word counts, and no scrub pass runs, so MEM_ERR6 gives the
   // events that met a bad word; log entries can be dropped when several come together.
   if (run.monitor.starts().size() != passes_before) FAIL_CHECK("a scrub pass ran while queue words were planted");
@@ -740,7 +654,7 @@ TEST_CASE(queue_ue_under_traffic) {
 // and the classifier resumes. No particle arrives until then, so every packet equals the
 // model.
 TEST_CASE(ue_during_region_reload) {
-  Run run;
+  ScrubRun run;
   BenchOptions options;
   options.rate = 20000;
   REQUIRE(start(run, options, 1));
@@ -821,7 +735,7 @@ TEST_CASE(ue_during_region_reload) {
 // swap waits: the bank is not reloaded, loses its intact flag and is marked bad, the swap
 // is cancelled and logged, and the next boundary keeps bank 0.
 TEST_CASE(ue_during_image_swap) {
-  Run run;
+  ScrubRun run;
   BenchOptions options;
   options.rate = 20000;
   REQUIRE(start(run, options, 1));
@@ -859,7 +773,7 @@ TEST_CASE(ue_during_image_swap) {
 // every configuration write wins over a pending write-back, so afterwards every bank 1
 // row of the image equals its bank 0 row, and the swapped-in bank classifies as the model.
 TEST_CASE(writeback_meets_config_write) {
-  Run run;
+  ScrubRun run;
   BenchOptions options;
   options.rate = 20000;
   REQUIRE(start(run, options, 1));
@@ -921,7 +835,7 @@ TEST_CASE(writeback_meets_config_write) {
 // the engine writes it: the first attempt measures the lead from the register write to
 // the read, and later attempts aim with it. The written data must stand in every row.
 TEST_CASE(writeback_meets_row_write) {
-  Run run;
+  ScrubRun run;
   BenchOptions options;
   options.rate = 1000;
   REQUIRE(start(run, options, model::kScrubPeriodMax));
@@ -1018,7 +932,7 @@ TEST_CASE(writeback_meets_row_write) {
 // write-back, the buffer keeps the written data. A read before the write finds the error
 // and counts it, a read after it finds a clean word.
 TEST_CASE(writeback_meets_functional_write) {
-  Run run;
+  ScrubRun run;
   BenchOptions options;
   options.rate = 20000;
   REQUIRE(start(run, options, 1));
@@ -1120,7 +1034,7 @@ TEST_CASE(writeback_meets_functional_write) {
 // reset is accepted after initialization and reads 0, and the first pass starts over from
 // kind 0, word 0.
 TEST_CASE(reset_mid_pass) {
-  Run run;
+  ScrubRun run;
   BenchOptions options;
   options.rate = 50000;
   REQUIRE(start(run, options, 1));
@@ -1193,7 +1107,7 @@ TEST_CASE(reset_mid_pass) {
 // One copy of a created or retired count of either parity flipped during traffic and at
 // boundaries: no half closes by the time-out and every packet equals the model.
 TEST_CASE(hist_count_copy_upset) {
-  Run run;
+  ScrubRun run;
   BenchOptions options;
   options.rate = 100000;
   REQUIRE(start(run, options, 0));
@@ -1248,7 +1162,7 @@ TEST_CASE(hist_count_copy_upset) {
 // while the detectors are quiet: the next scrub pass heals every channel, and every packet
 // after the heal equals the model.
 TEST_CASE(shaper_pipeline_upset) {
-  Run run;
+  ScrubRun run;
   BenchOptions options;
   options.rate = 50000;
   REQUIRE(start(run, options, 1));
@@ -1291,7 +1205,7 @@ namespace {
 
 // Pass ticks at a rate, with PPS boundaries and readouts meeting the passes.
 void measure_pass(double rate, const char* label) {
-  Run run;
+  ScrubRun run;
   BenchOptions options;
   options.rate   = rate;
   options.budget = 4000000000ull;
@@ -1351,7 +1265,7 @@ TEST_CASE(measure_scrub_pass_400k) { measure_pass(400000, "400k"); }
 
 // The 1,000 events/s activity figures with the scrub running at its reset period.
 TEST_CASE(measure_activity_scrub_1k) {
-  Run run;
+  ScrubRun run;
   BenchOptions options;
   options.rate   = 1000;
   options.budget = 400000000;

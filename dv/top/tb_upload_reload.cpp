@@ -29,7 +29,7 @@ struct Handshake {
 // region is read again from A and the row repaired. The stage still sets the swap.
 TEST_CASE(upload_reload_during_stage) {
   Probe probe;
-  REQUIRE(load_scrub_names(probe));
+  REQUIRE(load_public_names(probe, "build/top/tb_scrub/names.txt"));
   BenchOptions options;
   options.rate   = 0;
   options.budget = 60000000;
