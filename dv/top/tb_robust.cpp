@@ -106,12 +106,23 @@ void sequencer_upsets(bool mid_pass) {
 
   const auto errors_before     = read_mem_errors(env);
   const uint32_t status_before = env.read(reg::kScrubStatus);
-  int index = 0;
-  for (const ControlRegister& target : registers) {
-    for (int all_bits = 0; all_bits < 2; ++all_bits, ++index) {
-      if (run.monitor.running()) REQUIRE(next_pass_end(run));
-      const uint64_t pass       = next_start(run);
-      const uint64_t upset_tick = mid_pass ? pass + 200 + (211 * index) % 3000 : pass - 9000 - 97 * index;
+  // Three upsets a pass, of different registers, first every one-bit upset, then every
+  // all-bit one. A mid-pass upset comes 200 to 3,000 ticks after the start, inside the
+  // fastest pass, and one between passes 9,000 ticks or more before the start.
+  constexpr int kPerPass = 3;
+  const int count = 2 * static_cast<int>(registers.size());
+  int upsets = 0;
+  for (int first = 0; first < count; first += kPerPass) {
+    if (run.monitor.running()) REQUIRE(next_pass_end(run));
+    const uint64_t pass = next_start(run);
+    for (int slot = 0; slot < kPerPass && first + slot < count; ++slot, ++upsets) {
+      const int order       = first + slot;
+      const int which       = order % static_cast<int>(registers.size());
+      const bool all_bits   = order >= static_cast<int>(registers.size());
+      const int index       = 2 * which + (all_bits ? 1 : 0);
+      const ControlRegister& target = registers[which];
+      const uint64_t upset_tick = mid_pass ? pass + 200 + 1000 * slot + (211 * index) % 800
+                                           : pass - 9000 - 97 * index - 4000 * (kPerPass - 1 - slot);
       REQUIRE(env.now() < upset_tick);
       env.run(upset_tick - env.now());
       if (mid_pass) REQUIRE(run.monitor.running());
@@ -121,13 +132,13 @@ void sequencer_upsets(bool mid_pass) {
         if (all_bits || bit == (index * 7) % target.width) flipped = upset_register(run.probe, target, bit, copy) && flipped;
       }
       CHECK(flipped);
-      REQUIRE(next_pass_end(run, 2 * kUnit + model::scrub_pass_ticks_bound()));
-      env.run(8);
-      CHECK_EQ(env.read(reg::kScrubPassTicks), uint32_t(run.monitor.ends().back() - run.monitor.starts().back()));
-      CHECK_EQ(env.read(reg::kScrubPasses), uint32_t(run.monitor.ends().size()));
     }
+    REQUIRE(next_pass_end(run, 2 * kUnit + model::scrub_pass_ticks_bound()));
+    env.run(8);
+    CHECK_EQ(env.read(reg::kScrubPassTicks), uint32_t(run.monitor.ends().back() - run.monitor.starts().back()));
+    CHECK_EQ(env.read(reg::kScrubPasses), uint32_t(run.monitor.ends().size()));
   }
-  std::printf("  %d upsets in %zu registers, %zu passes\n", index, registers.size(), run.monitor.ends().size());
+  std::printf("  %d upsets in %zu registers, %zu passes\n", upsets, registers.size(), run.monitor.ends().size());
   check_passes(run);
   check_added_counts(env, errors_before, status_before, model::ScrubCounts{});
   CHECK_EQ(env.read(reg::kStatus) & reg::kStatusScrubSlow, 0u);
