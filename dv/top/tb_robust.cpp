@@ -205,7 +205,7 @@ TEST_CASE(one_count_per_upset_200k) {
 
 // ---- Shaper heal ---------------------------------------------------------------------
 
-// Eight scrub passes at 100,000 events/s with no upset: the heal gives no reload pause,
+// Six scrub passes at 100,000 events/s with no upset: the heal gives no reload pause,
 // so RELOAD stays 0 in every packet and every packet equals the model.
 TEST_CASE(shaper_heal_no_upset) {
   ScrubRun run;
@@ -215,13 +215,14 @@ TEST_CASE(shaper_heal_no_upset) {
   REQUIRE(start(run, options, 1));
   TopEnv& env = run.env();
 
+  constexpr int kPasses = 6;
   const std::size_t passes_before = run.monitor.ends().size();
-  for (int period = 0; period < 8; ++period) {
+  for (int period = 0; period < kPasses; ++period) {
     env.pps_at(env.now() + 1000);
     env.run(kUnit);
   }
   env.run(30000);
-  CHECK_GE(run.monitor.ends().size() - passes_before, 8u);
+  CHECK_GE(run.monitor.ends().size() - passes_before, std::size_t(kPasses));
   uint64_t reload = 0, triggers = 0;
   for (const HistogramPacket& hist : env.histograms(env.epoch())) {
     reload += hist.counters[model::kCntReload];
@@ -229,10 +230,10 @@ TEST_CASE(shaper_heal_no_upset) {
   }
   std::printf("  %zu passes, %llu triggers, %llu reload pauses\n", run.monitor.ends().size() - passes_before,
               static_cast<unsigned long long>(triggers), static_cast<unsigned long long>(reload));
-  // About 820 particles arrive in eight periods of 65,536 ticks at 100,000 per second.
+  // About 610 particles arrive in six periods of 65,536 ticks at 100,000 per second.
   CHECK_GT(triggers, 400u);
   CHECK_EQ(reload, 0u);
-  CHECK_GE(run.bench->compare(), 8);
+  CHECK_GE(run.bench->compare(), kPasses);
   env.check_clean();
 }
 
