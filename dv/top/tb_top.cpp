@@ -209,7 +209,7 @@ TEST_CASE(boot_good) {
   bench.env().check_clean();
 }
 
-TEST_CASE(event_path_1k) { traffic_case(1000.0, lanes_of(16, 8, 100), 3, 400000); }
+TEST_CASE(event_path_1k) { traffic_case(1000.0, lanes_of(16, 8, 100), 3, 250000); }
 
 TEST_CASE(event_path_50k) { traffic_case(50000.0, lanes_of(32, 16, 200, 60), 4, kSpacing); }
 
