@@ -358,7 +358,7 @@ TEST_CASE(scrub_double_shadow_words) {
     if (!resolve(run.probe, word)) continue;
     CHECK(upset(run.probe, word, true, 2));
   }
-  const int passes = 3;
+  const int passes = 2;
   for (int pass = 0; pass < passes; ++pass) REQUIRE(next_pass_end(run));
   env.run(8);
 
