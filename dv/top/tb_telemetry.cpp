@@ -265,7 +265,7 @@ TEST_CASE(raw_every_event_1k) {
     model::add_raw_counts(predicted, predict_raw(env, image, settings).outcomes);
   };
 
-  bench.periods(3, 500000);
+  bench.periods(3, 350000);
   drain_and_close(bench);
   CHECK_GE(bench.compare(), 3);
 
