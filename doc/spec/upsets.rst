@@ -66,7 +66,8 @@ worst effect of one upset in it.
      - shadow compare, restart of the flagged channel at its next sample
      - the results of one channel (or of the four channels of a lane) until that restart
    * - shaper
-     - running sums, pending restart mask, capture open flags, result queue pointers
+     - running sums, pending restart mask, capture open flags, result queue pointers,
+       count and not-full flag
      - TMR
      - none
    * - shaper
@@ -163,3 +164,7 @@ worst effect of one upset in it.
      - FIFO pointers and count
      - both pointers return to slot 0 whenever the FIFO empties
      - words of one fill misordered, lost or repeated
+   * - lib
+     - FIFO pointers, count and not-full flag with the ``TMR`` option
+     - TMR
+     - none
