@@ -16,6 +16,7 @@ module brn_cover_top (
     input logic [  3:0] trip_pulse,
     input logic         rail_dead_pulse,
     input logic         swap_set_valid,
+    input logic         activate_ready,
     input logic         reload_req_valid,
     input logic         reload_req_ready,
     input logic [  4:0] reload_req_region,
@@ -46,8 +47,12 @@ module brn_cover_top (
   endfunction
 
   logic [31:0] tick_earlier;
+  logic        swap_set_earlier;
 
-  always_ff @(posedge clk) tick_earlier <= local_tick;
+  always_ff @(posedge clk) begin
+    tick_earlier     <= local_tick;
+    swap_set_earlier <= swap_set_valid;
+  end
 
   // ---- Corner cases of the requirements ---------------------------------------
 
@@ -66,8 +71,10 @@ module brn_cover_top (
 
   // ---- Meetings across units --------------------------------------------------
 
+  // A boundary is decided in the tick before boundary_pulse, and activate_ready marks
+  // a forced one, so the set pulse is taken from the decision tick.
   c_boundary_takes_swap :
-  cover property (@(posedge clk) rst_n && boundary_pulse && swap_set_valid);
+  cover property (@(posedge clk) rst_n && boundary_pulse && !activate_ready && swap_set_earlier);
 
   // ---- Memory-error actions ---------------------------------------------------
 

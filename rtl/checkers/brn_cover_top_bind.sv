@@ -16,6 +16,7 @@ bind brn_top brn_cover_top u_cover_top (
     .trip_pulse(u_sel.trip_pulse),
     .rail_dead_pulse(rail_dead_pulse),
     .swap_set_valid(swap_set_valid),
+    .activate_ready(activate_ready),
     .reload_req_valid(reload_req_valid),
     .reload_req_ready(reload_req_ready),
     .reload_req_region(reload_req_region),
