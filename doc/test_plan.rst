@@ -115,7 +115,7 @@ of the configuration engine in ``brn_cfg``, and the one that spans units in ``br
    c_kick_meets_expiry            a WDOG_KICK in the tick the watchdog expires
    c_log_dropped_meets_drop       a LOG_DROPPED write in the tick of a drop
    c_page_write_during_program    a page-buffer write while a PROGRAM runs
-   c_upload_command_refused       an upload command that the engine cannot take
+   c_upload_command_refused       an upload command written while the engine cannot take it
    c_hk_period_meets_second       an HK_PERIOD write in the tick of a second tick
    c_hk_due_while_pending         a housekeeping packet due while one is pending
    c_pps_jump                     a PPS edge outside the tolerance
@@ -146,11 +146,11 @@ write with a trip is counted in ``brn_sel``, where the cleared request meets the
 
 .. table:: Meeting cover points across units (``brn_top``)
 
-   ============================== =============================================================
+   ============================== ===================================================================
    Point                          Condition
-   ============================== =============================================================
-   c_boundary_takes_swap          a scheduled boundary in the tick ``swap_set_valid`` pulses
-   ============================== =============================================================
+   ============================== ===================================================================
+   c_boundary_takes_swap          a scheduled boundary decided in the tick ``swap_set_valid`` pulses
+   ============================== ===================================================================
 
 Packets
 =======
