@@ -57,8 +57,7 @@ The five corner cases of the requirements are covered at the top level (``brn_to
    ============================== ============================================================ ==============================
    Point                          Condition                                                    Cases
    ============================== ============================================================ ==============================
-   c_latchup_during_swap          a rail trips while a swap to the shadow bank is pending      latchup_during_swap,
-                                                                                               upload_latchup_during_swap
+   c_latchup_during_swap          a rail trips while a swap to the shadow bank is pending      latchup_during_swap
    c_weight_ue_mid_event          an uncorrectable network word is read while the classifier   weight_ue_mid_event
                                   processes an event
    c_boundary_in_burst            a period boundary while an event is offered to the feature   boundary_burst
@@ -67,6 +66,10 @@ The five corner cases of the requirements are covered at the top level (``brn_to
    c_pps_jump_logged              a PPS_JUMP entry enters the event log                        pps_jump_and_time_load
    c_local_tick_rollover          the local tick counter passes from 0xFFFFFFFF to 0           local_tick_rollover
    ============================== ============================================================ ==============================
+
+The case upload_latchup_during_swap lets the rail trip in the first sample period after
+the boundary that takes the uploaded image, so it tests the other side of the swap and
+does not reach c_latchup_during_swap.
 
 Memory errors
 =============

@@ -412,17 +412,23 @@ TEST_CASE(latchup_during_swap) {
   CHECK_EQ(env.read(reg::kBank1Record), uint32_t(kSourceA) | 1u << 2 | uint32_t(kNewVersion) << 16);
   CHECK_EQ(env.read(reg::kRailStatus), all_on());
 
-  // The first over-threshold strobe falls in the 64 ticks before the boundary tick, the
-  // third after it.
+  // The third over-threshold strobe falls in the 131 ticks before the boundary tick, so
+  // the rail trips and is off while the swap is still pending.
   const uint64_t pps      = env.now() + 20000;
   const uint64_t boundary = pps + 4;
   env.pps_at(pps);
   int index = -1;
-  const auto argument = latch_and_trip(env, watch, kRail, boundary - 66, index);
+  const auto argument = latch_and_trip(env, watch, kRail, boundary - 258, index);
   const Latchup& latchup = env.sense().latchup(index);
-  CHECK_LT(latchup.first_over, boundary);
-  CHECK_GE(latchup.first_over + 2 * kSamplePeriod, boundary);
-  env.run(8);
+  CHECK_LT(latchup.first_over + 2 * kSamplePeriod, boundary);
+  CHECK_GE(latchup.first_over + 2 * kSamplePeriod + 131, boundary);
+  CHECK_LT(latchup.rail_off, boundary);
+  const uint32_t pending = env.read(reg::kStatus);
+  CHECK_EQ(env.read(reg::kRailStatus), with_state(all_on(), kRail, kStateHoldoff));
+  CHECK_LT(env.now(), boundary);
+  CHECK(pending & reg::kStatusSwapPending);
+  CHECK(!(pending & reg::kStatusBank));
+  env.run(boundary + 8 - env.now());
 
   const uint32_t status = env.read(reg::kStatus);
   CHECK(status & reg::kStatusBank);
