@@ -13,12 +13,13 @@ using namespace brn;
 
 namespace {
 
-constexpr uint64_t kSpacing     = 24000;  // ticks between driven PPS edges
-constexpr uint16_t kNewVersion  = 0x0A55;
-constexpr uint64_t kEraseTicks  = 40000;  // flash busy time of a sector erase
-constexpr uint64_t kOffBound    = 132;    // first over-threshold strobe to rail_en low
-constexpr double   kRailBase    = 600.0;
-constexpr double   kLatchExtra  = 800.0;
+constexpr uint64_t kSpacing      = 24000;  // ticks between driven PPS edges
+constexpr uint16_t kNewVersion   = 0x0A55;
+constexpr uint64_t kEraseTicks   = 40000;  // flash busy time of a sector erase
+constexpr uint64_t kProgramTicks = 4000;   // flash busy time of a page program in a full upload
+constexpr uint64_t kOffBound     = 132;    // first over-threshold strobe to rail_en low
+constexpr double   kRailBase     = 600.0;
+constexpr double   kLatchExtra   = 800.0;
 
 uint32_t stage_boot_status(int result_a, uint32_t boot_status) {
   return (boot_status & (reg::kBootSafe | reg::kBootDone)) | uint32_t(result_a & 7);
@@ -115,6 +116,7 @@ TEST_CASE(upload_during_traffic_200k) {
   Bench bench(options);
   TopEnv& env = bench.env();
   env.flash().set_erase_ticks(kEraseTicks);
+  env.flash().set_program_ticks(kProgramTicks);
   const Image next = default_image(kNewVersion, rng(), options.lanes);
   env.set_model_image(bench.image_a(), &next);
   bench.reset_and_configure();
@@ -155,6 +157,7 @@ TEST_CASE(upload_corrupt_page) {
   Bench bench(options);
   TopEnv& env = bench.env();
   env.flash().set_erase_ticks(kEraseTicks);
+  env.flash().set_program_ticks(kProgramTicks);
   const Image next = default_image(kNewVersion, rng(), options.lanes);
   bench.reset_and_configure();
   REQUIRE(bench.boot());
@@ -202,6 +205,7 @@ TEST_CASE(upload_latchup_during_swap) {
   Bench bench(options);
   TopEnv& env = bench.env();
   env.flash().set_erase_ticks(kEraseTicks);
+  env.flash().set_program_ticks(kProgramTicks);
   const Image next = default_image(kNewVersion, rng(), options.lanes);
   env.set_model_image(bench.image_a(), &next);
   bench.reset_and_configure();
