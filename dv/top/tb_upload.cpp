@@ -267,7 +267,7 @@ void reset_during_write(bool program) {
   options.budget = 60000000;
   Bench bench(options);
   TopEnv& env = bench.env();
-  env.flash().set_erase_ticks(program ? kEraseTicks : 400000);
+  env.flash().set_erase_ticks(kEraseTicks);
   bench.reset_and_configure();
   REQUIRE(bench.boot());
   bench.periods(1, kSpacing, 8000);
@@ -449,7 +449,7 @@ TEST_CASE(upload_refusals) {
   options.budget = 60000000;
   Bench bench(options);
   TopEnv& env = bench.env();
-  env.flash().set_erase_ticks(200000);
+  env.flash().set_erase_ticks(kEraseTicks);
   bench.reset_and_configure();
   Uploader uploader(env);
 
