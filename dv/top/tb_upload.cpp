@@ -74,6 +74,8 @@ UploadRun upload_and_stage(Bench& bench, Uploader& uploader, const Image& next, 
   UploadRun run;
   const std::vector<uint8_t> bytes = build_image(next);
 
+  // The fastest SCLK halves the flash transfers. The REBOOT cases test the dividers.
+  CHECK(env.write_ok(reg::kSpiDiv, 0));
   REQUIRE(uploader.upload(bytes, corrupt_page));
   const int pages = static_cast<int>(model::image_pages(bytes).size());
   const auto crc  = uploader.flash_crc(0, pages);
