@@ -461,6 +461,7 @@ TEST_CASE(upload_refusals) {
   CHECK_EQ(int(uploader.command(reg::kCmdStage, 0)), int(kRespSlverr));
   CHECK_EQ(env.read(reg::kUploadStatus), 0u);
   REQUIRE(bench.boot(false));
+  CHECK(env.write_ok(reg::kSpiDiv, 0));
   const std::size_t after_boot = env.flash().commands().size();
 
   // Values out of range
@@ -541,6 +542,7 @@ TEST_CASE(upload_stage_while_swap_pending) {
 
   // A written straight into the part, as an upload would leave it.
   env.flash().load(kImageAAddress, build_image(next));
+  CHECK(env.write_ok(reg::kSpiDiv, 0));
   Uploader uploader(env);
   REQUIRE(uploader.run(reg::kCmdStage, reg::kUploadStage, 0).has_value());
   REQUIRE(env.read(reg::kStatus) & reg::kStatusSwapPending);
