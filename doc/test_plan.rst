@@ -57,8 +57,7 @@ The five corner cases of the requirements are covered at the top level (``brn_to
    ============================== ============================================================ ==============================
    Point                          Condition                                                    Cases
    ============================== ============================================================ ==============================
-   c_latchup_during_swap          a rail trips while a swap to the shadow bank is pending      latchup_during_swap,
-                                                                                               upload_latchup_during_swap
+   c_latchup_during_swap          a rail trips while a swap to the shadow bank is pending      latchup_during_swap
    c_weight_ue_mid_event          an uncorrectable network word is read while the classifier   weight_ue_mid_event
                                   processes an event
    c_boundary_in_burst            a period boundary while an event is offered to the feature   boundary_burst
@@ -67,6 +66,10 @@ The five corner cases of the requirements are covered at the top level (``brn_to
    c_pps_jump_logged              a PPS_JUMP entry enters the event log                        pps_jump_and_time_load
    c_local_tick_rollover          the local tick counter passes from 0xFFFFFFFF to 0           local_tick_rollover
    ============================== ============================================================ ==============================
+
+The case upload_latchup_during_swap lets the rail trip in the first sample period after
+the boundary that takes the uploaded image, so it tests the other side of the swap and
+does not reach c_latchup_during_swap.
 
 Memory errors
 =============
@@ -115,7 +118,7 @@ of the configuration engine in ``brn_cfg``, and the one that spans units in ``br
    c_kick_meets_expiry            a WDOG_KICK in the tick the watchdog expires
    c_log_dropped_meets_drop       a LOG_DROPPED write in the tick of a drop
    c_page_write_during_program    a page-buffer write while a PROGRAM runs
-   c_upload_command_refused       an upload command that the engine cannot take
+   c_upload_command_refused       an upload command written while the engine cannot take it
    c_hk_period_meets_second       an HK_PERIOD write in the tick of a second tick
    c_hk_due_while_pending         a housekeeping packet due while one is pending
    c_pps_jump                     a PPS edge outside the tolerance
@@ -146,11 +149,11 @@ write with a trip is counted in ``brn_sel``, where the cleared request meets the
 
 .. table:: Meeting cover points across units (``brn_top``)
 
-   ============================== =============================================================
+   ============================== ===================================================================
    Point                          Condition
-   ============================== =============================================================
-   c_boundary_takes_swap          a scheduled boundary in the tick ``swap_set_valid`` pulses
-   ============================== =============================================================
+   ============================== ===================================================================
+   c_boundary_takes_swap          a scheduled boundary decided in the tick ``swap_set_valid`` pulses
+   ============================== ===================================================================
 
 Packets
 =======

@@ -13,12 +13,13 @@ using namespace brn;
 
 namespace {
 
-constexpr uint64_t kSpacing     = 24000;  // ticks between driven PPS edges
-constexpr uint16_t kNewVersion  = 0x0A55;
-constexpr uint64_t kEraseTicks  = 40000;  // flash busy time of a sector erase
-constexpr uint64_t kOffBound    = 132;    // first over-threshold strobe to rail_en low
-constexpr double   kRailBase    = 600.0;
-constexpr double   kLatchExtra  = 800.0;
+constexpr uint64_t kSpacing      = 24000;  // ticks between driven PPS edges
+constexpr uint16_t kNewVersion   = 0x0A55;
+constexpr uint64_t kEraseTicks   = 40000;  // flash busy time of a sector erase
+constexpr uint64_t kProgramTicks = 4000;   // flash busy time of a page program in a full upload
+constexpr uint64_t kOffBound     = 132;    // first over-threshold strobe to rail_en low
+constexpr double   kRailBase     = 600.0;
+constexpr double   kLatchExtra   = 800.0;
 
 uint32_t stage_boot_status(int result_a, uint32_t boot_status) {
   return (boot_status & (reg::kBootSafe | reg::kBootDone)) | uint32_t(result_a & 7);
@@ -73,6 +74,8 @@ UploadRun upload_and_stage(Bench& bench, Uploader& uploader, const Image& next, 
   UploadRun run;
   const std::vector<uint8_t> bytes = build_image(next);
 
+  // The fastest SCLK halves the flash transfers. The REBOOT cases test the dividers.
+  CHECK(env.write_ok(reg::kSpiDiv, 0));
   REQUIRE(uploader.upload(bytes, corrupt_page));
   const int pages = static_cast<int>(model::image_pages(bytes).size());
   const auto crc  = uploader.flash_crc(0, pages);
@@ -115,6 +118,7 @@ TEST_CASE(upload_during_traffic_200k) {
   Bench bench(options);
   TopEnv& env = bench.env();
   env.flash().set_erase_ticks(kEraseTicks);
+  env.flash().set_program_ticks(kProgramTicks);
   const Image next = default_image(kNewVersion, rng(), options.lanes);
   env.set_model_image(bench.image_a(), &next);
   bench.reset_and_configure();
@@ -155,6 +159,7 @@ TEST_CASE(upload_corrupt_page) {
   Bench bench(options);
   TopEnv& env = bench.env();
   env.flash().set_erase_ticks(kEraseTicks);
+  env.flash().set_program_ticks(kProgramTicks);
   const Image next = default_image(kNewVersion, rng(), options.lanes);
   bench.reset_and_configure();
   REQUIRE(bench.boot());
@@ -202,6 +207,7 @@ TEST_CASE(upload_latchup_during_swap) {
   Bench bench(options);
   TopEnv& env = bench.env();
   env.flash().set_erase_ticks(kEraseTicks);
+  env.flash().set_program_ticks(kProgramTicks);
   const Image next = default_image(kNewVersion, rng(), options.lanes);
   env.set_model_image(bench.image_a(), &next);
   bench.reset_and_configure();
@@ -263,7 +269,7 @@ void reset_during_write(bool program) {
   options.budget = 60000000;
   Bench bench(options);
   TopEnv& env = bench.env();
-  env.flash().set_erase_ticks(program ? kEraseTicks : 400000);
+  env.flash().set_erase_ticks(kEraseTicks);
   bench.reset_and_configure();
   REQUIRE(bench.boot());
   bench.periods(1, kSpacing, 8000);
@@ -445,7 +451,7 @@ TEST_CASE(upload_refusals) {
   options.budget = 60000000;
   Bench bench(options);
   TopEnv& env = bench.env();
-  env.flash().set_erase_ticks(200000);
+  env.flash().set_erase_ticks(kEraseTicks);
   bench.reset_and_configure();
   Uploader uploader(env);
 
@@ -455,6 +461,7 @@ TEST_CASE(upload_refusals) {
   CHECK_EQ(int(uploader.command(reg::kCmdStage, 0)), int(kRespSlverr));
   CHECK_EQ(env.read(reg::kUploadStatus), 0u);
   REQUIRE(bench.boot(false));
+  CHECK(env.write_ok(reg::kSpiDiv, 0));
   const std::size_t after_boot = env.flash().commands().size();
 
   // Values out of range
@@ -535,6 +542,7 @@ TEST_CASE(upload_stage_while_swap_pending) {
 
   // A written straight into the part, as an upload would leave it.
   env.flash().load(kImageAAddress, build_image(next));
+  CHECK(env.write_ok(reg::kSpiDiv, 0));
   Uploader uploader(env);
   REQUIRE(uploader.run(reg::kCmdStage, reg::kUploadStage, 0).has_value());
   REQUIRE(env.read(reg::kStatus) & reg::kStatusSwapPending);
