@@ -118,6 +118,8 @@ module brn_scrub_seq #(
   wire [ COUNT_W-1:0] passes_q;
   reg  [ COUNT_W-1:0] passes_next;
   reg  [PERIOD_W-1:0] period;
+  reg  [PERIOD_W-1:0] period_reg;
+  reg                 init_done_reg;
 
   wire [   KINDS-1:0] kind_select = {{(KINDS - 1) {1'b0}}, 1'b1} << kind;
 
@@ -127,9 +129,21 @@ module brn_scrub_seq #(
     else period = scrub_period;
   end
 
+  // The period and init_done are registered before the start decision, so that no
+  // path runs from an input port to the pass pulse. A start comes one tick later.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      period_reg    <= PERIOD_MAX;
+      init_done_reg <= 1'b0;
+    end else begin
+      period_reg    <= period;
+      init_done_reg <= init_done;
+    end
+  end
+
   // Ticks since the last start, so a start needs elapsed >= period x 65,536
-  wire period_over = elapsed[COUNT_W-1:`BRN_SCRUB_PERIOD_SHIFT] >= period;
-  wire start = !running && init_done && (first || period_over) && FIRST_KIND != NO_KIND;
+  wire period_over = elapsed[COUNT_W-1:`BRN_SCRUB_PERIOD_SHIFT] >= period_reg;
+  wire start = !running && init_done_reg && (first || period_over) && FIRST_KIND != NO_KIND;
 
   // A kind of no enabled client, or a word past the end of its kind, restarts the walk
   wire kind_legal = |(kind_select & CLIENT_EN);

@@ -4,6 +4,7 @@
 
 `include "brn_defs.vh"
 
+/* verilator lint_off PINCONNECTEMPTY */  // TMR mismatch flags stay open, the voters self-correct
 module brn_sys (
     input  wire                             clk,
     input  wire                             rst_n,
@@ -376,7 +377,19 @@ module brn_sys (
       .pb_rsp_data      (pb_rsp_data)
   );
 
-  assign chan_active = chan_en_req & ~latchup_mask;
+  // The channel mask is registered, so that no path runs from the latch-up mask
+  // input to a port. It is triplicated, because a flip would open a latched channel.
+  brn_tmr_reg #(
+      .WIDTH      (`BRN_NUM_CHANNELS),
+      .RESET_VALUE({`BRN_NUM_CHANNELS{1'b0}})
+  ) u_chan_active (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (chan_en_req & ~latchup_mask),
+      .q       (chan_active),
+      .mismatch()
+  );
 
   // ---- Time -------------------------------------------------------------------------
 
@@ -472,10 +485,47 @@ module brn_sys (
 
   // ---- Housekeeping data ------------------------------------------------------------
 
-  wire [31:0] boot_word = {22'd0, boot_status & 10'h377};
+  // Words from other units are registered before they join the housekeeping data,
+  // so that no path runs from an input port to hk_data.
+  localparam HK_INPUT_W = 10 + 5 + 5 + 32 * `BRN_NUM_MEM_KINDS + 32 + 32 + 32 + 48 + 48 +
+      `BRN_NUM_CHANNELS + 32;
+
+  reg [                      9:0] hk_boot_status_reg;
+  reg [                      4:0] hk_queue_high_reg;
+  reg [                      4:0] hk_slot_high_reg;
+  reg [32*`BRN_NUM_MEM_KINDS-1:0] hk_mem_err_reg;
+  reg [                     31:0] hk_scrub_status_reg;
+  reg [                     31:0] hk_scrub_passes_reg;
+  reg [                     31:0] hk_rail_trips_reg;
+  reg [                     47:0] hk_rail_baseline_reg;
+  reg [                     47:0] hk_rail_current_reg;
+  reg [    `BRN_NUM_CHANNELS-1:0] hk_latchup_mask_reg;
+  reg [                     31:0] hk_rail_status_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      {hk_boot_status_reg, hk_queue_high_reg, hk_slot_high_reg, hk_mem_err_reg,
+       hk_scrub_status_reg, hk_scrub_passes_reg, hk_rail_trips_reg, hk_rail_baseline_reg,
+       hk_rail_current_reg, hk_latchup_mask_reg, hk_rail_status_reg} <= {HK_INPUT_W{1'b0}};
+    end else begin
+      hk_boot_status_reg   <= boot_status;
+      hk_queue_high_reg    <= queue_high_water;
+      hk_slot_high_reg     <= slot_high_water;
+      hk_mem_err_reg       <= mem_err_counts;
+      hk_scrub_status_reg  <= scrub_status;
+      hk_scrub_passes_reg  <= scrub_passes;
+      hk_rail_trips_reg    <= rail_trips;
+      hk_rail_baseline_reg <= rail_baseline;
+      hk_rail_current_reg  <= rail_current;
+      hk_latchup_mask_reg  <= latchup_mask;
+      hk_rail_status_reg   <= rail_status;
+    end
+  end
+
+  wire [31:0] boot_word = {22'd0, hk_boot_status_reg & 10'h377};
   wire [31:0] bank0_word = {bank0_record[19:4], 12'd0, bank0_record[3:0]};
   wire [31:0] bank1_word = {bank1_record[19:4], 12'd0, bank1_record[3:0]};
-  wire [31:0] high_water_word = {19'd0, slot_high_water, 3'd0, queue_high_water};
+  wire [31:0] high_water_word = {19'd0, hk_slot_high_reg, 3'd0, hk_queue_high_reg};
 
   assign bank_records = {bank1_record, bank0_record};
 
@@ -487,29 +537,29 @@ module brn_sys (
     high_water_word,
     act_counts,
     act_ticks,
-    scrub_passes,
-    mem_err_counts,
-    scrub_status,
-    rail_trips,
+    hk_scrub_passes_reg,
+    hk_mem_err_reg,
+    hk_scrub_status_reg,
+    hk_rail_trips_reg,
     4'd0,
-    rail_baseline[47:36],
+    hk_rail_baseline_reg[47:36],
     4'd0,
-    rail_baseline[35:24],
+    hk_rail_baseline_reg[35:24],
     4'd0,
-    rail_baseline[23:12],
+    hk_rail_baseline_reg[23:12],
     4'd0,
-    rail_baseline[11:0],
+    hk_rail_baseline_reg[11:0],
     4'd0,
-    rail_current[47:36],
+    hk_rail_current_reg[47:36],
     4'd0,
-    rail_current[35:24],
+    hk_rail_current_reg[35:24],
     4'd0,
-    rail_current[23:12],
+    hk_rail_current_reg[23:12],
     4'd0,
-    rail_current[11:0],
+    hk_rail_current_reg[11:0],
     16'd0,
-    latchup_mask,
-    rail_status,
+    hk_latchup_mask_reg,
+    hk_rail_status_reg,
     24'd0,
     wdog_count,
     15'd0,

@@ -12,6 +12,8 @@ module brn_sys_command #(
     input  wire                    rst_n,
     // Access from the bus slave
     input  wire                    wr_ok,
+    input  wire                    wr_word,
+    input  wire                    program_running,
     input  wire [     INDEX_W-1:0] wr_index,
     input  wire [            31:0] wr_data,
     input  wire                    rd_valid,
@@ -78,13 +80,15 @@ module brn_sys_command #(
   wire [2:0] cmd_rail_state = rail_status[{1'b0, cmd_argument[1:0], 2'b00}+:3];
   wire       cmd_upload = cmd_opcode >= OP_UPLOAD_FIRST && cmd_opcode <= OP_UPLOAD_LAST;
 
+  wire       upload_accepted;
+
   always @* begin
     cmd_accepted = 1'b0;
     case (cmd_opcode)
       OP_REBOOT:      cmd_accepted = !cfg_busy;
       OP_RAIL_CLEAR:  cmd_accepted = cmd_arg_ok && cmd_rail_state == RAIL_STATE_DEAD;
       OP_RAIL_NOTICE: cmd_accepted = cmd_arg_ok;
-      default:        cmd_accepted = cmd_upload && upl_cmd_accept;
+      default:        cmd_accepted = cmd_upload && upload_accepted;
     endcase
   end
 
@@ -121,9 +125,31 @@ module brn_sys_command #(
   assign cmd_rail  = cmd_rail_q;
   assign cmd_value = cmd_value_q;
 
-  // Upload commands go out in the execution tick, because the engine's accept
-  // is judged in that tick.
-  assign upl_cmd_valid = command_ok && cmd_upload;
+  // ---- Upload commands ----------------------------------------------------------
+
+  // The command leaves a register in the tick after the write reaches execution,
+  // and the engine's answer is registered in the tick after that, so that no path
+  // runs from the engine's accept to a port. The write waits for the answer. The
+  // three flags are triplicated, because a flip could issue a command.
+  wire upload_write = wr_word && wr_index == ADDR_COMMAND[ADDR_W-1:2] && cmd_upload;
+  wire upload_sent;
+  wire upload_answered;
+  wire upload_sent_next = upload_write && !upload_sent && !upload_answered;
+  wire upload_waits = upload_write && !upload_answered;
+
+  brn_tmr_reg #(
+      .WIDTH      (3),
+      .RESET_VALUE(3'b000)
+  ) u_upload (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   ({upload_sent_next, upload_sent, upload_sent && upl_cmd_accept}),
+      .q       ({upload_sent, upload_answered, upload_accepted}),
+      .mismatch()
+  );
+
+  assign upl_cmd_valid = upload_sent;
   assign upl_cmd_op    = cmd_opcode;
   assign upl_cmd_value = wr_data[31:16];
 
@@ -135,7 +161,8 @@ module brn_sys_command #(
   wire [ADDR_W-1:0] rd_addr = {rd_index, 2'b00};
   wire wr_page = wr_addr >= ADDR_PAGE_FIRST && wr_addr <= ADDR_PAGE_LAST;
   wire rd_page = rd_addr >= ADDR_PAGE_FIRST && rd_addr <= ADDR_PAGE_LAST;
-  wire page_write = wr_ok && wr_page;
+  // Equal to wr_ok for a page word, without the command checks, which read inputs
+  wire page_write = wr_word && wr_page && !program_running;
   wire page_read = rd_valid && rd_page;
   wire read_issued;
   reg read_issued_next;
@@ -199,7 +226,7 @@ module brn_sys_command #(
   assign pb_req_addr  = page_write ? wr_index[5:0] : rd_index[5:0];
   assign pb_req_wdata = wr_data;
 
-  assign wr_hold      = write_waits && !wr_timeout;
+  assign wr_hold      = (write_waits && !wr_timeout) || upload_waits;
   assign rd_hold      = read_waits && !rd_timeout;
 
 endmodule

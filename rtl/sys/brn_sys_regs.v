@@ -4,6 +4,7 @@
 
 `include "brn_defs.vh"
 
+/* verilator lint_off PINCONNECTEMPTY */  // TMR mismatch flags stay open, the voters self-correct
 module brn_sys_regs #(
     parameter INDEX_W = 10
 ) (
@@ -233,8 +234,25 @@ module brn_sys_regs #(
 
   // A page-buffer write is refused while a PROGRAM runs, so the bus never waits for the
   // flash and the page programmed is the buffer as it was at acceptance.
-  wire program_running = upload_status[`BRN_UPL_ST_BUSY] &&
+  // The status is registered first, so that no path runs from the engine's status to
+  // the page-buffer request. A write reaches execution at least three ticks after the
+  // PROGRAM command was accepted, so the registered copy is in time.
+  wire program_running;
+  wire program_running_next = upload_status[`BRN_UPL_ST_BUSY] &&
       (upload_status[`BRN_UPL_ST_COMMAND] == `BRN_UPL_CMD_PROGRAM);
+
+  brn_tmr_reg #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_program_running (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (program_running_next),
+      .q       (program_running),
+      .mismatch()
+  );
+
   wire wr_page_busy = wr_addr >= ADDR_PAGE_FIRST && wr_addr <= ADDR_PAGE_LAST && program_running;
 
   // Page-buffer accesses that the engine left unanswered
@@ -356,6 +374,8 @@ module brn_sys_regs #(
       .clk             (clk),
       .rst_n           (rst_n),
       .wr_ok           (wr_ok),
+      .wr_word         (wr_valid && wr_strb == 4'hF),
+      .program_running (program_running),
       .wr_index        (wr_index),
       .wr_data         (wr_data),
       .rd_valid        (rd_valid),
