@@ -56,8 +56,10 @@ set link_output_min   -0.50
 # handshake has more than one period. The ready of a table write is due at 65 %
 # on the configuration engine, because brn_top ORs the readies of the units
 # before they reach it. The page-buffer request of the system unit keeps half the
-# period and its ready is due at 60 %. The upload command's accept gets no edge,
-# because the system unit builds its page-buffer request from it. The period
+# period and its ready is due at 60 %. The upload command leaves registers of the
+# system unit and its accept, which the engine decodes from the command, goes
+# straight to a register there, so the command takes the request's 30 % and the
+# accept the ready's 60 %, as the other handshakes. The period
 # parity, the bank in force, the period boundary, the header parity, the scrub
 # period, the rail state and channel masks and the raw and log enables are
 # register state of their sending unit, due at 30 % on both sides.
@@ -88,6 +90,10 @@ set handshake_edges {
   s_log_data         in   0.30
   s_log_ready        out  0.60
   pb_req_ready       out  0.60
+  upl_cmd_valid      both 0.30
+  upl_cmd_op         both 0.30
+  upl_cmd_value      both 0.30
+  upl_cmd_accept     both 0.60
   m_feat_valid       out  0.30
   s_feat_valid       in   0.30
   pb_req_ready       in   0.60
