@@ -418,6 +418,9 @@ module brn_sys (
 
   // ---- Periods ----------------------------------------------------------------------
 
+  wire [`BRN_PERIOD_RECORD_W-1:0] hdr_record_now;
+  wire [   `BRN_NUM_CHANNELS-1:0] hdr_chan_mask_now;
+
   brn_sys_period u_period (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -451,14 +454,33 @@ module brn_sys (
       .bank0_record    (bank0_record),
       .bank1_record    (bank1_record),
       .hdr_parity      (hdr_parity),
-      .hdr_record      (hdr_record),
-      .hdr_chan_mask   (hdr_chan_mask),
+      .hdr_record      (hdr_record_now),
+      .hdr_chan_mask   (hdr_chan_mask_now),
       .defer_start     (defer_start),
       .defer_arg       (defer_arg),
       .activated       (activated),
       .activate_arg    (activate_arg),
       .safe_entered    (safe_entered)
   );
+
+  // The record of hdr_parity is registered, so that no path runs from hdr_parity to
+  // a port. The telemetry unit reads it after its four header words, so at least
+  // four ticks after it sets the parity.
+  reg [`BRN_PERIOD_RECORD_W-1:0] hdr_record_reg;
+  reg [   `BRN_NUM_CHANNELS-1:0] hdr_chan_mask_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hdr_record_reg    <= {`BRN_PERIOD_RECORD_W{1'b0}};
+      hdr_chan_mask_reg <= {`BRN_NUM_CHANNELS{1'b0}};
+    end else begin
+      hdr_record_reg    <= hdr_record_now;
+      hdr_chan_mask_reg <= hdr_chan_mask_now;
+    end
+  end
+
+  assign hdr_record    = hdr_record_reg;
+  assign hdr_chan_mask = hdr_chan_mask_reg;
 
   // ---- Event log --------------------------------------------------------------------
 
