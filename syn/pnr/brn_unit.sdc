@@ -55,11 +55,11 @@ set link_output_min   -0.50
 # ready at 60 %. Both sides of a border get the same edge, so no path through a
 # handshake has more than one period. The ready of a table write is due at 65 %
 # on the configuration engine, because brn_top ORs the readies of the units
-# before they reach it. The page-buffer request of the system unit keeps half the
-# period and its ready is due at 60 %. The upload command leaves registers of the
-# system unit and its accept, which the engine decodes from the command, goes
-# straight to a register there, so the command takes the request's 30 % and the
-# accept the ready's 60 %, as the other handshakes. The period
+# before they reach it. The page-buffer request and the upload command leave
+# registers of the system unit (the request through its page check alone), and the
+# upload accept, which the engine decodes from the command, goes straight to a
+# register there. So both requests are due at 30 % and the accept at 60 %, as the
+# other handshakes. The period
 # parity, the bank in force, the period boundary, the header parity, the scrub
 # period, the rail state and channel masks and the raw and log enables are
 # register state of their sending unit, due at 30 % on both sides.
@@ -90,6 +90,10 @@ set handshake_edges {
   s_log_data         in   0.30
   s_log_ready        out  0.60
   pb_req_ready       out  0.60
+  pb_req_valid       both 0.30
+  pb_req_we          both 0.30
+  pb_req_addr        both 0.30
+  pb_req_wdata       both 0.30
   upl_cmd_valid      both 0.30
   upl_cmd_op         both 0.30
   upl_cmd_value      both 0.30
