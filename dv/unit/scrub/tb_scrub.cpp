@@ -88,6 +88,9 @@ struct Env {
   std::set<std::pair<int, int>> lost_responses;
   uint64_t now = 0;
   bool init = false;
+  // init_done and the clamped period as the sequencer registered them a tick ago
+  bool init_seen = false;
+  int period_seen = kPeriodMax;
 
   // Client side
   int held = 0;
@@ -192,6 +195,8 @@ struct Env {
     illegal = false;
     drop_due = false;
     held = 0;
+    init_seen = false;
+    period_seen = kPeriodMax;
     now = 0;
   }
 
@@ -266,7 +271,8 @@ struct Env {
 
     // ---- Checks -------------------------------------------------------------
 
-    const bool start = !running && init && (first || now - start_tick >= uint64_t(period_in_use()) * kPeriodUnit);
+    const bool start =
+        !running && init_seen && (first || now - start_tick >= uint64_t(period_seen) * kPeriodUnit);
     CHECK_EQ(int{dut->scrub_pass_pulse}, int{start});
     const bool request = running && !waiting && !illegal;
     const Word expected = order[index < order.size() ? index : 0];
@@ -405,6 +411,8 @@ struct Env {
       start_tick = now;
       starts.push_back(now);
     }
+    init_seen = init;
+    period_seen = period_in_use();
 
     clock();
     ++now;
@@ -504,7 +512,7 @@ void plant_faults(Env& env) {
 // ---- Reset and the first ticks ------------------------------------------------
 
 // Nothing moves in reset or before init_done, and the first pass starts in the
-// first tick with init_done high.
+// tick after init_done rises.
 TEST_CASE(reset_and_first_pass) {
   Env env;
   CHECK_EQ(uint32_t{env.dut->scrub_req_valid}, 0u);
@@ -513,8 +521,10 @@ TEST_CASE(reset_and_first_pass) {
   env.start_up(600);
   CHECK(env.starts.empty());
   env.run(1);
+  CHECK(env.starts.empty());
+  env.run(1);
   REQUIRE(env.starts.size() == 1u);
-  CHECK_EQ(env.starts[0], 600u);
+  CHECK_EQ(env.starts[0], 601u);
   env.run_passes(1, 10000);
 }
 
@@ -571,7 +581,7 @@ TEST_CASE(pacing_and_clamp) {
   const uint64_t changed = env.now;
   env.run(2);
   REQUIRE(env.starts.size() == 6u);
-  CHECK_EQ(env.starts[5], changed);
+  CHECK_EQ(env.starts[5], changed + 1);
 }
 
 // ---- Counting -----------------------------------------------------------------------
@@ -664,7 +674,7 @@ TEST_CASE(reset_mid_pass) {
   env.knobs.take_max = 0;
   env.start_up(700);
   env.run_passes(1, 20000);
-  CHECK_EQ(env.starts.back(), 700u);
+  CHECK_EQ(env.starts.back(), 701u);
   CHECK_EQ(env.ends.back() - env.starts.back(), idle_pass_ticks());
   env.run(10);
 }

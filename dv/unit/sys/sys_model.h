@@ -401,6 +401,11 @@ class SysModel {
     read_issued_ = false;
     write_wait_ = 0;
     read_wait_ = 0;
+    chan_active_ = 0;
+    hdr_ = Record{};
+    hk_in_ = HkInputs{};
+    program_running_ = false;
+    upload_sent_ = upload_answered_ = upload_accepted_ = false;
   }
 
   // ---- Register values ---------------------------------------------------------
@@ -450,13 +455,13 @@ class SysModel {
     out.processing_en = active_;
     out.boundary_pulse = boundary_;
     out.bank_usable = (usable(0) ? 1 : 0) | (usable(1) ? 2 : 0);
-    out.chan_active = static_cast<uint16_t>(regs_[(kChanEn) >> 2] & ~in.latchup_mask);
+    out.chan_active = chan_active_;
     out.log_en = (regs_[(kCtrl) >> 2] >> 1) & 1;
     out.activate_ready = ack_;
     out.reboot_req = reboot_;
     out.spi_div = regs_[(kSpiDiv) >> 2];
     out.flash_timeout = regs_[(kFlashTimeout) >> 2];
-    out.hdr = records_[in.hdr_parity ? 1 : 0];
+    out.hdr = hdr_;
     out.rail_en_req = regs_[(kRailEn) >> 2];
     out.chan_en_req = regs_[(kChanEn) >> 2];
     for (int r = 0; r < 4; ++r) {
@@ -488,12 +493,10 @@ class SysModel {
     out.bank_records = record_bits(0) | (uint64_t{record_bits(1)} << 20);
     out.hk_due = hk_due_;
 
-    // Upload commands leave in the execution tick
-    const uint8_t opcode = w_data_ & 0xFF;
-    out.upl_cmd_op = opcode;
+    // An upload command leaves in the tick after its write reaches execution
+    out.upl_cmd_op = w_data_ & 0xFF;
     out.upl_cmd_value = w_data_ >> 16;
-    out.upl_cmd_valid = w_state_ == kWExec && (aw_addr_ & 0xFFC) == kCommand && w_strb_ == 0xF &&
-                        opcode >= 0x20 && opcode <= 0x23 && in.upl_cmd_accept;
+    out.upl_cmd_valid = upload_sent_;
 
     // A page-buffer write goes ahead of a read
     const bool page_write = page_write_now(in);
@@ -503,28 +506,30 @@ class SysModel {
     out.pb_req_addr = ((page_write ? aw_addr_ : ar_addr_) >> 2) & 0x3F;
     out.pb_req_wdata = w_data_;
 
-    // Housekeeping payload as the registers read in this tick
+    // Housekeeping payload as the registers read in this tick, with the words of
+    // other units as they were in the tick before
     bool error = false;
     auto& word = out.hk_data;
+    const HkInputs& held = hk_in_;
     word[0] = number_;
-    word[1] = in.boot_status & 0x377u;
+    word[1] = held.boot_status & 0x377u;
     word[2] = read_value(kBank0Record, in, error);
     word[3] = read_value(kBank1Record, in, error);
     word[4] = jumps_ | (pps_seen_ ? 0x10000u : 0u);
     word[5] = wdog_;
-    word[6] = in.rail_status;
-    word[7] = in.latchup_mask;
+    word[6] = held.rail_status;
+    word[7] = held.latchup_mask;
     for (int pair = 0; pair < 2; ++pair) {
-      word[8 + pair] = in.rail_current[2 * pair] | (uint32_t{in.rail_current[2 * pair + 1]} << 16);
-      word[10 + pair] = in.rail_baseline[2 * pair] | (uint32_t{in.rail_baseline[2 * pair + 1]} << 16);
+      word[8 + pair] = held.rail_current[2 * pair] | (uint32_t{held.rail_current[2 * pair + 1]} << 16);
+      word[10 + pair] = held.rail_baseline[2 * pair] | (uint32_t{held.rail_baseline[2 * pair + 1]} << 16);
     }
-    word[12] = in.rail_trips;
-    word[13] = in.scrub_status;
-    for (int kind = 0; kind < 10; ++kind) word[14 + kind] = in.mem_err_counts[kind];
-    word[24] = in.scrub_passes;
+    word[12] = held.rail_trips;
+    word[13] = held.scrub_status;
+    for (int kind = 0; kind < 10; ++kind) word[14 + kind] = held.mem_err_counts[kind];
+    word[24] = held.scrub_passes;
     word[25] = act_ticks_;
     for (int index = 0; index < 8; ++index) word[26 + index] = act_counts_[index];
-    word[34] = in.queue_high_water | (uint32_t{in.slot_high_water} << 8);
+    word[34] = held.queue_high_water | (uint32_t{held.slot_high_water} << 8);
     word[35] = log_dropped_;
     word[36] = raw_sent_;
     word[37] = raw_dropped_;
@@ -536,6 +541,7 @@ class SysModel {
 
   void step(const Inputs& in) {
     const Outputs out = outputs(in);
+    const Record hdr_next = records_[in.hdr_parity ? 1 : 0];
     StepContext ctx;
     next_regs_ = regs_;
 
@@ -556,7 +562,9 @@ class SysModel {
     // An access still waiting in tick E + 255 of its execution ends with SLVERR
     const bool w_timeout = write_waits && write_wait_ == kPageWaitLimit;
     const bool r_timeout = read_waits && read_wait_ == kPageWaitLimit;
-    const bool w_hold = write_waits && !w_timeout;
+    const bool upload_write = w_state_ == kWExec && (aw_addr_ & 0xFFC) == kCommand && w_strb_ == 0xF &&
+                              (w_data_ & 0xFF) >= 0x20 && (w_data_ & 0xFF) <= 0x23;
+    const bool w_hold = (write_waits && !w_timeout) || (upload_write && !upload_answered_);
     const bool r_hold = read_waits && !r_timeout;
     read_issued_ = (read_done || !page_read) ? false : (read_issued_ || read_taken);
     write_wait_ = write_waits ? std::min(write_wait_ + 1, kPageWaitLimit) : 0;
@@ -795,6 +803,18 @@ class SysModel {
       }
     }
 
+    // ---- Registered inputs and outputs, and the upload handshake ----
+    hdr_ = hdr_next;
+    chan_active_ = static_cast<uint16_t>(regs_[(kChanEn) >> 2] & ~in.latchup_mask);
+    hk_in_ = HkInputs{in.boot_status,   in.rail_status,   in.latchup_mask,     in.rail_current,
+                      in.rail_baseline, in.rail_trips,    in.scrub_status,     in.mem_err_counts,
+                      in.scrub_passes,  in.queue_high_water, in.slot_high_water};
+    program_running_ = program_running(in);
+    upload_accepted_ = upload_sent_ && in.upl_cmd_accept;
+    const bool upload_sent_next = upload_write && !upload_sent_ && !upload_answered_;
+    upload_answered_ = upload_sent_;
+    upload_sent_ = upload_sent_next;
+
     // ---- Next tick: mission time holds the load value in an armed edge tick ----
     regs_ = next_regs_;
     samples_.push_front(in.pps);
@@ -948,7 +968,7 @@ class SysModel {
         ctx.irq_clear = data & 0x3FF;
         return true;
       case Access::PB:
-        return !program_running(in);
+        return !program_running_;
       case Access::CLR:
         ctx.clear_dropped = true;
         return true;
@@ -976,7 +996,7 @@ class SysModel {
       if (argument > 3) return false;
       ctx.notice = true;
     } else if (opcode >= 0x20 && opcode <= 0x23) {
-      return in.upl_cmd_accept;
+      return upload_accepted_;
     } else {
       return false;
     }
@@ -986,12 +1006,13 @@ class SysModel {
     return true;
   }
 
-  // A PROGRAM that runs (UPLOAD_STATUS.BUSY with command 2) refuses page-buffer writes.
+  // A PROGRAM that runs (UPLOAD_STATUS.BUSY with command 2) refuses page-buffer writes
+  // from the tick after the status shows it.
   static bool program_running(const Inputs& in) { return (in.upload_status & 0xF) == 0xA; }
 
-  bool page_write_now(const Inputs& in) const {
+  bool page_write_now(const Inputs&) const {
     return w_state_ == kWExec && (aw_addr_ & 0xFFC) >= kPageFirst && (aw_addr_ & 0xFFC) <= kPageLast &&
-           w_strb_ == 0xF && !program_running(in);
+           w_strb_ == 0xF && !program_running_;
   }
 
   bool page_read_now() const {
@@ -1043,6 +1064,24 @@ class SysModel {
   bool read_issued_;
   int write_wait_;
   int read_wait_;
+  // Words of other units that the housekeeping data takes a tick late
+  struct HkInputs {
+    uint16_t boot_status = 0;
+    uint32_t rail_status = 0;
+    uint16_t latchup_mask = 0;
+    std::array<uint16_t, 4> rail_current{}, rail_baseline{};
+    uint32_t rail_trips = 0;
+    uint32_t scrub_status = 0;
+    std::array<uint32_t, 10> mem_err_counts{};
+    uint32_t scrub_passes = 0;
+    uint8_t queue_high_water = 0;
+    uint8_t slot_high_water = 0;
+  };
+  uint16_t chan_active_;
+  Record hdr_;
+  HkInputs hk_in_;
+  bool program_running_;
+  bool upload_sent_, upload_answered_, upload_accepted_;
 };
 
 }  // namespace sysmodel

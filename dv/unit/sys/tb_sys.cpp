@@ -447,7 +447,11 @@ TEST_CASE(unit_outputs) {
   CHECK_EQ(int(dut.chan_en_req), 0xF0F3);
   CHECK_EQ(int(dut.chan_active), 0xF0F3 & ~0x00F1);
   CHECK_EQ(int(dut.log_en), 1);
+
+  // The channel mask follows LATCHUP_MASK one tick late
   bench.in().latchup_mask = 0xFFFF;
+  bench.run(1);
+  CHECK_EQ(int(bench.last().chan_active), 0xF0F3 & ~0x00F1);
   bench.run(1);
   CHECK_EQ(int(bench.last().chan_active), 0);
 
@@ -912,9 +916,10 @@ TEST_CASE(periods) {
   schedule.at(2300, [&](Bench& b) { activation.start(b, false, false); });
   schedule.at(2350, [](Bench& b) { b.in().half_free = 0x3; });
 
-  // Period 0 ends on its second second tick; its record is complete after the boundary tick
+  // Period 0 ends on its second second tick; its record is complete after the boundary
+  // tick, and the record port shows it a tick later
   bench.in().hdr_parity = false;
-  bench.run(603 - bench.tick());
+  bench.run(604 - bench.tick());
   Record first = bench.last().hdr;
   CHECK_EQ(first.number, 0u);
   CHECK_EQ(first.start_tick, 201u);
@@ -929,7 +934,7 @@ TEST_CASE(periods) {
 
   // Period 1 is deferred twice, then ends when half 0 is free
   bench.in().hdr_parity = true;
-  bench.run(1403 - bench.tick());
+  bench.run(1404 - bench.tick());
   Record second = bench.last().hdr;
   CHECK_EQ(second.number, 1u);
   CHECK_EQ(second.start_tick, 601u);
@@ -946,15 +951,16 @@ TEST_CASE(periods) {
   CHECK_EQ(bench.dut().cur_bank, 0);
   CHECK_EQ(bench.read(sysmodel::kPeriodNum), 6u);
 
-  // Swap taken at 1801, cancelled by a clear in the decision tick at 2200
+  // Swap taken at 1801, cancelled by a clear in the decision tick at 2200. The record
+  // follows hdr_parity one tick late.
   bench.in().hdr_parity = true;
-  bench.run(1);
+  bench.run(2);
   Record sixth = bench.last().hdr;
   CHECK_EQ(sixth.number, 5u);
   CHECK_EQ(sixth.start_tick, 2351u);
   CHECK_EQ(int(sixth.version), 0x1111);
   bench.in().hdr_parity = false;
-  bench.run(1);
+  bench.run(2);
   Record seventh = bench.last().hdr;
   CHECK_EQ(seventh.number, 6u);
   CHECK_EQ(seventh.start_tick, 2601u);
@@ -1008,7 +1014,7 @@ TEST_CASE(bank_switch_records) {
   CHECK_EQ(bench.read(sysmodel::kIrqStatus) & 0x04u, 0x04u);
   CHECK_EQ(int(bench.dut().bank_usable), 0);
   bench.in().hdr_parity = false;
-  bench.run(1);
+  bench.run(2);
   CHECK(bench.last().hdr.safe);
   CHECK_EQ(int(bench.last().hdr.source), 3);
 
@@ -1033,7 +1039,7 @@ TEST_CASE(bank_switch_records) {
   CHECK(trace.boundary == (std::vector<uint64_t>{151, 501}));
   CHECK_EQ(bench.dut().cur_bank, 1);
   bench.in().hdr_parity = true;
-  bench.run(1);
+  bench.run(2);
   Record staged = bench.last().hdr;
   CHECK_EQ(staged.number, 1u);
   CHECK_EQ(int(staged.version), 0xBEEF);
@@ -1143,8 +1149,8 @@ TEST_CASE(tmr_upsets) {
   bench.run(20);
 
   const std::vector<sysbench::PublicVar> copies = bench.tmr_copies();
-  // 79 triplicated registers in the unit, so the walk must find 237 copies
-  CHECK_EQ(copies.size(), size_t{237});
+  // 82 triplicated registers in the unit, so the walk must find 246 copies
+  CHECK_EQ(copies.size(), size_t{246});
   std::set<std::string> instances;
   for (const auto& copy : copies) instances.insert(copy.scope);
 
@@ -1363,7 +1369,8 @@ TEST_CASE(upload_commands) {
   bench.reset();
   bench.run(12);
 
-  // Each upload opcode is forwarded in its execution tick only when accepted
+  // Each upload opcode is forwarded in the tick after its execution tick, and the
+  // write ends with OKAY only when the engine accepts it
   std::vector<std::pair<uint64_t, uint32_t>> pulses;
   bench.monitor = [&](Bench& b, const Outputs& got) {
     if (got.upl_cmd_valid) pulses.emplace_back(b.tick(), got.upl_cmd_op | (uint32_t{got.upl_cmd_value} << 16));
@@ -1378,10 +1385,10 @@ TEST_CASE(upload_commands) {
       bench.run(3);
       const bool upload = opcode >= 0x20 && opcode <= 0x23;
       CHECK_EQ(op->resp, (upload && accept) ? kOkay : kSlverr);
-      if (upload && accept) {
+      if (upload) {
         CHECK_EQ(pulses.size(), size_t{1});
         if (pulses.size() == 1) {
-          CHECK_EQ(pulses[0].first, op->exec_tick());
+          CHECK_EQ(pulses[0].first, op->exec_tick() + 1);
           CHECK_EQ(pulses[0].second, (data & 0xFFFF00FFu));
         }
       } else {
