@@ -72,6 +72,12 @@ EQUIV_LIBS    := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdce
 EQUIV_THREADS ?= 3
 EQUIV_BUDGET  ?= 1800
 
+# Clock inputs of each check. The configuration engine has its gated clock and the
+# free-running clock from which brn_top gates it, and both are named.
+EQUIV_CLOCKS         := clk
+EQUIV_CLOCKS_brn_cfg := clk, clk_free
+equiv_clocks          = $(or $(EQUIV_CLOCKS_$(1)),$(EQUIV_CLOCKS))
+
 # $(call equiv_job,MODULE) writes the job file of one check.
 define equiv_job
 { echo "input_paths:"; \
@@ -84,22 +90,28 @@ define equiv_job
   echo "mode: replace"; \
   echo "golden_x: free"; \
   echo "coarse_cells: true"; \
-  echo "clock: [clk]"; \
+  echo "clock: [$(call equiv_clocks,$(1))]"; \
   echo "report_json: report.json"; \
   echo "threads: $(EQUIV_THREADS)"; \
   echo "budget_wall_s: $(EQUIV_BUDGET)"; } > $(EQUIV_DIR)/$(1)/job.yaml
 endef
 
 # $(call equiv_run,MODULE) runs one check and adds its line to the summary. A unit
-# whose clock gates or macro clock pins count as several clocks ends as a control
-# hazard (exit 2) under the control rule. It is then checked again with the rule
-# off, so glitches on its clocks and resets are not looked for, and the summary
-# says so.
+# with several clocks ends as a control hazard (exit 2) under the control rule. It
+# is then checked again with crossings best_effort: the rule still looks for
+# glitches on clocks and resets, but data between the clocks is not signed off
+# (summary rule "cross"). Should that end as a control hazard too, the last check
+# turns the rule off, so glitches are not looked for either (rule "off").
 define equiv_run
 cd $(EQUIV_DIR)/$(1) && start=$$(date +%s) && status=0 && rule=on && \
   { eqcheck --config job.yaml > result.txt 2>&1 || status=$$?; } && \
   if [ $$status = 2 ] && grep -q 'control-hazard' result.txt; then \
-    rule=off && status=0 && mv result.txt result_rule_on.txt && \
+    rule=cross && status=0 && mv result.txt result_rule_on.txt && \
+    { cat job.yaml; echo "crossings: best_effort"; } > job_crossings.yaml && \
+    { eqcheck --config job_crossings.yaml > result.txt 2>&1 || status=$$?; }; \
+  fi && \
+  if [ $$status = 2 ] && grep -q 'control-hazard' result.txt; then \
+    rule=off && status=0 && mv result.txt result_crossings.txt && \
     { cat job.yaml; echo "control_rule: off"; } > job_rule_off.yaml && \
     { eqcheck --config job_rule_off.yaml > result.txt 2>&1 || status=$$?; }; \
   fi && \
