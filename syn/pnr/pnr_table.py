@@ -98,7 +98,11 @@ def unit_row(build, unit):
     proved, verdict, rule = parse_equiv(build / "equiv" / "summary.txt", design)
     timing = [summary[f"{corner}_{kind}"] for corner in CORNERS for kind in ("setup", "hold")]
     passed = all(slack >= 0 for slack in timing) and drc == 0 and summary["unrouted"] == 0 and proved
-    equiv = verdict if rule == "on" else f"{verdict} (single-clock rule off)"
+    notes = {"on": "", "cross": " (crossings between clocks not signed off)",
+             "off": " (single-clock rule off)"}
+    if rule not in notes:
+        raise RowError(f"brn_{unit}: unknown equivalence rule {rule!r}")
+    equiv = verdict + notes[rule]
     return [design, str(summary["cells"]), f"{summary['area']:.0f}"] + \
         [f"{slack:.3f}" for slack in timing] + \
         [str(drc), str(summary["unrouted"]), equiv, "pass" if passed else "FAIL"]
