@@ -268,6 +268,28 @@ pnr-%:
 pnr-table:
 	python3 syn/pnr/pnr_table.py --build $(BUILD)/pnr $(PNR_UNITS)
 
+# Paths from an input to an output of a unit that pass no register, timed by
+# OpenSTA on each unit's module of the synthesized netlist at both corners. A
+# unit whose module or report is missing fails the target.
+PORT_PATHS_DIR := $(BUILD)/port_paths
+
+.PHONY: port-paths
+port-paths:
+	@test -s $(BUILD)/synth/brn_top.v || { echo "error: no netlist in $(BUILD)/synth; run make synth first"; exit 1; }
+	@mkdir -p $(PORT_PATHS_DIR)
+	@status=0; for unit in $(PNR_UNITS); do \
+	  awk -v top=brn_$$unit '/^module /{ keep = ($$2 == top || index($$2, top "(") == 1) } keep' \
+	    $(BUILD)/synth/brn_top.v > $(PORT_PATHS_DIR)/brn_$$unit.v; \
+	  rm -f $(PORT_PATHS_DIR)/brn_$$unit.rpt; \
+	  DESIGN_NAME=brn_$$unit UNIT_NETLIST=$(PORT_PATHS_DIR)/brn_$$unit.v REPORT=$(PORT_PATHS_DIR)/brn_$$unit.rpt \
+	    sta -no_splash -exit syn/pnr/port_paths.tcl > $(PORT_PATHS_DIR)/brn_$$unit.log 2>&1 || status=1; \
+	  if grep -q '^pairs ' $(PORT_PATHS_DIR)/brn_$$unit.rpt 2>/dev/null; then \
+	    echo "brn_$$unit: $$(awk '/^pairs / { print $$2 }' $(PORT_PATHS_DIR)/brn_$$unit.rpt) input-output port pairs"; \
+	  else \
+	    echo "error: no report for brn_$$unit, see $(PORT_PATHS_DIR)/brn_$$unit.log"; status=1; \
+	  fi; \
+	done; exit $$status
+
 # ---- Formal proofs ----------------------------------------------------------
 
 # Each dv/formal/*/formal.mk adds a target to FORMAL_TARGETS that fails unless
