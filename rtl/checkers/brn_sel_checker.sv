@@ -126,12 +126,19 @@ module brn_sel_checker (
 
   // ---- Outputs ---------------------------------------------------------------
 
+  // The latch-up mask takes RAIL_CHMASK of the tick before
+  logic [63:0] chmask_seen;
   logic [15:0] dead_channels;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) chmask_seen <= 64'd0;
+    else chmask_seen <= rail_chmask;
+  end
 
   always_comb begin
     dead_channels = 16'd0;
     for (int r = 0; r < 4; r++) begin
-      if (state[3*r+:3] == ST_DEAD) dead_channels |= rail_chmask[16*r+:16];
+      if (state[3*r+:3] == ST_DEAD) dead_channels |= chmask_seen[16*r+:16];
     end
   end
 

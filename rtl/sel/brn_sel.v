@@ -179,14 +179,31 @@ module brn_sel (
   assign rail_status[31:16+NUM_RAILS] = {(16 - NUM_RAILS) {1'b0}};
   // ---- Latch-up mask ---------------------------------------------------------
 
+  // The channel masks are registered before they form the latch-up mask, so that
+  // no path runs from the rail_chmask input to a port. A RAIL_CHMASK write then
+  // reaches the mask of a dead rail a tick later. Triplicated, because a flip would
+  // unmask a channel of a dead rail.
+  wire [NUM_RAILS*NUM_CHANNELS-1:0] chmask_q;
+
+  brn_tmr_reg #(
+      .WIDTH      (NUM_RAILS * NUM_CHANNELS),
+      .RESET_VALUE({NUM_RAILS * NUM_CHANNELS{1'b0}})
+  ) u_chmask (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (rail_chmask),
+      .q       (chmask_q),
+      .mismatch()
+  );
+
   reg [NUM_CHANNELS-1:0] dead_channels;
   integer index;
 
   always @* begin
     dead_channels = {NUM_CHANNELS{1'b0}};
     for (index = 0; index < NUM_RAILS; index = index + 1) begin
-      if (dead[index])
-        dead_channels = dead_channels | rail_chmask[NUM_CHANNELS*index+:NUM_CHANNELS];
+      if (dead[index]) dead_channels = dead_channels | chmask_q[NUM_CHANNELS*index+:NUM_CHANNELS];
     end
   end
 
