@@ -104,6 +104,7 @@ class Model {
     log_data_ = 0;
     drop_pending_ = 0;
     dead_pulse_ = false;
+    chmask_seen_.fill(0);
   }
 
   const Rail& rail(int index) const { return rails_[index]; }
@@ -117,7 +118,7 @@ class Model {
       out.rail_status |= static_cast<uint32_t>(rails_[r].state & 7) << (4 * r);
       if (rails_[r].state == kDead) {
         out.rail_status |= 1u << (16 + r);
-        out.latchup_mask |= config.chmask[r];
+        out.latchup_mask |= chmask_seen_[r];
       }
     }
     out.chan_en    = chan_out_;
@@ -376,6 +377,7 @@ class Model {
       }
     }
     pending_ = (pending_ & ~taken) | arrive;
+    chmask_seen_ = config.chmask;
   }
 
   std::array<Rail, kRails> rails_{};
@@ -396,6 +398,8 @@ class Model {
   uint32_t log_data_   = 0;
   int      drop_pending_ = 0;
   bool     dead_pulse_ = false;
+  // RAIL_CHMASK as the latch-up mask sees it, a tick late
+  std::array<uint16_t, kRails> chmask_seen_{};
 };
 
 }  // namespace sel
