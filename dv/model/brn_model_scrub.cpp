@@ -33,7 +33,7 @@ ScrubSchedule::ScrubSchedule(uint64_t first_start, uint32_t period_units) : firs
 }
 
 void ScrubSchedule::set_period(uint64_t handshake_tick, uint32_t value) {
-  periods_.push_back({handshake_tick + kRegisterWriteTicks, value});
+  periods_.push_back({handshake_tick + kRegisterWriteTicks + kScrubPeriodTicks, value});
   ++revision_;
 }
 

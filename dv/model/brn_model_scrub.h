@@ -49,10 +49,13 @@ constexpr uint64_t kScrubGiveUpTicks  = 16;
 // data handshakes (bus timing of the system unit).
 constexpr uint64_t kRegisterWriteTicks = 2;
 
-// Ticks after the reset release (LOCAL_TICK 0) at which every memory reports
-// initialization: a wrapper raises init_done in cycle DEPTH, and the network memory is
-// the deepest with 512 words.
-constexpr uint64_t kScrubFirstStart = 512;
+// The scrub sequencer registers SCRUB_PERIOD and init_done before its start decision.
+constexpr uint64_t kScrubPeriodTicks = 1;
+
+// Tick after the reset release (LOCAL_TICK 0) of the first pass start. A wrapper
+// raises init_done in cycle DEPTH, the network memory is the deepest with 512 words,
+// and the sequencer starts in the tick after it sees init_done.
+constexpr uint64_t kScrubFirstStart = 512 + kScrubPeriodTicks;
 
 
 int scrub_total_words();

@@ -945,8 +945,8 @@ TEST_CASE(scrub_pass_bounds) {
 }
 
 TEST_CASE(scrub_schedule_rules) {
-  ScrubSchedule schedule(512, 32);
-  auto starts = schedule.starts(512 + 3 * 32 * kScrubPeriodUnit);
+  ScrubSchedule schedule(kScrubFirstStart, 32);
+  auto starts = schedule.starts(kScrubFirstStart + 3 * 32 * kScrubPeriodUnit);
   REQUIRE(starts.size() == 4u);
   for (std::size_t index = 1; index < starts.size(); ++index) {
     CHECK_EQ(starts[index] - starts[index - 1], 32 * kScrubPeriodUnit);
@@ -958,13 +958,13 @@ TEST_CASE(scrub_schedule_rules) {
   CHECK_EQ(slow.next(0), 100001u);
   CHECK_EQ(slow.next(100001), 100001 + kScrubPeriodUnit);
 
-  // A shorter period lets a waiting pass start as soon as the register holds it, two
+  // A shorter period lets a waiting pass start as soon as the sequencer holds it, three
   // ticks after the write's handshake; a longer one delays it.
   ScrubSchedule shorter(0, 32);
   shorter.set_period(5 * kScrubPeriodUnit + 7, 2);
-  CHECK_EQ(shorter.next(0), 5 * kScrubPeriodUnit + 9);
+  CHECK_EQ(shorter.next(0), 5 * kScrubPeriodUnit + 10);
   ScrubSchedule due(0, 32);
-  due.set_period(2 * kScrubPeriodUnit - 2, 2);
+  due.set_period(2 * kScrubPeriodUnit - 3, 2);
   CHECK_EQ(due.next(0), 2 * kScrubPeriodUnit);
   ScrubSchedule longer(0, 2);
   longer.set_period(kScrubPeriodUnit, 40);

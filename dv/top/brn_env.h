@@ -454,7 +454,7 @@ class Env {
     if (rst_n_ && !epochs_.empty()) {
       Epoch& current = *epochs_.back();
       if (post_.chan_en != last_chan_en_) {
-        current.model->set_enable(tick_ + 1, post_.chan_en);
+        current.model->set_enable(tick_ + 2, post_.chan_en);
         last_chan_en_ = post_.chan_en;
       }
       current.model->push_tick(tick_, slot, samples);

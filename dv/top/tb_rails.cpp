@@ -291,13 +291,14 @@ TEST_CASE(rail_dead_while_counting) {
   REQUIRE(wait_rail_status(env, all_on(), 60000));
   bench.periods(1, kSpacing, 8000);
 
-  // The ingress masks the rail's channels from the tick after LATCHUP_MASK rises, which
-  // is the tick rail_en falls, so the model takes the mask from the third fall on.
+  // The system unit registers the channel mask and the ingress registers it again, so
+  // the ingress masks the rail's channels from the second tick after LATCHUP_MASK
+  // rises, which is the tick rail_en falls. The model takes the mask from there.
   uint64_t dead_tick = 0;
   watch.on_fall = [&](uint64_t tick, int rail) {
     if (rail != kRail || watch.falls[kRail].size() != 3) return;
-    dead_tick = tick + 1;
-    env.epoch().model->set_enable(tick + 2, uint16_t(0xFFFF & ~kChmask[kRail]));
+    dead_tick = tick + 2;
+    env.epoch().model->set_enable(tick + 3, uint16_t(0xFFFF & ~kChmask[kRail]));
   };
 
   std::vector<uint32_t> expected_trips;

@@ -51,7 +51,7 @@ bool start(Run& run, BenchOptions options, uint32_t period) {
   // The monitor samples the ports after the clock edge, so its ticks are one below those
   // of the bus master, in which the model takes the SCRUB_PERIOD writes.
   if (!run.monitor.starts().empty()) {
-    CHECK_EQ(run.monitor.starts().front(), run.monitor.first_init_done());
+    CHECK_EQ(run.monitor.starts().front(), run.monitor.first_init_done() + 1);
     env.epoch().model->set_scrub_schedule(
         model::ScrubSchedule(run.monitor.starts().front() + 1, model::kScrubPeriodReset));
   }

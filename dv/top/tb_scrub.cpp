@@ -38,7 +38,7 @@ bool start(Run& run, BenchOptions options, uint32_t period, bool traffic_period 
   TopEnv& env = run.env();
   CHECK_GE(run.monitor.starts().size(), 1u);
   if (!run.monitor.starts().empty()) {
-    CHECK_EQ(run.monitor.starts().front(), run.monitor.first_init_done());
+    CHECK_EQ(run.monitor.starts().front(), run.monitor.first_init_done() + 1);
     env.epoch().model->set_scrub_schedule(
         model::ScrubSchedule(run.monitor.starts().front(), model::kScrubPeriodReset));
   }
@@ -158,7 +158,7 @@ TEST_CASE(scrub_pass_timing) {
   // Reset values and the first pass
   CHECK_EQ(env.read(reg::kScrubPeriod), model::kScrubPeriodReset);
   REQUIRE(!run.monitor.starts().empty());
-  CHECK_EQ(run.monitor.starts().front(), run.monitor.first_init_done());
+  CHECK_EQ(run.monitor.starts().front(), run.monitor.first_init_done() + 1);
   std::printf("  first pass start %llu ticks after the reset release (model %llu)\n",
               static_cast<unsigned long long>(run.monitor.starts().front() - env.epoch().origin),
               static_cast<unsigned long long>(model::kScrubFirstStart));
@@ -1169,7 +1169,7 @@ TEST_CASE(reset_mid_pass) {
   REQUIRE(!run.monitor.requests().empty());
   CHECK_EQ(run.monitor.requests().front().kind, 0);
   CHECK_EQ(run.monitor.requests().front().word, 0u);
-  CHECK_EQ(run.monitor.starts().front(), run.monitor.first_init_done());
+  CHECK_EQ(run.monitor.starts().front(), run.monitor.first_init_done() + 1);
   CHECK_GT(run.monitor.requests().front().tick, env.epoch().origin);
   for (int index = 0; index < 64 && index < int(run.probe.width(word.handle)); ++index) {
     if (run.probe.get_bit(word.handle, index)) {

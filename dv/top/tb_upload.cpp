@@ -711,16 +711,17 @@ TEST_CASE(upload_stage_and_reboot_same_tick) {
 
   // Watchdog of one second: the second tick e of the next PPS edge expires it and
   // reboot_req is high in e + 1. A COMMAND write executes in the tick after its
-  // handshake, so the STAGE is offered to an idle bus in e.
+  // handshake and its upload command leaves a tick later, so the STAGE is offered
+  // to an idle bus in e - 1.
   CHECK(env.write_ok(reg::kWdogLimit, 1));
   CHECK(env.write_ok(reg::kCtrl, reg::kCtrlLogEn | reg::kCtrlWdogEn));
   const uint64_t pps    = env.now() + 10000;
   const uint64_t expiry = pps + 3;
   env.pps_at(pps);
-  env.run(expiry - env.now());
+  env.run(expiry - 1 - env.now());
   const int command = env.axil().write(reg::kCommand, uint32_t(reg::kCmdStage), 0xF, true);
   REQUIRE(env.run_until([&] { return env.axil().done(command); }, 2000));
-  CHECK_EQ(env.axil().result(command).accept_tick, expiry);
+  CHECK_EQ(env.axil().result(command).accept_tick, expiry - 1);
   CHECK_EQ(int(env.axil().result(command).resp), int(kRespOkay));
   CHECK(env.write_ok(reg::kCtrl, reg::kCtrlLogEn));
   const auto reboot = watch.first_after(1, expiry - 8);
