@@ -4,7 +4,8 @@
 
 # Run with OpenSTA on one unit of the synthesized netlist, before layout:
 #   DESIGN_NAME=brn_sys UNIT_NETLIST=netlist.v REPORT=paths.rpt sta -exit port_paths.tcl
-# Wires are not estimated, so the slacks are those of the cells alone.
+# Wires are not estimated then, so the slacks are those of the cells alone. With
+# UNIT_SPEF naming the extracted wires of a routed netlist, they are timed too.
 
 set unit     $::env(DESIGN_NAME)
 set netlist  $::env(UNIT_NETLIST)
@@ -34,6 +35,11 @@ foreach {corner cell_lib macro_suffix} $corner_libs {
 read_verilog $netlist
 link_design $unit
 read_sdc $pnr_dir/brn_unit.sdc
+if {[info exists ::env(UNIT_SPEF)] && $::env(UNIT_SPEF) ne ""} {
+  foreach corner {slow fast} {
+    read_spef -corner $corner $::env(UNIT_SPEF)
+  }
+}
 
 # ---- Paths ------------------------------------------------------------------
 
