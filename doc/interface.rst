@@ -346,7 +346,9 @@ triplicated, so a single upset never changes them.
 
 Opcodes 0x20 (ERASE), 0x21 (PROGRAM), 0x22 (STAGE) and 0x23 (FLASH_CRC) are upload
 commands. The configuration engine section gives their arguments and refusal rules. A
-write of one of them is accepted only when the engine accepts it in the execution tick.
+write of one of them is passed to the engine in the tick after its execution tick and
+is accepted only when the engine accepts it there. Its response comes two ticks later
+than that of another register write.
 Any other opcode, or an argument out of range, is refused.
 
 Simultaneous requests on one register
@@ -468,8 +470,9 @@ and the first sample after the channel becomes enabled, seeds ``B := x << 8``. T
 sample passed to the shaper is ``v[n] = x[n] - (B >> 8)`` (signed 15 bits), using ``B``
 before the update on that sample.
 
-A channel is enabled when ``CHAN_EN`` has its bit set and ``LATCHUP_MASK`` has not;
-enable changes take effect from the next tick. A disabled channel, and every channel
+A channel is enabled when ``CHAN_EN`` has its bit set and ``LATCHUP_MASK`` has not.
+The system unit registers the mask before the ingress registers it again, so an enable
+change takes effect from the second tick after the register shows it. A disabled channel, and every channel
 before the first activation, raises no trigger and keeps ``armed`` set, while its
 difference history keeps running.
 
@@ -738,7 +741,8 @@ RAIL_ON_STEP is not added again, because the pre-trip baseline already holds it)
 within RAIL_WINDOW seconds (counted in second ticks), the rail goes to DEAD, its
 ``RAIL_CHMASK`` channels enter ``LATCHUP_MASK`` from the next tick, and the log entry
 ``RAIL_PERM_OFF`` is written. RAIL_CLEAR returns a DEAD rail to OFF and clears its
-channels from ``LATCHUP_MASK`` unless another dead rail powers them.
+channels from ``LATCHUP_MASK`` unless another dead rail powers them. A write of
+``RAIL_CHMASK`` reaches ``LATCHUP_MASK`` one tick after the register shows it.
 
 ``rail_en[r]`` is high in SETTLE, ACQUIRE and ON only. ``chan_en`` follows ``CHAN_EN``
 whatever the rail states; a dead rail's channels are masked through ``LATCHUP_MASK``,
@@ -858,7 +862,8 @@ Housekeeping
 While ``HK_PERIOD`` is not 0, a housekeeping packet is due at every ``HK_PERIOD``-th
 second tick. The second ticks are counted from 0 after reset, the count is held at 0
 while ``HK_PERIOD`` is 0, and it restarts at 0 at every due tick. A due packet waits
-until the stream is free and is sent with the values of the tick in which it starts.
+until the stream is free and is sent with the values of the tick in which it starts,
+but for words 1, 6 to 24 and 34, which hold the values of the tick before.
 At most one packet is pending; a packet that becomes due while another is pending and
 does not start in that tick is skipped and counted in ``HK_SKIPPED``.
 

@@ -306,7 +306,8 @@ reload, REBOOT or upload command runs, waits or is queued. It is also refused wh
 ``value`` is out of range: ERASE above 15, PROGRAM above 255, STAGE other than 0, and
 FLASH_CRC with ``value[7:0] + value[15:8]`` above 255. Uploads are accepted in safe
 mode. ``upl_cmd_accept`` is combinational from the engine state, ``upl_cmd_op`` and
-``upl_cmd_value``. A command in the tick of a REBOOT or watchdog ``reboot_req`` is
+``upl_cmd_value``. The system unit drives the command from registers and registers
+the accept, so the decode has most of the tick. A command in the tick of a REBOOT or watchdog ``reboot_req`` is
 accepted as well, and runs first.
 
 ERASE and PROGRAM first rewrite the record of every bank whose source is A and whose

@@ -125,7 +125,10 @@ bound (below).
 
 A pass starts in tick ``S`` (``scrub_pass_pulse`` high). The first request is presented
 in tick ``S + 1``. The pass ends in tick ``E``, the tick of the response to the last
-word of the last enabled kind. The first pass after reset starts in the first tick with
+word of the last enabled kind. The unit registers ``init_done`` and the clamped
+``SCRUB_PERIOD`` before its start decision, so that no input reaches
+``scrub_pass_pulse`` in the same tick, and each decision uses the values of the tick
+before. The first pass after reset starts in the tick after the first tick with
 ``init_done`` high. Every later pass starts in the first tick ``t`` after the last end
 tick for which ``t - S_prev >= SCRUB_PERIOD x 65,536``, where ``S_prev`` is the start
 tick of the previous pass. A pass that runs longer than the period is followed by the
@@ -133,8 +136,8 @@ next pass in the tick after its end.
 
 ``SCRUB_PERIOD`` is the pass start interval in units of 65,536 ticks (1.024 ms), from 1 to
 40, with the reset value 32 (32.8 ms). The unit uses the register value clamped to 1 to
-40. A change applies to the next start decision, so a pass that is waiting can start at
-once when the period is shortened.
+40. A change applies to the start decision of the tick after the port shows it, so a
+pass that is waiting can start in that tick when the period is shortened.
 
 Pass-time bound
 ~~~~~~~~~~~~~~~
@@ -340,7 +343,7 @@ flight, its response and any pending write-back are dropped, and every memory is
 initialized again. Every count, ``SCRUB_PASS_TICKS`` and ``SCRUB_PASSES`` return to 0.
 In the first tick after reset no request is presented, because ``init_done`` is low,
 and the log offers no entry. The first pass starts again from kind 0, word 0, in the
-first tick with ``init_done`` high.
+tick after the first tick with ``init_done`` high.
 
 Checker
 ~~~~~~~

@@ -68,6 +68,7 @@ baseline) is visible from tick t+2. The fixed latencies are listed below.
    ``rail_en_req[r]`` falls, rail in SETTLE, ACQUIRE, ON state OFF and ``rail_en[r]`` low in t+1
    ``chan_en_req`` changes                               ``chan_en`` changes in t+3, mask window from t+3
    RAIL_NOTICE pulse                                     mask window from t+1
+   ``rail_chmask`` changes, rail DEAD                    ``latchup_mask`` changes in t+1
    hold-off count ends                                   state SETTLE (or OFF) in the next tick
    RAIL_CLEAR pulse, rail DEAD                           state OFF and channels unmasked in t+1
    strobe of a sample that causes a log event            entry offered from t+3 at the earliest

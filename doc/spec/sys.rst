@@ -38,7 +38,7 @@ are marked as added.
    processing_en                  out 1        high from the first activation on
    boundary_pulse                 out 1        high in the boundary tick
    bank_usable                    out 2        bank b holds image A or B and is not marked bad
-   chan_active                    out 16       ``CHAN_EN & ~latchup_mask``
+   chan_active                    out 16       ``CHAN_EN & ~latchup_mask`` of the tick before
    log_en                         out 1        ``CTRL.LOG_EN`` for the telemetry unit (added)
    rec_wr_*                       in  --       bank record write, one-tick pulse, always taken
    activate_valid                 in  1        activation request
@@ -55,15 +55,15 @@ are marked as added.
    weight_ue_pulse                in  1        an uncorrectable network or table word was read (added)
    hist_sent_pulse                in  1        a histogram packet was sent (added)
    hdr_parity                     in  1        parity of the record to show
-   hdr_record, hdr_chan_mask      out 224, 16  record of the period of parity ``hdr_parity``
+   hdr_record, hdr_chan_mask      out 224, 16  record of the period of parity ``hdr_parity``, a tick late
    scrub_status                   in  32       ``SCRUB_STATUS`` (added)
    mem_err_counts                 in  320      ``MEM_ERRk`` in bits 32k+31:32k (added)
    scrub_pass_ticks, scrub_passes in  32, 32   ``SCRUB_PASS_TICKS``, ``SCRUB_PASSES`` (added)
    scrub_slow_pulse               in  1        a scrub pass took more than 50 ms (added)
    scrub_period                   out 16       ``SCRUB_PERIOD`` (added)
-   upl_cmd_valid                  out 1        an upload command is accepted, in its execution tick (added)
+   upl_cmd_valid                  out 1        an upload command, in the tick after its execution tick (added)
    upl_cmd_op, upl_cmd_value      out 8, 16    opcode and value of the command (added)
-   upl_cmd_accept                 in  1        the engine accepts ``upl_cmd_op`` with ``upl_cmd_value`` (added)
+   upl_cmd_accept                 in  1        the engine accepts the command, read with ``upl_cmd_valid`` (added)
    pb_req_valid, _ready           --  1, 1     page buffer access (added)
    pb_req_we, _addr, _wdata       out 1, 6, 32 write flag, word, write data (added)
    pb_rsp_valid, pb_rsp_data      in  1, 32    read data of an accepted read (added)
@@ -140,8 +140,12 @@ tick of ``pb_req_ready``, with ``pb_req_addr`` the word (byte address bits 7:2),
 after that handshake, and a read response from the tick after ``pb_rsp_valid``, with
 ``pb_rsp_data`` as read data and OKAY. A page-buffer write with a strobe other than
 ``4'hF`` is refused with SLVERR and not forwarded, and so is any page-buffer write
-while ``UPLOAD_STATUS`` bit 3 is set with bits 2:0 equal to 2 (a PROGRAM runs). The engine must take a request and
-answer a read within a bounded time, because the bus waits for it.
+in a tick E whose ``upload_status`` of tick E - 1 has bit 3 set and bits 2:0 equal to 2
+(a PROGRAM runs). The status is registered before this check, so that the request
+depends on no input of the same tick. A page-buffer write executes at least three
+ticks after the PROGRAM write that precedes it, so the check is never late. The engine
+must take a request and answer a read within a bounded time, because the bus waits for
+it.
 
 The engine answers within a few ticks, so a page-buffer access that is still waiting
 in tick E + 255 (a write not taken, a read not taken or not answered) has lost its
@@ -175,10 +179,17 @@ With W the execution tick of an accepted write, the effects are as follows.
    MTIME_LO read                            latches mission time bits 63:32 of the execution tick
    ======================================== ===================================================
 
-COMMAND checks ``cfg_busy``, ``rail_status`` and ``upl_cmd_accept`` in tick W. An
-upload command (opcode 0x20 to 0x23) drives ``upl_cmd_op`` (bits 7:0) and
-``upl_cmd_value`` (bits 31:16) from tick W. It is answered OKAY with ``upl_cmd_valid``
-high in W when ``upl_cmd_accept`` is high in W, and SLVERR with no pulse otherwise.
+COMMAND checks ``cfg_busy`` and ``rail_status`` in tick W. An upload command (opcode
+0x20 to 0x23) with the full strobe is passed to the engine before it executes. With E
+its first tick in the execution state, ``upl_cmd_op`` (bits 7:0) and
+``upl_cmd_value`` (bits 31:16) are driven from E, ``upl_cmd_valid`` is high in E + 1
+only, and ``upl_cmd_accept`` is registered in E + 1. The write waits in the execution
+state until W = E + 2, where it is answered OKAY if ``upl_cmd_accept`` was high in
+E + 1 and SLVERR otherwise. Its response therefore comes two ticks later than that of
+another write. The command leaves registers and the accept enters one, so no path
+runs through both units in one tick. The engine acts only on a tick
+with ``upl_cmd_valid`` and ``upl_cmd_accept`` both high. The three flags of this
+exchange are triplicated, because a flip could issue a command.
 Its argument bits 15:8 are ignored. REBOOT ignores its argument
 and value. RAIL_NOTICE passes value bits 11:0 as ``cmd_value`` and ignores bits 15:12.
 ``cmd_rail`` and ``cmd_value`` keep their values after the pulse.
@@ -310,8 +321,10 @@ S + 1 >= ``HK_PERIOD``, and in that case ``hk_due`` is high in the next tick. A 
 ``HK_PERIOD`` does not restart S, so lowering it below S makes the next second tick
 due.
 
-``hk_data`` carries the housekeeping payload words 0 to 38 of the interface section,
-each as its register would read in the same tick.
+``hk_data`` carries the housekeeping payload words 0 to 38 of the interface section.
+Words 1, 6 to 24 and 34 come from other units and are registered here first, so they
+hold the values of the tick before. The other words are as their registers read in
+the same tick.
 
 Event log
 ~~~~~~~~~
