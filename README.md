@@ -74,6 +74,7 @@ make coverage # line, branch and cover-point coverage of the last make test run
 make synth    # full-size synthesis at 64 MHz, slow corner, proved equal to the RTL (outside CI)
 make pnr      # synthesis, then layout of each unit at 64 MHz, routed netlists proved equal (outside CI)
 make pnr-table      # one row per unit from the layout reports (part of make pnr)
+make port-paths     # paths from a unit input to a unit output with no register (outside CI)
 make test-netlist-x # synthesized netlist from unknown state: control outputs in and after reset (outside CI)
 make synth-tmr      # copies and voters of every triplicated register in the netlist
 make test-netlist   # netlist top-level test with upsets in triplicated copies (outside CI)
@@ -146,7 +147,12 @@ The figures below were measured in this repository by the make target named besi
 each. The last column names the design: "current" is the RTL of this version, and
 "earlier" is the design before the control-state hardening of this version (scrub
 sequencer, one count per upset, shaper heal and the audit fixes), whose figures were
-not measured again.
+not measured again. The synthesis, equivalence and layout rows marked current were
+measured after the unit port paths were registered (layout section below). The other
+rows marked current were measured just before that change, which delays the upload
+command, the channel mask, the period record, some housekeeping words, the scrub
+start and a RAIL_CHMASK write to the latch-up mask by one tick, and they were not run
+again on it.
 
 | Item | Requirement | Measured | Make target | Design |
 |---|---|---|---|---|
@@ -172,9 +178,9 @@ not measured again.
 | Peak height against a floating-point model of the same filter, noiseless pulses, every setting | 0.5 LSB RMS, 2 LSB max | 0.288 LSB RMS, 0.500 LSB max over 1,653 settings | `make shaper-accuracy` | current |
 | Classifier throughput | about 146 ticks an event | 143 ticks, 447,552 events/s | `make test-bnn` (case throughput) | current |
 | Boot of a 10,524-byte image at 16 MHz SCLK | about 6 ms | 336,994 ticks (5.27 ms) | `make test-cfg` (case boot_time_div1) | current |
-| Full-size synthesis, slow corner, units kept as modules | 64 MHz | worst slack +0.21 ns at 15.625 ns (ingress baseline write-back step), 582,377 cells, 92,429 registers, 19 SRAM macros | `make synth` | current |
-| Equivalence of the synthesized netlist and the RTL, unit by unit | every unit and the top level proved | all 11 units and `brn_top` proved equivalent (`brn_cfg` with the check of a single clock off, because it runs on two) | `make synth` | current |
-| Copies and voters of triplicated registers in the synthesized netlist | all | 207 registers, 5,457 bits: 16,371 of 16,371 copies and 5,457 of 5,457 majority voters | `make synth-tmr` | current |
+| Full-size synthesis, slow corner, units kept as modules | 64 MHz | worst slack +0.570 ns at 15.625 ns (latch-up supervisor rail state), 582,783 cells, 93,498 registers, 19 SRAM macros | `make synth` | current |
+| Equivalence of the synthesized netlist and the RTL, unit by unit | every unit and the top level proved | all 11 units and `brn_top` proved equivalent (`brn_cfg` with both clocks named and the data between them not checked, see Team tools, section 5) | `make synth` | current |
+| Copies and voters of triplicated registers in the synthesized netlist | all | 207 registers, 5,457 bits: 16,371 of 16,371 copies and 5,457 of 5,457 majority voters | `make synth-tmr` | earlier |
 | Single upsets in triplicated copies, synthesized netlist (rail state, period parity and bank in force, bank records) | no output changes | 4,404 upsets over 533 bits and 5 periods: outputs equal to the run without upsets in every tick, histograms equal to the model | `make test-netlist` | earlier |
 | One single-bit upset in a network row, a counter word and a table word of the bank in force at 200,000 events/s | each kind counted exactly once, packets equal to the model | network row, counter word and table word each counted once (MEM_ERR5, MEM_ERR7 and MEM_ERR0 rose by 1), every packet equal to the model | `make test-top-robust` (case one_count_per_upset_200k) | current |
 | Shaper heal over 8 scrub passes with no upset | no reload-pause count from the heal | 8 passes, 666 triggers, 0 reload pauses, every packet equal to the model | `make test-top-robust` (case shaper_heal_no_upset) | current |
@@ -184,13 +190,16 @@ not measured again.
 | Ingress tag rule (bank, parity and time of the trigger tick) | proved | proved by k-induction, depth 6 | `make formal-tag` | current |
 | Line and branch coverage of the shipped RTL, whole design | at least 90 % each | lines 99.11 % (3,909 of 3,944), branches 98.12 % (1,458 of 1,486); every unit above 95 % of lines and 91 % of branches | `make coverage` | current |
 | Cover points of the test plan | every point hit | 69 of 72 points hit; c_upload_command_refused, c_latchup_during_swap and c_boundary_takes_swap not hit (known issues) | `make coverage` | current |
-| Layout unit by unit at 64 MHz, slow and fast corners, full size | every net routed, no router DRC, no negative slack | 8 of 11 units pass (table below) | `make pnr-UNIT`, `make pnr-table` | earlier |
-| Equivalence of each routed netlist and its RTL, macros at their pins | every unit proved | 11 of 11 proved (`brn_cfg` with the check of a single clock off) | `make pnr-UNIT` | earlier |
+| Layout unit by unit at 64 MHz, slow and fast corners, full size | every net routed, no router DRC, no negative slack | `brn_sys` and `brn_scrub` pass, `brn_cfg` misses slow setup by 0.031 ns (table below) | `make pnr-UNIT`, `make pnr-table` | current |
+| Layout of the other eight units | as above | 8 of 8 pass (table below) | `make pnr-UNIT`, `make pnr-table` | earlier |
+| Equivalence of each routed netlist and its RTL, macros at their pins | every unit proved | `brn_sys`, `brn_scrub` and `brn_cfg` proved (`brn_cfg` as in synthesis) | `make pnr-UNIT` | current |
+| Equivalence of the other eight routed netlists | as above | 8 of 8 proved | `make pnr-UNIT` | earlier |
 | Synthesized netlist started from unknown state, no timing | every control output as specified in reset and known after it | 31 control output bits as specified in reset and known for 1,024 ticks after it | `make test-netlist-x` | current |
 
-The layout table below was measured on the earlier design with `make synth`, then
-`make pnr-UNIT` for each unit and `make pnr-table`. Every unit was laid out whole, at
-full size. Slacks are in ns at the slow (1.08 V) and fast (1.32 V) corners, area in
+The layout table below was measured with `make synth`, then `make pnr-UNIT` for each
+unit and `make pnr-table`. The rows of `brn_cfg`, `brn_scrub` and `brn_sys` were
+measured on the current design, the other rows on the earlier design. Every unit was
+laid out whole, at full size. Slacks are in ns at the slow (1.08 V) and fast (1.32 V) corners, area in
 um2, and cells include buffers, clock tree, taps and hold cells.
 
 | Unit | Cells | Area | Slow setup | Slow hold | Fast setup | Fast hold | DRC | Unrouted | Equivalence | Result |
@@ -202,16 +211,50 @@ um2, and cells include buffers, clock tree, taps and hold cells.
 | `brn_bnn` | 152,945 | 3,876,407 | +0.291 | +0.321 | +1.655 | +0.041 | 0 | 0 | proved | pass |
 | `brn_hist` | 15,131 | 292,219 | +0.068 | +0.438 | +1.601 | +0.183 | 0 | 0 | proved | pass |
 | `brn_tlm` | 75,319 | 1,182,541 | +1.225 | +0.668 | +2.093 | +0.133 | 0 | 0 | proved | pass |
-| `brn_cfg` | 38,014 | 599,059 | -1.685 | +0.190 | -0.938 | -0.085 | 0 | 0 | proved, single-clock check off | fail |
-| `brn_scrub` | 11,273 | 168,404 | -0.754 | -0.072 | -0.552 | -0.258 | 0 | 0 | proved | fail |
+| `brn_cfg` | 44,459 | 678,451 | -0.031 | +0.347 | +1.581 | +0.120 | 0 | 0 | proved, crossings between clocks not checked | fail |
+| `brn_scrub` | 16,726 | 225,299 | +0.235 | +0.454 | +2.594 | +0.183 | 0 | 0 | proved | pass |
 | `brn_sel` | 66,054 | 751,573 | +0.229 | +0.462 | +1.687 | +0.183 | 0 | 0 | proved | pass |
-| `brn_sys` | 45,334 | 632,957 | -1.581 | +0.186 | -0.901 | -0.070 | 0 | 0 | proved | fail |
+| `brn_sys` | 52,935 | 774,212 | +0.435 | +0.497 | +2.655 | +0.138 | 0 | 0 | proved | pass |
 
 Ports that reach the block's pins take the specification's budget. Between units a
 handshake request is due at 30 % of the period and its ready at 60 % (65 % for the
 ORed table-write ready), and a signal that leaves a register at 30 %, each edge the
 same on both sides of the border, with its reason in `syn/pnr/brn_unit.sdc`. The 861
 glue cells of `brn_top` are not laid out.
+
+`make port-paths` times each unit's module of the synthesized netlist with the unit
+constraints at both corners, without wires, and lists every pair of an input and an
+output port joined by logic with no register. For this release the upload command,
+the page-buffer request, the channel mask, the period record and the housekeeping
+words of `brn_sys`, the scrub start of `brn_scrub` and the latch-up mask of `brn_sel`
+were registered, so these three units have no such path left. The pairs that remain
+are given in the following table, with the worst slack of each group in ns before
+layout. Hold before layout counts no port buffer and no wire, so it is pessimistic.
+With the extracted wires of the routed `brn_cfg`, every port-to-port path of that unit
+held at least +0.307 ns at the fast corner, while two of them missed slow setup (known
+issues). The other units were not laid out again.
+
+| Unit | Input | Output | Slow setup | Fast hold | Why it stays |
+|---|---|---|---|---|---|
+| `brn_ingress`, `brn_shaper`, `brn_coinc`, `brn_feat`, `brn_bnn`, `brn_hist` | `s_scrub_valid`, `s_scrub_addr` | `s_scrub_ready` | +2.98 | -0.31 | ready of its own request, timed at the handshake edges |
+| every table client (`brn_ingress`, `brn_shaper`, `brn_coinc`, `brn_feat`, `brn_bnn`, `brn_tlm`) | `cfg_wr_valid`, `cfg_wr_table` | `cfg_wr_ready` | +3.44 | -0.33 | ready of its own request, timed at the handshake edges |
+| every table client | `cfg_wr_valid`, `cfg_wr_addr`, `cfg_wr_table` | `s_scrub_ready` | +1.62 | -0.18 | the scrub waits while a table write holds the memory, both requests leave registers at 30 % and the ready goes to a register at 60 % |
+| `brn_coinc` | `rst_n` | `cfg_wr_ready` | +3.41 | -0.19 | the ready is low in reset, as every handshake requires |
+| `brn_tlm` | `s_log_valid` | `s_log_ready` | +2.92 | -0.32 | ready of its own request, timed at the handshake edges |
+| `brn_cfg` | `upl_cmd_op`, `upl_cmd_value` | `upl_cmd_accept` | +2.78 | -0.22 | accept of its own command, timed at the handshake edges |
+| `brn_cfg` | `pb_req_valid` | `s_scrub_ready` | +3.82 | -0.26 | the scrub waits for a page-buffer access, both requests are timed at the handshake edges |
+| `brn_cfg` | `cur_bank` | `busy` | +1.64 | -0.11 | not changed here (unit of another owner) |
+| `brn_tlm` | `raw_en` | `busy` | +1.88 | -0.20 | not changed: `busy` requests the unit's clock, and a tick of delay there was not analysed |
+| `brn_bnn` | `s_feat_valid` | `s_scrub_ready` | +2.43 | not listed | not changed here (unit of another owner) |
+| `brn_cfg`, `brn_tlm`, `brn_bnn` | `rst_n`, `s_scrub_valid`, `s_scrub_addr`, the table write or page-buffer request, `s_feat_valid` (`brn_bnn`) | `fn_corrected` | -1.12 | -0.11 | fails before layout in `brn_bnn` and `brn_tlm`, and after layout in `brn_cfg` (known issues). The count leaves the ECC memory wrapper with no register (library and units of other owners, not changed here) |
+| `brn_bnn` | `rst_n`, `s_feat_valid`, `s_scrub_valid`, `s_scrub_addr` | `queue_select`, `network_select` | +0.63 | -0.14 | SRAM selects for the activity counters, not changed here (unit of another owner) |
+| `brn_hist` | `boundary_pulse`, `cur_parity`, `rst_n`, `s_scrub_valid`, `s_scrub_addr` | `sram_select` | -1.12 | -0.02 | fails before layout. SRAM select for the activity counters, not changed here (unit of another owner) |
+| `brn_hist` | `boundary_pulse`, `cur_parity` | `half_free` | +2.04 | -0.23 | not changed here (unit of another owner) |
+| `brn_hist` | `boundary_pulse`, `cur_parity` | `s_scrub_ready` | +1.52 | +0.12 | not changed here (unit of another owner) |
+
+The setup figures of the failing groups came out better after layout in the earlier
+design, where `brn_bnn`, `brn_hist` and `brn_tlm` passed, but they were not laid out
+again on the current design.
 
 The loss and swap runs were built before the top-level period and conservation checkers
 were added, so they ran without them. The stress run and `make test-top` ran with them.
@@ -243,7 +286,8 @@ The target sets a four-hour time-out, since each case needs more than the defaul
 1,200 s on a loaded machine.
 
 Not run on the current design: the loss, swap, stress, activity, scrub, stage and
-rail-off measurements, `make test-netlist` and layout.
+rail-off measurements, `make test-netlist`, `make synth-tmr` and the layout of eight
+units.
 
 ## Known issues
 
@@ -255,17 +299,14 @@ rail-off measurements, `make test-netlist` and layout.
   condition of each point has not been analysed. CI records this failure against its
   entry in `dv/known_failures.txt`. Line and branch coverage pass.
 
-- Layout (`make pnr`) passes for eight of the eleven units. `brn_cfg`, `brn_scrub` and
-  `brn_sys` miss setup at both corners and hold at the fast corner on paths that run
-  from one of their input ports to one of their output ports without a register: the
-  page-buffer request that `brn_sys` forms from the engine's upload accept in the same
-  tick (worst -1.685 ns slow, -0.938 ns fast in `brn_cfg`, -1.581 ns slow in `brn_sys`),
-  the `hk_data` and `chan_active` paths of `brn_sys`, and the scrub period to the pass
-  pulse of `brn_scrub` (-0.754 ns slow, -0.552 ns fast). The flow's hold repair does
-  not pad such port-to-port paths (up to -0.258 ns at the fast corner). Two budget
-  schemes were tried. Registering these paths changes upload and scrub timing by one
-  tick and is not done. The layout ran on the design before the control-state
-  hardening of this release, so its cell counts and slacks predate the added voters.
+- Layout of `brn_cfg` misses slow setup by 0.031 ns, from `rst_n` to `fn_corrected[0]`
+  (the functional correction count that the scrub unit adds up), with a hold delay cell of
+  0.72 ns on that output. The page-buffer request to the same output reaches -0.017
+  ns when the routed netlist is timed with its extracted wires. The output leaves the
+  ECC memory wrapper with no register. The same kind of path fails before layout in
+  `brn_bnn` and `brn_tlm` (`fn_corrected`) and in `brn_hist` (`sram_select`). Those
+  units were not laid out again. The paths that remain from a unit input to a unit
+  output are listed with the layout table.
 - The error-count pipeline of the scrub unit and the corrected and uncorrectable flags
   of the clients are rewritten every tick and not triplicated. An upset there adds or
   removes the detections of one tick in `MEM_ERRk` and `SCRUB_STATUS`, which only a
