@@ -198,7 +198,9 @@ again on it.
 
 The layout table below was measured with `make synth`, then `make pnr-UNIT` for each
 unit and `make pnr-table`. The rows of `brn_cfg`, `brn_scrub` and `brn_sys` were
-measured on the current design, the other rows on the earlier design. Every unit was
+measured on the current design, from the synthesis run made before the latch-up mask
+was registered, which changed none of the three. The other rows were measured on the
+earlier design. The port paths below come from the last synthesis run. Every unit was
 laid out whole, at full size. Slacks are in ns at the slow (1.08 V) and fast (1.32 V) corners, area in
 um2, and cells include buffers, clock tree, taps and hold cells.
 
@@ -241,12 +243,12 @@ issues). The other units were not laid out again.
 | every table client | `cfg_wr_valid`, `cfg_wr_addr`, `cfg_wr_table` | `s_scrub_ready` | +1.62 | -0.18 | the scrub waits while a table write holds the memory, both requests leave registers at 30 % and the ready goes to a register at 60 % |
 | `brn_coinc` | `rst_n` | `cfg_wr_ready` | +3.41 | -0.19 | the ready is low in reset, as every handshake requires |
 | `brn_tlm` | `s_log_valid` | `s_log_ready` | +2.92 | -0.32 | ready of its own request, timed at the handshake edges |
-| `brn_cfg` | `upl_cmd_op`, `upl_cmd_value` | `upl_cmd_accept` | +2.78 | -0.22 | accept of its own command, timed at the handshake edges |
-| `brn_cfg` | `pb_req_valid` | `s_scrub_ready` | +3.82 | -0.26 | the scrub waits for a page-buffer access, both requests are timed at the handshake edges |
-| `brn_cfg` | `cur_bank` | `busy` | +1.64 | -0.11 | not changed here (unit of another owner) |
+| `brn_cfg` | `upl_cmd_op`, `upl_cmd_value` | `upl_cmd_accept` | +2.82 | -0.19 | accept of its own command, timed at the handshake edges |
+| `brn_cfg` | `pb_req_valid` | `s_scrub_ready` | +3.83 | -0.30 | the scrub waits for a page-buffer access, both requests are timed at the handshake edges |
+| `brn_cfg` | `cur_bank` | `busy` | +1.72 | -0.09 | not changed here (unit of another owner) |
 | `brn_tlm` | `raw_en` | `busy` | +1.88 | -0.20 | not changed: `busy` requests the unit's clock, and a tick of delay there was not analysed |
 | `brn_bnn` | `s_feat_valid` | `s_scrub_ready` | +2.43 | not listed | not changed here (unit of another owner) |
-| `brn_cfg`, `brn_tlm`, `brn_bnn` | `rst_n`, `s_scrub_valid`, `s_scrub_addr`, the table write or page-buffer request, `s_feat_valid` (`brn_bnn`) | `fn_corrected` | -1.12 | -0.11 | fails before layout in `brn_bnn` and `brn_tlm`, and after layout in `brn_cfg` (known issues). The count leaves the ECC memory wrapper with no register (library and units of other owners, not changed here) |
+| `brn_cfg`, `brn_tlm`, `brn_bnn` | `rst_n`, `s_scrub_valid`, `s_scrub_addr`, the table write or page-buffer request, `s_feat_valid` (`brn_bnn`) | `fn_corrected` | -1.12 | -0.24 | fails before layout in `brn_bnn` and `brn_tlm`, and after layout in `brn_cfg` (known issues). The count leaves the ECC memory wrapper with no register (library and units of other owners, not changed here) |
 | `brn_bnn` | `rst_n`, `s_feat_valid`, `s_scrub_valid`, `s_scrub_addr` | `queue_select`, `network_select` | +0.63 | -0.14 | SRAM selects for the activity counters, not changed here (unit of another owner) |
 | `brn_hist` | `boundary_pulse`, `cur_parity`, `rst_n`, `s_scrub_valid`, `s_scrub_addr` | `sram_select` | -1.12 | -0.02 | fails before layout. SRAM select for the activity counters, not changed here (unit of another owner) |
 | `brn_hist` | `boundary_pulse`, `cur_parity` | `half_free` | +2.04 | -0.23 | not changed here (unit of another owner) |
