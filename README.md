@@ -190,17 +190,18 @@ again on it.
 | Ingress tag rule (bank, parity and time of the trigger tick) | proved | proved by k-induction, depth 6 | `make formal-tag` | current |
 | Line and branch coverage of the shipped RTL, whole design | at least 90 % each | lines 99.11 % (3,909 of 3,944), branches 98.12 % (1,458 of 1,486); every unit above 95 % of lines and 91 % of branches | `make coverage` | current |
 | Cover points of the test plan | every point hit | 69 of 72 points hit; c_upload_command_refused, c_latchup_during_swap and c_boundary_takes_swap not hit (known issues) | `make coverage` | current |
-| Layout unit by unit at 64 MHz, slow and fast corners, full size | every net routed, no router DRC, no negative slack | `brn_sys` and `brn_scrub` pass, `brn_cfg` misses slow setup by 0.031 ns (table below) | `make pnr-UNIT`, `make pnr-table` | current |
-| Layout of the other eight units | as above | 8 of 8 pass (table below) | `make pnr-UNIT`, `make pnr-table` | earlier |
-| Equivalence of each routed netlist and its RTL, macros at their pins | every unit proved | `brn_sys`, `brn_scrub` and `brn_cfg` proved (`brn_cfg` as in synthesis) | `make pnr-UNIT` | current |
-| Equivalence of the other eight routed netlists | as above | 8 of 8 proved | `make pnr-UNIT` | earlier |
+| Layout unit by unit at 64 MHz, slow and fast corners, full size | every net routed, no router DRC, no negative slack | `brn_sys`, `brn_scrub` and `brn_sel` pass, `brn_cfg` misses slow setup by 0.031 ns (table below) | `make pnr-UNIT`, `make pnr-table` | current |
+| Layout of the other seven units | as above | 7 of 7 pass (table below) | `make pnr-UNIT`, `make pnr-table` | earlier |
+| Equivalence of each routed netlist and its RTL, macros at their pins | every unit proved | `brn_sys`, `brn_scrub`, `brn_sel` and `brn_cfg` proved (`brn_cfg` as in synthesis) | `make pnr-UNIT` | current |
+| Equivalence of the other seven routed netlists | as above | 7 of 7 proved | `make pnr-UNIT` | earlier |
 | Synthesized netlist started from unknown state, no timing | every control output as specified in reset and known after it | 31 control output bits as specified in reset and known for 1,024 ticks after it | `make test-netlist-x` | current |
 
 The layout table below was measured with `make synth`, then `make pnr-UNIT` for each
-unit and `make pnr-table`. The rows of `brn_cfg`, `brn_scrub` and `brn_sys` were
-measured on the current design, from the synthesis run made before the latch-up mask
-was registered, which changed none of the three. The other rows were measured on the
-earlier design. The port paths below come from the last synthesis run. Every unit was
+unit and `make pnr-table`. The rows of `brn_cfg`, `brn_scrub`, `brn_sel` and `brn_sys`
+were measured on the current design. `brn_cfg`, `brn_scrub` and `brn_sys` came from
+the synthesis run made before the latch-up mask was registered, which changed none of
+them, and `brn_sel` from the last run. The other rows were measured on the earlier
+design. The port paths below come from the last synthesis run. Every unit was
 laid out whole, at full size. Slacks are in ns at the slow (1.08 V) and fast (1.32 V) corners, area in
 um2, and cells include buffers, clock tree, taps and hold cells.
 
@@ -215,7 +216,7 @@ um2, and cells include buffers, clock tree, taps and hold cells.
 | `brn_tlm` | 75,319 | 1,182,541 | +1.225 | +0.668 | +2.093 | +0.133 | 0 | 0 | proved | pass |
 | `brn_cfg` | 44,459 | 678,451 | -0.031 | +0.347 | +1.581 | +0.120 | 0 | 0 | proved, crossings between clocks not checked | fail |
 | `brn_scrub` | 16,726 | 225,299 | +0.235 | +0.454 | +2.594 | +0.183 | 0 | 0 | proved | pass |
-| `brn_sel` | 66,054 | 751,573 | +0.229 | +0.462 | +1.687 | +0.183 | 0 | 0 | proved | pass |
+| `brn_sel` | 71,266 | 805,759 | +0.563 | +0.480 | +2.711 | +0.179 | 0 | 0 | proved | pass |
 | `brn_sys` | 52,935 | 774,212 | +0.435 | +0.497 | +2.655 | +0.138 | 0 | 0 | proved | pass |
 
 Ports that reach the block's pins take the specification's budget. Between units a
@@ -288,7 +289,7 @@ The target sets a four-hour time-out, since each case needs more than the defaul
 1,200 s on a loaded machine.
 
 Not run on the current design: the loss, swap, stress, activity, scrub, stage and
-rail-off measurements, `make test-netlist`, `make synth-tmr` and the layout of eight
+rail-off measurements, `make test-netlist`, `make synth-tmr` and the layout of seven
 units.
 
 ## Known issues
