@@ -147,9 +147,9 @@ The figures below were measured in this repository by the make target named besi
 each. The last column names the design: "current" is the RTL of this version, and
 "earlier" is the design before the control-state hardening of this version (scrub
 sequencer, one count per upset, shaper heal and the audit fixes), whose figures were
-not measured again. The synthesis, equivalence and layout rows marked current were
-measured after the unit port paths were registered (layout section below). The other
-rows marked current were measured just before that change, which delays the upload
+not measured again. The synthesis, equivalence, layout and rail-off proof rows marked
+current were measured after the unit port paths were registered (layout section
+below). The other rows marked current were measured just before that change, which delays the upload
 command, the channel mask, the period record, some housekeeping words, the scrub
 start and a RAIL_CHMASK write to the latch-up mask by one tick, and they were not run
 again on it.
