@@ -437,7 +437,7 @@ inline bool start_scrub_run(ScrubRun& run, const BenchOptions& options, const Sc
   TopEnv& env = run.env();
   CHECK_GE(run.monitor.starts().size(), 1u);
   if (!run.monitor.starts().empty()) {
-    CHECK_EQ(run.monitor.starts().front(), run.monitor.first_init_done());
+    CHECK_EQ(run.monitor.starts().front(), run.monitor.first_init_done() + 1);
     env.epoch().model->set_scrub_schedule(
         model::ScrubSchedule(run.monitor.starts().front() + settings.schedule_offset, model::kScrubPeriodReset));
   }

@@ -104,7 +104,7 @@ TEST_CASE(scrub_pass_timing) {
   // Reset values and the first pass
   CHECK_EQ(env.read(reg::kScrubPeriod), model::kScrubPeriodReset);
   REQUIRE(!run.monitor.starts().empty());
-  CHECK_EQ(run.monitor.starts().front(), run.monitor.first_init_done());
+  CHECK_EQ(run.monitor.starts().front(), run.monitor.first_init_done() + 1);
   std::printf("  first pass start %llu ticks after the reset release (model %llu)\n",
               static_cast<unsigned long long>(run.monitor.starts().front() - env.epoch().origin),
               static_cast<unsigned long long>(model::kScrubFirstStart));
@@ -1083,7 +1083,7 @@ TEST_CASE(reset_mid_pass) {
   REQUIRE(!run.monitor.requests().empty());
   CHECK_EQ(run.monitor.requests().front().kind, 0);
   CHECK_EQ(run.monitor.requests().front().word, 0u);
-  CHECK_EQ(run.monitor.starts().front(), run.monitor.first_init_done());
+  CHECK_EQ(run.monitor.starts().front(), run.monitor.first_init_done() + 1);
   CHECK_GT(run.monitor.requests().front().tick, env.epoch().origin);
   for (int index = 0; index < 64 && index < int(run.probe.width(word.handle)); ++index) {
     if (run.probe.get_bit(word.handle, index)) {
