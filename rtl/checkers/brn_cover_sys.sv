@@ -23,6 +23,7 @@ module brn_cover_sys (
     input logic       second_tick,
     input logic       hk_skip_pulse,
     input logic       cfg_busy,
+    input logic       upl_cmd_valid,
     input logic       upl_cmd_accept,
     input logic [3:0] upload_status
 );
@@ -37,18 +38,11 @@ module brn_cover_sys (
   localparam logic [9:0] PAGE_FIRST = 10'h100;
   localparam logic [9:0] PAGE_LAST = 10'h13F;
   localparam logic [7:0] OP_REBOOT = 8'h01;
-  localparam logic [7:0] OP_UPLOAD_FIRST = 8'h20;
-  localparam logic [7:0] OP_UPLOAD_LAST = 8'h23;
   localparam logic [2:0] UPL_PROGRAM = 3'd2;
 
   wire write_ok = wr_valid && !wr_error;
   wire page_write = wr_valid && wr_index >= PAGE_FIRST && wr_index <= PAGE_LAST;
   wire program_running = upload_status[3] && upload_status[2:0] == UPL_PROGRAM;
-
-  // The system unit raises upl_cmd_valid only for a write it accepts, which needs the
-  // engine's accept, so a refused command is seen as a COMMAND write instead.
-  wire upload_write = wr_valid && wr_index == COMMAND && wr_data[7:0] >= OP_UPLOAD_FIRST &&
-      wr_data[7:0] <= OP_UPLOAD_LAST;
 
   // ---- Simultaneous requests on one register --------------------------------
 
@@ -73,7 +67,7 @@ module brn_cover_sys (
   c_page_write_during_program :
   cover property (@(posedge clk) rst_n && page_write && program_running);
   c_upload_command_refused :
-  cover property (@(posedge clk) rst_n && upload_write && !upl_cmd_accept);
+  cover property (@(posedge clk) rst_n && upl_cmd_valid && !upl_cmd_accept);
   c_hk_period_meets_second :
   cover property (@(posedge clk) rst_n && write_ok && wr_index == HK_PERIOD && second_tick);
   c_hk_due_while_pending :

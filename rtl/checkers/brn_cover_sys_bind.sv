@@ -23,6 +23,7 @@ bind brn_sys brn_cover_sys u_cover_sys (
     .second_tick(second_tick),
     .hk_skip_pulse(hk_skip_pulse),
     .cfg_busy(cfg_busy),
+    .upl_cmd_valid(upl_cmd_valid),
     .upl_cmd_accept(upl_cmd_accept),
     .upload_status(upload_status[3:0])
 );
