@@ -971,7 +971,8 @@ The feature, classifier, histogram, telemetry and configuration units run on gat
 clocks. Each gate is enabled only while its unit holds work or a request for it is
 pending, and a request wakes it in the same tick. Every SRAM chip select is active only
 on an access. The activity registers count the enabled ticks of each gate and the
-selected ticks of the network, queue and counter memories.
+selected ticks of the network, queue and counter memories, each selected tick one tick
+after the access.
 
 .. include:: spec/units.rst
 

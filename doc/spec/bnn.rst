@@ -57,8 +57,8 @@ list are marked as added.
    m_log_data                out 32     {code, argument}
    log_drop_pulse            out 1      an entry was dropped (added)
    weight_ue_pulse           out 1      an uncorrectable network or table word was read (added)
-   network_select            out 1      network memory chip select (``sram_select`` bit 0)
-   queue_select              out 1      queue memory chip select (``sram_select`` bit 1)
+   network_select            out 1      network memory chip select of the tick before (``sram_select`` bit 0)
+   queue_select              out 1      queue memory chip select of the tick before (``sram_select`` bit 1)
    param_ue                  in  2      a parameter word of bank b was found uncorrectable elsewhere (added)
    s_scrub_valid, _ready     --  3, 3   scrub clients 4, 5 and 6 in bits 0, 1 and 2 (added)
    s_scrub_addr              in  12     flat word index, shared by the three clients (added)
@@ -380,7 +380,8 @@ Activity
 
 ``busy`` is high during initialization and whenever the unit holds an event, a
 fate, a class record, a log entry, a pending pulse, a row write, a scrub access
-or response still due, or a reload that is needed or outstanding. ``network_select`` is high in every tick with a network
+or response still due, a reload that is needed or outstanding, or a select output
+high. ``network_select`` is high in the tick after every tick with a network
 memory access (initialization, row read, row write, scrub read, write-back).
-``queue_select`` is high in every tick with a queue access, including its
-initialization.
+``queue_select`` is high in the tick after every tick with a queue access, including
+its initialization. Both are registered, so no input reaches them in the same tick.

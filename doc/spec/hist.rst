@@ -46,7 +46,7 @@ ports of their own.
    scrub_rsp_uncorrectable           out 1         the scrubbed word was uncorrectable (added)
    m_log_valid, _ready, _data        --  1, 1, 32  event-log entries of this unit
    log_drop_pulse                    out 1         an entry of this unit was dropped (added)
-   sram_select                       out 1         counter memory chip select
+   sram_select                       out 1         counter memory chip select of the tick before
    fn_corrected, fn_uncorrectable    out 3, 3      functional accesses of this tick that found a corrected or uncorrectable word (added)
    ================================= === ========= =========================================================
 
@@ -230,10 +230,12 @@ Clock request and upsets
 
 ``busy`` is high during memory initialization, while any access is in the pipeline, a
 pending count is non-zero, a fate register is full, a half is closing, offered or read
-out, a counter waits in the readout buffer, or a log entry or a drop count is held. The
-gate request of the unit must also include ``boundary_pulse``, ``trig_valid``,
-``created_valid``, both fate valids and ``s_scrub_valid``; ``holds_parity`` and
-``classifier_paused`` are read only while the unit is busy.
+out, a counter waits in the readout buffer, a log entry or a drop count is held, or
+``sram_select`` is high. ``sram_select`` is registered and follows every access tick by
+one tick, so no input reaches it in the same tick. The gate request of the unit must
+also include ``boundary_pulse``, ``trig_valid``, ``created_valid``, both fate valids
+and ``s_scrub_valid``; ``holds_parity`` and ``classifier_paused`` are read only while
+the unit is busy.
 
 The close sequencer state, the close timer and the flush flag live through a whole
 close and are triplicated registers with voters (``brn_tmr_reg``). The voted values

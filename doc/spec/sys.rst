@@ -92,7 +92,7 @@ are marked as added.
    log_drop_pulse                 in  9        one bit per entry dropped elsewhere (added)
    gate_request                   in  5        gate enables in gate order
    gclk                           out 5        gated clocks in gate order
-   sram_select                    in  3        network, queue and counter chip selects
+   sram_select                    in  3        network, queue and counter chip selects, one tick late
    ============================== === ======== ==========================================================
 
 Bit s of ``log_drop_pulse`` (s = 1 to 8) is the drop pulse of log source s. Bit 0, the
@@ -341,7 +341,8 @@ Activity counters
 
 ``ACT_TICKS`` counts every tick from the tick after reset or after the ``ACT_CLEAR``
 tick. The gate counters count the ticks in which ``gate_request[i]`` is high, and the
-select counters the ticks in which ``sram_select[i]`` is high. All nine stop when
+select counters the ticks in which ``sram_select[i]`` is high. The units register their
+selects, so every memory access is counted in the tick after it. All nine stop when
 ``ACT_TICKS`` reaches 0xFFFFFFFF (after 67.1 s), so every ratio stays exact over the
 window. Each clock gate has ``force_on`` tied to ``!rst_n``, so ``gclk`` follows ``clk``
 in reset, and a request raised in a tick passes the clock edge that ends that tick.

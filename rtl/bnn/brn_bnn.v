@@ -178,6 +178,7 @@ module brn_bnn (
   wire              net_scrub_rsp_valid;
   wire              net_scrub_corrected;
   wire              net_read_corrected;
+  wire              network_ram_select;
   reg               net_hole_s1_reg;
   reg               net_hole_s2_reg;
 
@@ -210,7 +211,7 @@ module brn_bnn (
       .scrub_rsp_corrected    (net_scrub_corrected),
       .scrub_rsp_uncorrectable(net_scrub_ue),
       .scrub_waiting          (),
-      .cs_active              (network_select)
+      .cs_active              (network_ram_select)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -261,6 +262,7 @@ module brn_bnn (
   wire                 queue_rsp_meta_ue;
   wire [        4-1:0] queue_rsp_entry;
   wire [        2-1:0] queue_rsp_bank_parity;
+  wire                 queue_ram_select;
 
   // A full queue never holds the link, because such an arrival ends at once with a fate
   assign s_feat_ready = init_done && fate_fifo_ready;
@@ -298,7 +300,7 @@ module brn_bnn (
       .rsp_meta_uncorrectable    (queue_rsp_meta_ue),
       .rsp_entry                 (queue_rsp_entry),
       .rsp_bank_parity           (queue_rsp_bank_parity),
-      .cs_active                 (queue_select),
+      .cs_active                 (queue_ram_select),
       .s_scrub_valid             (s_scrub_valid[2]),
       .s_scrub_ready             (s_scrub_ready[2]),
       .s_scrub_addr              (s_scrub_addr),
@@ -499,8 +501,28 @@ module brn_bnn (
     else scrub_due_reg <= {scrub_due_reg[1:0], |(s_scrub_valid & s_scrub_ready)};
   end
 
+  // ---- Memory selects -------------------------------------------------------------------------
+
+  // Both selects are counted one tick late, so no path runs from an input to them.
+  // The registers hold the clock for one more tick to fall again.
+  reg network_select_reg;
+  reg queue_select_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      network_select_reg <= 1'b0;
+      queue_select_reg   <= 1'b0;
+    end else begin
+      network_select_reg <= network_ram_select;
+      queue_select_reg   <= queue_ram_select;
+    end
+  end
+
+  assign network_select = network_select_reg;
+  assign queue_select = queue_select_reg;
+
   assign busy = !init_done || !queue_empty || seq_busy || dp_busy || argmax_busy || (|scrub_due_reg) ||
-      result_busy || row_valid || log_busy || reload_active;
+      result_busy || row_valid || log_busy || reload_active || network_select_reg || queue_select_reg;
 
 
   // ---- Queue high-water mark ---------------------------------------------------------------

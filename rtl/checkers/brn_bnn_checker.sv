@@ -131,11 +131,11 @@ module brn_bnn_checker (
   assert property (@(posedge clk) disable iff (!rst_n) network_init_done |=> network_init_done)
   else $error("brn_bnn: network memory init_done fell without reset");
 
-  // The write pass starts in the second tick after reset
+  // The write pass starts in the second tick after reset, and its select is seen a tick later
   init_writes_every_tick :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
-  ) && !network_init_done |-> network_select)
+  ) && !network_init_done |=> network_select)
   else $error("brn_bnn: network memory idle during initialization");
 
   arrivals_only_stall_on_fates :

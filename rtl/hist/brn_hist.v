@@ -353,6 +353,7 @@ module brn_hist (
   wire [6:0] pipe_scrub_rsp_addr;
   wire       pipe_fn_corrected;
   wire       pipe_fn_uncorrectable;
+  wire       ram_select;
 
   brn_hist_pipe u_pipe (
       .clk                    (clk),
@@ -385,11 +386,24 @@ module brn_hist (
       .m_cnt_data             (m_cnt_data),
       .m_cnt_last             (m_cnt_last),
       .m_cnt_invalid          (m_cnt_invalid),
-      .sram_select            (sram_select),
+      .sram_select            (ram_select),
       .busy                   (pipe_busy)
   );
 
   assign init_done = pipe_init_done;
+
+  // ---- Memory select ---------------------------------------------------------
+
+  // The select is counted one tick late, so no path runs from an input to it.
+  // The register holds the clock for one more tick to fall again.
+  reg sram_select_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) sram_select_reg <= 1'b0;
+    else sram_select_reg <= ram_select;
+  end
+
+  assign sram_select = sram_select_reg;
 
   // A hole is taken only in a tick without a grant, so the two never answer together
   assign scrub_rsp_valid = pipe_scrub_rsp_valid || hole_s2_reg;
@@ -449,6 +463,6 @@ module brn_hist (
 
   assign busy = !pipe_init_done || pipe_busy || close_busy || pick_valid || hole_s1_reg || hole_s2_reg ||
       (|pending_parity) || coinc_hold_valid_reg || bnn_hold_valid_reg || log_valid_reg ||
-      log_drop_pulse;
+      log_drop_pulse || sram_select_reg;
 
 endmodule
