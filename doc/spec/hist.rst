@@ -174,8 +174,11 @@ so at tb + 4,113 at the earliest. The coincidence unit must keep ``holds_parity[
 until every NOCOINC message of parity p has been presented on its fate link.
 
 ``half_free[p]`` is high when the memory is initialized, p is not the half in force and
-p is not being closed or read out. It is low in the boundary tick that starts a period
-in p, so it is low in every tick in which p is the current parity.
+p is not being closed or read out. It is decoded from registers only, so no input
+reaches it in the same tick. The half a boundary starts is therefore still shown free in
+its boundary tick, and ``half_free[p]`` is low in every later tick in which p is the
+current parity. The period scheduler reads only the other half in a boundary tick, so
+this never lets a boundary into a half in use.
 
 Close time-out
 ~~~~~~~~~~~~~~

@@ -269,8 +269,8 @@ its write. ``STATUS.SOURCE`` and ``STATUS.SAFE_MODE`` follow the record of the b
 force and read 0 before the first activation.
 
 The system unit assumes that ``half_free[p]`` is low in every tick in which p is the
-current parity, and that the configuration engine holds ``activate_valid`` and its
-payload until ``activate_ready``.
+current parity, apart from the boundary tick that starts the period in p, and that the
+configuration engine holds ``activate_valid`` and its payload until ``activate_ready``.
 
 Watchdog
 ~~~~~~~~

@@ -133,8 +133,10 @@ module brn_hist_checker #(
   else $error("brn_hist: boundary into half %0d, which was not free", cur_parity);
 
   current_half_not_free :
-  assert property (@(posedge clk) disable iff (!rst_n) boundary_pulse |-> !half_free[cur_parity])
-  else $error("brn_hist: half of the new period still shown free in its boundary tick");
+  assert property (@(posedge clk) disable iff (!rst_n) boundary_pulse |=> !half_free[$past(
+      cur_parity
+  )])
+  else $error("brn_hist: half of the new period still shown free after its boundary tick");
 
   coinc_fate_index_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -209,8 +211,11 @@ module brn_hist_checker #(
       created_valid && !accepting[created_parity] |-> flushed_half[created_parity])
   else $error("brn_hist: created trigger dropped for a half that closed normally");
 
+  // The half a boundary starts still shows its decision-tick state in the boundary tick
+  wire [1:0] starting_half = boundary_pulse ? (2'b01 << cur_parity) : 2'b00;
+
   free_half_counts_nothing :
-  assert property (@(posedge clk) disable iff (!rst_n) (half_free & accepting) == 2'b00)
+  assert property (@(posedge clk) disable iff (!rst_n) (half_free & accepting & ~starting_half) == 2'b00)
   else $error("brn_hist: a free half accepts counts");
 
   closed_pulse_with_offer :

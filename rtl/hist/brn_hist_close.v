@@ -130,10 +130,10 @@ module brn_hist_close (
       assign accepting[parity] = (active_valid && (active_parity == parity)) ||
           (boundary_pulse && (cur_parity == parity)) ||
           (closing_open && (close_parity == parity));
-      // The half a boundary starts is taken from its boundary tick on
+      // Only registered state feeds this output, so a half shows taken from the tick
+      // after its boundary tick. The scheduler reads the other half in that tick.
       assign half_free[parity] = init_done &&
           !(active_valid && (active_parity == parity)) &&
-          !(boundary_pulse && (cur_parity == parity)) &&
           !((state != ST_IDLE) && (close_parity == parity));
     end
   endgenerate

@@ -110,15 +110,20 @@ module hist_formal (
   // ---- Period scheduler and upstream units -----------------------------------
 
   // The parity in force changes only in a boundary tick, and a boundary starts a
-  // period only in a free half.
+  // period only in a half that was free in its decision tick.
   logic last_parity_reg;
+  logic [1:0] last_free_reg;
 
   always_ff @(posedge clk) last_parity_reg <= cur_parity;
+  always_ff @(posedge clk) last_free_reg <= half_free;
 
   always_comb begin
     if (started && rst_n) begin
-      if (!boundary_pulse) assume (cur_parity == last_parity_reg);
-      else assume (cur_parity != last_parity_reg && half_free[cur_parity]);
+      if (!boundary_pulse) begin
+        assume (cur_parity == last_parity_reg);
+      end else begin
+        assume (cur_parity != last_parity_reg && last_free_reg[cur_parity]);
+      end
     end
   end
 

@@ -176,7 +176,10 @@ module period_formal (
         assume (used_reg[half_closed_parity] && !active[half_closed_parity]);
       end
       for (int half = 0; half < 2; half++) begin
-        if (half_free[half]) assume (!used_reg[half] && !active[half]);
+        // The half a boundary starts may still show free in its boundary tick
+        if (half_free[half]) begin
+          assume (!used_reg[half] && (!active[half] || (boundary_pulse && cur_parity == half)));
+        end
       end
       // Activation comes only from the boot, before any period runs, and stages after it
       if (activate_valid) assume (!processing_en);
