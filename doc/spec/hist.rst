@@ -157,7 +157,10 @@ guard runs until the tick 4,112 ticks after the boundary tick, tb + 4,112, and t
 may close in that tick at the earliest. A half counts (accepts counts of its parity)
 while it is active and while its guard or close wait runs. Counts of a parity whose half
 does not count are dropped; the checker asserts that this happens only for a half last
-closed by the time-out.
+closed by the time-out. A fate waiting in a fate register was taken before the boundary
+tick, so it can never belong to the period that tick starts. It is therefore counted or
+dropped on the registered half state alone, and ``s_scrub_ready`` depends on no input
+other than the scrub request.
 
 Half p closes in a tick of the close wait in which all of the following hold:
 

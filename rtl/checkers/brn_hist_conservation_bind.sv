@@ -18,7 +18,7 @@ bind brn_hist brn_hist_conservation_checker u_hist_conservation_checker (
     .s_bnn_fate_valid  (s_bnn_fate_valid),
     .s_bnn_fate_ready  (s_bnn_fate_ready),
     .s_bnn_fate_data   (s_bnn_fate_data),
-    .accepting         (accepting),
+    .counting          (counting),
     .link_grant        (grant[3:2]),
     .issue_valid       (issue_valid),
     .issue_ok          (issue_ok),

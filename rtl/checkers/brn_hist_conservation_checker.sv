@@ -18,7 +18,7 @@ module brn_hist_conservation_checker (
     input logic                      s_bnn_fate_valid,
     input logic                      s_bnn_fate_ready,
     input logic [   `BRN_FATE_W-1:0] s_bnn_fate_data,
-    input logic [               1:0] accepting,
+    input logic [               1:0] counting,
     input logic [               1:0] link_grant,
     input logic                      issue_valid,
     input logic                      issue_ok,
@@ -65,7 +65,7 @@ module brn_hist_conservation_checker (
     wire taken = link_valid[link] && link_ready[link];
     wire parity = taken_fate_reg[link][FATE_W-1];
     wire issued = link_grant[link] && issue_ok;
-    wire dropped = taken_reg[link] && !accepting[parity];
+    wire dropped = taken_reg[link] && !counting[parity];
 
     always_ff @(posedge clk) begin
       if (!rst_n) taken_reg[link] <= 1'b0;

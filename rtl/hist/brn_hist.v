@@ -72,6 +72,7 @@ module brn_hist (
   localparam [2:0] REQ_SCRUB = 3'd4;
 
   wire [            1:0] accepting;
+  wire [            1:0] counting;
   wire                   issue_ok;
   wire                   readout_credit;
   wire                   pipe_init_done;
@@ -86,11 +87,13 @@ module brn_hist (
   wire                   coinc_parity = coinc_hold_reg[`BRN_FATE_W-1];
   wire                   bnn_parity = bnn_hold_reg[`BRN_FATE_W-1];
 
-  // A fate for a half that no longer counts is dropped without an access
-  wire                   coinc_live = coinc_hold_valid_reg && accepting[coinc_parity];
-  wire                   bnn_live = bnn_hold_valid_reg && accepting[bnn_parity];
-  wire                   coinc_drop = coinc_hold_valid_reg && !accepting[coinc_parity];
-  wire                   bnn_drop = bnn_hold_valid_reg && !accepting[bnn_parity];
+  // A fate for a half that no longer counts is dropped without an access. A held
+  // fate was taken before any boundary tick that could start its half, so the
+  // registered half state decides, which keeps the boundary inputs off the scrub ready.
+  wire                   coinc_live = coinc_hold_valid_reg && counting[coinc_parity];
+  wire                   bnn_live = bnn_hold_valid_reg && counting[bnn_parity];
+  wire                   coinc_drop = coinc_hold_valid_reg && !counting[coinc_parity];
+  wire                   bnn_drop = bnn_hold_valid_reg && !counting[bnn_parity];
 
   assign s_coinc_fate_ready = pipe_init_done && !coinc_hold_valid_reg;
   assign s_bnn_fate_ready   = pipe_init_done && !bnn_hold_valid_reg;
@@ -183,6 +186,7 @@ module brn_hist (
       .retire_add        (retire_add),
       .clear_last_retired(clear_last_retired),
       .accepting         (accepting),
+      .counting          (counting),
       .half_free         (half_free),
       .half_closed_valid (half_closed_valid),
       .half_closed_parity(half_closed_parity),

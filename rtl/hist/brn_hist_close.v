@@ -20,6 +20,7 @@ module brn_hist_close (
     input  wire [2*`BRN_COUNTER_W-1:0] retire_add,
     input  wire                        clear_last_retired,
     output wire [                 1:0] accepting,
+    output wire [                 1:0] counting,
     output wire [                 1:0] half_free,
     output wire                        half_closed_valid,
     output wire                        half_closed_parity,
@@ -127,9 +128,9 @@ module brn_hist_close (
   genvar parity;
   generate
     for (parity = 0; parity < 2; parity = parity + 1) begin : g_half
-      assign accepting[parity] = (active_valid && (active_parity == parity)) ||
-          (boundary_pulse && (cur_parity == parity)) ||
+      assign counting[parity] = (active_valid && (active_parity == parity)) ||
           (closing_open && (close_parity == parity));
+      assign accepting[parity] = counting[parity] || (boundary_pulse && (cur_parity == parity));
       // Only registered state feeds this output, so a half shows taken from the tick
       // after its boundary tick. The scheduler reads the other half in that tick.
       assign half_free[parity] = init_done &&

@@ -160,7 +160,7 @@ module hist_formal (
   // Each fate taken from a link leaves its register exactly once: as an access to
   // the counter it names in its own half, or dropped while its half counts nothing
   // after a close by the time-out.
-  wire [1:0] accepting = u_hist.accepting;
+  wire [1:0] counting = u_hist.counting;
   wire [4:0] grant = u_hist.grant;
   wire issue_ok = u_hist.issue_ok;
   wire [6:0] issue_addr = u_hist.issue_addr;
@@ -179,7 +179,7 @@ module hist_formal (
   for (genvar link = 0; link < 2; link++) begin : g_link
     wire taken = link_valid[link] && link_ready[link];
     wire issued = grant[2+link] && issue_ok;
-    wire dropped = taken_reg[link] && !accepting[taken_fate_reg[link][FATE_W-1]];
+    wire dropped = taken_reg[link] && !counting[taken_fate_reg[link][FATE_W-1]];
     wire parity = taken_fate_reg[link][FATE_W-1];
 
     always_ff @(posedge clk) begin
