@@ -46,7 +46,7 @@ ports of their own.
    scrub_rsp_uncorrectable           out 1         the scrubbed word was uncorrectable (added)
    m_log_valid, _ready, _data        --  1, 1, 32  event-log entries of this unit
    log_drop_pulse                    out 1         an entry of this unit was dropped (added)
-   sram_select                       out 1         counter memory chip select
+   sram_select                       out 1         counter memory chip select of the tick before
    fn_corrected, fn_uncorrectable    out 3, 3      functional accesses of this tick that found a corrected or uncorrectable word (added)
    ================================= === ========= =========================================================
 
@@ -157,7 +157,10 @@ guard runs until the tick 4,112 ticks after the boundary tick, tb + 4,112, and t
 may close in that tick at the earliest. A half counts (accepts counts of its parity)
 while it is active and while its guard or close wait runs. Counts of a parity whose half
 does not count are dropped; the checker asserts that this happens only for a half last
-closed by the time-out.
+closed by the time-out. A fate waiting in a fate register was taken before the boundary
+tick, so it can never belong to the period that tick starts. It is therefore counted or
+dropped on the registered half state alone, and ``s_scrub_ready`` depends on no input
+other than the scrub request.
 
 Half p closes in a tick of the close wait in which all of the following hold:
 
@@ -174,8 +177,11 @@ so at tb + 4,113 at the earliest. The coincidence unit must keep ``holds_parity[
 until every NOCOINC message of parity p has been presented on its fate link.
 
 ``half_free[p]`` is high when the memory is initialized, p is not the half in force and
-p is not being closed or read out. It is low in the boundary tick that starts a period
-in p, so it is low in every tick in which p is the current parity.
+p is not being closed or read out. It is decoded from registers only, so no input
+reaches it in the same tick. The half a boundary starts is therefore still shown free in
+its boundary tick, and ``half_free[p]`` is low in every later tick in which p is the
+current parity. The period scheduler reads only the other half in a boundary tick, so
+this never lets a boundary into a half in use.
 
 Close time-out
 ~~~~~~~~~~~~~~
@@ -230,10 +236,12 @@ Clock request and upsets
 
 ``busy`` is high during memory initialization, while any access is in the pipeline, a
 pending count is non-zero, a fate register is full, a half is closing, offered or read
-out, a counter waits in the readout buffer, or a log entry or a drop count is held. The
-gate request of the unit must also include ``boundary_pulse``, ``trig_valid``,
-``created_valid``, both fate valids and ``s_scrub_valid``; ``holds_parity`` and
-``classifier_paused`` are read only while the unit is busy.
+out, a counter waits in the readout buffer, a log entry or a drop count is held, or
+``sram_select`` is high. ``sram_select`` is registered and follows every access tick by
+one tick, so no input reaches it in the same tick. The gate request of the unit must
+also include ``boundary_pulse``, ``trig_valid``, ``created_valid``, both fate valids
+and ``s_scrub_valid``; ``holds_parity`` and ``classifier_paused`` are read only while
+the unit is busy.
 
 The close sequencer state, the close timer and the flush flag live through a whole
 close and are triplicated registers with voters (``brn_tmr_reg``). The voted values

@@ -72,6 +72,7 @@ module brn_hist (
   localparam [2:0] REQ_SCRUB = 3'd4;
 
   wire [            1:0] accepting;
+  wire [            1:0] counting;
   wire                   issue_ok;
   wire                   readout_credit;
   wire                   pipe_init_done;
@@ -86,11 +87,13 @@ module brn_hist (
   wire                   coinc_parity = coinc_hold_reg[`BRN_FATE_W-1];
   wire                   bnn_parity = bnn_hold_reg[`BRN_FATE_W-1];
 
-  // A fate for a half that no longer counts is dropped without an access
-  wire                   coinc_live = coinc_hold_valid_reg && accepting[coinc_parity];
-  wire                   bnn_live = bnn_hold_valid_reg && accepting[bnn_parity];
-  wire                   coinc_drop = coinc_hold_valid_reg && !accepting[coinc_parity];
-  wire                   bnn_drop = bnn_hold_valid_reg && !accepting[bnn_parity];
+  // A fate for a half that no longer counts is dropped without an access. A held
+  // fate was taken before any boundary tick that could start its half, so the
+  // registered half state decides, which keeps the boundary inputs off the scrub ready.
+  wire                   coinc_live = coinc_hold_valid_reg && counting[coinc_parity];
+  wire                   bnn_live = bnn_hold_valid_reg && counting[bnn_parity];
+  wire                   coinc_drop = coinc_hold_valid_reg && !counting[coinc_parity];
+  wire                   bnn_drop = bnn_hold_valid_reg && !counting[bnn_parity];
 
   assign s_coinc_fate_ready = pipe_init_done && !coinc_hold_valid_reg;
   assign s_bnn_fate_ready   = pipe_init_done && !bnn_hold_valid_reg;
@@ -183,6 +186,7 @@ module brn_hist (
       .retire_add        (retire_add),
       .clear_last_retired(clear_last_retired),
       .accepting         (accepting),
+      .counting          (counting),
       .half_free         (half_free),
       .half_closed_valid (half_closed_valid),
       .half_closed_parity(half_closed_parity),
@@ -353,6 +357,7 @@ module brn_hist (
   wire [6:0] pipe_scrub_rsp_addr;
   wire       pipe_fn_corrected;
   wire       pipe_fn_uncorrectable;
+  wire       ram_select;
 
   brn_hist_pipe u_pipe (
       .clk                    (clk),
@@ -385,11 +390,24 @@ module brn_hist (
       .m_cnt_data             (m_cnt_data),
       .m_cnt_last             (m_cnt_last),
       .m_cnt_invalid          (m_cnt_invalid),
-      .sram_select            (sram_select),
+      .sram_select            (ram_select),
       .busy                   (pipe_busy)
   );
 
   assign init_done = pipe_init_done;
+
+  // ---- Memory select ---------------------------------------------------------
+
+  // The select is counted one tick late, so no path runs from an input to it.
+  // The register holds the clock for one more tick to fall again.
+  reg sram_select_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) sram_select_reg <= 1'b0;
+    else sram_select_reg <= ram_select;
+  end
+
+  assign sram_select = sram_select_reg;
 
   // A hole is taken only in a tick without a grant, so the two never answer together
   assign scrub_rsp_valid = pipe_scrub_rsp_valid || hole_s2_reg;
@@ -449,6 +467,6 @@ module brn_hist (
 
   assign busy = !pipe_init_done || pipe_busy || close_busy || pick_valid || hole_s1_reg || hole_s2_reg ||
       (|pending_parity) || coinc_hold_valid_reg || bnn_hold_valid_reg || log_valid_reg ||
-      log_drop_pulse;
+      log_drop_pulse || sram_select_reg;
 
 endmodule

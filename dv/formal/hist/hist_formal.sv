@@ -110,15 +110,20 @@ module hist_formal (
   // ---- Period scheduler and upstream units -----------------------------------
 
   // The parity in force changes only in a boundary tick, and a boundary starts a
-  // period only in a free half.
+  // period only in a half that was free in its decision tick.
   logic last_parity_reg;
+  logic [1:0] last_free_reg;
 
   always_ff @(posedge clk) last_parity_reg <= cur_parity;
+  always_ff @(posedge clk) last_free_reg <= half_free;
 
   always_comb begin
     if (started && rst_n) begin
-      if (!boundary_pulse) assume (cur_parity == last_parity_reg);
-      else assume (cur_parity != last_parity_reg && half_free[cur_parity]);
+      if (!boundary_pulse) begin
+        assume (cur_parity == last_parity_reg);
+      end else begin
+        assume (cur_parity != last_parity_reg && last_free_reg[cur_parity]);
+      end
     end
   end
 
@@ -155,7 +160,7 @@ module hist_formal (
   // Each fate taken from a link leaves its register exactly once: as an access to
   // the counter it names in its own half, or dropped while its half counts nothing
   // after a close by the time-out.
-  wire [1:0] accepting = u_hist.accepting;
+  wire [1:0] counting = u_hist.counting;
   wire [4:0] grant = u_hist.grant;
   wire issue_ok = u_hist.issue_ok;
   wire [6:0] issue_addr = u_hist.issue_addr;
@@ -174,7 +179,7 @@ module hist_formal (
   for (genvar link = 0; link < 2; link++) begin : g_link
     wire taken = link_valid[link] && link_ready[link];
     wire issued = grant[2+link] && issue_ok;
-    wire dropped = taken_reg[link] && !accepting[taken_fate_reg[link][FATE_W-1]];
+    wire dropped = taken_reg[link] && !counting[taken_fate_reg[link][FATE_W-1]];
     wire parity = taken_fate_reg[link][FATE_W-1];
 
     always_ff @(posedge clk) begin
