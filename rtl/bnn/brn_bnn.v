@@ -113,21 +113,24 @@ module brn_bnn (
 
   // ---- Tables and network memory ----------------------------------------------------
 
-  wire              tables_init_done;
-  wire              network_init_done;
-  wire              queue_init_done;
-  wire              row_valid;
-  wire              row_ready;
-  wire [ADDR_W-1:0] row_addr;
-  wire [   512-1:0] row_weights;
-  wire [    64-1:0] row_thresholds;
-  wire              class_rd_en;
-  wire              class_rd_bank;
-  wire              class_rsp_valid;
-  wire [    16-1:0] class_rsp_margin;
-  wire              class_rsp_enable;
-  wire              class_rsp_ue;
-  wire [       1:0] classifier_param_ue;
+  wire                   tables_init_done;
+  wire                   network_init_done;
+  wire                   queue_init_done;
+  wire                   row_valid;
+  wire                   row_ready;
+  wire [     ADDR_W-1:0] row_addr;
+  wire [        512-1:0] row_weights;
+  wire [         64-1:0] row_thresholds;
+  wire                   class_rd_en;
+  wire                   class_rd_bank;
+  wire                   class_rsp_valid;
+  wire [         16-1:0] class_rsp_margin;
+  wire                   class_rsp_enable;
+  wire                   class_rsp_ue;
+  wire [            1:0] classifier_param_ue;
+
+  wire [3 * COUNT_W-1:0] fn_corrected_next;
+  wire [3 * COUNT_W-1:0] fn_uncorrectable_next;
 
   brn_bnn_tables u_tables (
       .clk                    (clk),
@@ -157,8 +160,8 @@ module brn_bnn (
       .scrub_rsp_valid        (scrub_rsp_valid[0]),
       .scrub_rsp_corrected    (scrub_rsp_corrected[0]),
       .scrub_rsp_uncorrectable(scrub_rsp_uncorrectable[0]),
-      .fn_corrected           (fn_corrected[0+:COUNT_W]),
-      .fn_uncorrectable       (fn_uncorrectable[0+:COUNT_W]),
+      .fn_corrected           (fn_corrected_next[0+:COUNT_W]),
+      .fn_uncorrectable       (fn_uncorrectable_next[0+:COUNT_W]),
       .param_ue               (classifier_param_ue)
   );
 
@@ -230,21 +233,8 @@ module brn_bnn (
   assign scrub_rsp_uncorrectable[1] = net_scrub_ue;
 
   // The memory flags a corrected row once per upset
-  reg net_fn_corrected_reg;
-  reg net_fn_ue_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      net_fn_corrected_reg <= 1'b0;
-      net_fn_ue_reg        <= 1'b0;
-    end else begin
-      net_fn_corrected_reg <= net_read_corrected;
-      net_fn_ue_reg        <= net_uncorrectable;
-    end
-  end
-
-  assign fn_corrected[COUNT_W+:COUNT_W] = {{(COUNT_W - 1) {1'b0}}, net_fn_corrected_reg};
-  assign fn_uncorrectable[COUNT_W+:COUNT_W] = {{(COUNT_W - 1) {1'b0}}, net_fn_ue_reg};
+  assign fn_corrected_next[COUNT_W+:COUNT_W] = {{(COUNT_W - 1) {1'b0}}, net_read_corrected};
+  assign fn_uncorrectable_next[COUNT_W+:COUNT_W] = {{(COUNT_W - 1) {1'b0}}, net_uncorrectable};
 
   assign init_done = tables_init_done && network_init_done && queue_init_done;
 
@@ -305,8 +295,8 @@ module brn_bnn (
       .scrub_rsp_valid           (scrub_rsp_valid[2]),
       .scrub_rsp_corrected       (scrub_rsp_corrected[2]),
       .scrub_rsp_uncorrectable   (scrub_rsp_uncorrectable[2]),
-      .fn_corrected              (fn_corrected[2*COUNT_W+:COUNT_W]),
-      .fn_uncorrectable          (fn_uncorrectable[2*COUNT_W+:COUNT_W])
+      .fn_corrected              (fn_corrected_next[2*COUNT_W+:COUNT_W]),
+      .fn_uncorrectable          (fn_uncorrectable_next[2*COUNT_W+:COUNT_W])
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -513,5 +503,24 @@ module brn_bnn (
   end
 
   assign queue_high_water = queue_high_reg;
+
+  // ---- Functional error report -----------------------------------------------
+
+  // The flags leave a register so that no unit input reaches them in the same tick
+  reg [3 * COUNT_W-1:0] fn_corrected_reg;
+  reg [3 * COUNT_W-1:0] fn_uncorrectable_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fn_corrected_reg     <= {(3 * COUNT_W) {1'b0}};
+      fn_uncorrectable_reg <= {(3 * COUNT_W) {1'b0}};
+    end else begin
+      fn_corrected_reg     <= fn_corrected_next;
+      fn_uncorrectable_reg <= fn_uncorrectable_next;
+    end
+  end
+
+  assign fn_corrected     = fn_corrected_reg;
+  assign fn_uncorrectable = fn_uncorrectable_reg;
 
 endmodule

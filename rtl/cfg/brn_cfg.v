@@ -477,10 +477,13 @@ module brn_cfg (
 
   // ---- Uploads ------------------------------------------------------------------
 
-  wire        upload_seq_valid;
-  wire [ 1:0] upload_seq_op;
-  wire [23:0] upload_seq_addr;
-  wire [16:0] upload_seq_count;
+  wire                        upload_seq_valid;
+  wire [                 1:0] upload_seq_op;
+  wire [                23:0] upload_seq_addr;
+  wire [                16:0] upload_seq_count;
+
+  wire [`BRN_ERR_COUNT_W-1:0] fn_corrected_next;
+  wire [`BRN_ERR_COUNT_W-1:0] fn_uncorrectable_next;
 
   brn_cfg_upload u_upload (
       .clk                    (clk),
@@ -506,8 +509,8 @@ module brn_cfg (
       .scrub_rsp_valid        (scrub_rsp_valid),
       .scrub_rsp_corrected    (scrub_rsp_corrected),
       .scrub_rsp_uncorrectable(scrub_rsp_uncorrectable),
-      .fn_corrected           (fn_corrected),
-      .fn_uncorrectable       (fn_uncorrectable),
+      .fn_corrected           (fn_corrected_next),
+      .fn_uncorrectable       (fn_uncorrectable_next),
       .upload_status          (upload_status),
       .flash_crc              (flash_crc),
       .upload_busy            (upload_busy),
@@ -568,5 +571,24 @@ module brn_cfg (
 
   assign cfg_busy = jobs_cfg_busy || upload_busy || upload_waiting;
   assign busy = jobs_busy || reload_busy || upload_gate_busy;
+
+  // ---- Functional error report ------------------------------------------------
+
+  // The flags leave a register so that no unit input reaches them in the same tick
+  reg [`BRN_ERR_COUNT_W-1:0] fn_corrected_reg;
+  reg [`BRN_ERR_COUNT_W-1:0] fn_uncorrectable_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fn_corrected_reg     <= {`BRN_ERR_COUNT_W{1'b0}};
+      fn_uncorrectable_reg <= {`BRN_ERR_COUNT_W{1'b0}};
+    end else begin
+      fn_corrected_reg     <= fn_corrected_next;
+      fn_uncorrectable_reg <= fn_uncorrectable_next;
+    end
+  end
+
+  assign fn_corrected     = fn_corrected_reg;
+  assign fn_uncorrectable = fn_uncorrectable_reg;
 
 endmodule

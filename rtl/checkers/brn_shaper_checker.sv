@@ -127,8 +127,9 @@ module brn_shaper_checker #(
   else $error("shaper: log entry dropped or changed while waiting");
 
   drop_follows_loss :
-  assert property (@(posedge clk) disable iff (!rst_n) log_drop_pulse |-> $past(
-      fn_uncorrectable != 0 || log_drop_pulse
+  assert property (@(posedge clk) disable iff (!rst_n) log_drop_pulse |->
+      fn_uncorrectable != 0 || $past(
+      log_drop_pulse
   ))
   else $error("shaper: log drop without a lost entry");
 

@@ -69,16 +69,19 @@ module brn_coinc #(
 
   // ---- Tables --------------------------------------------------------------
 
-  wire [WINDOWS_W-1:0] window_flat;
-  wire [         23:0] wmax_flat;
-  wire [          1:0] bank_ue;
-  wire                 window_ue_event;
-  wire                 rule_ready;
-  wire                 rule_rd_en;
-  wire [          2:0] rule_rd_addr;
-  wire                 rule_rsp_valid;
-  wire [         31:0] rule_rsp_data;
-  wire                 rule_rsp_ue;
+  wire [       WINDOWS_W-1:0] window_flat;
+  wire [                23:0] wmax_flat;
+  wire [                 1:0] bank_ue;
+  wire                        window_ue_event;
+  wire                        rule_ready;
+  wire                        rule_rd_en;
+  wire [                 2:0] rule_rd_addr;
+  wire                        rule_rsp_valid;
+  wire [                31:0] rule_rsp_data;
+  wire                        rule_rsp_ue;
+
+  wire [`BRN_ERR_COUNT_W-1:0] fn_corrected_next;
+  wire [`BRN_ERR_COUNT_W-1:0] fn_uncorrectable_next;
 
   brn_coinc_tables u_tables (
       .clk                    (clk),
@@ -106,8 +109,8 @@ module brn_coinc #(
       .scrub_rsp_valid        (scrub_rsp_valid),
       .scrub_rsp_corrected    (scrub_rsp_corrected),
       .scrub_rsp_uncorrectable(scrub_rsp_uncorrectable),
-      .fn_corrected           (fn_corrected),
-      .fn_uncorrectable       (fn_uncorrectable),
+      .fn_corrected           (fn_corrected_next),
+      .fn_uncorrectable       (fn_uncorrectable_next),
       .param_ue               (param_ue)
   );
 
@@ -501,5 +504,24 @@ module brn_coinc #(
   end
 
   assign slot_high_water = slot_high_reg;
+
+  // ---- Functional error report ---------------------------------------------
+
+  // The flags leave a register so that no unit input reaches them in the same tick
+  reg [`BRN_ERR_COUNT_W-1:0] fn_corrected_reg;
+  reg [`BRN_ERR_COUNT_W-1:0] fn_uncorrectable_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fn_corrected_reg     <= {`BRN_ERR_COUNT_W{1'b0}};
+      fn_uncorrectable_reg <= {`BRN_ERR_COUNT_W{1'b0}};
+    end else begin
+      fn_corrected_reg     <= fn_corrected_next;
+      fn_uncorrectable_reg <= fn_uncorrectable_next;
+    end
+  end
+
+  assign fn_corrected     = fn_corrected_reg;
+  assign fn_uncorrectable = fn_uncorrectable_reg;
 
 endmodule

@@ -231,9 +231,12 @@ module brn_feat (
   assign scrub_rsp_valid         = gain_scrub_rsp_valid || thermo_scrub_rsp_valid;
   assign scrub_rsp_corrected     = gain_scrub_corrected || thermo_scrub_corrected;
   assign scrub_rsp_uncorrectable = gain_scrub_ue || thermo_scrub_ue;
-  assign fn_corrected            = saturated_sum(gain_fn_corrected, thermo_fn_corrected);
-  assign fn_uncorrectable        = saturated_sum(gain_fn_ue, thermo_fn_ue);
-  assign param_ue                = gain_param_ue | thermo_param_ue;
+  wire [`BRN_ERR_COUNT_W-1:0] fn_corrected_next;
+  wire [`BRN_ERR_COUNT_W-1:0] fn_uncorrectable_next;
+
+  assign fn_corrected_next     = saturated_sum(gain_fn_corrected, thermo_fn_corrected);
+  assign fn_uncorrectable_next = saturated_sum(gain_fn_ue, thermo_fn_ue);
+  assign param_ue              = gain_param_ue | thermo_param_ue;
 
   // ---- Multiplier -----------------------------------------------------------------------
 
@@ -405,5 +408,24 @@ module brn_feat (
 
   assign busy = !init_done || (loop_state_reg != LOOP_IDLE) || pipe_busy || thermo_busy ||
       (|scrub_due_reg);
+
+  // ---- Functional error report -------------------------------------------------
+
+  // The flags leave a register so that no unit input reaches them in the same tick
+  reg [`BRN_ERR_COUNT_W-1:0] fn_corrected_reg;
+  reg [`BRN_ERR_COUNT_W-1:0] fn_uncorrectable_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fn_corrected_reg     <= {`BRN_ERR_COUNT_W{1'b0}};
+      fn_uncorrectable_reg <= {`BRN_ERR_COUNT_W{1'b0}};
+    end else begin
+      fn_corrected_reg     <= fn_corrected_next;
+      fn_uncorrectable_reg <= fn_uncorrectable_next;
+    end
+  end
+
+  assign fn_corrected     = fn_corrected_reg;
+  assign fn_uncorrectable = fn_uncorrectable_reg;
 
 endmodule

@@ -394,8 +394,11 @@ module brn_hist (
   // A hole is taken only in a tick without a grant, so the two never answer together
   assign scrub_rsp_valid = pipe_scrub_rsp_valid || hole_s2_reg;
   assign scrub_rsp_addr = hole_s2_reg ? hole_addr_s2_reg : {{(SCRUB_ADDR_W - 7) {1'b0}}, pipe_scrub_rsp_addr};
-  assign fn_corrected = {{(`BRN_ERR_COUNT_W - 1) {1'b0}}, pipe_fn_corrected};
-  assign fn_uncorrectable = {{(`BRN_ERR_COUNT_W - 1) {1'b0}}, pipe_fn_uncorrectable};
+  wire [`BRN_ERR_COUNT_W-1:0] fn_corrected_next;
+  wire [`BRN_ERR_COUNT_W-1:0] fn_uncorrectable_next;
+
+  assign fn_corrected_next = {{(`BRN_ERR_COUNT_W - 1) {1'b0}}, pipe_fn_corrected};
+  assign fn_uncorrectable_next = {{(`BRN_ERR_COUNT_W - 1) {1'b0}}, pipe_fn_uncorrectable};
 
   // ---- Event log -------------------------------------------------------------
 
@@ -450,5 +453,24 @@ module brn_hist (
   assign busy = !pipe_init_done || pipe_busy || close_busy || pick_valid || hole_s1_reg || hole_s2_reg ||
       (|pending_parity) || coinc_hold_valid_reg || bnn_hold_valid_reg || log_valid_reg ||
       log_drop_pulse;
+
+  // ---- Functional error report -----------------------------------------------
+
+  // The flags leave a register so that no unit input reaches them in the same tick
+  reg [`BRN_ERR_COUNT_W-1:0] fn_corrected_reg;
+  reg [`BRN_ERR_COUNT_W-1:0] fn_uncorrectable_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fn_corrected_reg     <= {`BRN_ERR_COUNT_W{1'b0}};
+      fn_uncorrectable_reg <= {`BRN_ERR_COUNT_W{1'b0}};
+    end else begin
+      fn_corrected_reg     <= fn_corrected_next;
+      fn_uncorrectable_reg <= fn_uncorrectable_next;
+    end
+  end
+
+  assign fn_corrected     = fn_corrected_reg;
+  assign fn_uncorrectable = fn_uncorrectable_reg;
 
 endmodule

@@ -92,15 +92,18 @@ module brn_ingress (
 
   // ---- Parameter table ----------------------------------------------------------
 
-  wire                      table_rsp_valid;
-  wire [LANES*SAMPLE_W-1:0] table_thresh;
-  wire [LANES*SAMPLE_W-1:0] table_rearm;
-  wire [       LANES*4-1:0] table_shift;
-  wire [       LANES*3-1:0] table_gap_index;
-  wire [      LANES*16-1:0] table_hold;
-  wire [         LANES-1:0] table_ue;
-  wire                      table_ue_report;
-  wire [`BRN_ERR_COUNT_W:0] table_ue_count;
+  wire                        table_rsp_valid;
+  wire [  LANES*SAMPLE_W-1:0] table_thresh;
+  wire [  LANES*SAMPLE_W-1:0] table_rearm;
+  wire [         LANES*4-1:0] table_shift;
+  wire [         LANES*3-1:0] table_gap_index;
+  wire [        LANES*16-1:0] table_hold;
+  wire [           LANES-1:0] table_ue;
+  wire                        table_ue_report;
+  wire [  `BRN_ERR_COUNT_W:0] table_ue_count;
+
+  wire [`BRN_ERR_COUNT_W-1:0] fn_corrected_next;
+  wire [`BRN_ERR_COUNT_W-1:0] fn_uncorrectable_next;
 
   brn_ingress_table u_table (
       .clk                    (clk),
@@ -128,8 +131,8 @@ module brn_ingress (
       .scrub_rsp_valid        (scrub_rsp_valid),
       .scrub_rsp_corrected    (scrub_rsp_corrected),
       .scrub_rsp_uncorrectable(scrub_rsp_uncorrectable),
-      .fn_corrected           (fn_corrected),
-      .fn_uncorrectable       (fn_uncorrectable),
+      .fn_corrected           (fn_corrected_next),
+      .fn_uncorrectable       (fn_uncorrectable_next),
       .param_ue               (param_ue),
       .ue_report              (table_ue_report),
       .ue_count               (table_ue_count)
@@ -298,5 +301,24 @@ module brn_ingress (
 
   assign m_log_valid = log_valid_reg;
   assign m_log_data  = LOG_ENTRY;
+
+  // ---- Functional error report -----------------------------------------------
+
+  // The flags leave a register so that no unit input reaches them in the same tick
+  reg [`BRN_ERR_COUNT_W-1:0] fn_corrected_reg;
+  reg [`BRN_ERR_COUNT_W-1:0] fn_uncorrectable_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fn_corrected_reg     <= {`BRN_ERR_COUNT_W{1'b0}};
+      fn_uncorrectable_reg <= {`BRN_ERR_COUNT_W{1'b0}};
+    end else begin
+      fn_corrected_reg     <= fn_corrected_next;
+      fn_uncorrectable_reg <= fn_uncorrectable_next;
+    end
+  end
+
+  assign fn_corrected     = fn_corrected_reg;
+  assign fn_uncorrectable = fn_uncorrectable_reg;
 
 endmodule

@@ -95,8 +95,11 @@ module brn_shaper (
   assign scrub_rsp_valid = |lane_scrub_rsp_valid;
   assign scrub_rsp_corrected = |lane_scrub_corrected;
   assign scrub_rsp_uncorrectable = |lane_scrub_ue;
-  assign fn_corrected = saturated_total(lane_fn_corrected);
-  assign fn_uncorrectable = saturated_total(lane_fn_ue);
+  wire [`BRN_ERR_COUNT_W-1:0] fn_corrected_next;
+  wire [`BRN_ERR_COUNT_W-1:0] fn_uncorrectable_next;
+
+  assign fn_corrected_next = saturated_total(lane_fn_corrected);
+  assign fn_uncorrectable_next = saturated_total(lane_fn_ue);
   assign param_ue = lane_param_ue[1:0] | lane_param_ue[3:2] | lane_param_ue[5:4] | lane_param_ue[7:6];
 
   // ---- Lanes -------------------------------------------------------------------------
@@ -184,5 +187,24 @@ module brn_shaper (
 
   assign m_log_valid = log_valid_reg;
   assign m_log_data  = LOG_ENTRY;
+
+  // ---- Functional error report -------------------------------------------------------
+
+  // The flags leave a register so that no unit input reaches them in the same tick
+  reg [`BRN_ERR_COUNT_W-1:0] fn_corrected_reg;
+  reg [`BRN_ERR_COUNT_W-1:0] fn_uncorrectable_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fn_corrected_reg     <= {`BRN_ERR_COUNT_W{1'b0}};
+      fn_uncorrectable_reg <= {`BRN_ERR_COUNT_W{1'b0}};
+    end else begin
+      fn_corrected_reg     <= fn_corrected_next;
+      fn_uncorrectable_reg <= fn_uncorrectable_next;
+    end
+  end
+
+  assign fn_corrected     = fn_corrected_reg;
+  assign fn_uncorrectable = fn_uncorrectable_reg;
 
 endmodule

@@ -159,6 +159,9 @@ module brn_tlm (
       .busy          (log_busy)
   );
 
+  wire [`BRN_ERR_COUNT_W-1:0] fn_corrected_next;
+  wire [`BRN_ERR_COUNT_W-1:0] fn_uncorrectable_next;
+
   brn_tlm_prescale u_prescale (
       .clk                    (clk),
       .rst_n                  (rst_n),
@@ -180,8 +183,8 @@ module brn_tlm (
       .scrub_rsp_valid        (scrub_rsp_valid),
       .scrub_rsp_corrected    (scrub_rsp_corrected),
       .scrub_rsp_uncorrectable(scrub_rsp_uncorrectable),
-      .fn_corrected           (fn_corrected),
-      .fn_uncorrectable       (fn_uncorrectable),
+      .fn_corrected           (fn_corrected_next),
+      .fn_uncorrectable       (fn_uncorrectable_next),
       .param_ue               (param_ue),
       .scrub_busy             (scrub_busy)
   );
@@ -611,5 +614,24 @@ module brn_tlm (
 
   assign busy = !init_done || (state_reg != ST_IDLE) || (out_count != 2'd0) || log_busy ||
       hist_sent_reg || raw_busy || hk_pending || hk_snapshot_pulse || hk_skip_pulse || scrub_busy;
+
+  // ---- Functional error report -----------------------------------------------
+
+  // The flags leave a register so that no unit input reaches them in the same tick
+  reg [`BRN_ERR_COUNT_W-1:0] fn_corrected_reg;
+  reg [`BRN_ERR_COUNT_W-1:0] fn_uncorrectable_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fn_corrected_reg     <= {`BRN_ERR_COUNT_W{1'b0}};
+      fn_uncorrectable_reg <= {`BRN_ERR_COUNT_W{1'b0}};
+    end else begin
+      fn_corrected_reg     <= fn_corrected_next;
+      fn_uncorrectable_reg <= fn_uncorrectable_next;
+    end
+  end
+
+  assign fn_corrected     = fn_corrected_reg;
+  assign fn_uncorrectable = fn_uncorrectable_reg;
 
 endmodule
