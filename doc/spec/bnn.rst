@@ -274,8 +274,8 @@ corrected codewords counts once, and the events that read it before the write-ba
 lands count nothing. A CLASSIFIER word with an uncorrectable error counts once until
 it is written again. An uncorrectable row counts at every read, since the event that
 reads it pauses its bank until the row is rewritten. Queue words are written by every
-arrival, so each uncorrectable read of a queue word counts. The counts of clients 4 and
-5 come one tick after the read response, those of client 6 in the tick of the response.
+arrival, so each uncorrectable read of a queue word counts. The counts of client 4 come
+two ticks after the read response, those of clients 5 and 6 one tick after it.
 
 A write-back of a network row takes a tick without a pass read like a scrub access,
 and after 15 waiting ticks the pass stalls for one tick. One upset therefore costs the

@@ -371,8 +371,8 @@ without a functional request, and its response follows 2 ticks later. The engine
 reads the buffer at most every other tick and the register side at most once per
 access, so the buffer needs no ``scrub_urgent`` stall. A corrected
 word is written back unless a functional write hits it first. ``fn_corrected`` and
-``fn_uncorrectable`` count the register reads and program reads of the tick that
-corrected a bit or found an uncorrectable word (0 or 1 each).
+``fn_uncorrectable`` count the register reads and program reads of the previous tick
+that corrected a bit or found an uncorrectable word (0 or 1 each).
 
 Meetings
 ~~~~~~~~

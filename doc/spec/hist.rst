@@ -56,13 +56,14 @@ and its result comes exactly two ticks later. Address ``a`` below 128 is counter
 ``{half, counter}``, so the client has 128 words. An address of 128 or above is taken at
 once, without a memory access, and answered two ticks later with no flag set.
 
-``fn_corrected`` and ``fn_uncorrectable`` are 0 or 1, in the compute stage (tick
-I + 3) of a fate, pending count, flush or readout access whose word was not forwarded. Every access writes its
-word back, so an upset is counted once by whichever access reads it first. A scrub
-access reports a corrected or uncorrectable word only when its read was not overtaken,
-that is when no older access to the same word is in the compute, write or written
-stage in the tick of its response. An overtaken scrub read returned a word that the
-older access rewrites, and that access counts what its own read found.
+``fn_corrected`` and ``fn_uncorrectable`` are 0 or 1, in the tick after the compute
+stage (tick I + 4) of a fate, pending count, flush or readout access whose word was not
+forwarded. Every access writes its word back, so an upset is counted once by whichever
+access reads it first. A scrub access reports a corrected or uncorrectable word only
+when its read was not overtaken, that is when no older access to the same word is in
+the compute, write or written stage in the tick of its response. An overtaken scrub
+read returned a word that the older access rewrites, and that access counts what its
+own read found.
 
 Read-modify-write pipeline
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -141,7 +141,7 @@ and the scrub takes the port, so no scrub access waits more than 16 ticks. The
 configuration engine writes parameter words far less often than once a tick except while
 it writes the safe set, so the stall is seldom taken.
 
-``fn_corrected`` and ``fn_uncorrectable`` count, in the tick after the read response,
+``fn_corrected`` and ``fn_uncorrectable`` count, two ticks after the read response,
 the memory words of that response that were flagged corrected or uncorrectable, saturated
 at 7. A corrected word is flagged once per upset, by the first read that finds it, and
 the memory writes it back (error counting in the section on the shared primitives), so

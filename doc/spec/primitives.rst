@@ -234,7 +234,9 @@ Error counting
 
 Every unit counts the corrected flags of its memories (``rsp_corrected``,
 ``a_rsp_corrected`` and ``scrub_rsp_corrected``) as ``fn_corrected`` and
-``scrub_rsp_corrected`` for the scrub unit. With the write-back slot above, a
+``scrub_rsp_corrected`` for the scrub unit. The unit registers ``fn_corrected`` and
+``fn_uncorrectable`` once more at its output, so they come one tick after the flags of
+its memories. With the write-back slot above, a
 single upset of one word is flagged once, by the first read that finds it, and
 the word is written back. The outcomes for an upset of word ``a`` are listed
 below.

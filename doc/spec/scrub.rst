@@ -18,9 +18,9 @@ The ports of ``brn_scrub`` are listed below. ``K`` is ``BRN_NUM_MEM_KINDS`` (10)
 
 .. table:: brn_scrub ports
 
-   ========================== === ========= ==============================================================
+   ========================== === ========= ===========================================================================
    Port                       Dir Width     Meaning
-   ========================== === ========= ==============================================================
+   ========================== === ========= ===========================================================================
    init_done                  in  1         every ECC memory is initialized
    scrub_period               in  16        ``SCRUB_PERIOD`` register value
    scrub_req_valid            out K         request for word ``scrub_req_addr`` of client ``k``
@@ -30,8 +30,8 @@ The ports of ``brn_scrub`` are listed below. ``K`` is ``BRN_NUM_MEM_KINDS`` (10)
    scrub_rsp_valid            in  K         response of client ``k``
    scrub_rsp_corrected        in  K         the word had a single error, which is written back
    scrub_rsp_uncorrectable    in  K         the word is uncorrectable
-   mem_fn_corrected           in  E K       functional reads of kind ``k`` in this tick that corrected a word
-   mem_fn_uncorrectable       in  E K       functional reads of kind ``k`` in this tick that were uncorrectable
+   mem_fn_corrected           in  E K       functional reads of kind ``k`` that corrected a word, from the owner's register
+   mem_fn_uncorrectable       in  E K       functional reads of kind ``k`` that were uncorrectable, from the owner's register
    scrub_status               out 32        ``SCRUB_STATUS`` value
    mem_err_counts             out 32 K      ``MEM_ERRk`` in bits ``32k+31:32k``
    scrub_pass_ticks           out 32        ``SCRUB_PASS_TICKS`` value
@@ -40,7 +40,7 @@ The ports of ``brn_scrub`` are listed below. ``K`` is ``BRN_NUM_MEM_KINDS`` (10)
    scrub_pass_pulse           out 1         high in the start tick of every pass
    m_log_valid, _ready, _data --  1, 1, 32  event-log entries of this unit
    log_drop_pulse             out 1         an entry of this unit was dropped
-   ========================== === ========= ==============================================================
+   ========================== === ========= ===========================================================================
 
 The parameter ``CLIENT_EN`` (``K`` bits) selects the clients that the pass visits. It is
 all ones in the product. A kind whose bit is 0 is skipped by the pass and never sees a
@@ -172,6 +172,9 @@ Counting
 The unit counts per memory kind, separately for corrected and uncorrectable results.
 In every tick the increment of kind ``k`` is the sum of the scrub response flag of
 ``k`` and the functional count ``mem_fn_*`` of ``k``, so up to 8 per field and tick.
+Every owner drives its functional counts from a register at its output, so a
+functional detection reaches the registers one tick later than a scrub result found in
+the same tick.
 
 A corrected count is a count of upsets. The memory that holds a word with a single
 upset raises a corrected flag once, on the first read that finds it, scrub or

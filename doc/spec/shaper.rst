@@ -321,7 +321,8 @@ lane by lane. The flat address ``a = 8 l + 2 w + b`` selects word ``w`` (0 to 2)
 ``b`` in lane ``l``, so the client has 32 addresses, of which the eight with ``w`` = 3
 hold no word and are answered with no flag set. The delay lines are not scrubbed, because
 every word is rewritten within 128 samples of its channel. ``fn_corrected`` and
-``fn_uncorrectable`` are the sums over the four lanes, saturated at 7.
+``fn_uncorrectable`` are the sums over the four lanes, saturated at 7, two ticks after
+the read response.
 
 Verification
 ~~~~~~~~~~~~

@@ -207,7 +207,7 @@ The table is scrub client 8, with 64 words: word ``a`` of the client is memory w
 ``a`` (bank ``a[5]``, table word ``a[4:0]``), so words 17 to 31 of each bank are scrubbed
 although never written. A scrub request is granted in a tick without a functional
 request and answered two ticks later. ``fn_corrected`` and ``fn_uncorrectable`` count
-the sampler read answered in this tick (0 or 1). An uncorrectable word is not written
+the sampler read answered in the previous tick (0 or 1). An uncorrectable word is not written
 back and reads as ``N = 0``. Every uncorrectable read, by the sampler or the scrub, sets
 bit ``b`` of ``param_ue`` in the next tick for one tick, where ``b`` is the bank of the
 word. The classifier then pauses bank ``b`` and asks for region 0, whose reload rewrites

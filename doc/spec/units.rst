@@ -264,15 +264,17 @@ fields of ``mem_fn_corrected`` and ``mem_fn_uncorrectable``). ``scrub_req_addr``
    scrub_rsp_valid         out 1                result of the oldest taken request
    scrub_rsp_corrected     out 1                a single error was found and is written back
    scrub_rsp_uncorrectable out 1                the word is uncorrectable
-   fn_corrected            out BRN_ERR_COUNT_W  functional reads in this tick that corrected a word
-   fn_uncorrectable        out BRN_ERR_COUNT_W  functional reads in this tick that were uncorrectable
+   fn_corrected            out BRN_ERR_COUNT_W  functional reads that corrected a word, registered
+   fn_uncorrectable        out BRN_ERR_COUNT_W  functional reads that were uncorrectable, registered
    ======================= === ================ =================================================
 
 A corrected functional read is counted only when its word takes the write-back slot of
 its memory (section on the shared primitives), so one single-bit upset is counted once.
 A network row counts once for its five codewords (uncorrectable when any codeword is,
 else corrected when any codeword is). A unit that reads more than seven words with
-errors in one tick reports seven. The scrub section gives each client's word map and the
+errors in one tick reports seven. Both counts leave a register at the unit's output,
+reset to 0, so that no unit input reaches them in the same tick. The unit sections give
+the tick of each count, and the scrub section gives each client's word map and the
 bounds on its answers.
 
 ``brn_scrub`` also drives ``scrub_pass_pulse``, high in the first tick of every scrub
