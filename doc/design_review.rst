@@ -353,3 +353,9 @@ audit's result is the table of long-lived control state in the Interface Specifi
      - high
      - The valid, tracker flag, slot number and parity of both close stages, the created trigger with its parity and dead-time flag, the presented event slot and fate, the tracker reload counts and the tracker's open flag, record flag and record parity are triplicated registers with voters.
      - test-coinc: close_slot_upsets, output_register_upsets, tracker_control_upsets
+
+   * - U22
+     - The histogram proof assumed that a boundary finds its half free in the boundary tick itself. The flag was always low in that tick, so the proof never saw a boundary, and the swap, guard and close paths were proved only in runs without one.
+     - medium
+     - The assumption asks for the half to be free in the decision tick, as the period scheduler requires, and the free flag is built from registered state. Both proof tasks pass with boundaries possible.
+     - formal-hist; formal-period

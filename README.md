@@ -294,54 +294,39 @@ units.
 
 ## Known issues
 
-- CI took 3,882 s on a clean clone, past the half-hour aim. The top-level cases alone
-  need about 33 minutes of the eight cores.
-- `make coverage` fails its cover-point gate: c_upload_command_refused,
-  c_latchup_during_swap and c_boundary_takes_swap had no hit in the last full run,
-  although cases written for the first two pass. Whether those cases miss the exact
-  condition of each point has not been analysed. CI records this failure against its
-  entry in `dv/known_failures.txt`. Line and branch coverage pass.
-
-- Layout of `brn_cfg` misses slow setup by 0.031 ns, from `rst_n` to `fn_corrected[0]`
-  (the functional correction count that the scrub unit adds up), with a hold delay cell of
-  0.72 ns on that output. The page-buffer request to the same output reaches -0.017
-  ns when the routed netlist is timed with its extracted wires. The output leaves the
-  ECC memory wrapper with no register. The same kind of path fails before layout in
-  `brn_bnn` and `brn_tlm` (`fn_corrected`) and in `brn_hist` (`sram_select`). Those
-  units were not laid out again. The paths that remain from a unit input to a unit
-  output are listed with the layout table.
+- LAYOUT_ISSUE_PLACEHOLDER
 - The error-count pipeline of the scrub unit and the corrected and uncorrectable flags
   of the clients are rewritten every tick and not triplicated. An upset there adds or
   removes the detections of one tick in `MEM_ERRk` and `SCRUB_STATUS`, which only a
   reset clears.
 - An upset in a clock-gate latch can drop or add one clock edge of a gated unit. Its
   effect on that unit's handshakes has not been analysed.
-- The triplicated registers of the configuration engine run on its gated clock, so an
-  upset in one copy is repaired only when the gate next opens. Two upsets of the same
-  bit in different copies during one long idle stretch would not be outvoted.
+- The triplicated registers of the feature, classifier, histogram and telemetry units
+  run on their gated clocks, so an upset copy is repaired only when the gate next
+  opens. Each of these gates opens while the scrub unit has a request pending for the
+  unit's memory (the gate request terms of `brn_top`), so a copy is repaired at the
+  latest once a scrub pass, as a memory word is. This was found by reading the RTL and
+  is not tested. The configuration engine's copies run on the free-running clock.
 - A functional write-back in a gated unit (PRESCALE, page buffer) can wait for the
   unit's next clock, because the unit's busy flag covers only scrub write-backs. The
   upset is still counted once and repaired at the latest by the next scrub read.
-- One upset in the coincidence close pipeline (`c2_slot_reg`) decides the wrong slot.
-  The right slot is recovered by the lookup time-out and closed again, so one event can
-  be counted twice. A histogram packet cut short by the telemetry source time-out, which
-  only an upset can cause, still pulses `HIST_READY`, and its header time is not
-  specified. The histogram close state stays a single register, so one upset in it can
-  add or lose one packet, though never hang the unit.
+- The readout index, flush step and flush amount of the histogram close are single
+  registers rewritten at every close. An upset there can put wrong counters into one or
+  two packets of one half, or give one wrong flush count. The tag, pattern and record
+  fields of the coincidence overflow tracker are single registers too, so an upset in
+  the tracker tag can add or lose one dead-time trigger or count it in the other half.
+  The control-state table of the specification lists both.
 - After an upset of a channel's baseline, the design's and the model's baselines meet
   again only with noise on the input. On a noiseless flat input a difference below one
   LSB can remain until the channel is enabled again.
-- `make formal-bnn` fails (listed in `dv/known_failures.txt`). Its induction step no
-  longer closes since the classifier's fetch step gives up after 4 ticks without a
-  response, because from a start state that no run reaches the fetch time-out drops an
-  event. A helper that ties the fetch wait to the table read pipeline is not written.
-  Until then the classifier link of the conservation chain is covered only by its
-  bound checker in simulation. On the earlier design the proof closed at depth 2, over
-  both halves together; per half it has only ever been checked in simulation. The links that are still covered
-  only by simulation are listed in `dv/formal/proofs.rst`.
-- The lib FIFO testbench makes only the pointers and the count public. Built with
-  public access to every signal, its FIFO cases fail on the FIFO checker under the
-  simulator version in use although the RTL is unchanged. This was not investigated.
+- Conservation through the classifier is proved over both halves together. Per half it
+  is checked by the bound conservation checker in the unit and top-level simulations
+  only, because the parity returns from the queue's ECC meta memory, which the proof
+  cuts. The links still covered only by simulation are listed in `dv/formal/proofs.rst`.
+- The lib FIFO testbench keeps `rst_n` private. With `rst_n` public, the cases that
+  start with a one-cycle reset fail on FIFO checker assertions that span that reset
+  cycle, although `disable iff` should cancel them. With two-cycle resets every case
+  passes with every signal public, so the simulator, not the RTL, is at fault.
 - A parameter word reported uncorrectable during a region 0 reload of its bank starts
   no new reload, because that reload rewrites it. If the word is upset again after the
   running reload has already rewritten it, only the next scrub pass reports it again.
@@ -371,15 +356,14 @@ units.
   `make synth` does not take that as a proof: it proves the netlist equal to the RTL
   unit by unit with the equivalence checker and fails unless every unit and the top
   level pass.
-- The top-level tests run about 25,000 ticks a second, so each top-level case is short
+- The top-level tests run about 30,000 ticks a second, so each top-level case is short
   (periods are ended by PPS jumps) and `LOCAL_TICK` rollover is reached by writing the
   counter's copies through public signal access.
 - Mutants: M016 is waived (a reset value seen only in the first tick after reset), and
   M037 is waived (a limit value that is never read while it differs); these are the two
   waivers allowed. M023, M027 and M030 count as equivalent only when their proofs
   (`make formal-mutants`) pass.
-- `brn_top.v` is 919 lines long and `brn_shaper_filter.v` 716, past the team's
-  600-line guide. The first holds only the wiring of the eleven units; the second keeps
-  its stage registers and their shadow compare together.
+- `brn_top.v` is 919 lines long, past the team's 600-line guide. It holds only the
+  wiring of the eleven units.
 - Only the top-level testbenches have case lists in `dv/tests/cases/`. The unit
   testbenches run every case they register.
