@@ -43,7 +43,10 @@ export TNS_END_PERCENT   = 100
 
 # ---- Timing -----------------------------------------------------------------
 
-export HOLD_SLACK_MARGIN = 0.2
+# The classifier's repair at 0.2 ns left one register-to-macro path 0.015 ns short of
+# hold at the fast corner, so its repair aims at 0.3 ns. A margin is a target of the
+# repair, and no constraint changes with it.
+export HOLD_SLACK_MARGIN = $(if $(filter brn_bnn,$(UNIT)),0.3,0.2)
 
 # Data pins alone are timed until the placement repair has buffered the reset.
 export PRE_FLOORPLAN_TCL                = $(PNR_DIR)reset_untimed.tcl
