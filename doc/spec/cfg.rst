@@ -84,7 +84,9 @@ compare and are not a scrub client.
 ``pb_req_valid`` and the scrub request of kind 9 in the gate request of the
 configuration clock. ``busy`` is also low while a stage waits for the
 shadow bank to be released, since only a close, a boundary or a reload request can
-end that wait.
+end that wait. The wait flag is registered on the free-running clock, so ``busy``
+falls one tick after the wait starts and rises one tick after the release, and the
+stage goes on one tick later than the release itself.
 
 SPI timing
 ~~~~~~~~~~

@@ -563,11 +563,19 @@ module brn_cfg_jobs (
       reload_pending;
 
   // The wait for a release needs no clock, because only a close, a boundary or a
-  // reload request ends it and each of them wakes the gate.
+  // reload request ends it and each of them wakes the gate. The flag is registered on
+  // the free-running clock, so that no path runs from the bank in force to the clock
+  // request, and the stage goes on one tick after its release.
   wire release_wait = (state_reg == ST_RELEASE) && !shadow_released && !reload_pending;
+  reg release_wait_reg;
+
+  always @(posedge clk_free) begin
+    if (!rst_n) release_wait_reg <= 1'b0;
+    else release_wait_reg <= release_wait;
+  end
 
   assign jobs_cfg_busy = (state_reg != ST_IDLE) || jobs_pending || !boot_done_reg;
-  assign jobs_busy = (jobs_cfg_busy && !release_wait) || log_valid_reg || log_drop_reg ||
+  assign jobs_busy = (jobs_cfg_busy && !release_wait_reg) || log_valid_reg || log_drop_reg ||
       restart_reg || rec_valid_reg || swap_set_reg || swap_clear_reg || boot_pulse_reg ||
       stage_done_reg || !parse_idle || !seq_idle || sub_recover;
   assign target = target_reg;
