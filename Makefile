@@ -297,6 +297,29 @@ port-paths:
 	  fi; \
 	done; exit $$status
 
+# The same listing on the routed netlists of make pnr, timed with their extracted wires
+PORT_PATHS_ROUTED_DIR := $(BUILD)/port_paths_routed
+routed_result = $(BUILD)/pnr/$(1)/results/ihp-sg13g2/brn_$(1)/base
+
+.PHONY: port-paths-routed
+port-paths-routed:
+	@mkdir -p $(PORT_PATHS_ROUTED_DIR)
+	@status=0; for unit in $(PNR_UNITS); do \
+	  result=$(call routed_result,$$unit); \
+	  rm -f $(PORT_PATHS_ROUTED_DIR)/brn_$$unit.rpt; \
+	  if [ ! -s $$result/6_final.v ] || [ ! -s $$result/6_final.spef ]; then \
+	    echo "error: no routed netlist or extracted wires of brn_$$unit in $$result"; status=1; continue; \
+	  fi; \
+	  DESIGN_NAME=brn_$$unit UNIT_NETLIST=$$result/6_final.v UNIT_SPEF=$$result/6_final.spef \
+	    REPORT=$(PORT_PATHS_ROUTED_DIR)/brn_$$unit.rpt \
+	    sta -no_splash -exit syn/pnr/port_paths.tcl > $(PORT_PATHS_ROUTED_DIR)/brn_$$unit.log 2>&1 || status=1; \
+	  if grep -q '^pairs ' $(PORT_PATHS_ROUTED_DIR)/brn_$$unit.rpt 2>/dev/null; then \
+	    echo "brn_$$unit: $$(awk '/^pairs / { print $$2 }' $(PORT_PATHS_ROUTED_DIR)/brn_$$unit.rpt) input-output port pairs"; \
+	  else \
+	    echo "error: no report for brn_$$unit, see $(PORT_PATHS_ROUTED_DIR)/brn_$$unit.log"; status=1; \
+	  fi; \
+	done; exit $$status
+
 # ---- Formal proofs ----------------------------------------------------------
 
 # Each dv/formal/*/formal.mk adds a target to FORMAL_TARGETS that fails unless
