@@ -53,8 +53,13 @@ for one 64 MHz clock on IHP SG13G2.
   back, so each single-bit upset is counted once.
 - Every long-lived control register is triplicated, recovers from an illegal state or
   ends its wait by a time-out (table of long-lived control state in the specification).
-  The shaper compares its filter stages with shadow copies and restarts only a channel
-  whose stages were upset.
+  This includes the control of the coincidence close pipeline, the histogram close
+  state and the shaper's result queues. The configuration engine's copies run on the
+  free-running clock, so they are repaired while its gate is closed. The shaper
+  compares its filter stages with shadow copies and restarts only a channel whose
+  stages were upset.
+- Every unit drives its outputs to other units from registers, apart from the ready of
+  a handshake and the clock requests, so each unit is laid out and timed on its own.
 
 The specification is `doc/interface.rst` (it includes the unit sections in `doc/spec/`).
 The test plan with its coverage gates and cover points is `doc/test_plan.rst`.
@@ -75,6 +80,7 @@ make synth    # full-size synthesis at 64 MHz, slow corner, proved equal to the 
 make pnr      # synthesis, then layout of each unit at 64 MHz, routed netlists proved equal (outside CI)
 make pnr-table      # one row per unit from the layout reports (part of make pnr)
 make port-paths     # paths from a unit input to a unit output with no register (outside CI)
+make port-paths-routed # the same on the routed netlists of make pnr, with extracted wires (outside CI)
 make test-netlist-x # synthesized netlist from unknown state: control outputs in and after reset (outside CI)
 make synth-tmr      # copies and voters of every triplicated register in the netlist
 make test-netlist   # netlist top-level test with upsets in triplicated copies (outside CI)
@@ -88,9 +94,11 @@ make format-check   # Verible format check of every RTL file, one file at a time
 
 Each top-level target runs the cases listed in its file in `dv/tests/cases/`, one name
 a line. The test summary fails a listed case that printed no PASS or FAIL line. The
-top-level testbenches link one of three models in `build/top/model/` instead of
-verilating `brn_top` each. There is one model for each set of public-access flags
-(none, every signal, the top level only), and it is verilated and compiled once.
+top-level testbenches link one of two models in `build/top/model/` instead of
+verilating `brn_top` each. The plain model makes no signal public. The public model
+makes public only the signals that the testbenches reach by name, listed in
+`dv/top/public.vlt`, and only those they write are writable. A case that looks up a
+design signal that the model does not make public fails.
 
 `dv/tests/fixtures/` holds a reference configuration image and its field values, both
 written by `gen_image.py` from the image layout of the interface specification.
@@ -102,9 +110,10 @@ The formal proofs, their cuts and depths are described in `dv/formal/proofs.rst`
 
 `.ci/run` installs the packages the project uses (Debian packages and a Python virtual
 environment with numpy, onnx and onnxruntime) and runs lint, elab, formal, test with
-mutants beside it, and coverage. The test models carry coverage counters, so one run of
-the suite serves both test and coverage. The mutant run takes a test's passing result
-of the same sources as its baseline.
+mutants beside it, and coverage. The unit-test models carry line, branch and
+cover-point counters and the two `brn_top` models cover-point counters only, so one run
+of the suite serves both test and coverage. The mutant run takes a test's passing
+result of the same sources as its baseline.
 
 ### CI time
 
@@ -294,7 +303,6 @@ units.
 
 ## Known issues
 
-- LAYOUT_ISSUE_PLACEHOLDER
 - The error-count pipeline of the scrub unit and the corrected and uncorrectable flags
   of the clients are rewritten every tick and not triplicated. An upset there adds or
   removes the detections of one tick in `MEM_ERRk` and `SCRUB_STATUS`, which only a
@@ -363,7 +371,7 @@ units.
   M037 is waived (a limit value that is never read while it differs); these are the two
   waivers allowed. M023, M027 and M030 count as equivalent only when their proofs
   (`make formal-mutants`) pass.
-- `brn_top.v` is 919 lines long, past the team's 600-line guide. It holds only the
+- `brn_top.v` is 921 lines long, past the team's 600-line guide. It holds only the
   wiring of the eleven units.
 - Only the top-level testbenches have case lists in `dv/tests/cases/`. The unit
   testbenches run every case they register.
