@@ -117,51 +117,105 @@ result of the same sources as its baseline.
 
 ### CI time
 
-The project aims at half an hour for CI. `.ci/run` on a clean clone, with an empty
-HOME and an empty compiler cache on the 8-core machine, took 3,882 s: 33 s of
-packages, 28 s of lint, 2 s of elaboration, 61 s of proofs, 3,750 s of `make test`
-with `make mutants` beside it, and 8 s of coverage. The proofs ran on the proof file
-lists before three of them were corrected, and three cases were still listed as known
-failures although they passed, so that run ended with test, formal and coverage
-failed; the proofs were run again on their own, and the lists were corrected
-afterwards. No second full run was made. The seconds of each top-level target in
-that run are given below. The targets run side by side with the mutant builds, so the
-longest target sets the test time.
+The project aims at half an hour for CI on eight cores, and at a run that a two-core
+machine finishes inside CI's two-hour limit, so the whole run is held to about 8,000
+processor seconds. `.ci/run` prints the wall and processor seconds (user and system,
+of every process it waited for) of each step and of the whole run. The figures below
+come from clean clones with an empty HOME and an empty compiler cache.
 
-| Target | Seconds | Processor seconds in cases |
+| Run | Tree | Wall seconds | Processor seconds |
+|---|---|---|---|
+| Eight cores, nothing else running | this version | 1,111 | 7,496 |
+| Eight cores, nothing else running, with a case per core in every top-level target | this version before the last change of `.ci/run` | 1,302 | 8,021 |
+| Two cores (`taskset -c 0,1`), while synthesis, layout and the netlist runs used the other six cores | this version before the last `brn_cfg` and `.ci/run` changes | 4,371 | 8,278 |
+| Eight cores, previous version | previous version | 3,882 | not recorded (15,934 in the top-level cases alone) |
+
+Every run in the table passed. Processor time grows when the cores are crowded: with a
+case per core in each of the nine top-level targets and the mutant builds beside them,
+the load average reached 41 on eight cores, and the same work took 8,021 processor
+seconds. `.ci/run` now lets each top-level target run a quarter of the cores' worth of
+cases at once (one case on two cores), which brought the load to about 14 and the run
+to 7,496 processor seconds. The two-core run was made on an earlier tree of this
+version, with other work on the remaining cores, and was not repeated on the last one.
+The steps of the first eight-core run in the table are given below.
+
+| Step | Wall seconds | Processor seconds |
 |---|---|---|
-| `test-top` | 1,863 | 1,584 |
-| `test-top-scrub` | 2,956 | 3,782 |
-| `test-top-robust` | 2,920 | 3,197 |
-| `test-top-telemetry` | 2,801 | 2,484 |
-| `test-top-recovery` | 2,662 | 1,622 |
-| `test-top-upload` | 2,477 | 1,696 |
-| `test-top-upset` | 2,115 | 783 |
-| `test-top-upload-reload` | 1,678 (time-out, see below) | 0 |
-| `test-top-rails` | 969 | 174 |
+| packages | 14 | 15 |
+| lint | 15 | 47 |
+| elab | 1 | 2 |
+| formal | 36 | 125 |
+| test (beside the mutants) | 1,043 | 5,402 |
+| mutants (beside the test) | 965 | 1,904 |
+| coverage | 2 | 1 |
+| total | 1,111 | 7,496 |
 
-In that run `upload_reload_during_stage` reached the old limit of 1,200 s a case
-under the load of the mutant builds, so every top-level target now allows 3,600 s a
-case. The cases of all targets used 15,934 processor seconds, about 33 minutes of the
-eight cores for the top-level cases alone, so the suite cannot meet the half-hour aim
-without shorter top-level cases. No case was moved out of CI.
+The time of a top-level case was split by building variants of the `brn_top` model and
+running case `event_path_50k` of tb_top on each, with the same seed and
+`/usr/bin/time`, on the shared 8-core machine, where runs of one binary varied by about
+8 %. The variants were built with the same make rules and linked through
+`scripts/link_model.mk`.
 
-The top-level testbenches share three `brn_top` models (one for each set of
-public-access flags). The test runner prints the seconds and processor seconds of
-every case ahead of its PASS or FAIL line, and the summary adds them up per target.
+| Model of the same case | Processor seconds |
+|---|---|
+| Plain, line, branch and cover-point counters | 29.1 to 31.4 |
+| Plain, no counters (`make COVERAGE=0`) | 12.1 |
+| Plain, counters, without `--assert` | 29.6 |
+| Public as in `dv/top/public.vlt`, counters | 51.5 |
+| Every signal public (`--public-flat-rw --vpi`), counters | 97.2 |
+
+The line and branch counters took about 60 % of a plain case. A profile of the model
+without counters (`perf record` on the same case) gives 84 % to model evaluation, 11 %
+to `VerilatedContext::assertCtlGet` and about 3 % to the harness and the reference
+model. Without `--assert` the time did not change measurably, because the checker logic
+and the cover points stay in the model; a model without the checkers was not built.
+Public access cost 22 s with the signals of `public.vlt` and 68 s with every signal
+public. Logic that reads a signal the testbench may write is evaluated again on every
+call of the model, so only the signals the testbenches write are writable.
+
+From these figures the top-level models count the cover points only. The unit tests
+alone gave 99.11 % of lines and 97.78 % of branches on the previous version, against
+99.11 % and 98.12 % with the top-level counters, because `brn_top` itself is wiring.
+The public access to every signal was replaced by `dv/top/public.vlt`, and the model
+with top-level public signals only was dropped, since the upload cases run on the public
+model. With these models `event_path_50k` takes about 13 s and `upset_tmr_copies` about
+35 s of processor time.
+
+The longest cases were shortened where the same rule is checked with fewer ticks. No
+case was removed or moved out of CI, and no check was weakened. The cases and their
+processor seconds before and after, on the old models, are given below.
+
+| Case | Target | Before | After | Change |
+|---|---|---|---|---|
+| scrub_sequencer_upset_mid_pass | test-top-robust | 345 | 158 | three upsets of different registers a pass, 8 passes instead of 20 |
+| scrub_sequencer_upset_between_passes | test-top-robust | 344 | 154 | as above |
+| shaper_heal_no_upset | test-top-robust | 206 | 160 | 6 passes instead of 8 |
+| raw_every_event_1k | test-top-telemetry | 312 | 262 | PPS edges 350,000 ticks apart instead of 500,000 |
+| scrub_double_shadow_words | test-top-scrub | 126 | 115 | 2 passes instead of 3 |
+| event_path_1k | test-top | 66 | 48 | PPS edges 250,000 ticks apart instead of 400,000 |
+| upload_during_traffic_200k | test-top-upload | 224 | 120 | flash at the fastest SCLK, page program of 4,000 ticks |
+| upload_corrupt_page | test-top-upload | 251 | 129 | as above |
+| upload_latchup_during_swap | test-top-upload | 264 | 122 | as above |
+| upload_refusals | test-top-upload | 103 | 77 | fastest SCLK, sector erase of 40,000 ticks |
+| upload_stage_while_swap_pending | test-top-upload | 122 | 80 | fastest SCLK |
+| upload_reset_during_erase | test-top-upload | 113 | 76 | sector erase of 40,000 ticks |
+
+The flash busy times of these cases are settings of the flash model, and the engine
+polls the flash status until each busy period ends, as at any busy time. The other SPI clock
+settings are still run by the top-level REBOOT cases (`reboot_spi_div_0`,
+`reboot_spi_div_15`). `upload_during_traffic_200k` now overlaps 2,528 triggers with
+the upload instead of 5,663. Every top-level target stops a case after 1,200 s.
 
 ## Measured results
 
 The figures below were measured in this repository by the make target named beside
-each. The last column names the design: "current" is the RTL of this version, and
-"earlier" is the design before the control-state hardening of this version (scrub
-sequencer, one count per upset, shaper heal and the audit fixes), whose figures were
-not measured again. The synthesis, equivalence, layout and rail-off proof rows marked
-current were measured after the unit port paths were registered (layout section
-below). The other rows marked current were measured just before that change, which delays the upload
-command, the channel mask, the period record, some housekeeping words, the scrub
-start and a RAIL_CHMASK write to the latch-up mask by one tick, and they were not run
-again on it.
+each. The last column names the design. "Current" is the RTL of this version.
+"Earlier" is the design before the control-state hardening of the previous version
+(scrub sequencer, one count per upset, shaper heal and the audit fixes), and those
+figures were not measured again. This version registered the unit port paths,
+triplicated the control of the coincidence close pipeline and the histogram close
+state, moved the configuration engine's copies to the free-running clock and
+registered the functional error counts and the memory selects of the units.
 
 | Item | Requirement | Measured | Make target | Design |
 |---|---|---|---|---|
@@ -178,95 +232,95 @@ again on it.
 | Feature, classifier, histogram gates at 1,000 events/s with the scrub at its reset period | at most 1 % of ticks | 0.05 %, 0.27 %, 0.22 % (one scrub pass in 50 ms) | `make measure-scrub` | earlier |
 | Network, queue, counter SRAM selects at 1,000 events/s with the scrub at its reset period | at most 1 % of ticks | 0.21 %, 0.004 %, 0.03 % | `make measure-scrub` | earlier |
 | Stage of a full 10,524-byte image at SPI_DIV 1 (16 MHz SCLK), STAGE execution to interrupt | none (boot budget about 6 ms) | 337,002 ticks (5.27 ms) | `make measure-stage` | earlier |
-| Rail-off from the first over-threshold sample | at most 320 ticks | worst 130 ticks over 120 latch-ups | `make sel-railoff` | earlier |
-| Rail-off bound from the third over-threshold sample | 4 ticks (specified) | proved by k-induction, depth 8 | `make formal` | current |
-| No period mixes images (period scheduler and bank release tracking) | proved | proved by k-induction, depth 12, 9 s | `make formal-period` | current |
-| Counter conservation at two channels (coincidence unit) | proved | proved by k-induction, depth 1, 60 s | `make formal-conservation` | current |
-| Mutants M023, M027 and M030 equivalent to the design | proved | proved by k-induction, depth 4 (13 s, 16 s, 72 s) | `make formal-mutants` | current |
+| Rail-off from the first over-threshold sample | at most 320 ticks | worst 130 ticks over 120 latch-ups | `make sel-railoff` | current |
+| Rail-off bound from the third over-threshold sample | 4 ticks (specified) | proved by k-induction, depth 8 | `make formal-sel` | current |
+| No period mixes images (period scheduler and bank release tracking) | proved | proved by k-induction, depth 12 | `make formal-period` | current |
+| Counter conservation at two channels (coincidence unit) | proved | proved by k-induction, depth 1 | `make formal-conservation` | current |
+| Every event that enters the feature unit leaves exactly once | proved | proved by k-induction, depth 2 | `make formal-feat` | current |
+| Every event that enters the classifier ends in exactly one fate, through the 16-entry queue, pause and region reload | proved | proved by k-induction, depth 2, over both halves together | `make formal-bnn` | current |
+| Every fate that enters the histogram unit is counted once in its half, across swap, guard, close time-out flush and readout | proved | proved by k-induction, depth 4 (fate links) and depth 8 (counter words), with boundaries possible | `make formal-hist` | current |
+| Ingress tag rule (bank, parity and time of the trigger tick) | proved | proved by k-induction, depth 6 | `make formal-tag` | current |
+| Mutants M023, M027 and M030 equivalent to the design | proved | proved by k-induction, depth 4 | `make formal-mutants` | current |
 | Planted mutants of the mutant table (20 control, 20 data rows), each against its catching test | every row killed, proved equivalent or waived | 35 killed, 3 equivalent (proofs passed), 2 waived, no survivor | `make mutants` | current |
 | Peak height against a floating-point model of the same filter, noiseless pulses, every setting | 0.5 LSB RMS, 2 LSB max | 0.288 LSB RMS, 0.500 LSB max over 1,653 settings | `make shaper-accuracy` | current |
 | Classifier throughput | about 146 ticks an event | 143 ticks, 447,552 events/s | `make test-bnn` (case throughput) | current |
 | Boot of a 10,524-byte image at 16 MHz SCLK | about 6 ms | 336,994 ticks (5.27 ms) | `make test-cfg` (case boot_time_div1) | current |
-| Full-size synthesis, slow corner, units kept as modules | 64 MHz | worst slack +0.570 ns at 15.625 ns (latch-up supervisor rail state), 582,783 cells, 93,498 registers, 19 SRAM macros | `make synth` | current |
-| Equivalence of the synthesized netlist and the RTL, unit by unit | every unit and the top level proved | all 11 units and `brn_top` proved equivalent (`brn_cfg` with both clocks named and the data between them not checked, see Team tools, section 5) | `make synth` | current |
-| Copies and voters of triplicated registers in the synthesized netlist | all | 207 registers, 5,457 bits: 16,371 of 16,371 copies and 5,457 of 5,457 majority voters | `make synth-tmr` | earlier |
-| Single upsets in triplicated copies, synthesized netlist (rail state, period parity and bank in force, bank records) | no output changes | 4,404 upsets over 533 bits and 5 periods: outputs equal to the run without upsets in every tick, histograms equal to the model | `make test-netlist` | earlier |
 | One single-bit upset in a network row, a counter word and a table word of the bank in force at 200,000 events/s | each kind counted exactly once, packets equal to the model | network row, counter word and table word each counted once (MEM_ERR5, MEM_ERR7 and MEM_ERR0 rose by 1), every packet equal to the model | `make test-top-robust` (case one_count_per_upset_200k) | current |
-| Shaper heal over 8 scrub passes with no upset | no reload-pause count from the heal | 8 passes, 666 triggers, 0 reload pauses, every packet equal to the model | `make test-top-robust` (case shaper_heal_no_upset) | current |
-| Every event that enters the feature unit leaves exactly once | proved | proved by k-induction, depth 2 | `make formal-feat` | current |
-| Every event that enters the classifier ends in exactly one fate, through the 16-entry queue, pause and region reload | proved | base case passes, induction step fails at depths 2 and 6 (see the known issues); proved at depth 2 on the earlier design | `make formal-bnn` | current |
-| Every fate that enters the histogram unit is counted once in its half, across swap, guard, close time-out flush and readout | proved | proved by k-induction, depth 4 (fate links) and depth 8 (counter words) | `make formal-hist` | current |
-| Ingress tag rule (bank, parity and time of the trigger tick) | proved | proved by k-induction, depth 6 | `make formal-tag` | current |
-| Line and branch coverage of the shipped RTL, whole design | at least 90 % each | lines 99.11 % (3,909 of 3,944), branches 98.12 % (1,458 of 1,486); every unit above 95 % of lines and 91 % of branches | `make coverage` | current |
-| Cover points of the test plan | every point hit | 69 of 72 points hit; c_upload_command_refused, c_latchup_during_swap and c_boundary_takes_swap not hit (known issues) | `make coverage` | current |
-| Layout unit by unit at 64 MHz, slow and fast corners, full size | every net routed, no router DRC, no negative slack | `brn_sys`, `brn_scrub` and `brn_sel` pass, `brn_cfg` misses slow setup by 0.031 ns (table below) | `make pnr-UNIT`, `make pnr-table` | current |
-| Layout of the other seven units | as above | 7 of 7 pass (table below) | `make pnr-UNIT`, `make pnr-table` | earlier |
-| Equivalence of each routed netlist and its RTL, macros at their pins | every unit proved | `brn_sys`, `brn_scrub`, `brn_sel` and `brn_cfg` proved (`brn_cfg` as in synthesis) | `make pnr-UNIT` | current |
-| Equivalence of the other seven routed netlists | as above | 7 of 7 proved | `make pnr-UNIT` | earlier |
+| Shaper heal over 6 scrub passes with no upset | no reload-pause count from the heal | 6 passes, 494 triggers, 0 reload pauses, every packet equal to the model | `make test-top-robust` (case shaper_heal_no_upset) | current |
+| One upset in each copy of every histogram close state during period closes at 200,000 events/s | every period's packet sent exactly once and equal to the model | IDLE, GUARD, WAIT, OFFER, READOUT and CLEAR each upset in every copy, and 12 copy upsets each of the close timer and the flush flag: every packet sent once and equal to the model, no state recovery logged | `make test-top-upset` (case hist_close_state_upsets_200k) | current |
+| Line and branch coverage of the shipped RTL, counted in the unit-test models | at least 90 % each | lines 99.12 % (3,950 of 3,985), branches 97.79 % (1,457 of 1,490); every unit above 95 % of lines and 90 % of branches | `make coverage` | current |
+| Cover points of the test plan | every point hit | 72 of 72 points hit | `make coverage` | current |
+| Full-size synthesis, slow corner, units kept as modules | 64 MHz | worst slack +0.444 ns at 15.625 ns (ingress baseline write-back step), 595,231 cells, 93,737 registers, 19 SRAM macros | `make synth` | current |
+| Equivalence of the synthesized netlist and the RTL, unit by unit | every unit and the top level proved | all 11 units and `brn_top` proved equivalent (`brn_cfg` with both clocks named and the data between them not checked, see Team tools, section 5) | `make synth` | current |
+| Copies and voters of triplicated registers in the synthesized netlist | all | 231 registers, 5,650 bits: 16,950 of 16,950 copies and 5,650 of 5,650 majority voters | `make synth-tmr` | current |
+| Single upsets in triplicated copies, synthesized netlist (rail state, period parity and bank in force, bank records) | no output changes | 4,404 upsets over 533 bits and 5 periods: outputs equal to the run without upsets at all 121 trace points, histograms equal to the model | `make test-netlist` | current |
 | Synthesized netlist started from unknown state, no timing | every control output as specified in reset and known after it | 31 control output bits as specified in reset and known for 1,024 ticks after it | `make test-netlist-x` | current |
+| Layout unit by unit at 64 MHz, slow and fast corners, full size | every net routed, no router DRC, no negative slack | 11 of 11 units pass (table below) | `make pnr-UNIT`, `make pnr-table` | current |
+| Equivalence of each routed netlist and its RTL, macros at their pins | every unit proved | 11 of 11 proved (`brn_cfg` with the data between its two clocks not checked) | `make pnr-UNIT` | current |
+| Paths from a unit input to a unit output with no register, routed and timed with extracted wires | none within 0.3 ns of failing, apart from a handshake ready | handshake readies and one clock request remain; every pair that is not the ready of its own request has at least +0.337 ns (table below) | `make port-paths` (routed netlists, see below) | current |
 
 The layout table below was measured with `make synth`, then `make pnr-UNIT` for each
-unit and `make pnr-table`. The rows of `brn_cfg`, `brn_scrub`, `brn_sel` and `brn_sys`
-were measured on the current design. `brn_cfg`, `brn_scrub` and `brn_sys` came from
-the synthesis run made before the latch-up mask was registered, which changed none of
-them, and `brn_sel` from the last run. The other rows were measured on the earlier
-design. The port paths below come from the last synthesis run. Every unit was
-laid out whole, at full size. Slacks are in ns at the slow (1.08 V) and fast (1.32 V) corners, area in
-um2, and cells include buffers, clock tree, taps and hold cells.
+unit and `make pnr-table`, on the RTL of this version. Ten units were laid out from
+one synthesis run. The last change of this version touched only `brn_cfg` (its release
+wait reaches the clock request through a register), so synthesis was run again and
+`brn_cfg` laid out again from that run. The RTL of the other ten units is the same in
+both runs. Every unit was laid out whole, at full size. Slacks are in ns at the slow
+(1.08 V) and fast (1.32 V) corners, area in um2, and cells include buffers, clock tree,
+taps and hold cells.
 
 | Unit | Cells | Area | Slow setup | Slow hold | Fast setup | Fast hold | DRC | Unrouted | Equivalence | Result |
 |---|---|---|---|---|---|---|---|---|---|---|
-| `brn_ingress` | 52,800 | 840,561 | +0.609 | +0.400 | +2.933 | +0.188 | 0 | 0 | proved | pass |
-| `brn_shaper` | 156,579 | 3,411,379 | +0.699 | +0.471 | +2.828 | +0.122 | 0 | 0 | proved | pass |
-| `brn_coinc` | 96,413 | 1,459,382 | +1.187 | +0.557 | +2.991 | +0.117 | 0 | 0 | proved | pass |
-| `brn_feat` | 64,375 | 987,139 | +0.119 | +0.439 | +2.560 | +0.174 | 0 | 0 | proved | pass |
-| `brn_bnn` | 152,945 | 3,876,407 | +0.291 | +0.321 | +1.655 | +0.041 | 0 | 0 | proved | pass |
-| `brn_hist` | 15,131 | 292,219 | +0.068 | +0.438 | +1.601 | +0.183 | 0 | 0 | proved | pass |
-| `brn_tlm` | 75,319 | 1,182,541 | +1.225 | +0.668 | +2.093 | +0.133 | 0 | 0 | proved | pass |
-| `brn_cfg` | 44,459 | 678,451 | -0.031 | +0.347 | +1.581 | +0.120 | 0 | 0 | proved, crossings between clocks not checked | fail |
-| `brn_scrub` | 16,726 | 225,299 | +0.235 | +0.454 | +2.594 | +0.183 | 0 | 0 | proved | pass |
-| `brn_sel` | 71,266 | 805,759 | +0.563 | +0.480 | +2.711 | +0.179 | 0 | 0 | proved | pass |
-| `brn_sys` | 52,935 | 774,212 | +0.435 | +0.497 | +2.655 | +0.138 | 0 | 0 | proved | pass |
+| `brn_ingress` | 53,059 | 844,415 | +1.017 | +0.464 | +2.942 | +0.180 | 0 | 0 | proved | pass |
+| `brn_shaper` | 169,643 | 3,623,680 | +0.454 | +0.700 | +2.684 | +0.120 | 0 | 0 | proved | pass |
+| `brn_coinc` | 103,313 | 1,517,956 | +0.656 | +0.532 | +2.769 | +0.144 | 0 | 0 | proved | pass |
+| `brn_feat` | 63,370 | 975,694 | +0.613 | +0.413 | +2.759 | +0.147 | 0 | 0 | proved | pass |
+| `brn_bnn` | 153,187 | 3,885,309 | +0.013 | +0.763 | +2.684 | +0.218 | 0 | 0 | proved | pass |
+| `brn_hist` | 18,871 | 326,063 | +1.331 | +0.419 | +3.060 | +0.157 | 0 | 0 | proved | pass |
+| `brn_tlm` | 75,065 | 1,184,402 | +0.377 | +0.522 | +1.847 | +0.169 | 0 | 0 | proved | pass |
+| `brn_cfg` | 45,251 | 685,226 | +0.183 | +0.347 | +2.534 | +0.160 | 0 | 0 | proved, crossings between clocks not checked | pass |
+| `brn_scrub` | 16,678 | 224,149 | +0.475 | +0.464 | +2.674 | +0.188 | 0 | 0 | proved | pass |
+| `brn_sel` | 71,669 | 806,842 | +0.814 | +0.460 | +2.806 | +0.176 | 0 | 0 | proved | pass |
+| `brn_sys` | 53,752 | 780,070 | +0.061 | +0.561 | +2.479 | +0.114 | 0 | 0 | proved | pass |
+
+The first layout of `brn_bnn` missed fast-corner hold by 0.015 ns, on a path from a
+row buffer register to a network memory macro. Its hold repair now aims at 0.3 ns
+instead of 0.2 ns (`syn/pnr/config.mk`), and the second layout above passes. No
+constraint was changed for it.
 
 Ports that reach the block's pins take the specification's budget. Between units a
 handshake request is due at 30 % of the period and its ready at 60 % (65 % for the
 ORed table-write ready), and a signal that leaves a register at 30 %, each edge the
-same on both sides of the border, with its reason in `syn/pnr/brn_unit.sdc`. The 861
-glue cells of `brn_top` are not laid out.
+same on both sides of the border, with its reason in `syn/pnr/brn_unit.sdc`. The
+upload command and the page-buffer request of `brn_sys` now leave registers and take
+the request edge, and the engine's accept the ready edge. The glue cells of `brn_top`
+are not laid out.
 
-`make port-paths` times each unit's module of the synthesized netlist with the unit
-constraints at both corners, without wires, and lists every pair of an input and an
-output port joined by logic with no register. For this release the upload command,
-the page-buffer request, the channel mask, the period record and the housekeeping
-words of `brn_sys`, the scrub start of `brn_scrub` and the latch-up mask of `brn_sel`
-were registered, so these three units have no such path left. The pairs that remain
-are given in the following table, with the worst slack of each group in ns before
-layout. Hold before layout counts no port buffer and no wire, so it is pessimistic.
-With the extracted wires of the routed `brn_cfg`, every port-to-port path of that unit
-held at least +0.307 ns at the fast corner, while two of them missed slow setup (known
-issues). The other units were not laid out again.
+In this version every path from a unit input to a unit output that was not the ready
+of a handshake was registered, or built from registered state: the upload command,
+page-buffer request, channel mask, period record and housekeeping words of `brn_sys`,
+the scrub start of `brn_scrub`, the latch-up mask of `brn_sel`, the functional error
+counts of every unit that reports to the scrub unit, the memory selects and the
+half-free flag of `brn_hist` and `brn_bnn`, and the release wait of `brn_cfg`.
+`make port-paths` lists the pairs of an input and an output joined by logic with no
+register in the synthesized netlist, and `make port-paths-routed` the same pairs in
+the routed netlists, timed with their extracted wires at both corners. The pairs that
+remain are given below, with the smallest routed slack of each group in ns over both
+corners, setup and hold.
 
-| Unit | Input | Output | Slow setup | Fast hold | Why it stays |
-|---|---|---|---|---|---|
-| `brn_ingress`, `brn_shaper`, `brn_coinc`, `brn_feat`, `brn_bnn`, `brn_hist` | `s_scrub_valid`, `s_scrub_addr` | `s_scrub_ready` | +2.98 | -0.31 | ready of its own request, timed at the handshake edges |
-| every table client (`brn_ingress`, `brn_shaper`, `brn_coinc`, `brn_feat`, `brn_bnn`, `brn_tlm`) | `cfg_wr_valid`, `cfg_wr_table` | `cfg_wr_ready` | +3.44 | -0.33 | ready of its own request, timed at the handshake edges |
-| every table client | `cfg_wr_valid`, `cfg_wr_addr`, `cfg_wr_table` | `s_scrub_ready` | +1.62 | -0.18 | the scrub waits while a table write holds the memory, both requests leave registers at 30 % and the ready goes to a register at 60 % |
-| `brn_coinc` | `rst_n` | `cfg_wr_ready` | +3.41 | -0.19 | the ready is low in reset, as every handshake requires |
-| `brn_tlm` | `s_log_valid` | `s_log_ready` | +2.92 | -0.32 | ready of its own request, timed at the handshake edges |
-| `brn_cfg` | `upl_cmd_op`, `upl_cmd_value` | `upl_cmd_accept` | +2.82 | -0.19 | accept of its own command, timed at the handshake edges |
-| `brn_cfg` | `pb_req_valid` | `s_scrub_ready` | +3.83 | -0.30 | the scrub waits for a page-buffer access, both requests are timed at the handshake edges |
-| `brn_cfg` | `cur_bank` | `busy` | +1.72 | -0.09 | not changed here (unit of another owner) |
-| `brn_tlm` | `raw_en` | `busy` | +1.88 | -0.20 | not changed: `busy` requests the unit's clock, and a tick of delay there was not analysed |
-| `brn_bnn` | `s_feat_valid` | `s_scrub_ready` | +2.43 | not listed | not changed here (unit of another owner) |
-| `brn_cfg`, `brn_tlm`, `brn_bnn` | `rst_n`, `s_scrub_valid`, `s_scrub_addr`, the table write or page-buffer request, `s_feat_valid` (`brn_bnn`) | `fn_corrected` | -1.12 | -0.24 | fails before layout in `brn_bnn` and `brn_tlm`, and after layout in `brn_cfg` (known issues). The count leaves the ECC memory wrapper with no register (library and units of other owners, not changed here) |
-| `brn_bnn` | `rst_n`, `s_feat_valid`, `s_scrub_valid`, `s_scrub_addr` | `queue_select`, `network_select` | +0.63 | -0.14 | SRAM selects for the activity counters, not changed here (unit of another owner) |
-| `brn_hist` | `boundary_pulse`, `cur_parity`, `rst_n`, `s_scrub_valid`, `s_scrub_addr` | `sram_select` | -1.12 | -0.02 | fails before layout. SRAM select for the activity counters, not changed here (unit of another owner) |
-| `brn_hist` | `boundary_pulse`, `cur_parity` | `half_free` | +2.04 | -0.23 | not changed here (unit of another owner) |
-| `brn_hist` | `boundary_pulse`, `cur_parity` | `s_scrub_ready` | +1.52 | +0.12 | not changed here (unit of another owner) |
+| Unit | Input | Output | Smallest routed slack | Why it stays |
+|---|---|---|---|---|
+| `brn_ingress`, `brn_shaper`, `brn_coinc`, `brn_feat`, `brn_bnn`, `brn_hist` | `s_scrub_valid`, `s_scrub_addr` | `s_scrub_ready` | +0.191 | ready of its own request, timed at the handshake edges |
+| every table client (`brn_ingress`, `brn_shaper`, `brn_coinc`, `brn_feat`, `brn_bnn`, `brn_tlm`) | `cfg_wr_valid`, `cfg_wr_table` | `cfg_wr_ready` | +0.314 | ready of its own request, timed at the handshake edges |
+| `brn_tlm` | `s_log_valid` | `s_log_ready` | +0.456 | ready of its own request |
+| `brn_cfg` | `upl_cmd_op`, `upl_cmd_value` | `upl_cmd_accept` | +0.409 | accept of its own command |
+| every table client | `cfg_wr_valid`, `cfg_wr_addr`, `cfg_wr_table` | `s_scrub_ready` | +0.350 | the scrub waits while a table write holds the memory, because a functional access always wins the port |
+| `brn_bnn` | `s_feat_valid` | `s_scrub_ready` | +0.723 | the scrub waits while an arriving event is written into the queue |
+| `brn_cfg` | `pb_req_valid` | `s_scrub_ready` | +0.510 | the scrub waits for a page-buffer access |
+| `brn_coinc` | `rst_n` | `cfg_wr_ready` | +0.617 | the ready is low in reset, as every handshake requires |
+| `brn_tlm` | `raw_en` | `busy` | +0.337 | `busy` requests the unit's clock in the tick that needs it |
 
-The setup figures of the failing groups came out better after layout in the earlier
-design, where `brn_bnn`, `brn_hist` and `brn_tlm` passed, but they were not laid out
-again on the current design.
+Every pair that is not the ready of its own request has more than 0.3 ns of routed
+slack at both corners. `brn_scrub`, `brn_sel` and `brn_sys` have no such pair left.
 
 The loss and swap runs were built before the top-level period and conservation checkers
 were added, so they ran without them. The stress run and `make test-top` ran with them.
@@ -274,16 +328,13 @@ were added, so they ran without them. The stress run and `make test-top` ran wit
 The shaper figure compares the design with a double-precision model of the same filter
 fed with the same ADC samples. Fed with the pulse before ADC rounding, the same
 filter gives 0.539 LSB RMS and 2.457 LSB maximum; that comparison is printed for
-information by `make shaper-accuracy` and is not the gated figure. The shaper figure
-was measured again on the shaper's final filter with its stage compare, with the same
-result.
+information by `make shaper-accuracy` and is not the gated figure.
 
 The netlist test runs outside CI. Its two cases drive the same stimulus, one with
 single upsets injected into one copy at a time, and their output traces are compared
-tick by tick. It was run again on the netlist of the earlier design. The control
-outputs of the run from unknown state are the AXI4-Lite ready and valid outputs, the
-AXI4-Stream valid and last, the SPI chip select, clock and data out, the rail and
-channel enables and the interrupt.
+tick by tick. The control outputs of the run from unknown state are the AXI4-Lite
+ready and valid outputs, the AXI4-Stream valid and last, the SPI chip select, clock
+and data out, the rail and channel enables and the interrupt.
 
 The raw-event activity run drives a PPS edge every 6.25 ms to give housekeeping
 packets, with 60-second periods so that the edges end no period. With a period ending
@@ -291,15 +342,15 @@ at every edge the histogram gate read 1.14 %, about 4,500 ticks a boundary.
 
 The scrub pass time is taken from the pass start and end ticks at the scrub unit's
 ports and checked against `SCRUB_PASS_TICKS`. The revisit figure adds the longest pass
-measured to the longest start interval that `SCRUB_PERIOD` allows. The 200,000 events/s
-case was run again after the reference model was corrected to take a `SCRUB_PERIOD`
-write two ticks after its last handshake, and it now matches the model in every packet.
-The target sets a four-hour time-out, since each case needs more than the default
-1,200 s on a loaded machine.
+measured to the longest start interval that `SCRUB_PERIOD` allows. The target sets a
+four-hour time-out, since each case runs for many passes.
 
-Not run on the current design: the loss, swap, stress, activity, scrub, stage and
-rail-off measurements, `make test-netlist`, `make synth-tmr` and the layout of seven
-units.
+Not run on this version: the loss, swap, stress, activity, scrub and stage
+measurements (`make measure-top`, `make measure-scrub`, `make measure-stage`,
+`make measure-activity-raw`). This version delays the upload command, the channel
+mask, some housekeeping words, the scrub start, the functional error counts and the
+memory selects by one tick. None of these figures should move by more than that tick,
+but this was not checked by a run.
 
 ## Known issues
 
