@@ -32,25 +32,40 @@ struct TmrRegister {
   int width = 0;
 };
 
+// The copies of the triplicated register instance NAME
+bool find_register(const Probe& probe, const std::string& name, TmrRegister& result) {
+  const char* const suffixes[] = {".copy_a_reg", ".copy_b_reg", ".copy_c_reg"};
+  result.name = name;
+  for (int copy = 0; copy < 3; ++copy) {
+    result.copies[copy] = probe.handle(name + suffixes[copy]);
+    if (!result.copies[copy]) {
+      FAIL_CHECK("no public handle for " << name << suffixes[copy]);
+      return false;
+    }
+  }
+  result.width = probe.width(result.copies[0]);
+  return true;
+}
+
 std::vector<TmrRegister> tmr_registers(const Probe& probe) {
   std::vector<TmrRegister> result;
   for (const std::string& name : probe.matching("\\.copy_a_reg$")) {
     TmrRegister entry;
-    entry.name = name.substr(0, name.size() - std::string(".copy_a_reg").size());
-    bool found = true;
-    const char* const suffixes[] = {".copy_a_reg", ".copy_b_reg", ".copy_c_reg"};
-    for (int copy = 0; copy < 3; ++copy) {
-      entry.copies[copy] = probe.handle(entry.name + suffixes[copy]);
-      found = found && entry.copies[copy] != nullptr;
+    if (find_register(probe, name.substr(0, name.size() - std::string(".copy_a_reg").size()), entry)) {
+      result.push_back(entry);
     }
-    if (!found) {
-      FAIL_CHECK("no public handle for the copies of " << entry.name);
-      continue;
-    }
-    entry.width = probe.width(entry.copies[0]);
-    result.push_back(entry);
   }
   return result;
+}
+
+// Bits in which the three copies do not all agree
+int differing_bits(const Probe& probe, const TmrRegister& entry) {
+  int count = 0;
+  for (int bit = 0; bit < entry.width; ++bit) {
+    const bool a = probe.get_bit(entry.copies[0], bit);
+    count += a != probe.get_bit(entry.copies[1], bit) || a != probe.get_bit(entry.copies[2], bit);
+  }
+  return count;
 }
 
 // Behavioral RAM arrays: every "mem" next to a RAM read port.
@@ -107,13 +122,7 @@ TEST_CASE(upset_tmr_copies) {
   std::size_t next = 0;
   int upsets = 0;
   int skipped = 0;
-  auto agree = [&](const TmrRegister& entry) {
-    for (int bit = 0; bit < entry.width; ++bit) {
-      const bool a = probe.get_bit(entry.copies[0], bit);
-      if (a != probe.get_bit(entry.copies[1], bit) || a != probe.get_bit(entry.copies[2], bit)) return false;
-    }
-    return true;
-  };
+  auto agree = [&](const TmrRegister& entry) { return differing_bits(probe, entry) == 0; };
   for (int period = 0; period < 5; ++period) {
     const uint64_t edge = env.now() + 1000;
     env.pps_at(edge);
@@ -434,11 +443,7 @@ TEST_CASE(cfg_upsets_while_gated) {
   };
   auto check_repaired = [&](const char* when) {
     for (const TmrRegister& entry : registers) {
-      int count = 0;
-      for (int bit = 0; bit < entry.width; ++bit) {
-        const bool a = probe.get_bit(entry.copies[0], bit);
-        count += a != probe.get_bit(entry.copies[1], bit) || a != probe.get_bit(entry.copies[2], bit);
-      }
+      const int count = differing_bits(probe, entry);
       if (count) FAIL_CHECK(count << " bits of " << entry.name << " not repaired while gated " << when);
     }
   };
@@ -548,36 +553,14 @@ constexpr uint64_t kCloseIdle    = 0;
 constexpr uint64_t kCloseReadout = 6;
 constexpr int      kCloseStates  = 8;
 
-// The three copies of a triplicated register, by the name of its instance.
-struct Copies {
-  std::array<vpiHandle, 3> copies{};
-  int                      width = 0;
-};
-
-bool find_copies(const Probe& probe, const std::string& name, Copies& result) {
-  const char* const suffixes[] = {".copy_a_reg", ".copy_b_reg", ".copy_c_reg"};
-  for (int copy = 0; copy < 3; ++copy) {
-    result.copies[copy] = probe.handle(name + suffixes[copy]);
-    if (!result.copies[copy]) {
-      FAIL_CHECK("no public handle for " << name << suffixes[copy]);
-      return false;
-    }
-  }
-  result.width = probe.width(result.copies[0]);
-  return true;
-}
-
-uint64_t voted(const Probe& probe, const Copies& entry) {
+uint64_t voted(const Probe& probe, const TmrRegister& entry) {
   const uint64_t a = probe.get(entry.copies[0]);
   const uint64_t b = probe.get(entry.copies[1]);
   const uint64_t c = probe.get(entry.copies[2]);
   return (a & b) | (b & c) | (a & c);
 }
 
-bool copies_agree(const Probe& probe, const Copies& entry) {
-  const uint64_t a = probe.get(entry.copies[0]);
-  return a == probe.get(entry.copies[1]) && a == probe.get(entry.copies[2]);
-}
+bool copies_agree(const Probe& probe, const TmrRegister& entry) { return differing_bits(probe, entry) == 0; }
 
 }  // namespace
 
@@ -595,10 +578,10 @@ TEST_CASE(hist_close_state_upsets_200k) {
   options.budget = 100000000;
   std::unique_ptr<Bench> bench(start_traffic(options));
   TopEnv& env = bench->env();
-  Copies state, timer, flag;
-  REQUIRE(find_copies(probe, "brn_top.u_hist.u_close.u_state", state));
-  REQUIRE(find_copies(probe, "brn_top.u_hist.u_close.u_timer", timer));
-  REQUIRE(find_copies(probe, "brn_top.u_hist.u_close.u_flush_flag", flag));
+  TmrRegister state, timer, flag;
+  REQUIRE(find_register(probe, "brn_top.u_hist.u_close.u_state", state));
+  REQUIRE(find_register(probe, "brn_top.u_hist.u_close.u_timer", timer));
+  REQUIRE(find_register(probe, "brn_top.u_hist.u_close.u_flush_flag", flag));
 
   // Each visit of a state takes one upset as soon as all copies agree. The unit's clock
   // may be gated in idle, so a copy can stay unrepaired for a while and must not be hit
@@ -680,11 +663,11 @@ TEST_CASE(hist_packet_cut_short) {
   vpiHandle state = probe.handle("brn_top.u_tlm.state_reg");
   vpiHandle kind  = probe.handle("brn_top.u_tlm.kind_reg");
   vpiHandle index = probe.handle("brn_top.u_tlm.index_reg");
-  Copies sequencer;
+  TmrRegister sequencer;
   REQUIRE(state != nullptr);
   REQUIRE(kind != nullptr);
   REQUIRE(index != nullptr);
-  REQUIRE(find_copies(probe, "brn_top.u_hist.u_close.u_state", sequencer));
+  REQUIRE(find_register(probe, "brn_top.u_hist.u_close.u_state", sequencer));
 
   CHECK(env.write_ok(reg::kIrqStatus, reg::kIrqHistReady));
   CHECK_EQ(env.read(reg::kIrqStatus) & reg::kIrqHistReady, 0u);
