@@ -316,6 +316,11 @@ class Bench {
     return total;
   }
 
+  // Fates that end a trigger without an event: veto, pile-up, reload pause, no coincidence
+  int fates_without_event() const {
+    return fate_count(kCntVeto) + fate_count(kCntPileup) + fate_count(kCntReload) + fate_count(kCntNocoinc);
+  }
+
   int created_count(int deadtime) const {
     int total = 0;
     for (const auto& [key, count] : created)

@@ -852,8 +852,7 @@ TEST_CASE(close_slot_upsets) {
   bench.fate_ready = [] { return true; };
   bench.drain();
 
-  const int fates = bench.fate_count(kCntVeto) + bench.fate_count(kCntPileup) + bench.fate_count(kCntReload) +
-                    bench.fate_count(kCntNocoinc);
+  const int fates = bench.fates_without_event();
   std::printf("  close_slot_upsets: %d flips, %zu events, %d fates\n", flips, bench.events.size(), fates);
   CHECK_GT(flips, 500);
   CHECK_GT(int(bench.events.size()) + fates, 250);
@@ -886,8 +885,7 @@ TEST_CASE(output_register_upsets) {
   }
   generator.finish();
   bench.drain();
-  const int fates = bench.fate_count(kCntVeto) + bench.fate_count(kCntPileup) + bench.fate_count(kCntReload) +
-                    bench.fate_count(kCntNocoinc);
+  const int fates = bench.fates_without_event();
   std::printf("  output_register_upsets: %zu events, %d fates\n", bench.events.size(), fates);
   CHECK_GT(int(bench.events.size()) + fates, 250);
   CHECK_EQ(int(bench.dut->holds_parity), 0);
@@ -1012,8 +1010,7 @@ TEST_CASE(random_traffic) {
   bench.drain();
 
   std::printf("  random_traffic: %zu events, %d fates, %d dead-time, %d tracker triggers, %d lost\n",
-              bench.events.size(), bench.fate_count(kCntVeto) + bench.fate_count(kCntPileup) +
-              bench.fate_count(kCntReload) + bench.fate_count(kCntNocoinc),
+              bench.events.size(), bench.fates_without_event(),
               bench.created_count(1), bench.model.tracker_triggers, bench.model.lost_triggers);
   CHECK_GT(bench.created_count(1), 10);
   CHECK_GT(bench.model.lost_triggers, 0);
