@@ -1,5 +1,5 @@
 # ============================================================================
-# test.mk : reference image fixture and its generator
+# test.mk : reference image fixture and the specification check
 # ============================================================================
 
 FIXTURE_DIR    := dv/tests/fixtures
@@ -28,3 +28,13 @@ test-fixtures: $(FIXTURE_BINARY)
 	exit $$status
 
 UNIT_TESTS += test-fixtures
+
+# ---- Specification check -------------------------------------------------------
+
+# Ports, register map, field tables and opcodes of the specification against the RTL,
+# the register headers and the reference model. Each group prints one result.
+.PHONY: check-spec
+check-spec:
+	python3 scripts/check_spec.py
+
+UNIT_TESTS += check-spec
