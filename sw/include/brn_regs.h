@@ -98,9 +98,13 @@
 #define BRN_FLASH_TIMEOUT_RESET        512u
 #define BRN_PERIOD_LEN_RESET           10u
 #define BRN_PPS_TOL_RESET              6400u
+#define BRN_TIME_LOAD_LO_RESET         0u
+#define BRN_TIME_LOAD_HI_RESET         0u
+#define BRN_TIME_CTRL_RESET            0u
 #define BRN_WDOG_LIMIT_RESET           60u
 #define BRN_CHAN_EN_RESET              0u
 #define BRN_RAIL_EN_RESET              0u
+#define BRN_LOG_DROPPED_RESET          0u
 #define BRN_RAIL_DELTA_RESET           200u
 #define BRN_RAIL_ON_STEP_RESET         0u
 #define BRN_RAIL_CHMASK0_RESET         0x003Fu
@@ -351,6 +355,7 @@
 #define BRN_EV_CLOSE_FLUSH             0x31u
 #define BRN_EV_WEIGHT_UE               0x40u
 #define BRN_EV_TABLE_UE                0x41u
+#define BRN_EV_QUEUE_UE                0x42u
 #define BRN_EV_SCRUB_CE                0x50u
 #define BRN_EV_SCRUB_UE                0x51u
 #define BRN_EV_SCRUB_SLOW              0x52u
