@@ -13,13 +13,16 @@ $(eval $(call verilated_test,test-sys,brn_sys,$(SYS_LISTS),$(SYS_TB)/tb_sys.cpp,
 
 # ---- Register header ---------------------------------------------------------
 
-# The C check of the register header runs ahead of the testbench.
-SYS_HEADER_BIN := $(BUILD)/test/test-sys/tb_brn_regs
+# The C check of the register header runs ahead of the testbench. Its expected values
+# are written from the specification's tables into the build folder.
+SYS_HEADER_DIR := $(BUILD)/test/test-sys-header
+SYS_HEADER_BIN := $(SYS_HEADER_DIR)/tb_brn_regs
 
 .PHONY: test-sys-header
 test-sys-header:
-	@mkdir -p $(dir $(SYS_HEADER_BIN))
-	$(CC) -std=c99 -pedantic -Wall -Wextra -Werror -O1 -Isw/include \
+	@mkdir -p $(SYS_HEADER_DIR)
+	python3 scripts/gen_reg_table.py --c $(SYS_HEADER_DIR)/brn_regs_expected.h
+	$(CC) -std=c99 -pedantic -Wall -Wextra -Werror -O1 -Isw/include -I$(SYS_HEADER_DIR) \
 	  -o $(SYS_HEADER_BIN) $(SYS_TB)/tb_brn_regs.c
 	$(SYS_HEADER_BIN)
 
