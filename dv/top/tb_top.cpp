@@ -4,9 +4,11 @@
 
 #include <cmath>
 #include <cstdio>
+#include <set>
 #include <string>
 
 #include "brn_bench.h"
+#include "brn_spec_regs.h"
 
 using namespace brn;
 
@@ -107,29 +109,7 @@ TEST_CASE(registers_access) {
   CHECK_EQ(env.read(reg::kId), reg::kIdValue);
   CHECK_EQ(env.read(reg::kVersion), reg::kVersionValue);
 
-  struct Reset {
-    uint16_t address;
-    uint32_t value;
-  };
-  const Reset resets[] = {
-      {reg::kCtrl, 0},          {reg::kIrqEnable, 0},        {reg::kSpiDiv, 1},        {reg::kFlashTimeout, 512},
-      {reg::kPeriodLen, 10},    {reg::kPpsTol, 6400},        {reg::kTimeCtrl, 0},      {reg::kWdogLimit, 60},
-      {reg::kChanEn, 0},        {reg::kRailEn, 0},           {reg::kRailStatus, 0},    {reg::kLatchupMask, 0},
-      {reg::kLogDropped, 0},    {reg::kRailDelta0, 200},     {reg::kRailDelta0 + 12, 200},
-      {reg::kRailOnStep0, 0},   {reg::kRailChmask0, 0x003F}, {reg::kRailChmask0 + 4, 0x0FC0},
-      {reg::kRailChmask0 + 8, 0x3000}, {reg::kRailChmask0 + 12, 0xC000}, {reg::kChanStep0, 0},
-      {reg::kRailTol, 32},      {reg::kRailHoldoff, 10},     {reg::kRailSettle, 200},  {reg::kRailMaskTime, 500},
-      {reg::kRailWindow, 60},   {reg::kRailBaseShift, 4},    {reg::kPpsStatus, 0},     {reg::kPeriodNum, 0},
-      {reg::kScrubStatus, 0},
-  };
-  for (const Reset& item : resets) {
-    const uint32_t value = env.read(item.address);
-    if (value != item.value) FAIL_CHECK("reset value of 0x" << std::hex << item.address << " is 0x" << value);
-    else note_check();
-  }
-
-  // Write-only registers read 0
-  for (uint16_t address : {reg::kCommand, reg::kWdogKick, reg::kActClear}) CHECK_EQ(env.read(address), 0u);
+  // The reset value of every register is read by register_reset_values.
 
   // Refused accesses answer SLVERR and change nothing
   uint8_t response = 0;
@@ -179,6 +159,73 @@ TEST_CASE(registers_access) {
   CHECK_EQ(high, 0u);
   CHECK_GE(low, second_tick);
   CHECK_LE(low - second_tick, 200u);
+  env.check_clean();
+}
+
+// Reads every word of the 12-bit space after reset while the boot runs. Mapped words
+// must read the reset value of the specification's register map, unmapped ones SLVERR.
+TEST_CASE(register_reset_values) {
+  BenchOptions options;
+  options.rate = 0;
+  Bench bench(options);
+  TopEnv& env = bench.env();
+  env.reset();
+
+  std::set<uint32_t> mapped;
+  uint64_t           mission_at_latch = 0;
+  int                counted          = 0;
+  for (const spec::RegisterReset& item : spec::kRegisterResets) {
+    mapped.insert(item.offset);
+    const int id = env.axil().read(item.offset);
+    if (!env.run_until([&] { return env.axil().done(id); }, 20000)) {
+      FAIL_CHECK(item.name << ": read did not complete");
+      continue;
+    }
+    const AxilResult& result = env.axil().result(id);
+
+    // The read takes the value of its execution tick, the tick after the address handshake.
+    const uint64_t executed = result.accept_tick + 1;
+    const uint32_t ticks    = env.local(executed);
+    uint32_t       want     = item.value;
+    switch (item.kind) {
+      case spec::ReadKind::Ticks:
+        want = ticks;
+        break;
+      case spec::ReadKind::Latched:
+        want = static_cast<uint32_t>(mission_at_latch >> 32);
+        break;
+      case spec::ReadKind::Counted:
+        // Counts from the same tick as ACT_TICKS, so never more than the ticks since then.
+        ++counted;
+        want = std::min(result.data, ticks);
+        break;
+      case spec::ReadKind::WriteOnly:
+      case spec::ReadKind::Value:
+        break;
+    }
+    if (item.offset == reg::kMtimeLo) mission_at_latch = ticks;
+
+    if (result.resp != kRespOkay) FAIL_CHECK(item.name << ": response " << int(result.resp));
+    else note_check();
+    if (result.data != want)
+      FAIL_CHECK(item.name << " (0x" << std::hex << item.offset << ") reads 0x" << result.data << ", spec 0x" << want);
+    else note_check();
+  }
+  CHECK_GT(mapped.size(), 0u);
+  CHECK_GT(counted, 0);
+
+  // Every other word of the 12-bit space is unmapped.
+  int unmapped = 0;
+  for (uint32_t address = 0; address < 0x1000; address += 4) {
+    if (mapped.count(address)) continue;
+    ++unmapped;
+    uint8_t        response = kRespOkay;
+    const uint32_t data     = env.read(static_cast<uint16_t>(address), &response);
+    if (response != kRespSlverr || data != 0)
+      FAIL_CHECK("unmapped 0x" << std::hex << address << " answers " << int(response) << " with 0x" << data);
+    else note_check();
+  }
+  std::printf("  %zu mapped words, %d unmapped words read\n", mapped.size(), unmapped);
   env.check_clean();
 }
 

@@ -43,6 +43,20 @@ test-top-upset_FLAGS   := $(TOP_CFLAGS) $(TOP_PUBLIC)
 
 # ---- Builds ---------------------------------------------------------------------
 
+# tb_top reads the reset values of the register map from a table written from the
+# specification. The linking make takes the include folder from USER_CPPFLAGS.
+SPEC_TABLE_DIR := $(TOP_BUILD)/generated
+SPEC_TABLE     := $(SPEC_TABLE_DIR)/brn_spec_regs.h
+SPEC_SOURCES   := doc/interface.rst $(wildcard doc/spec/*.rst) scripts/gen_reg_table.py scripts/spec_regs.py \
+                  scripts/check_spec.py
+
+$(SPEC_TABLE): $(SPEC_SOURCES)
+	@mkdir -p $(dir $@)
+	python3 scripts/gen_reg_table.py --cxx $@
+
+$(TOP_BUILD)/tb_top/tb_top: $(SPEC_TABLE)
+$(TOP_BUILD)/tb_top/tb_top: export USER_CPPFLAGS = -I$(abspath $(SPEC_TABLE_DIR))
+
 # Each testbench links the shared model of the public flags it needs.
 $(eval $(call top_binary,tb_top,plain,$(TOP_HARNESS)))
 $(eval $(call top_binary,tb_upset,public,$(TOP_HARNESS)))
