@@ -89,6 +89,7 @@ make measure-scrub  # scrub pass time at 200,000 and 400,000 events/s, activity 
 make measure-stage         # stage of a full image at the reset value of SPI_DIV (outside CI)
 make measure-activity-raw  # activity at 1,000 events/s with raw events and housekeeping on (outside CI)
 make test-fixtures  # image builder and parser against the reference image (part of make test)
+make check-spec     # RTL, register headers and system model against the specification (part of make test)
 make format-check   # Verible format check of every RTL file, one file at a time
 ```
 
@@ -105,6 +106,15 @@ written by `gen_image.py` from the image layout of the interface specification.
 `make test-fixtures` checks that the generator still writes the committed files, and
 that the image builder and parser of the testbenches read every field, rebuild the same
 bytes and report each header, region and image fault as the boot does.
+
+`make check-spec` reads the top-level port table, the register map and the field, opcode
+and code tables of the interface specification, and fails on any table line it cannot
+parse. It compares them with the ports of `brn_top`, the address constants, decode,
+read fields and range checks of `brn_sys`, the shared definitions, the register header,
+the testbench register header and the register map of the system model. The register
+header test of `test-sys` and the case `register_reset_values` of `test-top` take their
+expected values from tables that `scripts/gen_reg_table.py` writes into the build
+folder from the same parse.
 
 The formal proofs, their cuts and depths are described in `dv/formal/proofs.rst`.
 
@@ -424,5 +434,14 @@ but this was not checked by a run.
   (`make formal-mutants`) pass.
 - `brn_top.v` is 921 lines long, past the team's 600-line guide. It holds only the
   wiring of the eleven units.
-- Only the top-level testbenches have case lists in `dv/tests/cases/`. The unit
-  testbenches run every case they register.
+- Only the top-level testbenches, `test-fixtures` and `check-spec` have case lists in
+  `dv/tests/cases/`. The unit testbenches run every case they register.
+- `make check-spec` fails in two groups. `SCRUB_PERIOD` is a 16-bit register in the RTL
+  and the system model, read back in bits 15:0, while the register map gives the field
+  as bits 5:0. Writes above 40 are refused, so bits 15:6 always read 0. The Memory kinds
+  table names kind 4 `BRN_MEM_CLASS`, as the register header does, while `brn_defs.vh`
+  defines `BRN_MEM_CLASSIFIER`.
+- The register map gives reset 0 for `ACT_FEAT` to `SEL_COUNTERS`, but these count the
+  gate requests and memory selects of the memory initialization, which ends before any
+  register can be read. The specification gives no figure for that count, so the case
+  `register_reset_values` checks only that each is at most the ticks since reset.
