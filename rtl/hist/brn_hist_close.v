@@ -77,11 +77,10 @@ module brn_hist_close (
   reg [TIMER_W-1:0] timer_next;
   wire flush_flag;
   reg flush_flag_next;
-  reg flush_step_reg;
+  wire flush_step;
   reg flush_step_next;
-  reg [CNT_W-1:0] flush_amount_reg;
   reg [CNT_W-1:0] flush_amount_next;
-  reg [IDX_W-1:0] readout_index_reg;
+  wire [IDX_W-1:0] readout_index;
   reg [IDX_W-1:0] readout_index_next;
   reg closed_pulse_reg;
   reg closed_pulse_next;
@@ -206,9 +205,9 @@ module brn_hist_close (
     close_parity_next  = close_parity;
     timer_next         = timer;
     flush_flag_next    = flush_flag;
-    flush_step_next    = flush_step_reg;
-    flush_amount_next  = flush_amount_reg;
-    readout_index_next = readout_index_reg;
+    flush_step_next    = flush_step;
+    flush_amount_next  = flush_amount;
+    readout_index_next = readout_index;
     closed_pulse_next  = 1'b0;
     state_recover      = 1'b0;
 
@@ -256,7 +255,7 @@ module brn_hist_close (
       ST_FLUSH: begin
         if (flush_grant) begin
           flush_step_next = 1'b1;
-          if (flush_step_reg) begin
+          if (flush_step) begin
             state_next        = ST_OFFER;
             closed_pulse_next = 1'b1;
           end
@@ -272,8 +271,8 @@ module brn_hist_close (
 
       ST_READOUT: begin
         if (readout_grant) begin
-          readout_index_next = readout_index_reg + 1'b1;
-          if (readout_index_reg == LAST_COUNTER) begin
+          readout_index_next = readout_index + 1'b1;
+          if (readout_index == LAST_COUNTER) begin
             state_next = ST_CLEAR;
             timer_next = {TIMER_W{1'b0}};
           end
@@ -347,22 +346,60 @@ module brn_hist_close (
       .mismatch(flush_flag_mismatch)
   );
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      flush_step_reg    <= 1'b0;
-      readout_index_reg <= {IDX_W{1'b0}};
-      closed_pulse_reg  <= 1'b0;
-      flush_log_reg     <= 1'b0;
-    end else begin
-      flush_step_reg    <= flush_step_next;
-      readout_index_reg <= readout_index_next;
-      closed_pulse_reg  <= closed_pulse_next;
-      flush_log_reg     <= flush_take;
-    end
-  end
+  // ---- Readout and flush fields ----------------------------------------------
+
+  // These are held through a whole readout or flush, where one upset would send
+  // wrong counters or a wrong flush count, so they are triplicated like the state.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire readout_index_mismatch;
+  wire flush_step_mismatch;
+  wire flush_amount_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  brn_tmr_reg #(
+      .WIDTH      (IDX_W),
+      .RESET_VALUE({IDX_W{1'b0}})
+  ) u_readout_index (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (readout_index_next),
+      .q       (readout_index),
+      .mismatch(readout_index_mismatch)
+  );
+
+  brn_tmr_reg #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_flush_step (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (flush_step_next),
+      .q       (flush_step),
+      .mismatch(flush_step_mismatch)
+  );
+
+  brn_tmr_reg #(
+      .WIDTH      (CNT_W),
+      .RESET_VALUE({CNT_W{1'b0}})
+  ) u_flush_amount (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (flush_amount_next),
+      .q       (flush_amount),
+      .mismatch(flush_amount_mismatch)
+  );
 
   always @(posedge clk) begin
-    flush_amount_reg <= flush_amount_next;
+    if (!rst_n) begin
+      closed_pulse_reg <= 1'b0;
+      flush_log_reg    <= 1'b0;
+    end else begin
+      closed_pulse_reg <= closed_pulse_next;
+      flush_log_reg    <= flush_take;
+    end
   end
 
   // ---- Outputs ---------------------------------------------------------------
@@ -376,16 +413,15 @@ module brn_hist_close (
   assign readout_start = (state == ST_OFFER) && m_half_ready;
 
   assign readout_req = (state == ST_READOUT);
-  assign readout_addr = {close_parity, readout_index_reg};
+  assign readout_addr = {close_parity, readout_index};
 
   assign flush_req = (state == ST_FLUSH);
-  assign flush_addr = {close_parity, flush_step_reg ? `BRN_CNT_FLUSHED : `BRN_CNT_RELOAD};
-  assign flush_amount = flush_amount_reg;
+  assign flush_addr = {close_parity, flush_step ? `BRN_CNT_FLUSHED : `BRN_CNT_RELOAD};
 
   // The entry is logged in the tick after the flush count is taken, from its
   // register, so the log load does not wait on the subtract.
-  wire [15:0] flush_logged = (flush_amount_reg[CNT_W-1:16] != {(CNT_W - 16) {1'b0}}) ?
-      FLUSH_ARG_MAX : flush_amount_reg[15:0];
+  wire [15:0] flush_logged = (flush_amount[CNT_W-1:16] != {(CNT_W - 16) {1'b0}}) ?
+      FLUSH_ARG_MAX : flush_amount[15:0];
 
   assign log_flush_valid = flush_log_reg;
   assign log_flush_arg   = {flush_logged, 7'd0, close_parity};
