@@ -1340,6 +1340,121 @@ TEST_CASE(close_state_copy_upsets) {
   CHECK_EQ(env.logs.size(), 1u);
 }
 
+// One copy of the readout index flipped every few ticks of a readout, and one copy each
+// of the flush step and the flush amount in every tick of two flushes by time-out, with
+// one bit or every bit inverted in turn. The voters hide every upset: each packet holds
+// the counters the model expects, and each flush counts and logs the withheld fates.
+TEST_CASE(close_field_copy_upsets) {
+  Env env;
+  env.knobs.event_rate = 0.02;
+  env.knobs.nocoinc_share = 0.0;
+  env.knobs.deadtime_share = 0.0;
+  env.knobs.coinc_fate_share = 0.0;
+  env.knobs.period_len = 6000;
+  env.knobs.half_ready_rate = 0.5;
+  env.knobs.cnt_ready_rate = 0.5;
+  start_periods(env);
+  auto* root = env.root;
+  CData* const indexes[] = {&root->brn_hist__DOT__u_close__DOT__u_readout_index__DOT__copy_a_reg,
+                            &root->brn_hist__DOT__u_close__DOT__u_readout_index__DOT__copy_b_reg,
+                            &root->brn_hist__DOT__u_close__DOT__u_readout_index__DOT__copy_c_reg};
+  CData* const steps[] = {&root->brn_hist__DOT__u_close__DOT__u_flush_step__DOT__copy_a_reg,
+                          &root->brn_hist__DOT__u_close__DOT__u_flush_step__DOT__copy_b_reg,
+                          &root->brn_hist__DOT__u_close__DOT__u_flush_step__DOT__copy_c_reg};
+  IData* const amounts[] = {&root->brn_hist__DOT__u_close__DOT__u_flush_amount__DOT__copy_a_reg,
+                            &root->brn_hist__DOT__u_close__DOT__u_flush_amount__DOT__copy_b_reg,
+                            &root->brn_hist__DOT__u_close__DOT__u_flush_amount__DOT__copy_c_reg};
+
+  // Upsets by register and kind: one bit, then every bit
+  enum { kIndex, kStep, kAmount };
+  std::array<std::array<int, 2>, 3> hits{};
+  int turn = 0;
+  auto flip = [&](auto* const* copies, int target, int width) {
+    const int copy = turn % 3;
+    const int all_bits = (turn / 3) % 2;
+    const uint32_t mask = all_bits ? uint32_t((uint64_t{1} << width) - 1) : 1u << (turn * 7 % width);
+    const uint32_t before = *copies[copy];
+    *copies[copy] ^= mask;
+    CHECK(uint32_t(*copies[copy]) != before);
+    ++hits[target][all_bits];
+    ++turn;
+  };
+  auto agree = [](auto* const* copies) { return *copies[0] == *copies[1] && *copies[1] == *copies[2]; };
+
+  // Every upset is repaired by the next edge of the unit's clock
+  auto step = [&] {
+    const int state = close_state(root);
+    bool flipped = false;
+    if (state == 6 && env.now % 3 == 0) {
+      flip(indexes, kIndex, 6);
+      flipped = true;
+    }
+    if (state == 3 || state == 4) {
+      flip(steps, kStep, 1);
+      flip(amounts, kAmount, 32);
+      flipped = true;
+    }
+    const uint64_t edges = env.edges;
+    env.step();
+    if (flipped && env.edges > edges) {
+      CHECK(agree(indexes));
+      CHECK(agree(steps));
+      CHECK(agree(amounts));
+    }
+  };
+
+  for (int index = 0; index < 20000; ++index) step();
+
+  // Two halves closed by time-out, with one and with two fates kept back
+  std::vector<int> flushed_periods;
+  for (int withheld = 1; withheld <= 2; ++withheld) {
+    // No boundary falls between the kept-back fates
+    env.withheld = withheld;
+    env.periodic = false;
+    brn::Watchdog wait_withheld(40000);
+    while (env.withheld > 0) {
+      step();
+      wait_withheld.tick();
+    }
+    const int flushed_period = env.cur_period;
+    flushed_periods.push_back(flushed_period);
+    env.boundary_due = true;
+    while (env.cur_period == flushed_period) step();
+    env.periodic = true;
+    env.stimulus = false;
+    env.boundaries = false;
+    brn::Watchdog watchdog(kCloseTimeout + 200000);
+    while (env.closes.size() < static_cast<std::size_t>(flushed_period + 1)) {
+      step();
+      watchdog.tick();
+    }
+    for (const Message& message : env.late_fates) env.bnn.queue.push_back(message);
+    env.late_fates.clear();
+    env.boundaries = true;
+    env.stimulus = true;
+    for (int index = 0; index < 12000; ++index) step();
+  }
+  env.drain(2000000);
+
+  for (int target = 0; target < 3; ++target) {
+    std::printf("  register %d: %d one-bit and %d all-bit upsets\n", target, hits[target][0], hits[target][1]);
+    CHECK_GT(hits[target][0], 0);
+    CHECK_GT(hits[target][1], 0);
+  }
+  CHECK_GT(hits[kIndex][0] + hits[kIndex][1], 100);
+  env.compare_packets();
+  std::vector<uint32_t> expected_logs;
+  for (std::size_t round = 0; round < flushed_periods.size(); ++round) {
+    const Period& period = env.periods[flushed_periods[round]];
+    CHECK(env.packets[flushed_periods[round]].flush);
+    CHECK_EQ(env.packets[flushed_periods[round]].counters[kFlushed], uint32_t(round + 1));
+    expected_logs.push_back(kLogCloseFlush << 24 | uint32_t(round + 1) << 8 | uint32_t(period.parity));
+  }
+  CHECK_EQ(env.logs.size(), expected_logs.size());
+  for (std::size_t index = 0; index < env.logs.size() && index < expected_logs.size(); ++index)
+    CHECK_EQ(env.logs[index], expected_logs[index]);
+}
+
 // Every word through the scrub client, addresses past the last word, planted errors,
 // and the functional error counts of increments.
 TEST_CASE(scrub_client) {
