@@ -359,3 +359,15 @@ audit's result is the table of long-lived control state in the Interface Specifi
      - medium
      - The assumption asks for the half to be free in the decision tick, as the period scheduler requires, and the free flag is built from registered state. Both proof tasks pass with boundaries possible.
      - formal-hist; formal-period
+
+   * - U24
+     - The readout index, flush step and flush amount of the histogram close are single registers held through a readout or a flush. One upset in the index during a readout repeats or skips counters in the packet, and a skipped counter keeps its count into the next packet of that half. One upset in the flush step or amount adds the flushed triggers to the wrong counter or adds a wrong number, and the ``CLOSE_FLUSH`` entry carries it.
+     - high
+     - The three registers are triplicated with voters in front of the next-state logic and the outputs, which keep their timing.
+     - test-hist: close_field_copy_upsets; test-top-upset: hist_close_state_upsets_200k
+
+   * - U25
+     - The triplicated registers of the classifier, histogram and telemetry units run on gated clocks, so a copy upset while the unit is idle is repaired only when its gate next opens. Without a bound on that wait, a second upset in another copy of the same bit would change the value.
+     - medium
+     - Each of these gates opens while the scrub unit has a request pending for the unit's memory, so a copy is repaired at the latest by the end of the next scrub pass. Two upsets in different copies of one register within one pass interval are the stated limit. The feature unit holds no triplicated register.
+     - test-top-upset: gated_copies_repaired_by_scrub

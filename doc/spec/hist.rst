@@ -250,6 +250,15 @@ drive the next-state logic and the outputs, so an upset in one copy never adds, 
 or delays a packet and never changes its flush flag. The copy is repaired on the next
 clock edge of the unit.
 
+The readout index, the flush step and the flush amount are triplicated in the same way.
+An upset in one copy never changes the counter address of a readout, the counter that
+a flush adds to or the amount it adds, and the ``CLOSE_FLUSH`` log entry carries the
+voted amount.
+
+The unit's clock is gated, so a copy upset while the unit is idle is repaired when the
+gate next opens. A pending scrub request for the counter memory opens the gate, so the
+copy is repaired at the latest by the end of the next scrub pass.
+
 An illegal state can only follow upsets in two copies. The sequencer then recovers to
 idle in the next tick and logs ``FSM_RECOVER``, and a half that was being closed is
 lost. The close timer is held at 0 while the sequencer is idle, and the guard, the
@@ -291,4 +300,7 @@ added for memory errors, upsets and log drops are listed below.
                                 a clear state entered with no readout behind it
    close_state_copy_upsets      one copy of the close state, timer or flush flag flipped in
                                 every state, through normal closes and a close by time-out
+   close_field_copy_upsets      one copy of the readout index flipped during readouts, and of
+                                the flush step and flush amount in every tick of two flushes,
+                                with one bit or every bit inverted
    ============================ ================================================================

@@ -12,6 +12,15 @@ access unanswered. Data registers of the event path, whose upset changes one eve
 most, are not listed. The time-outs and their log arguments are given in the unit
 sections.
 
+The triplicated registers of the classifier, histogram and telemetry units run on the
+unit's gated clock, so a copy upset while the gate is closed is repaired only when the
+gate next opens. The gate request of each of these units includes a pending scrub request
+for the unit's memory, so every gate opens at least once in each scrub pass, and a copy is repaired
+at the latest by the end of the next pass. Two upsets in different copies of one register
+within one pass interval (``SCRUB_PERIOD``) are therefore the limit of this protection.
+The configuration engine's copies run on the free-running clock and are repaired in the
+next tick. The feature unit holds no triplicated register.
+
 The table below gives each group of long-lived control registers, its protection and the
 worst effect of one upset in it.
 
@@ -119,8 +128,8 @@ worst effect of one upset in it.
      - none
    * - hist
      - readout index, flush step and flush amount
-     - rewritten per close
-     - wrong counters in one or two packets of one half, or one wrong flush count
+     - TMR
+     - none
    * - hist
      - active and closing half, created and retired counts
      - TMR
