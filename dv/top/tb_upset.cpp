@@ -9,6 +9,7 @@
 #include "brn_bench.h"
 #include "brn_model_tlm.h"
 #include "brn_probe.h"
+#include "brn_scrub_bench.h"
 #include "brn_tb_regs_tlm.h"
 
 using namespace brn;
@@ -566,7 +567,9 @@ bool copies_agree(const Probe& probe, const TmrRegister& entry) { return differi
 
 // One copy of the histogram close state flipped in every state that a period close
 // passes through at 200,000 events/s, each state once per copy, with copies of the close
-// timer and the flush flag flipped along. The drain and flush states, which only a close
+// timer and the flush flag flipped along. One copy of the readout index is flipped every
+// 8 ticks of a readout, and one of the flush step or flush amount every 512 ticks of a
+// close, one bit or every bit in turn. The drain and flush states, which only a close
 // time-out reaches, are covered by the unit test. The voters hide every upset: each
 // period's packet is sent exactly once, no recovery is logged and every packet equals
 // the model.
@@ -578,10 +581,27 @@ TEST_CASE(hist_close_state_upsets_200k) {
   options.budget = 100000000;
   std::unique_ptr<Bench> bench(start_traffic(options));
   TopEnv& env = bench->env();
-  TmrRegister state, timer, flag;
+  TmrRegister state, timer, flag, index, step, amount;
   REQUIRE(find_register(probe, "brn_top.u_hist.u_close.u_state", state));
   REQUIRE(find_register(probe, "brn_top.u_hist.u_close.u_timer", timer));
   REQUIRE(find_register(probe, "brn_top.u_hist.u_close.u_flush_flag", flag));
+  REQUIRE(find_register(probe, "brn_top.u_hist.u_close.u_readout_index", index));
+  REQUIRE(find_register(probe, "brn_top.u_hist.u_close.u_flush_step", step));
+  REQUIRE(find_register(probe, "brn_top.u_hist.u_close.u_flush_amount", amount));
+
+  // One bit or every bit of one copy, in turn
+  int field_hits = 0;
+  std::array<int, 3> field_counts{};
+  auto flip_field = [&](const TmrRegister& entry, int which) {
+    const int copy = field_hits % 3;
+    if ((field_hits / 3) % 2) {
+      for (int bit = 0; bit < entry.width; ++bit) CHECK(probe.flip_bit(entry.copies[copy], bit));
+    } else {
+      CHECK(probe.flip_bit(entry.copies[copy], field_hits % entry.width));
+    }
+    ++field_hits;
+    ++field_counts[which];
+  };
 
   // Each visit of a state takes one upset as soon as all copies agree. The unit's clock
   // may be gated in idle, so a copy can stay unrepaired for a while and must not be hit
@@ -597,7 +617,8 @@ TEST_CASE(hist_close_state_upsets_200k) {
     if (current != last_state) visit_hit = false;
     last_state = current;
     if (current >= kCloseStates) return;
-    const bool agree = copies_agree(probe, state) && copies_agree(probe, timer) && copies_agree(probe, flag);
+    const bool agree = copies_agree(probe, state) && copies_agree(probe, timer) && copies_agree(probe, flag) &&
+                       copies_agree(probe, index) && copies_agree(probe, step) && copies_agree(probe, amount);
     if (!agree) return;
     if (!visit_hit) {
       const int copy = hits[current] % 3;
@@ -612,6 +633,11 @@ TEST_CASE(hist_close_state_upsets_200k) {
         CHECK(probe.flip_bit(flag.copies[flag_hits % 3], 0));
         ++flag_hits;
       }
+    } else if (current == kCloseReadout && tick % 8 == 0) {
+      flip_field(index, 0);
+    } else if (current != kCloseIdle && tick % 512 == 256) {
+      if (tick % 1024 == 256) flip_field(step, 1);
+      else flip_field(amount, 2);
     }
   });
 
@@ -628,6 +654,11 @@ TEST_CASE(hist_close_state_upsets_200k) {
   std::printf("  timer copies: %d upsets, flush flag copies: %d upsets\n", timer_hits, flag_hits);
   CHECK_GE(timer_hits, 3);
   CHECK_GE(flag_hits, 3);
+  std::printf("  readout index copies: %d upsets, flush step copies: %d, flush amount copies: %d\n",
+              field_counts[0], field_counts[1], field_counts[2]);
+  CHECK_GE(field_counts[0], 12);
+  CHECK_GE(field_counts[1], 3);
+  CHECK_GE(field_counts[2], 3);
 
   // Exactly one whole packet per period, in order, and none cut short
   int histogram_packets = 0;
@@ -801,6 +832,182 @@ TEST_CASE(hist_packet_cut_short) {
   for (const std::string& text : env.errors()) FAIL_CHECK(text);
   for (const std::string& text : env.axil().errors()) FAIL_CHECK("AXI4-Lite: " << text);
   for (const std::string& text : env.flash().errors()) FAIL_CHECK("flash: " << text);
+}
+
+// ---- Copies on gated clocks -------------------------------------------------------------
+
+namespace {
+
+// Gated units with their gate index and instance
+struct GatedUnit {
+  const char* name;
+  int         gate;
+  const char* instance;
+};
+
+const GatedUnit kGatedUnits[] = {
+    {"feature", 0, "brn_top.u_feat."},
+    {"classifier", 1, "brn_top.u_bnn."},
+    {"histogram", 2, "brn_top.u_hist."},
+    {"telemetry", 3, "brn_top.u_tlm."},
+};
+
+}  // namespace
+
+// The triplicated registers of the feature, classifier, histogram and telemetry units run
+// on their gated clocks. With traffic stopped and every gate closed between two scrub
+// passes, one copy of every such register is upset, one bit in the first round and every
+// bit in the second. Each copy must still differ while its unit's gate stays closed, and
+// every copy must agree again by the end of the next pass, which opens each of these
+// gates while it scrubs the unit's memory. Traffic then resumes and every packet must
+// equal the model.
+TEST_CASE(gated_copies_repaired_by_scrub) {
+  ScrubRun run;
+  BenchOptions options;
+  options.rate   = 20000;
+  options.budget = 100000000;
+  ScrubStart settings;
+  settings.names  = "build/top/tb_upset/names.txt";
+  settings.period = 1;
+  REQUIRE(start_scrub_run(run, options, settings));
+  TopEnv& env = run.env();
+  Probe& probe = run.probe;
+  REQUIRE(run.period == 1u);
+
+  // Every triplicated register of each gated unit, and the unit's gate enable
+  constexpr int kUnits = 4;
+  std::array<std::vector<TmrRegister>, kUnits> registers;
+  std::array<vpiHandle, kUnits> enables{};
+  const auto all = tmr_registers(probe);
+  for (int unit = 0; unit < kUnits; ++unit) {
+    const GatedUnit& gated = kGatedUnits[unit];
+    for (const TmrRegister& entry : all) {
+      if (entry.name.rfind(gated.instance, 0) == 0) registers[unit].push_back(entry);
+    }
+    const std::string enable = "brn_top.u_sys.u_power.g_gate[" + std::to_string(gated.gate) + "].u_gate.enable";
+    enables[unit] = probe.handle(enable);
+    REQUIRE(enables[unit] != nullptr);
+    std::printf("  %s unit: %zu triplicated registers\n", gated.name, registers[unit].size());
+  }
+
+  // Each unit but the feature unit holds triplicated registers
+  for (int unit = 1; unit < kUnits; ++unit) CHECK(!registers[unit].empty());
+  for (int unit = 0; unit < kUnits; ++unit) {
+    for (const TmrRegister& entry : registers[unit]) REQUIRE(entry.width <= 64);
+  }
+  auto differ = [&](const TmrRegister& entry) {
+    const uint64_t a = probe.get(entry.copies[0]);
+    return a != probe.get(entry.copies[1]) || a != probe.get(entry.copies[2]);
+  };
+
+  // The hook runs after the clock edge with the requests of the next tick, so an enable
+  // seen high there lets the unit's clock through on the next edge. The copies are
+  // compared every 256 ticks and once more in the tick before that edge.
+  std::array<bool, kUnits> opened{};
+  std::array<uint64_t, kUnits> opened_at{};
+  std::array<uint64_t, kUnits> last_open{};
+  bool watching = false;
+  int unrepaired_while_closed = 0;
+  int repaired_while_closed = 0;
+  env.add_hook([&](uint64_t tick) {
+    for (int unit = 0; unit < kUnits; ++unit) {
+      const bool open = probe.get_bit(enables[unit], 0);
+      if (watching && !opened[unit] && (open || tick % 256 == 0)) {
+        for (const TmrRegister& entry : registers[unit]) {
+          if (!differ(entry)) {
+            if (repaired_while_closed++ < 4) FAIL_CHECK(entry.name << " repaired at tick " << tick << " with the gate closed");
+          } else {
+            ++unrepaired_while_closed;
+          }
+        }
+      }
+      if (open) {
+        last_open[unit] = tick;
+        if (watching && !opened[unit]) {
+          opened[unit] = true;
+          opened_at[unit] = tick;
+        }
+      }
+    }
+  });
+  // No particle arrives while the condition is awaited
+  auto run_quiet = [&](const std::function<bool()>& done, uint64_t limit) {
+    const uint64_t end = env.now() + limit;
+    while (!done() && env.now() < end) {
+      env.generator().pause(env.now(), env.now() + 1024);
+      env.run_until(done, std::min<uint64_t>(512, end - env.now()));
+    }
+    return done();
+  };
+  auto gates_closed_for = [&](uint64_t ticks) {
+    for (int unit = 0; unit < kUnits; ++unit) {
+      if (env.now() < last_open[unit] + ticks) return false;
+    }
+    return true;
+  };
+
+  const std::size_t packets_before = env.epoch().packets.size();
+  std::uniform_int_distribution<int> pick(0, 1 << 20);
+  for (int round = 0; round < 2; ++round) {
+    const bool all_bits = round == 1;
+
+    // Traffic stops between passes, until the end of the pass after the upsets
+    if (run.monitor.running()) REQUIRE(next_pass_end(run));
+    REQUIRE(run_quiet([&] { return gates_closed_for(2000); }, 40000));
+    REQUIRE(!run.monitor.running());
+    REQUIRE(env.now() + 1000 < next_start(run));
+
+    // One copy of every register, in rotation
+    int index = 0;
+    for (int unit = 0; unit < kUnits; ++unit) {
+      for (const TmrRegister& entry : registers[unit]) {
+        REQUIRE(differing_bits(probe, entry) == 0);
+        const int copy = (index + round) % 3;
+        if (all_bits) {
+          for (int bit = 0; bit < entry.width; ++bit) CHECK(probe.flip_bit(entry.copies[copy], bit));
+        } else {
+          CHECK(probe.flip_bit(entry.copies[copy], pick(rng()) % entry.width));
+        }
+        CHECK_EQ(differing_bits(probe, entry), all_bits ? entry.width : 1);
+        ++index;
+      }
+    }
+    const uint64_t upset_tick = env.now();
+    opened = {};
+    watching = true;
+
+    // The next pass, to its end
+    const std::size_t passes = run.monitor.ends().size();
+    REQUIRE(run_quiet([&] { return run.monitor.ends().size() > passes; },
+                      next_start(run) - env.now() + model::scrub_pass_ticks_bound() + 16));
+    watching = false;
+    for (int unit = 0; unit < kUnits; ++unit) {
+      if (registers[unit].empty()) continue;
+      if (!opened[unit]) {
+        FAIL_CHECK(kGatedUnits[unit].name << " gate did not open during the pass");
+        continue;
+      }
+      std::printf("  round %d: %s gate closed for %llu ticks after the upsets\n", round, kGatedUnits[unit].name,
+                  static_cast<unsigned long long>(opened_at[unit] - upset_tick));
+      CHECK_GE(opened_at[unit], run.monitor.starts().back());
+      for (const TmrRegister& entry : registers[unit]) {
+        const int count = differing_bits(probe, entry);
+        if (count) FAIL_CHECK(count << " bits of " << entry.name << " not repaired by the end of the pass");
+      }
+    }
+  }
+  std::printf("  %d register checks with a copy still differing behind a closed gate\n", unrepaired_while_closed);
+  CHECK_GT(unrepaired_while_closed, 0);
+  CHECK_EQ(repaired_while_closed, 0);
+
+  // Traffic again, and every packet against the model
+  run.bench->periods(2, kSpacing, 10000);
+  CHECK_GT(env.epoch().packets.size(), packets_before);
+  CHECK_GE(run.bench->compare(), 3);
+  const auto entries = log_entries(env.epoch());
+  CHECK_EQ(count_code(entries, reg::kLogFsmRecover), 0);
+  CHECK_EQ(run.monitor.protocol_errors(), 0);
+  env.check_clean();
 }
 
 int main(int argc, char** argv) { return brn::run(argc, argv); }
