@@ -67,6 +67,42 @@ inline void print_loss(const char* target, const LossFigures& figures, double ev
               figures.milliseconds(), figures.rate(), events_per_second, figures.resolution());
 }
 
+// DEADTIME of the counted periods in the packets and in the model. The model's totals
+// cover the whole run, counted periods or not.
+struct DeadTimeFigures {
+  uint64_t packets = 0;
+  uint64_t model   = 0;
+  uint64_t tracker = 0;
+  uint64_t queue   = 0;
+};
+
+inline DeadTimeFigures dead_time_of(Bench& bench) {
+  TopEnv& env        = bench.env();
+  const Epoch& epoch = env.epoch();
+  epoch.model->drain();
+  const auto model_counts = epoch.model->counters(env.boundaries(epoch), {});
+  DeadTimeFigures figures;
+  for (const HistogramPacket& hist : env.histograms(epoch)) {
+    figures.packets += hist.counters[model::kCntDeadtime];
+    const auto found = model_counts.find(hist.period);
+    if (found != model_counts.end()) figures.model += found->second[model::kCntDeadtime];
+  }
+  figures.tracker = epoch.model->stats().tracker_deadtime;
+  figures.queue   = epoch.model->stats().queue_deadtime;
+  return figures;
+}
+
+// Dead time is part of the loss figure, and the packets must carry exactly the dead
+// time the model predicts.
+inline void report_dead_time(const DeadTimeFigures& figures, uint64_t ticks) {
+  std::printf("  dead time: %llu triggers in the packets, model %llu (run totals %llu tracker, %llu queue full), "
+              "%llu ticks simulated\n",
+              static_cast<unsigned long long>(figures.packets), static_cast<unsigned long long>(figures.model),
+              static_cast<unsigned long long>(figures.tracker), static_cast<unsigned long long>(figures.queue),
+              static_cast<unsigned long long>(ticks));
+  CHECK_EQ(figures.packets, figures.model);
+}
+
 // Every half holds as many triggers as its counters 0 to 36 add up to.
 inline void check_conservation(TopEnv& env) {
   for (const HistogramPacket& hist : env.histograms(env.epoch())) {

@@ -39,6 +39,7 @@ void loss_part(const char* target) {
 
   const LossFigures figures = loss_of(bench);
   print_loss(target, figures, options.rate);
+  report_dead_time(dead_time_of(bench), env.now());
   CHECK_GE(figures.coincident, events);
   CHECK_LE(figures.percent(), 0.1);
   env.check_clean();
@@ -124,6 +125,7 @@ TEST_CASE(measure_loss_swaps) {
 
   const LossFigures figures = loss_of(bench);
   print_loss("loss_swaps", figures, options.rate);
+  report_dead_time(dead_time_of(bench), env.now());
   std::printf("  %zu swaps, %llu coincident events in the 1,000 ticks before a swap, stage to pending at most %llu ticks\n",
               swap_ticks.size(), static_cast<unsigned long long>(in_flight), static_cast<unsigned long long>(longest));
   CHECK_GE(swap_ticks.size(), std::size_t{20});

@@ -103,11 +103,14 @@ measure-loss: $(TOP_BUILD)/tb_loss/tb_loss
 	  +rate=$(LOSS_RATE) +events=$(LOSS_EVENTS))
 	@awk -v parts=$(words $(LOSS_PARTS)) -v total=$(LOSS_TOTAL) \
 	  '/^TARGET loss_200k part/ { seen++; count = $$12; gsub(/[^0-9]/, "", count); lost += count; events += $$9; ms += $$16 } \
-	   END { if (seen != parts || events < total) { print "FAIL measure-loss: " seen " parts, " events " events"; exit 1 } \
+	   /^  dead time:/ { dead_seen++; dead += $$3; model += $$9 } \
+	   END { if (seen != parts || dead_seen != parts || events < total) { \
+	           print "FAIL measure-loss: " seen " parts, " dead_seen " dead-time lines, " events " events"; exit 1 } \
 	         loss = 100 * lost / events; \
 	         printf "TARGET loss_200k: %.4f %% lost of %d coincident events (%d lost), %.1f ms, resolution %.5f %%, limit 0.1 %%\n", \
 	                loss, events, lost, ms, 100 / events; \
-	         exit !(loss <= 0.1) }' $(BUILD)/test/measure-loss.log | tee -a $(BUILD)/test/measure-loss.log
+	         printf "TARGET loss_200k dead time: %d triggers in the packets, model %d\n", dead, model; \
+	         exit !(loss <= 0.1 && dead == model) }' $(BUILD)/test/measure-loss.log | tee -a $(BUILD)/test/measure-loss.log
 
 measure-loss-swaps: $(TOP_BUILD)/tb_loss/tb_loss
 	$(call top_run,tb_loss,measure_loss_swaps,measure-loss-swaps,+swaps=$(SWAP_COUNT) +spacing=$(SWAP_SPACING) \
