@@ -108,6 +108,7 @@ TEST_CASE(measure_stress_400k) {
               static_cast<unsigned long long>(stats.tracker_deadtime),
               static_cast<unsigned long long>(stats.queue_deadtime),
               static_cast<unsigned long long>(stats.lost_triggers));
+  std::printf("  %llu ticks simulated\n", static_cast<unsigned long long>(env.now()));
   CHECK_EQ(model_deadtime, deadtime);
   CHECK_EQ(most_slots, 16u);
   CHECK_EQ(most_queued, 16u);

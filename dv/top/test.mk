@@ -29,6 +29,7 @@ LOSS_TOTAL      ?= 200000
 SWAP_COUNT      ?= 22
 SWAP_SPACING    ?= 448000
 STRESS_PERIODS  ?= 12
+STRESS_SEEDS    ?= 1 2 3
 ACTIVITY_WINDOW ?= 3200000
 
 # Variables read by the simulator flow of every registered test
@@ -103,22 +104,56 @@ measure-loss: $(TOP_BUILD)/tb_loss/tb_loss
 	  +rate=$(LOSS_RATE) +events=$(LOSS_EVENTS))
 	@awk -v parts=$(words $(LOSS_PARTS)) -v total=$(LOSS_TOTAL) \
 	  '/^TARGET loss_200k part/ { seen++; count = $$12; gsub(/[^0-9]/, "", count); lost += count; events += $$9; ms += $$16 } \
-	   /^  dead time:/ { dead_seen++; dead += $$3; model += $$9 } \
+	   /^  dead time:/ { dead_seen++; dead += $$3; model += $$9; ticks += $$(NF - 2) } \
+	   / s of processor time$$/ { seconds += $$3 } \
 	   END { if (seen != parts || dead_seen != parts || events < total) { \
 	           print "FAIL measure-loss: " seen " parts, " dead_seen " dead-time lines, " events " events"; exit 1 } \
 	         loss = 100 * lost / events; \
 	         printf "TARGET loss_200k: %.4f %% lost of %d coincident events (%d lost), %.1f ms, resolution %.5f %%, limit 0.1 %%\n", \
 	                loss, events, lost, ms, 100 / events; \
 	         printf "TARGET loss_200k dead time: %d triggers in the packets, model %d\n", dead, model; \
+	         printf "  %d ticks simulated in %.1f processor seconds\n", ticks, seconds; \
 	         exit !(loss <= 0.1 && dead == model) }' $(BUILD)/test/measure-loss.log | tee -a $(BUILD)/test/measure-loss.log
 
 measure-loss-swaps: $(TOP_BUILD)/tb_loss/tb_loss
 	$(call top_run,tb_loss,measure_loss_swaps,measure-loss-swaps,+swaps=$(SWAP_COUNT) +spacing=$(SWAP_SPACING) \
 	  +rate=$(LOSS_RATE))
 
+# Each seed of STRESS_SEEDS runs the stress case as a process of its own. The target
+# fails unless every seed passes, and the total line adds the figures of all seeds.
 measure-stress: $(TOP_BUILD)/tb_measure/tb_measure
-	$(call top_run,tb_measure,measure_stress_400k,measure-stress,+periods=$(STRESS_PERIODS) \
-	  +names=$(TOP_BUILD)/tb_measure/names.txt)
+	@mkdir -p $(BUILD)/test $(TOP_BUILD)/log
+	@[ $(words $(STRESS_SEEDS)) -ge 3 ] || { echo "FAIL measure-stress: $(words $(STRESS_SEEDS)) seeds given, at least 3 needed"; exit 1; }
+	@printf '%s\n' $(STRESS_SEEDS) | xargs -P $(TOP_JOBS) -I{} sh -c \
+	  'timeout $(TEST_TIMEOUT) $(TOP_BUILD)/tb_measure/tb_measure +verilator+rand+reset+2 +verilator+seed+{} +seed={} \
+	     +periods=$(STRESS_PERIODS) +names=$(TOP_BUILD)/tb_measure/names.txt measure_stress_400k \
+	     > $(TOP_BUILD)/log/measure_stress_400k_seed{}.log 2>&1; \
+	   echo $$? > $(TOP_BUILD)/log/measure_stress_400k_seed{}.rc'
+	@status=0; log=$(BUILD)/test/measure-stress.log; : > $$log; \
+	for seed in $(STRESS_SEEDS); do \
+	  run=$(TOP_BUILD)/log/measure_stress_400k_seed$$seed; \
+	  echo "SEED $$seed" >> $$log; \
+	  cat $$run.log >> $$log; \
+	  rc=$$(cat $$run.rc); \
+	  grep -q "^PASS measure_stress_400k$$" $$run.log || { echo "FAIL measure_stress_400k seed $$seed: exit $$rc without a pass" >> $$log; status=1; }; \
+	  [ "$$rc" = 0 ] || status=1; \
+	done; \
+	awk -v seeds=$(words $(STRESS_SEEDS)) \
+	  '/^SEED / { seed = $$2 } \
+	   /^PASS measure_stress_400k$$/ { passed++ } \
+	   / s of processor time$$/ { seconds += $$3 } \
+	   /^  [0-9]+ ticks simulated$$/ { ticks += $$1 } \
+	   /^TARGET stress_400k:/ { seen++; triggers += $$3; periods += $$6; ms += $$9; conserved += $$19; dead += $$24; model += $$26; \
+	                            line = $$0; sub(/^TARGET stress_400k: /, "", line); printf "TARGET stress_400k seed %s: %s\n", seed, line } \
+	   END { printf "TARGET stress_400k total: %d of %d seeds passed, %d triggers in %d periods over %.1f ms, " \
+	                "conserved in %d periods, dead time %d, model %d\n", passed, seeds, triggers, periods, ms, conserved, dead, model; \
+	         printf "  %d ticks simulated in %.1f processor seconds\n", ticks, seconds; \
+	         exit !(passed == seeds && seen == seeds && dead == model) }' $$log > $$log.total || status=1; \
+	cat $$log.total >> $$log; \
+	rm -f $$log.total; \
+	echo $$status > $(BUILD)/test/measure-stress.rc; \
+	cat $$log; \
+	exit $$status
 
 measure-activity: $(TOP_BUILD)/tb_measure/tb_measure
 	$(call top_run,tb_measure,measure_activity_1k,measure-activity,+window=$(ACTIVITY_WINDOW) +names=$(TOP_BUILD)/tb_measure/names.txt)
