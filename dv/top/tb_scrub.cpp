@@ -4,6 +4,7 @@
 
 #include <cstdio>
 #include <memory>
+#include <optional>
 #include <string>
 
 #include "brn_scrub_bench.h"
@@ -1024,6 +1025,176 @@ TEST_CASE(writeback_meets_functional_write) {
   std::printf("  %d writes between a scrub read and its write-back\n", meetings);
   CHECK_GE(meetings, 3);
   CHECK_EQ(env.read(reg::mem_err(model::kMemCfg)), found);
+  finish(run, 1, 1);
+}
+
+// Register reads of word 62 and writes of word 63 of the page buffer, each offered so
+// that its first tick on the engine port is a tick in which the scrub presents a page
+// buffer word. The register access is taken in that tick and the scrub request waits
+// for a later tick. Words 0 to 61 carry a single error each, so every scrub read that
+// was made to wait must still find and repair its word.
+TEST_CASE(page_buffer_scrub_meets_register_access) {
+  ScrubRun run;
+  BenchOptions options;
+  options.rate = 20000;
+  REQUIRE(start(run, options, 1));
+  TopEnv& env = run.env();
+  WordMap map(run.probe);
+
+  constexpr uint32_t kReadWord  = 62;
+  constexpr uint32_t kWriteWord = 63;
+  uint32_t written = 0x3C000000u;
+  CHECK_EQ(int(env.write(reg::kPageBuffer + 4 * kReadWord, 0x5AC3E10Fu)), int(kRespOkay));
+  CHECK_EQ(int(env.write(reg::kPageBuffer + 4 * kWriteWord, written)), int(kRespOkay));
+
+  // Engine request port and the scrub request of memory kind 9
+  vpiHandle pb_valid    = run.probe.handle(find_name(run.probe, "\\.u_cfg\\.pb_req_valid$"));
+  vpiHandle pb_ready    = run.probe.handle(find_name(run.probe, "\\.u_cfg\\.pb_req_ready$"));
+  vpiHandle pb_write    = run.probe.handle(find_name(run.probe, "\\.u_cfg\\.pb_req_we$"));
+  vpiHandle pb_address  = run.probe.handle(find_name(run.probe, "\\.u_cfg\\.pb_req_addr$"));
+  vpiHandle scrub_valid = run.probe.handle(find_name(run.probe, "\\.u_scrub\\.scrub_req_valid$"));
+  vpiHandle scrub_ready = run.probe.handle(find_name(run.probe, "\\.u_scrub\\.scrub_req_ready$"));
+  vpiHandle scrub_addr  = run.probe.handle(find_name(run.probe, "\\.u_scrub\\.scrub_req_addr$"));
+  REQUIRE(pb_valid && pb_ready && pb_write && pb_address && scrub_valid && scrub_ready && scrub_addr);
+
+  quiet_before_pass(run);
+  std::vector<MemoryWord> planted;
+  for (uint32_t flat = 0; flat < kReadWord; ++flat) {
+    planted.push_back(map.word(model::kMemCfg, flat, "page buffer word " + std::to_string(flat)));
+    REQUIRE(resolve(run.probe, planted.back()));
+    CHECK(upset(run.probe, planted.back(), false, static_cast<int>(flat % 30)));
+  }
+  const uint32_t errors_before = env.read(reg::mem_err(model::kMemCfg));
+
+  // Meeting record: the register access and the scrub word waiting in its first tick
+  struct Meeting {
+    bool     write        = false;
+    uint64_t tick         = 0;
+    bool     served       = false;
+    bool     scrub_taken  = false;
+    uint32_t scrub_word   = 0;
+    uint64_t scrub_later  = 0;
+    uint32_t later_word   = 0;
+  };
+  std::vector<Meeting> meetings;
+  std::vector<int> reads, writes;
+  std::vector<uint32_t> write_values;
+  const int kWanted = 3;
+  int read_meetings = 0, write_meetings = 0;
+  int64_t lead = -1;          // ticks from the offer call to the first tick on the engine port
+  uint64_t offered_at = 0;
+  uint64_t due = 0;
+  bool in_flight = false;
+  bool aiming    = true;
+  bool previous_valid = false;
+  bool previous_presented = false, previous_granted = false;
+  int64_t gap = 3;            // grant to the next presentation, measured while undisturbed
+  std::optional<uint64_t> last_grant;
+  std::optional<std::size_t> waiting;  // meeting whose scrub word is not yet taken
+
+  env.add_hook([&](uint64_t tick) {
+    if (env.in_reset()) return;
+    const bool presented = (run.probe.get(scrub_valid) >> model::kMemCfg) & 1;
+    const bool granted   = presented && ((run.probe.get(scrub_ready) >> model::kMemCfg) & 1);
+    const bool valid     = run.probe.get(pb_valid) != 0;
+    const bool started   = presented && (!previous_presented || previous_granted);
+    if (started && last_grant && !in_flight && tick < *last_grant + 16) gap = int64_t(tick) - int64_t(*last_grant);
+    previous_presented = presented;
+    previous_granted   = granted;
+
+    // First tick of a register access on the engine port
+    if (valid && !previous_valid && in_flight) {
+      lead = int64_t(tick) - int64_t(offered_at);
+      if (presented) {
+        Meeting meeting;
+        meeting.write       = run.probe.get(pb_write) != 0;
+        meeting.tick        = tick;
+        meeting.served      = run.probe.get(pb_ready) != 0;
+        meeting.scrub_taken = granted;
+        meeting.scrub_word  = static_cast<uint32_t>(run.probe.get(scrub_addr));
+        const uint32_t word = static_cast<uint32_t>(run.probe.get(pb_address));
+        if (word != (meeting.write ? kWriteWord : kReadWord)) FAIL_CHECK("engine request for word " << word);
+        meetings.push_back(meeting);
+        waiting = meetings.size() - 1;
+        (meeting.write ? write_meetings : read_meetings) += 1;
+      }
+    } else if (granted && waiting && tick > meetings[*waiting].tick) {
+      meetings[*waiting].scrub_later = tick;
+      meetings[*waiting].later_word  = static_cast<uint32_t>(run.probe.get(scrub_addr));
+      waiting.reset();
+    }
+    previous_valid = valid;
+    if (in_flight && env.axil().idle()) in_flight = false;
+
+    // Aim the next access at a scrub presentation, which follows each grant by the gap
+    // measured between undisturbed words.
+    if (granted) last_grant = tick;
+    if (aiming && granted && !in_flight && !due && (read_meetings < kWanted || write_meetings < kWanted)) {
+      const uint32_t word = static_cast<uint32_t>(run.probe.get(scrub_addr));
+      if (word + 6 < kReadWord && gap > 0) {
+        const int64_t span = lead < 0 ? 3 : lead;
+        int64_t ahead = gap;
+        while (ahead < span + 1) ahead += gap;
+        due = tick + static_cast<uint64_t>(ahead - span);
+      }
+    }
+    if (due && tick >= due) {
+      due       = 0;
+      in_flight = true;
+      offered_at = tick;
+      const bool write = read_meetings > write_meetings || (read_meetings == write_meetings && reads.size() > writes.size());
+      if (write) {
+        written += 0x00010001u;
+        write_values.push_back(written);
+        writes.push_back(env.axil().write(reg::kPageBuffer + 4 * kWriteWord, written, 0xF, true));
+      } else {
+        reads.push_back(env.axil().read(reg::kPageBuffer + 4 * kReadWord, true));
+      }
+    }
+  });
+  REQUIRE(next_pass_end(run));
+  if (read_meetings < kWanted || write_meetings < kWanted) REQUIRE(next_pass_end(run));
+  aiming = false;
+  REQUIRE(env.run_until([&] { return env.axil().idle() && !due; }, 2000));
+  env.run(200);
+
+  // Register side
+  for (int id : reads) {
+    const AxilResult& result = env.axil().result(id);
+    CHECK(result.done);
+    CHECK_EQ(int(result.resp), int(kRespOkay));
+    CHECK_EQ(result.data, 0x5AC3E10Fu);
+  }
+  for (int id : writes) {
+    CHECK(env.axil().result(id).done);
+    CHECK_EQ(int(env.axil().result(id).resp), int(kRespOkay));
+  }
+  CHECK_EQ(env.read(reg::kPageBuffer + 4 * kWriteWord), written);
+
+  // Each meeting: the register access taken in its first tick, the scrub word later
+  for (const Meeting& meeting : meetings) {
+    std::printf("  %s at tick %llu: register access %s, scrub word %u taken %+lld ticks later as word %u\n",
+                meeting.write ? "write" : "read", static_cast<unsigned long long>(meeting.tick),
+                meeting.served ? "taken" : "not taken", meeting.scrub_word,
+                meeting.scrub_later ? static_cast<long long>(meeting.scrub_later - meeting.tick) : -1LL,
+                meeting.later_word);
+    CHECK(meeting.served);
+    CHECK(!meeting.scrub_taken);
+    CHECK_GT(meeting.scrub_later, meeting.tick);
+    CHECK_EQ(meeting.later_word, meeting.scrub_word);
+  }
+  std::printf("  %d read and %d write meetings, %zu reads and %zu writes offered\n", read_meetings, write_meetings,
+              reads.size(), writes.size());
+  CHECK_GE(read_meetings, 1);
+  CHECK_GE(write_meetings, 1);
+
+  // Every planted word found once and repaired
+  for (const MemoryWord& word : planted) {
+    if (!decodes_clean(run.probe, word)) FAIL_CHECK(word.label << ": stored word does not decode clean");
+  }
+  const uint32_t errors_after = env.read(reg::mem_err(model::kMemCfg));
+  CHECK_EQ((errors_after & 0xFFFF) - (errors_before & 0xFFFF), uint32_t(planted.size()));
+  CHECK_EQ(errors_after >> 16, errors_before >> 16);
   finish(run, 1, 1);
 }
 
