@@ -928,6 +928,141 @@ TEST_CASE(writeback_meets_row_write) {
   env.check_clean();
 }
 
+// The scrub read of a bank 1 row with a single error is placed so that the engine's row
+// write of that row falls exactly in the tick in which the write-back would be due. The
+// tick of a free write-back is measured in the same pass on bank 1 row 200, which the
+// stage never writes. The first attempt measures the lead from the SCRUB_PERIOD write to
+// the read, later attempts aim with it. In the meeting the row write must win and no
+// write-back may follow it.
+TEST_CASE(writeback_meets_row_write_same_tick) {
+  ScrubRun run;
+  BenchOptions options;
+  options.rate = 0;
+  REQUIRE(start(run, options, model::kScrubPeriodMax));
+  TopEnv& env = run.env();
+  WordMap map(run.probe);
+
+  MemoryWord first = map.word(model::kMemNetwork, 256, "network bank 1 row 0");
+  REQUIRE(resolve(run.probe, first));
+  const std::string base = first.array.substr(0, first.array.size() - 4);
+  vpiHandle select  = run.probe.handle(base + ".cs");
+  vpiHandle write   = run.probe.handle(base + ".we");
+  vpiHandle address = run.probe.handle(base + ".addr");
+  vpiHandle data    = run.probe.handle(base + ".wdata");
+  vpiHandle memory  = run.probe.handle(first.array);
+  REQUIRE(select && write && address && data && memory);
+
+  // Bank 1 rows on the RAM port: reads, new-data writes and write-backs, which differ
+  // from the stored row in at most the one planted bit.
+  constexpr uint32_t kFreeRow = 200;
+  std::map<uint32_t, uint64_t> read_at;
+  std::map<uint32_t, uint64_t> written_at;
+  std::map<uint32_t, std::vector<uint64_t>> written_back;
+  uint32_t last_written = 0;
+  env.add_hook([&](uint64_t tick) {
+    if (env.in_reset() || !run.probe.get(select)) return;
+    const uint64_t word = run.probe.get(address);
+    if (word < 256) return;
+    const uint32_t row = static_cast<uint32_t>(word - 256);
+    if (!run.probe.get(write)) {
+      read_at[row] = tick;
+      return;
+    }
+    vpiHandle stored = run.probe.word(memory, static_cast<int>(word));
+    int differing = 0;
+    for (int bit = 0; bit < 620 && differing < 2; ++bit) {
+      differing += run.probe.get_bit(data, bit) != run.probe.get_bit(stored, bit);
+    }
+    if (differing < 2) {
+      written_back[row].push_back(tick);
+      return;
+    }
+    written_at[row] = tick;
+    last_written = row;
+  });
+
+  // The fastest SCLK halves the stage; the REBOOT cases test the dividers.
+  CHECK(env.write_ok(reg::kSpiDiv, 0));
+  CHECK(env.write_ok(reg::kCommand, reg::kCmdReboot));
+  REQUIRE(env.run_until([&] { return written_at.size() >= 3; }, 2000000));
+
+  // Row writes are predicted from the mean spacing since the first row, and each attempt
+  // aims with the prediction error of the one before.
+  int64_t lead       = 1 + 3 * (282 + 256) + 8;
+  int64_t write_back = 3;  // read to free write-back, measured on row 200 in every pass
+  int64_t correction = 0;
+  int meetings = 0;
+  for (int attempt = 0; attempt < 4 && meetings == 0; ++attempt) {
+    const uint32_t previous = last_written;
+    const uint32_t base     = written_at.begin()->first;
+    REQUIRE(previous > base);
+    const uint64_t spacing  = written_at[previous] - written_at[previous - 1];
+    auto predicted = [&](uint32_t row) {
+      const uint64_t span = written_at[previous] - written_at[base];
+      return int64_t(written_at[previous] + (span * (row - previous) + (previous - base) / 2) / (previous - base));
+    };
+    const uint64_t earliest = std::max(env.now() + 2000, run.monitor.starts().back() + kUnit + 200);
+    uint32_t target = 0;
+    uint64_t offer  = 0;
+    for (uint32_t row = previous + 1; row < kNetRows; ++row) {
+      const int64_t due = predicted(row) + correction - write_back - lead - 3 * int64_t(row);
+      if (due >= int64_t(earliest)) {
+        target = row;
+        offer  = uint64_t(due);
+        break;
+      }
+    }
+    if (!target) break;
+    const int64_t expected_write = predicted(target);
+    const int64_t expected_read  = int64_t(offer) + lead + 3 * int64_t(target);
+
+    env.run(offer - 1 - env.now());
+    MemoryWord row = map.word(model::kMemNetwork, 256 + target, "network bank 1 row " + std::to_string(target));
+    MemoryWord free_row = map.word(model::kMemNetwork, 256 + kFreeRow, "network bank 1 row 200");
+    REQUIRE(resolve(run.probe, row));
+    REQUIRE(resolve(run.probe, free_row));
+    if (decodes_clean(run.probe, row)) CHECK(upset(run.probe, row, false, 17 + attempt));
+    CHECK(upset(run.probe, free_row, false, 40 + attempt));
+    written_back.erase(target);
+    written_back.erase(kFreeRow);
+    const int request = env.axil().write(reg::kScrubPeriod, 1, 0xF, true);
+    REQUIRE(env.run_until([&] { return read_at.count(target) && read_at[target] >= offer; }, 10000));
+    const AxilResult& result = env.axil().result(request);
+    CHECK_EQ(int(result.resp), int(kRespOkay));
+    env.epoch().model->scrub_schedule().set_period(result.accept_tick, 1);
+    CHECK(env.write_ok(reg::kScrubPeriod, model::kScrubPeriodMax));
+    lead = int64_t(read_at[target]) - int64_t(offer) - 3 * int64_t(target);
+    REQUIRE(env.run_until([&] { return written_at.count(target) != 0 && !written_back[kFreeRow].empty(); }, 4 * spacing));
+    REQUIRE(read_at.count(kFreeRow));
+    write_back = int64_t(written_back[kFreeRow].front()) - int64_t(read_at[kFreeRow]);
+    const int64_t distance = int64_t(written_at[target]) - int64_t(read_at[target]);
+    std::printf("  attempt %d: row %u written %+lld ticks from its scrub read, free write-back %+lld "
+                "(write %+lld and read %+lld from the aim)\n",
+                attempt, target, static_cast<long long>(distance), static_cast<long long>(write_back),
+                static_cast<long long>(int64_t(written_at[target]) - expected_write),
+                static_cast<long long>(int64_t(read_at[target]) - expected_read));
+    env.run(4);
+    CHECK(decodes_clean(run.probe, free_row));
+    correction = int64_t(written_at[target]) - predicted(target);
+    if (distance != write_back) continue;
+
+    // The row write took the write-back's tick; no write-back of the row follows it.
+    ++meetings;
+    for (uint64_t tick : written_back[target]) {
+      if (tick >= read_at[target]) FAIL_CHECK("row " << target << " written back at tick " << tick << " after its scrub read");
+    }
+    CHECK(decodes_clean(run.probe, row));
+  }
+  CHECK_GE(meetings, 1);
+
+  REQUIRE(env.run_until([&] { return (env.read(reg::kStatus) & reg::kStatusSwapPending) != 0; }, 2000000));
+  CHECK_EQ(rows_differing_between_banks(run.probe, memory), 0);
+  CHECK_EQ(env.read(reg::mem_err(model::kMemNetwork)) >> 16, 0u);
+  run.bench->periods(2, kSpacing);
+  CHECK_GE(run.bench->compare(), 2);
+  env.check_clean();
+}
+
 // Register writes to page-buffer words with a single error, each offered a little later
 // against the scrub read of its word: wherever the write falls against the read and the
 // write-back, the buffer keeps the written data. A read before the write finds the error
