@@ -322,8 +322,14 @@ corners, setup and hold.
 Every pair that is not the ready of its own request has more than 0.3 ns of routed
 slack at both corners. `brn_scrub`, `brn_sel` and `brn_sys` have no such pair left.
 
-The loss and swap runs were built before the top-level period and conservation checkers
-were added, so they ran without them. The stress run and `make test-top` ran with them.
+The loss and swap figures above were measured before the top-level period and
+conservation checkers were added, so they ran without them. The stress run and
+`make test-top` ran with them. `tb_loss` now links the same model as `tb_top`, with
+every checker bound, and each loss run prints the dead time of its packets beside the
+model's and fails unless the two are equal. The dead time stays part of the loss figure.
+`make measure-stress` runs one process per seed of `STRESS_SEEDS` (at least three,
+1 2 3 by default), prints the figures of each seed and a total line, and fails unless
+every seed passes.
 
 The shaper figure compares the design with a double-precision model of the same filter
 fed with the same ADC samples. Fed with the pulse before ADC rounding, the same
@@ -391,11 +397,9 @@ but this was not checked by a run.
   running reload has already rewritten it, only the next scrub pass reports it again.
   A network row found while its bank waits for a reload is likewise left to the next
   pass, as the classifier section specifies.
-- A reload request during the release wait of a stage or in the tick an upload command
-  is accepted, and a scrub access to the page buffer in the tick of a register access,
-  are not tested at the top level. At the top level a scrub write-back meets a
-  configuration write to the same row only by chance; the exact meetings are covered by
-  the unit tests.
+- At the top level the exact meeting of a scrub write-back and a configuration write is
+  tested on a network row written by a stage only. The other memory kinds meet their
+  configuration writes exactly in the unit tests alone.
 - At the top level no unit raises a log entry in the first tick after reset, so the case
   `log_entry_first_tick` writes the output registers of the histogram and classifier
   units through public access.
@@ -409,8 +413,10 @@ but this was not checked by a run.
 - The dead-time rules of the reference model rest on a few timing details that the
   specification leaves open (queue entry freed in the staging tick, lone-event start,
   fate link spacing, feature unit spacing), listed in `dv/top/CASES.md`. The model has
-  no classifier pause, so it never predicts RELOAD for a full queue. The stress run was
-  made with seed 1 only, and the loss runs were made before the model had dead time.
+  no classifier pause, so it never predicts RELOAD for a full queue. The stress figure
+  was measured with seed 1 only, and the loss figures before the model had dead time.
+  The targets now run three seeds and compare dead time with the model, but neither was
+  run in full on this version.
 - The synthesis self-check reports "simulated", not "proved", for some of its checks.
   `make synth` does not take that as a proof: it proves the netlist equal to the RTL
   unit by unit with the equivalence checker and fails unless every unit and the top
