@@ -175,28 +175,55 @@ module brn_coinc_close #(
   wire              c2_parity = c2_control[CONTROL_PARITY];
   wire [SLOT_W-1:0] c2_slot = c2_control[SLOT_W-1:0];
 
-  reg  [       3:0] c1_index_reg;
+  wire [       3:0] c1_index;
   reg               c1_bank_reg;
   reg               c1_settle_reg;
   reg               c1_pileup_reg;
   reg               c1_ue_reg;
   reg               c1_missing_reg;
 
-  reg  [       3:0] c2_index_reg;
+  wire [       3:0] c2_index;
   reg               c2_bank_reg;
   reg               c2_settle_reg;
   reg               c2_pileup_reg;
   reg               c2_ue_reg;
   reg               c2_missing_reg;
 
+  // The rule index is voted as well, because for a tracker record it decides whether
+  // a trigger is created at all. The other fields only change the fate of one trigger.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire              c1_index_mismatch;
+  wire              c2_index_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  brn_tmr_reg #(
+      .WIDTH(4)
+  ) u_c1_index (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (pick_pattern[3:0]),
+      .q       (c1_index),
+      .mismatch(c1_index_mismatch)
+  );
+
+  brn_tmr_reg #(
+      .WIDTH(4)
+  ) u_c2_index (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (c1_index),
+      .q       (c2_index),
+      .mismatch(c2_index_mismatch)
+  );
+
   always @(posedge clk) begin
-    c1_index_reg   <= pick_pattern[3:0];
     c1_bank_reg    <= pick_bank;
     c1_settle_reg  <= pick_settle;
     c1_pileup_reg  <= pick_pileup;
     c1_ue_reg      <= pick_ue;
     c1_missing_reg <= pick_missing;
-    c2_index_reg   <= c1_index_reg;
     c2_bank_reg    <= c1_bank_reg;
     c2_settle_reg  <= c1_settle_reg;
     c2_pileup_reg  <= c1_pileup_reg;
@@ -206,7 +233,7 @@ module brn_coinc_close #(
 
   // ---- Decision (C2) -------------------------------------------------------
 
-  wire [`BRN_RULE_W-1:0] rule = rule_rsp_data[{c2_index_reg, 1'b0}+:`BRN_RULE_W];
+  wire [`BRN_RULE_W-1:0] rule = rule_rsp_data[{c2_index, 1'b0}+:`BRN_RULE_W];
   wire rule_bad = !rule_rsp_valid || rule_rsp_ue;
   wire action = (rule == `BRN_RULE_CLASSIFY) || (rule == `BRN_RULE_VETO);
 

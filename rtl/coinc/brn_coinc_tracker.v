@@ -47,26 +47,23 @@ module brn_coinc_tracker (
   // ---- Tracker -------------------------------------------------------------
 
   wire window_open;
-  reg [`BRN_TAG_W-1:0] tag_reg;
-  reg [PATTERN_W-1:0] pattern_reg;
-  reg ue_reg;
+  wire [`BRN_TAG_W-1:0] tracker_tag;
+  wire [PATTERN_W-1:0] tracker_pattern;
+  wire tracker_ue;
 
   wire record_held;
-  reg [PATTERN_W-1:0] record_pattern_reg;
-  reg record_bank_reg;
   wire record_half;
-  reg record_ue_reg;
 
   // The tracker after this tick's joins or opening
   wire next_open = window_open || open_now;
-  wire [`BRN_TAG_W-1:0] next_tag = window_open ? tag_reg : group_tag;
+  wire [`BRN_TAG_W-1:0] next_tag = window_open ? tracker_tag : group_tag;
   wire next_bank = next_tag[`BRN_TAG_BANK];
-  wire [PATTERN_W-1:0] next_pattern = window_open ? (pattern_reg | lane_layers(
+  wire [PATTERN_W-1:0] next_pattern = window_open ? (tracker_pattern | lane_layers(
       join_lanes, group_slot
   )) : lane_layers(
       open_lanes, group_slot
   );
-  wire next_ue = (window_open && ue_reg) || bank_ue[next_bank];
+  wire next_ue = (window_open && tracker_ue) || bank_ue[next_bank];
 
   // Handed to the close stage once no later trigger can fall in its window,
   // so the next overflow trigger finds the tracker free.
@@ -96,32 +93,45 @@ module brn_coinc_tracker (
       .mismatch(control_mismatch)
   );
 
-  always @(posedge clk) begin
-    tag_reg     <= next_tag;
-    pattern_reg <= next_pattern;
-    ue_reg      <= next_ue;
-  end
+  // The tag, pattern and record fields are triplicated as well. One upset in the
+  // tag would move the window close or the half, and one in a pattern or the
+  // record bank would pick another rule, so each could add or lose a trigger.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire fields_mismatch;
+  wire record_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  always @(posedge clk) begin
-    if (hand_over) begin
-      record_pattern_reg <= next_pattern;
-      record_bank_reg    <= next_bank;
-      record_ue_reg      <= next_ue;
-    end
-  end
+  brn_tmr_reg #(
+      .WIDTH(`BRN_TAG_W + PATTERN_W + 1)
+  ) u_fields (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   ({next_tag, next_pattern, next_ue}),
+      .q       ({tracker_tag, tracker_pattern, tracker_ue}),
+      .mismatch(fields_mismatch)
+  );
+
+  brn_tmr_reg #(
+      .WIDTH(PATTERN_W + 2)
+  ) u_record (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (hand_over),
+      .wdata   ({next_pattern, next_bank, next_ue}),
+      .q       ({record_pattern, record_bank, record_ue}),
+      .mismatch(record_mismatch)
+  );
 
   // ---- Outputs -------------------------------------------------------------
 
   assign tracker_open = window_open;
-  assign tracker_t0 = tag_reg[`BRN_TAG_TIME];
-  assign tracker_bank = tag_reg[`BRN_TAG_BANK];
+  assign tracker_t0 = tracker_tag[`BRN_TAG_TIME];
+  assign tracker_bank = tracker_tag[`BRN_TAG_BANK];
   assign record_valid = record_held;
-  assign record_pattern = record_pattern_reg;
-  assign record_bank = record_bank_reg;
   assign record_parity = record_half;
-  assign record_ue = record_ue_reg;
 
-  assign holds[0] = (window_open && !tag_reg[`BRN_TAG_PARITY]) || (record_held && !record_half);
-  assign holds[1] = (window_open && tag_reg[`BRN_TAG_PARITY]) || (record_held && record_half);
+  assign holds[0] = (window_open && !tracker_tag[`BRN_TAG_PARITY]) || (record_held && !record_half);
+  assign holds[1] = (window_open && tracker_tag[`BRN_TAG_PARITY]) || (record_held && record_half);
 
 endmodule
