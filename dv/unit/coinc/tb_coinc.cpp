@@ -231,6 +231,74 @@ void flip_tracker_control(Vbrn_coinc___024root* root, std::mt19937_64& rng) {
   *copies[rng() % 3] ^= CData(1u << (rng() % 3));
 }
 
+// Upsets of the tracker fields, the tracker record and the close rule index hit one
+// bit or every bit of one copy
+enum class Spread { kOneBit, kAllBits };
+
+constexpr int kTrackerFieldsWidth = 34 + 6 + 1;  // tag, pattern, bad-table flag
+constexpr int kTrackerRecordWidth = 6 + 1 + 1;   // pattern, bank, bad-table flag
+constexpr int kCloseIndexWidth    = 4;
+
+template <typename T>
+void upset_copy(T* const (&copies)[3], int width, Spread spread, std::mt19937_64& rng) {
+  const uint64_t all = (uint64_t(1) << width) - 1;
+  const uint64_t mask = spread == Spread::kAllBits ? all : uint64_t(1) << (rng() % uint64_t(width));
+  *copies[rng() % 3] ^= T(mask);
+}
+
+void upset_tracker_fields(Vbrn_coinc___024root* root, std::mt19937_64& rng, Spread spread) {
+  QData* const copies[3] = {&root->brn_coinc__DOT__u_tracker__DOT__u_fields__DOT__copy_a_reg,
+                            &root->brn_coinc__DOT__u_tracker__DOT__u_fields__DOT__copy_b_reg,
+                            &root->brn_coinc__DOT__u_tracker__DOT__u_fields__DOT__copy_c_reg};
+  upset_copy(copies, kTrackerFieldsWidth, spread, rng);
+}
+
+void upset_tracker_record(Vbrn_coinc___024root* root, std::mt19937_64& rng, Spread spread) {
+  CData* const copies[3] = {&root->brn_coinc__DOT__u_tracker__DOT__u_record__DOT__copy_a_reg,
+                            &root->brn_coinc__DOT__u_tracker__DOT__u_record__DOT__copy_b_reg,
+                            &root->brn_coinc__DOT__u_tracker__DOT__u_record__DOT__copy_c_reg};
+  upset_copy(copies, kTrackerRecordWidth, spread, rng);
+}
+
+void upset_close_index(Vbrn_coinc___024root* root, std::mt19937_64& rng, Spread spread) {
+  CData* const copies[2][3] = {{&root->brn_coinc__DOT__u_close__DOT__u_c1_index__DOT__copy_a_reg,
+                                &root->brn_coinc__DOT__u_close__DOT__u_c1_index__DOT__copy_b_reg,
+                                &root->brn_coinc__DOT__u_close__DOT__u_c1_index__DOT__copy_c_reg},
+                               {&root->brn_coinc__DOT__u_close__DOT__u_c2_index__DOT__copy_a_reg,
+                                &root->brn_coinc__DOT__u_close__DOT__u_c2_index__DOT__copy_b_reg,
+                                &root->brn_coinc__DOT__u_close__DOT__u_c2_index__DOT__copy_c_reg}};
+  upset_copy(copies[rng() % 2], kCloseIndexWidth, spread, rng);
+}
+
+// Voted tracker control: bit 2 open, bit 1 record held, bit 0 record parity
+bool tracker_flag(Vbrn_coinc___024root* root, int bit) {
+  const CData a = root->brn_coinc__DOT__u_tracker__DOT__u_control__DOT__copy_a_reg;
+  const CData b = root->brn_coinc__DOT__u_tracker__DOT__u_control__DOT__copy_b_reg;
+  const CData c = root->brn_coinc__DOT__u_tracker__DOT__u_control__DOT__copy_c_reg;
+  return (((a & b) | (b & c) | (a & c)) >> bit & 1) != 0;
+}
+
+// A trigger only for the fill pattern and the particle pattern 0x0B in bank 0, and
+// for no pattern in bank 1, whose windows are shorter. A tracker that takes another
+// pattern, bank or window then loses its trigger, and one that takes the other
+// parity moves it.
+constexpr int kParticlePattern = 0x0B;
+
+Tables field_tables() {
+  Tables tables = uniform_tables(10, [](int pattern) {
+    return pattern == 0x01 || pattern == kParticlePattern ? kRuleClassify : kRuleNone;
+  });
+  for (int layer = 0; layer < kLayers; ++layer) tables.window[1][layer] = 3;
+  for (int pattern = 0; pattern < 64; ++pattern) tables.set_rule(1, pattern, kRuleNone);
+  return tables;
+}
+
+// F1 and F2 in one tick and layer 3 in the next, pattern 0x0B
+void tracker_particle(Bench& bench, uint32_t time, int bank, int parity) {
+  bench.trigger(time, {0, 8}, bank, parity);
+  bench.trigger(time + 1, {13}, bank, parity);
+}
+
 }  // namespace
 
 // ---- Directed cases ---------------------------------------------------------------
@@ -939,6 +1007,143 @@ TEST_CASE(tracker_control_upsets) {
   CHECK_EQ(int(bench.events.size()), kSlots);
   CHECK_EQ(int(bench.dut->holds_parity), 0);
   bench.compare_model();
+}
+
+// With every slot held, twelve particles of both parities and a lone AC hit after each
+// go through the tracker. One bit or every bit of one copy of the tracker fields is
+// upset in every tick in which the tracker is open, or of a close rule index in every
+// tick. Each particle must make exactly one dead-time trigger in its own half.
+TEST_CASE(tracker_field_upsets) {
+  auto& rng = brn::rng();
+  for (const Spread spread : {Spread::kOneBit, Spread::kAllBits}) {
+    for (const bool fields : {true, false}) {
+      Bench bench;
+      const Tables tables = field_tables();
+      bench.configure(0, tables);
+      bench.configure(1, tables);
+      auto* root = bench.dut->rootp;
+      fill_slots(bench);
+
+      const uint32_t start = bench.now() + 10;
+      for (int index = 0; index < 12; ++index) {
+        tracker_particle(bench, start + uint32_t(30 * index), 0, index % 2);
+        bench.trigger(start + uint32_t(30 * index + 15), {14}, 0, index % 2);
+      }
+      int flips = 0, open_ticks = 0;
+      for (int index = 0; index < 12 * 30 + 60; ++index) {
+        const bool open = tracker_flag(root, 2);
+        open_ticks += open;
+        if (fields && open) {
+          upset_tracker_fields(root, rng, spread);
+          ++flips;
+        } else if (!fields) {
+          upset_close_index(root, rng, spread);
+          ++flips;
+        }
+        bench.step();
+      }
+      std::printf("  tracker_field_upsets: %s, %s, %d flips, tracker open %d ticks\n",
+                  fields ? "fields" : "close index", spread == Spread::kOneBit ? "one bit" : "all bits", flips,
+                  open_ticks);
+      CHECK_GE(open_ticks, 12 * 20);
+      CHECK_GE(flips, 12 * 20);
+      CHECK_EQ(bench.created[std::make_pair(0, 1)], 6);
+      CHECK_EQ(bench.created[std::make_pair(1, 1)], 6);
+      CHECK_EQ(bench.created_count(0), kSlots);
+      CHECK_EQ(bench.model.lost_triggers, 0);
+      bench.evt_ready = [] { return true; };
+      bench.drain();
+      CHECK_EQ(int(bench.events.size()), kSlots);
+      CHECK_EQ(int(bench.dut->holds_parity), 0);
+      bench.compare_model();
+    }
+  }
+}
+
+// Twelve tracker triggers of a bank that is not usable wait as reload fates and take
+// the room, so the record of the next tracker trigger, of bank 0, waits. One bit or
+// every bit of one copy of the record is upset in every tick of that wait. The record
+// must still end as one dead-time trigger of parity 0 once the fates drain.
+TEST_CASE(tracker_record_upsets) {
+  auto& rng = brn::rng();
+  for (const Spread spread : {Spread::kOneBit, Spread::kAllBits}) {
+    Bench bench;
+    Tables tables = field_tables();
+    for (int pattern = 0; pattern < 64; ++pattern)
+      tables.set_rule(1, pattern, pattern == kParticlePattern ? kRuleClassify : kRuleNone);
+    bench.configure(0, tables);
+    bench.configure(1, tables);
+    bench.set_usable(1);
+    auto* root = bench.dut->rootp;
+    bench.fate_ready = [] { return false; };
+    fill_slots(bench);
+
+    const uint32_t start = bench.now() + 10;
+    for (int index = 0; index < 12; ++index) tracker_particle(bench, start + uint32_t(30 * index), 1, 1);
+    bench.run(12 * 30 + 40);
+    REQUIRE(int(root->brn_coinc__DOT__reload_count_flat >> 4) == 12);
+
+    tracker_particle(bench, bench.now() + 10, 0, 0);
+    bench.run(30);
+    REQUIRE(tracker_flag(root, 1));
+    for (int index = 0; index < 200; ++index) {
+      upset_tracker_record(root, rng, spread);
+      bench.step();
+    }
+    CHECK(tracker_flag(root, 1));
+    CHECK_EQ(bench.created_count(1), 0);
+
+    bench.reload_fates_not_slots = 12;
+    bench.evt_ready = [] { return true; };
+    bench.fate_ready = [] { return true; };
+    bench.drain();
+    CHECK_EQ(bench.fates[std::make_pair(1, kCntReload)], 12);
+    CHECK_EQ(bench.created[std::make_pair(1, 0)], 12);
+    CHECK_EQ(bench.created[std::make_pair(0, 1)], 1);
+    CHECK_EQ(int(bench.events.size()), kSlots);
+    CHECK_EQ(int(bench.dut->holds_parity), 0);
+    bench.compare_model();
+  }
+}
+
+// One bit or every bit of one copy of a close rule index is upset in every tick of
+// 9,000 ticks of random traffic, whose last 6,000 ticks stall the outputs and overflow
+// the slots. Every event and fate must
+// leave once with the fate the model gives it.
+TEST_CASE(close_index_upsets) {
+  auto& rng = brn::rng();
+  for (const Spread spread : {Spread::kOneBit, Spread::kAllBits}) {
+    Bench bench;
+    const Tables tables = random_tables(rng, 24);
+    bench.configure(0, tables);
+    bench.configure(1, tables);
+    auto* root = bench.dut->rootp;
+    Traffic traffic;
+    traffic.particle_rate = 0.06;
+    Generator generator(bench, rng, traffic);
+    bench.evt_ready = random_ready(rng, 0.6);
+    bench.fate_ready = random_ready(rng, 0.6);
+    for (int index = 0; index < 9000; ++index) {
+      if (index == 3000) {
+        bench.evt_ready = random_ready(rng, 0.01);
+        bench.fate_ready = random_ready(rng, 0.02);
+      }
+      generator.run(1);
+      upset_close_index(root, rng, spread);
+    }
+    generator.finish();
+    bench.evt_ready = [] { return true; };
+    bench.fate_ready = [] { return true; };
+    bench.drain();
+    const int fates = bench.fates_without_event();
+    std::printf("  close_index_upsets: %s, %zu events, %d fates, %d dead-time triggers\n",
+                spread == Spread::kOneBit ? "one bit" : "all bits", bench.events.size(), fates,
+                bench.created_count(1));
+    CHECK_GT(int(bench.events.size()) + fates, 150);
+    CHECK_GT(bench.created_count(1), 5);
+    CHECK_EQ(int(bench.dut->holds_parity), 0);
+    bench.compare_model();
+  }
 }
 
 // An upset in the age order can make a cycle among waiting slots, in which each one
