@@ -645,6 +645,80 @@ TEST_CASE(hist_close_state_upsets_200k) {
   env.check_clean();
 }
 
+// ---- Coincidence overflow tracker fields ----------------------------------------------------
+
+// Windows of 4 ticks let 16 single-channel particles 6 ticks apart hold every slot, and
+// the F1 and F2 pairs after them go through the overflow tracker. In every tick in which
+// the tracker is open, one copy of its tag, pattern and bad-table flag is upset, and in
+// every tick in which its close record waits, one copy of the record. Upsets alternate
+// between one bit and every bit of the copy. Every packet must equal the model, with its
+// dead-time triggers in their own half.
+TEST_CASE(coinc_tracker_field_upsets) {
+  Probe probe;
+  REQUIRE(load_probe(probe));
+  BenchOptions options;
+  options.rate = 50000;
+  Bench bench(options);
+  TopEnv& env = bench.env();
+  Image image = bench.image_a();
+  for (auto& window : image.params.window) window = 4;
+  env.flash().load(kImageAAddress, build_image(image));
+  bench.set_prediction(model::predict_boot(env.flash().memory(), false, false));
+  REQUIRE(bench.prediction().image.params.window[0] == 4);
+  bench.reset_and_configure();
+  REQUIRE(bench.boot());
+
+  TmrRegister control, fields, record;
+  REQUIRE(find_register(probe, "brn_top.u_coinc.u_tracker.u_control", control));
+  REQUIRE(find_register(probe, "brn_top.u_coinc.u_tracker.u_fields", fields));
+  REQUIRE(find_register(probe, "brn_top.u_coinc.u_tracker.u_record", record));
+
+  int field_upsets = 0, record_upsets = 0;
+  auto upset = [&](const TmrRegister& entry, int count) {
+    const vpiHandle copy = entry.copies[count % 3];
+    if (count % 2 == 0) {
+      CHECK(probe.flip_bit(copy, (count / 2) % entry.width));
+      return;
+    }
+    for (int bit = 0; bit < entry.width; ++bit) CHECK(probe.flip_bit(copy, bit));
+  };
+  env.add_hook([&](uint64_t) {
+    const uint64_t flags = voted(probe, control);
+    if ((flags & 4) && copies_agree(probe, fields)) upset(fields, field_upsets++);
+    if ((flags & 2) && copies_agree(probe, record)) upset(record, record_upsets++);
+  });
+
+  uint64_t next_pps = env.now() + 1000;
+  for (int period = 0; period < 4; ++period) {
+    const uint64_t base = env.now() + 2000;
+    for (int channel = 0; channel < 16; ++channel) sharp_particle(env.generator(), base + 6 * channel, {channel});
+    for (int pad = 0; pad < 6; ++pad) sharp_particle(env.generator(), base + 96 + 6 * pad, {pad, 6 + pad});
+    env.pps_at(next_pps);
+    env.run(next_pps + 4 - env.now());
+    next_pps += kSpacing;
+    env.run(next_pps - 1000 - env.now());
+  }
+  env.pps_at(next_pps);
+  env.run(next_pps + 4 - env.now());
+  env.run(30000);
+
+  std::printf("  %d upsets of the tracker fields, %d of the close record\n", field_upsets, record_upsets);
+  CHECK_GE(field_upsets, 40);
+  CHECK_GE(record_upsets, 8);
+
+  uint64_t deadtime = 0;
+  for (const HistogramPacket& hist : env.histograms(env.epoch())) {
+    uint64_t sum = 0;
+    for (int index = 0; index <= model::kCntReload; ++index) sum += hist.counters[index];
+    CHECK_EQ(sum, uint64_t{hist.counters[model::kCntTrigger]});
+    deadtime += hist.counters[model::kCntDeadtime];
+  }
+  std::printf("  %llu dead-time triggers\n", static_cast<unsigned long long>(deadtime));
+  CHECK_GT(deadtime, 0u);
+  CHECK_GE(bench.compare(), 4);
+  env.check_clean();
+}
+
 // ---- Histogram packet cut short ------------------------------------------------------------
 
 // The counter index of the telemetry packetizer lowered from 40 to 8 by an upset while it
