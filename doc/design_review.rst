@@ -359,3 +359,9 @@ audit's result is the table of long-lived control state in the Interface Specifi
      - medium
      - The assumption asks for the half to be free in the decision tick, as the period scheduler requires, and the free flag is built from registered state. Both proof tasks pass with boundaries possible.
      - formal-hist; formal-period
+
+   * - U26
+     - One upset in the coincidence tracker's tag closes its window early or late or moves it to the other half. One in the tracker or record pattern, the record bank or the rule index of a tracker close picks another rule. Each adds or loses one dead-time trigger or counts it in the other half.
+     - medium
+     - The tracker's tag, pattern and bad-table flag, the record's pattern, bank and bad-table flag and the rule index of both close stages are triplicated registers with voters. The bank and event flags of the close stages stay single, because an upset there changes only the fate of one trigger in its own half.
+     - test-coinc: tracker_field_upsets, tracker_record_upsets, close_index_upsets; test-top-upset: coinc_tracker_field_upsets

@@ -309,9 +309,11 @@ The control fields of both close pipeline stages (valid, tracker record, slot nu
 parity) and the created trigger with its parity and dead-time flag are triplicated
 registers, voted before use. One upset in one copy therefore neither decides another
 slot, nor leaves a slot without its decision, nor adds or loses a created trigger. The
-lookup time-out above is not needed for such an upset. The pattern bits and event flags
-that travel with a close are single registers, because an upset in them changes only the
-rule or fate of that one event, which still ends exactly once.
+lookup time-out above is not needed for such an upset. The rule index (pattern bits 3
+to 0) of both stages is triplicated as well, because for a tracker record it decides
+whether a trigger is created at all. The bank and the event flags that travel with a close
+are single registers. An upset in them changes only the fate of that one event or tracker
+trigger, which is still created once and counted in its own half.
 
 The presented event slot, the presented fate (valid, tracker flag, slot, parity and
 counter) and both tracker reload counts are triplicated as well. A held word is repaired
@@ -319,10 +321,12 @@ from its vote in every tick while it waits for the transfer. One upset in them c
 therefore not free a second slot, present a slot twice, move a fate to another counter,
 or add or lose a reload-pause fate. The tracker's open flag, its close record flag and
 the record parity are triplicated too, so one upset in them neither adds nor loses a
-tracker trigger. The tracker's tag and pattern and the record's pattern, bank and
-bad-table flag remain single registers. One upset in the tag can close the tracker window
-early or late or move it to the other half, so one tracker trigger can still be added,
-lost or counted in the other half.
+tracker trigger. The tracker's tag, pattern and bad-table flag, and the record's pattern,
+bank and bad-table flag, are triplicated in the same way. One upset in one copy therefore
+neither moves the tracker's window close or half nor changes the rule of its record, so
+it adds, loses or moves no dead-time trigger. The tracker's copies are written in every
+tick and the record's copies take the vote while the record waits, so an upset copy is
+repaired in the next tick.
 
 Verification
 ~~~~~~~~~~~~
@@ -367,6 +371,9 @@ the input timing.
    close_slot_upsets              one slot-number bit of one copy of a close stage flipped in every lookup tick of 12,000 ticks of traffic, every event and fate once, no FSM_RECOVER
    output_register_upsets         one bit of one copy of the presented event slot or fate word flipped in every tick of 12,000 ticks of traffic with backpressure, then of a reload count while four tracker reload fates drain
    tracker_control_upsets         every slot held, twelve particles of both parities through the tracker, one bit of one copy of its control word flipped in every tick, one dead-time trigger each
+   tracker_field_upsets           every slot held, twelve particles of both parities and twelve lone AC hits through the tracker, one bit or every bit of one copy of the tracker fields flipped in every open tick, then of a close rule index in every tick, one dead-time trigger per particle in its own half
+   tracker_record_upsets          twelve tracker reload fates pending, one bit or every bit of one copy of the waiting record flipped in every tick for 200 ticks, one dead-time trigger once the fates drain
+   close_index_upsets             one bit or every bit of one copy of a close rule index flipped in every tick of 9,000 ticks of traffic that overflows the slots, every event and fate as the model gives it
    ============================== ================================================================
 
 The first 18 cases pass with base seeds 1 to 30, about 3 s a run. All cases pass with
@@ -379,7 +386,11 @@ because two slots are decided in one tick and created triggers are counted twice
 output_register_upsets fails with the output registers held in single registers, because
 events leave from slots that hold none, fates reach other counters and the tracker reload
 fates are miscounted. tracker_control_upsets fails with the tracker flags held in single
-registers. The lint runs (Verilator ``-Wall`` and slang, checkers included) are clean.
+registers. tracker_field_upsets, tracker_record_upsets and close_index_upsets pass with
+base seeds 1 to 30. Each fails on a copy of the RTL whose tracker fields, record and
+close rule index follow one copy without a vote, because tracker triggers are lost or
+counted in the other half and slot events take another rule. The lint runs (Verilator
+``-Wall`` and slang, checkers included) are clean.
 Unit-level synthesis met the 15.625 ns clock before repair, with more than 7 ns of slack
 on the P1 compare. It has not been run again since the close pipeline, the output
-registers and the tracker flags were triplicated.
+registers and the tracker state were triplicated.

@@ -87,16 +87,16 @@ worst effect of one upset in it.
      - one register per slot pair, grant of the lowest request when age gives none
      - events of the slots involved leave out of age order
    * - coinc
-     - close pipeline stage valid, tracker flag, slot number and parity, created trigger
-       with its parity and dead-time flag, presented event slot and fate, tracker reload
-       counts, tracker open and record flags, record parity
+     - close pipeline stage valid, tracker flag, slot number, parity and rule index,
+       created trigger with its parity and dead-time flag, presented event slot and fate,
+       tracker reload counts, tracker open and record flags, tracker tag, pattern and
+       bad-table flag, record parity, pattern, bank and bad-table flag
      - TMR
      - none
    * - coinc
-     - close pipeline pattern bits and event flags, tracker tag and pattern, record fields
-     - rewritten per close or window
-     - one event given a wrong fate, one tracker trigger added, lost or counted in the
-       other half
+     - close pipeline bank and event flags
+     - rewritten per close
+     - one event or tracker trigger given a wrong fate in its own half
    * - feat
      - loop and compare steps
      - recovery, compare time-out (16 ticks)
