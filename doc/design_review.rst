@@ -371,3 +371,9 @@ audit's result is the table of long-lived control state in the Interface Specifi
      - medium
      - Each of these gates opens while the scrub unit has a request pending for the unit's memory, so a copy is repaired at the latest by the end of the next scrub pass. Two upsets in different copies of one register within one pass interval are the stated limit. The feature unit holds no triplicated register.
      - test-top-upset: gated_copies_repaired_by_scrub
+
+   * - U26
+     - One upset in the coincidence tracker's tag closes its window early or late or moves it to the other half. One in the tracker or record pattern, the record bank or the rule index of a tracker close picks another rule. Each adds or loses one dead-time trigger or counts it in the other half.
+     - medium
+     - The tracker's tag, pattern and bad-table flag, the record's pattern, bank and bad-table flag and the rule index of both close stages are triplicated registers with voters. The bank and event flags of the close stages stay single, because an upset there changes only the fate of one trigger in its own half.
+     - test-coinc: tracker_field_upsets, tracker_record_upsets, close_index_upsets; test-top-upset: coinc_tracker_field_upsets
