@@ -109,6 +109,30 @@ Events leave the staging registers in queue order. An event of a paused bank
 therefore also holds the events behind it, whatever their bank, until its bank is
 resumed or marked bad.
 
+The timing of an event on its way to the pass is listed below, with A the tick of its
+transfer on ``s_feat`` and P the tick in which it is read from the head of the queue. The
+staging registers are empty from the tick after their event starts its pass or offers its
+fate without one, and the head is read in the first tick from A + 1 on in which they are
+empty. While a pass runs, the staged event starts in the handoff tick of the Pass
+section, so the next head is read in the tick of that event's row 0.
+
+.. table:: Queue and staging timing
+
+   ====================================================== ===============================
+   Item                                                   Tick
+   ====================================================== ===============================
+   record written into the queue                          A
+   head read, staging registers empty                     P = A + 1 at the earliest
+   queue entry free for an arrival                        P + 1
+   CLASSIFIER word in the staging registers               P + 5
+   pass started, no other pass reading                    P + 5
+   row 0 read                                             P + 6 (A + 7 for a lone event)
+   fate offered by an event that ends without a pass      P + 5
+   ====================================================== ===============================
+
+An arrival in a tick in which the head is read still finds that entry taken. When the
+queue held 16 entries, the arrival therefore ends at once.
+
 ``s_feat_ready`` is low only while reset or initialization runs and while the fate
 FIFO (four entries) is full. A full FIFO means the histogram unit has not taken a
 fate for at least four transfers, so the link is held only as long as the
