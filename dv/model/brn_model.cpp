@@ -570,8 +570,9 @@ void EventModel::coincidence_tick(uint64_t tick) {
   }
 }
 
-// Records go to the queue unless its 16 entries are taken; the head moves to the staging
-// registers in the tick the staged record starts its pass.
+// Queue and staging timing of the Interface Specification, section 15.8.2. An entry is
+// free from the tick after its head read. The head is read once the staging registers are
+// empty, which is from the tick of row 0 of the event that left them.
 void EventModel::classifier_arrival(Event& event, uint64_t tick) {
   event.arrival_tick = tick;
   while (!queue_departures_.empty() && queue_departures_.front() < tick) queue_departures_.pop_front();
@@ -587,13 +588,13 @@ void EventModel::classifier_arrival(Event& event, uint64_t tick) {
 
   const uint64_t departure = std::max(tick + 1, staging_free_);
   if (image_.params.enable) {
-    const uint64_t row0 = pass_seen_ ? std::max(departure + kStartTicks - 1, last_row0_ + kPassTicks)
-                                     : departure + kStartTicks - 1;
+    const uint64_t row0 = pass_seen_ ? std::max(departure + kStartTicks, last_row0_ + kPassTicks)
+                                     : departure + kStartTicks;
     last_row0_    = row0;
     pass_seen_    = true;
-    staging_free_ = row0 - 1;
+    staging_free_ = row0;
   } else {
-    staging_free_ = departure + 2;
+    staging_free_ = departure + kStartTicks;
   }
   queue_departures_.push_back(departure);
   stats_.max_queue = std::max(stats_.max_queue, static_cast<int>(queue_departures_.size()));

@@ -227,10 +227,10 @@ struct BankState {
 
 constexpr int kSlots         = 16;
 constexpr int kQueueEntries  = 16;
-constexpr int kIngressDelay  = 4;   // ADC port to the trigger link
-constexpr int kResultDelay   = 21;  // ADC port of the ending sample to the result port
+constexpr int kIngressDelay  = 4;   // ADC port to the trigger link (section 15.2.2)
+constexpr int kResultDelay   = 21;  // ADC port of the ending sample to the result port (15.2.2, 15.3.2)
 constexpr int kPassTicks     = 143; // row 0 to row 0 of back-to-back passes
-constexpr int kStartTicks    = 8;   // record taken to row 0 of a lone event
+constexpr int kStartTicks    = 6;   // head read to row 0, or to the next head read after a fate without a pass
 
 struct ModelStats {
   uint64_t triggers          = 0;
