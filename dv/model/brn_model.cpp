@@ -541,29 +541,43 @@ void EventModel::coincidence_tick(uint64_t tick) {
     }
   }
 
-  // Event and fate links, each presenting its oldest decided slot
-  int event_head = -1;
-  int fate_head  = -1;
-  for (int index : slot_event_) {
-    if (index < 0) continue;
-    const Event& event = events_[index];
-    if (!event.issue_tick || tick < event.issue_tick + 4) continue;
-    int& head = event.classified ? event_head : fate_head;
-    if (head < 0 || event.t0 < events_[head].t0) head = index;
-  }
+  // Oldest decided slot of each link, among the slots decided by tick "by"
+  auto oldest = [&](bool classified, uint64_t by, int skip) {
+    int head = -1;
+    for (int index : slot_event_) {
+      if (index < 0 || index == skip) continue;
+      const Event& event = events_[index];
+      if (!event.issue_tick || by < event.issue_tick + 4 || event.classified != classified) continue;
+      if (head < 0 || event.t0 < events_[head].t0) head = index;
+    }
+    return head;
+  };
   auto release = [&](Event& event) {
     event.sent_tick                 = tick;
     slot_event_[event.slot]         = -1;
     slot_free_from_[event.slot]     = tick + 1;
   };
-  if (event_head >= 0 && tick >= feature_ready_) {
-    Event& event   = events_[event_head];
+
+  // The event output holds its slot until the transfer and loads the next one in that
+  // tick (Interface Specification, section 15.4.7), so an older event decided while a
+  // younger one waits goes after it.
+  if (event_head_ < 0) event_head_ = oldest(true, tick, -1);
+  // Feature unit spacing and latency of a lone event (section 15.7.2). The record of a
+  // short event behind another comes later in the design, as the Top-level failing
+  // cases list.
+  if (event_head_ >= 0 && tick >= feature_ready_) {
+    Event& event   = events_[event_head_];
     const int gain = std::popcount(static_cast<unsigned>(event.feature_hit & 0x3FFF));
     feature_ready_ = tick + std::max(14, gain + 7);
     last_arrival_  = std::max(last_arrival_ + 1, tick + (gain ? gain + 20 : 15));
     release(event);
     classifier_arrival(event, last_arrival_);
+    event_head_ = oldest(true, tick + 1, event.id);
   }
+
+  // One fate every two ticks (section 15.9.4). The design can also wait for the
+  // histogram arbiter, as the Top-level failing cases list.
+  const int fate_head = oldest(false, tick, -1);
   if (fate_head >= 0 && tick >= fate_ready_) {
     fate_ready_ = tick + 2;
     release(events_[fate_head]);

@@ -330,6 +330,7 @@ class EventModel {
   uint64_t                                feature_ready_     = 0;
   uint64_t                                fate_ready_        = 0;
   uint64_t                                last_arrival_      = 0;
+  int                                     event_head_        = -1;  // held on the event link
   std::array<uint64_t, 4>                 lane_result_tick_{};
   bool                                    opened_valid_      = false;
   uint64_t                                opened_tick_       = 0;

@@ -33,7 +33,7 @@ std::vector<RawOffer> raw_offers(const EventModel& model, const std::vector<Boun
     offer.event_id = event.id;
     offer.t0       = event.t0;
     offer.local_t0 = local_of(event.t0);
-    offer.order    = event.release_tick;
+    offer.order    = event.sent_tick ? event.sent_tick : ~uint64_t{0};
     offer.period   = boundary->period;
     offer.parity   = static_cast<int>(boundary->period & 1);
     offer.bank     = bank_of(boundary->period);
@@ -46,11 +46,10 @@ std::vector<RawOffer> raw_offers(const EventModel& model, const std::vector<Boun
     offers.push_back(offer);
   }
 
-  // The classifier queue is first in, first out, so offers follow the order in which
-  // events leave the coincidence unit.
-  std::stable_sort(offers.begin(), offers.end(), [](const RawOffer& left, const RawOffer& right) {
-    return left.order != right.order ? left.order < right.order : left.t0 < right.t0;
-  });
+  // Offers follow the order of the event link (Interface Specification, section 10.1),
+  // which carries one event a tick.
+  std::stable_sort(offers.begin(), offers.end(),
+                   [](const RawOffer& left, const RawOffer& right) { return left.order < right.order; });
   return offers;
 }
 

@@ -28,7 +28,7 @@ struct RawOffer {
   int           event_id  = -1;
   uint64_t      t0        = 0;  // testbench tick of the trigger
   uint32_t      local_t0  = 0;  // LOCAL_TICK of the trigger
-  uint64_t      order     = 0;  // tick the event left the coincidence unit
+  uint64_t      order     = 0;  // tick of the event's transfer on the event link
   uint32_t      period    = 0;
   int           parity    = 0;
   int           bank      = 0;  // hardware bank of the event's tag
