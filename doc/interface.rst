@@ -823,6 +823,14 @@ two steps, and the event's half counts the outcome in ``RAW_SENT`` or ``RAW_DROP
    buffer has room, and ``B`` then loses 64,000,000. Otherwise it is dropped and ``B``
    keeps its value.
 
+Events are offered in the order of their transfers on the event link from the coincidence
+unit to the feature unit, because the feature unit, the classifier queue and the passes
+keep that order. The link carries at most one event a tick. Its output holds the oldest
+decided event until the feature unit takes it and chooses the next one in the tick of
+that transfer (Coincidence details, Outputs). An event decided while a younger one waits
+on the link therefore goes after it. Two events that complete in the same tick are
+decided one after the other, the earlier trigger time first, and are offered in that order.
+
 While ``RAW_EN`` is 0 nothing is selected or counted, the prescale counts keep their
 values, and the bucket is held full (``B`` at the cap) with no ``t_last``, so the first
 selected event after ``RAW_EN`` is set gets ``d = 0``. ``RAW_RATE`` and ``RAW_BURST`` are
