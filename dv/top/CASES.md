@@ -6,33 +6,60 @@ named test reproduces it with `build/top/tb_top/tb_top +verilator+rand+reset+2
 +verilator+seed+1 +seed=1 NAME` (or `tb_upset` for the public-access cases). A case stays
 listed until its test passes.
 
-## Timing details the reference model assumes
+## Timing details of the reference model
 
 The dead-time rules of the reference model follow the Coincidence and Classifier
 sections and the unit details of the coincidence and classifier units. The details
-below are not fixed by the specification, but they decide whether a trigger near a
-slot or queue edge ends as dead time. The model takes the values in the table.
+below decide whether a trigger near a slot or queue edge ends as dead time, and in which
+order raw events are taken. Each is given with the section of the Interface
+Specification that the model follows, or with the difference listed below.
 
-| Detail | Value taken by the model |
-|---|---|
-| Queue entry freed by the head moving to the staging registers | counts as taken for an arrival in the same tick, free from the next tick |
-| Tick in which the head moves to the staging registers | one tick after its own arrival when the unit is idle, otherwise the tick in which the staged event starts its pass (the tick before its row 0) |
-| Arrival of a lone record to its row 0 | 8 ticks, from the 156-tick lone-event latency less 148 ticks from row 0 to the class record |
-| Fate link of the coincidence unit | one fate every two ticks, with no further wait for the histogram arbiter |
-| Event link to the feature unit | taken again `max(14, N + 7)` ticks after the previous transfer, record at the classifier `N + 20` ticks (15 for `N = 0`) after the transfer |
-| Shaper results behind others of the same lane | one tick later per result ahead, in the order the model produces them |
+| Detail | Value taken by the model | Source |
+|---|---|---|
+| Queue entry read from the head | taken for an arrival in the tick of the read, free from the next tick | section 15.8.2 (Event flow), table Queue and staging timing |
+| Tick of the head read | the tick after the record's transfer when the staging registers are empty, otherwise the tick of row 0 of the event that left them | sections 15.8.2 (Event flow) and 15.8.3 (Pass) |
+| Lone record to its row 0 | 7 ticks, 6 from the head read | section 15.8.2 (Event flow) |
+| Event ending without a pass (ENABLE 0) | next head read 6 ticks after its own | section 15.8.2 (Event flow) |
+| Shaper results behind others of the same lane | one tick later per result ahead, in sample order, an ended capture ahead of the new result of the same sample | sections 15.3.2 (Pipeline), 15.3.8 (Capture and pile-up) and 15.3.9 (Result queue) |
+| Event link of the coincidence unit | the oldest decided event is held until the feature unit takes it, and the next one is chosen in that tick | section 15.4.7 (Outputs) |
+| Order of raw events | order of the event link transfers | section 10.1 (Raw events) |
+| Fate link of the coincidence unit | one fate every two ticks, with no further wait for the histogram arbiter | differs from the design, see below |
+| Event link to the feature unit | taken again `max(14, N + 7)` ticks after the previous transfer, record at the classifier `N + 20` ticks (15 for `N = 0`) after the transfer | section 15.7.2 (Processing) for a lone event, differs from the design for a short event behind another, see below |
+| Classifier pause during a region reload | not modelled | model limit, see below |
 
-## Shaper heal timing the reference model assumes
+### Differences between the model and the design
+
+These were found by reading the RTL. The feature unit case was also run on the unit
+testbench. No top-level case reproduces them yet, so each stays listed here until the
+model follows the design or the specification fixes the timing.
+
+| Case | Stimulus | Model | Design |
+|---|---|---|---|
+| Fate link wait | two fates of the coincidence unit in a row while the histogram arbiter grants a pending count, a classifier fate, the scrub or a readout | the second fate is taken 2 ticks after the first, and its slot is free from the next tick | the first fate waits in the histogram unit's hold register until its grant (up to 16 ticks, section 15.9.4), so the second is taken later. With all 16 slots busy, a trigger in that gap goes to the overflow tracker and ends as DEADTIME, where the model gives it a slot |
+| Short event behind another | two events back to back on the event link, the first with 14 gained channels (hits on channels 0 to 13) and the second with none (channels 14 and 15 only), or two with 1 gained channel each | 14 then 0: the second is taken 21 ticks after the first and its record is at the classifier 15 ticks after its transfer. 1 then 1: the second is taken 14 ticks after the first and its record comes 21 ticks after its transfer | 14 then 0: taken 21 ticks after the first, record 27 ticks after its transfer, 12 ticks later than the model. 1 then 1: taken 8 ticks after the first, so its slot is free 6 ticks before the model's, and its record comes 27 ticks after its transfer, the same tick as the model's. The unit takes an event in the tick after it hands the previous one to its second stage, 13 ticks before that record, and its records are at least 14 ticks apart |
+| Classifier pause | an uncorrectable network row, CLASSIFIER word or parameter word pauses a bank while events are queued | the queue keeps starting one pass every 143 ticks, and an arrival that finds 16 entries ends as DEADTIME | the staged event of the paused bank waits and holds every event behind it. An arrival that finds 16 entries while the pause lasts ends as RELOAD, and after the pause the queue drains later than the model's |
+
+A test disagrees with the model on the first two cases only when the timing moves a
+trigger across a slot or queue edge, that is when all 16 slots are busy or the queue
+holds 16 events. It disagrees on the third whenever the queue reaches 16 entries while
+a bank is paused or before the events held by the pause have left it. The pause lasts
+from the uncorrectable read to the end of the region reload, whose length the model
+would have to take from the configuration engine's flash timing, so it is not modelled.
+
+## Shaper heal timing of the reference model
 
 The model restarts a shaper channel only when a test reports a compared stage register
-upset (Self-heal rules of the shaper section), never at a scrub pass start. A register of
-stage `a + X` that differs from its shadow in tick `t` holds the sample that reached the
-lane in tick `t - X`, which was on the ADC port in tick `t - X - 4` (ingress latency 4).
-A data register flags the channel of that sample, a select register all four channels of
-the lane. Each flagged channel restarts at its first sample on the ADC port in tick
-`t - 4` or later. A SCRUB_PERIOD write counts for the pass start decision from the second
-tick after the later of its address and data handshakes, as the bus timing of the system
-section gives.
+upset, never at a scrub pass start (section 15.3.1, the shaper does not use the pass
+start). A register of stage `a + X` that differs from its shadow in tick `t` holds the
+sample that reached the lane in tick `t - X` (section 15.3.7, rule 1), which was on the
+ADC port in tick `t - X - 4` (section 15.2.2, Timing). A data register flags the
+channel of that sample and a select register all four channels of the lane (rules 1 and
+2). Each flagged channel restarts at its first sample that reaches the lane in tick `t`
+or later (rule 4), which is on the ADC port in tick `t - 4` or later. A SCRUB_PERIOD
+write counts for the pass start decision from the third tick after the later of its
+address and data handshakes, because the register shows it two ticks after that
+handshake (section 15.1.2, Bus slave) and the scrub unit applies a change from the
+tick after (section 15.11.4, Pass order and pacing).
 
 ## Upset recovery cases
 
