@@ -399,18 +399,19 @@ but this was not checked by a run.
 - At the top level no unit raises a log entry in the first tick after reset, so the case
   `log_entry_first_tick` writes the output registers of the histogram and classifier
   units through public access.
-- The raw-event model takes events in the order in which their last member result
-  arrives; two events completed in the same tick are taken in trigger order, which the
-  specification does not fix. A raw event whose trigger comes more than 2^31 ticks
-  (33.5 s) after the previous selected one gets no token credit, as specified.
+- A raw event whose trigger comes more than 2^31 ticks (33.5 s) after the previous
+  selected one gets no token credit, as specified.
 - The housekeeping snapshot is held in plain flops from the start of its packet until
   each word is loaded, so an upset in that window changes the copy of a count that the
   packet carries, though never the count itself.
-- The dead-time rules of the reference model rest on a few timing details that the
-  specification leaves open (queue entry freed in the staging tick, lone-event start,
-  fate link spacing, feature unit spacing), listed in `dv/top/CASES.md`. The model has
-  no classifier pause, so it never predicts RELOAD for a full queue. The stress run was
-  made with seed 1 only, and the loss runs were made before the model had dead time.
+- The reference model differs from the design in two timing details that decide dead
+  time at a slot or queue edge. Its fate link sends a fate every two ticks without the
+  wait for the histogram arbiter. For an event with fewer than seven gained channels
+  that closely follows another, it takes the event from the link up to 12 ticks late or
+  places its feature record up to 12 ticks early. It has no classifier pause either, so
+  it never predicts RELOAD for a full queue. The cases and the conditions under which a
+  test would disagree are listed in `dv/top/CASES.md`. The stress run was made with seed
+  1 only, and the loss runs were made before the model had dead time.
 - The synthesis self-check reports "simulated", not "proved", for some of its checks.
   `make synth` does not take that as a proof: it proves the netlist equal to the RTL
   unit by unit with the equivalence checker and fails unless every unit and the top
