@@ -4,6 +4,7 @@
 
 #include "brn_axis.h"
 #include "brn_crc.h"
+#include "brn_events.h"
 #include "brn_image.h"
 #include "brn_model_tlm.h"
 #include "test_runner.h"
@@ -145,6 +146,71 @@ TEST_CASE(raw_payload_round_trip) {
   CHECK_EQ(back.source, int(kSourceB));
   CHECK_EQ(back.heights[15], 15001);
   CHECK_EQ(back.log[5], 305);
+}
+
+// ---- Raw-event order ------------------------------------------------------------------
+
+// Pair X has the older trigger but the slower lanes, so it is decided while pair Y waits
+// on the event link behind pair Z. The link keeps Y, and the offers follow the link.
+TEST_CASE(raw_offers_follow_event_link) {
+  std::array<ShaperSetting, 4> lanes{};
+  lanes[0].rise = 24;
+  lanes[2].rise = 24;
+  Image image = default_image(1, rng(), lanes);
+  for (auto& window : image.params.window) window = 4;
+
+  GeneratorConfig config;
+  config.rate        = 0;
+  config.noise_sigma = 0;
+  config.drift       = 0;
+  EventGenerator generator(config);
+  generator.start(0);
+  auto pair_at = [&](uint64_t tick, int first, int second) {
+    std::array<double, 16> amplitudes{};
+    std::array<double, 16> delays{};
+    for (int channel : {first, second}) {
+      amplitudes[channel] = 2500.0;
+      delays[channel]     = static_cast<double>((channel % 4 - tick % 4 + 4) % 4) - 0.5;
+    }
+    generator.add_particle(static_cast<double>(tick), amplitudes, delays, 0.1);
+  };
+  const uint64_t base = 4000;
+  pair_at(base - 24, 0, 8);
+  pair_at(base - 8, 5, 7);
+  pair_at(base, 4, 6);
+
+  EventModel model(image);
+  model.set_processing_from(100);
+  for (uint64_t tick = 0; tick < base + 3000; ++tick) {
+    const int slot = static_cast<int>(tick % 4);
+    std::array<uint16_t, 4> samples{};
+    for (int lane = 0; lane < 4; ++lane) samples[lane] = generator.sample(4 * lane + slot, tick);
+    model.push_tick(tick, slot, samples);
+  }
+  model.drain();
+
+  const Event* older   = nullptr;
+  const Event* first   = nullptr;
+  const Event* younger = nullptr;
+  for (const Event& event : model.events()) {
+    if (event.hit == 0x0101) older = &event;
+    if (event.hit == 0x00A0) first = &event;
+    if (event.hit == 0x0050) younger = &event;
+  }
+  REQUIRE(older && first && younger);
+  REQUIRE(older->classified && first->classified && younger->classified);
+  CHECK(older->t0 < younger->t0);
+  CHECK(first->sent_tick < younger->sent_tick);
+  CHECK(older->issue_tick + 4 <= younger->sent_tick);
+  CHECK(younger->sent_tick < older->sent_tick);
+
+  const std::vector<Boundary> boundaries = {{0, 0, 0}};
+  const auto offers = raw_offers(model, boundaries, {&image, &image}, [](uint32_t) { return 0; },
+                                 [](uint64_t tick) { return static_cast<uint32_t>(tick); });
+  REQUIRE(offers.size() == 3u);
+  CHECK_EQ(offers[0].event_id, first->id);
+  CHECK_EQ(offers[1].event_id, younger->id);
+  CHECK_EQ(offers[2].event_id, older->id);
 }
 
 // ---- Uploads --------------------------------------------------------------------------
