@@ -227,10 +227,10 @@ struct BankState {
 
 constexpr int kSlots         = 16;
 constexpr int kQueueEntries  = 16;
-constexpr int kIngressDelay  = 4;   // ADC port to the trigger link
-constexpr int kResultDelay   = 21;  // ADC port of the ending sample to the result port
+constexpr int kIngressDelay  = 4;   // ADC port to the trigger link (section 15.2.2)
+constexpr int kResultDelay   = 21;  // ADC port of the ending sample to the result port (15.2.2, 15.3.2)
 constexpr int kPassTicks     = 143; // row 0 to row 0 of back-to-back passes
-constexpr int kStartTicks    = 8;   // record taken to row 0 of a lone event
+constexpr int kStartTicks    = 6;   // head read to row 0, or to the next head read after a fate without a pass
 
 struct ModelStats {
   uint64_t triggers          = 0;
@@ -330,6 +330,7 @@ class EventModel {
   uint64_t                                feature_ready_     = 0;
   uint64_t                                fate_ready_        = 0;
   uint64_t                                last_arrival_      = 0;
+  int                                     event_head_        = -1;  // held on the event link
   std::array<uint64_t, 4>                 lane_result_tick_{};
   bool                                    opened_valid_      = false;
   uint64_t                                opened_tick_       = 0;
