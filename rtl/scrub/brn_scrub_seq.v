@@ -142,7 +142,7 @@ module brn_scrub_seq #(
   end
 
   // Ticks since the last start, so a start needs elapsed >= period x 65,536
-  wire period_over = elapsed[COUNT_W-1:`BRN_SCRUB_PERIOD_SHIFT] >= period_reg;
+  wire period_over = elapsed[COUNT_W-1:`BRN_SCRUB_PERIOD_SHIFT] >= {{(COUNT_W - `BRN_SCRUB_PERIOD_SHIFT - PERIOD_W) {1'b0}}, period_reg};
   wire start = !running && init_done_reg && (first || period_over) && FIRST_KIND != NO_KIND;
 
   // A kind of no enabled client, or a word past the end of its kind, restarts the walk

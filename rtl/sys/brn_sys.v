@@ -73,7 +73,7 @@ module brn_sys (
     input  wire [                     31:0] scrub_pass_ticks,
     input  wire [                     31:0] scrub_passes,
     input  wire                             scrub_slow_pulse,
-    output wire [                     15:0] scrub_period,
+    output wire [  `BRN_SCRUB_PERIOD_W-1:0] scrub_period,
     // Upload commands and page buffer
     output wire                             upl_cmd_valid,
     output wire [                      7:0] upl_cmd_op,

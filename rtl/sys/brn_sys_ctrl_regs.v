@@ -8,31 +8,31 @@
 module brn_sys_ctrl_regs #(
     parameter INDEX_W = 10
 ) (
-    input  wire                         clk,
-    input  wire                         rst_n,
-    input  wire                         wr_ok,
-    input  wire [          INDEX_W-1:0] wr_index,
-    input  wire [                 31:0] wr_data,
-    input  wire                         time_loaded,
-    output wire [                  2:0] ctrl,
-    output wire [                  9:0] irq_enable,
-    output wire [                  3:0] spi_div,
-    output wire [                 15:0] flash_timeout,
-    output wire [                  5:0] period_len,
-    output wire [                 23:0] pps_tol,
-    output wire [                 23:0] pps_tol_next,
-    output wire [   `BRN_SECONDS_W-1:0] wdog_limit,
-    output wire [`BRN_NUM_CHANNELS-1:0] chan_en,
-    output wire [   `BRN_NUM_RAILS-1:0] rail_en,
-    output wire [                 15:0] raw_rate,
-    output wire [                  7:0] raw_burst,
-    output wire [                  7:0] hk_period,
-    output wire [                 15:0] scrub_period,
-    output wire [                 31:0] time_load_lo,
-    output wire [                 31:0] time_load_hi,
-    output wire [     `BRN_MTIME_W-1:0] time_load_next,
-    output wire                         time_arm,
-    output wire                         time_arm_next
+    input  wire                           clk,
+    input  wire                           rst_n,
+    input  wire                           wr_ok,
+    input  wire [            INDEX_W-1:0] wr_index,
+    input  wire [                   31:0] wr_data,
+    input  wire                           time_loaded,
+    output wire [                    2:0] ctrl,
+    output wire [                    9:0] irq_enable,
+    output wire [                    3:0] spi_div,
+    output wire [                   15:0] flash_timeout,
+    output wire [                    5:0] period_len,
+    output wire [                   23:0] pps_tol,
+    output wire [                   23:0] pps_tol_next,
+    output wire [     `BRN_SECONDS_W-1:0] wdog_limit,
+    output wire [  `BRN_NUM_CHANNELS-1:0] chan_en,
+    output wire [     `BRN_NUM_RAILS-1:0] rail_en,
+    output wire [                   15:0] raw_rate,
+    output wire [                    7:0] raw_burst,
+    output wire [                    7:0] hk_period,
+    output wire [`BRN_SCRUB_PERIOD_W-1:0] scrub_period,
+    output wire [                   31:0] time_load_lo,
+    output wire [                   31:0] time_load_hi,
+    output wire [       `BRN_MTIME_W-1:0] time_load_next,
+    output wire                           time_arm,
+    output wire                           time_arm_next
 );
 
   // ---- Register words --------------------------------------------------------
@@ -221,13 +221,13 @@ module brn_sys_ctrl_regs #(
   );
 
   brn_tmr_reg #(
-      .WIDTH      (16),
+      .WIDTH      (`BRN_SCRUB_PERIOD_W),
       .RESET_VALUE(`BRN_SCRUB_PERIOD_RESET)
   ) u_scrub_period (
       .clk     (clk),
       .rst_n   (rst_n),
       .we      (wr_hit[ADDR_SCRUB_PERIOD[WORD_W+1:2]]),
-      .wdata   (wr_data[15:0]),
+      .wdata   (wr_data[`BRN_SCRUB_PERIOD_W-1:0]),
       .q       (scrub_period),
       .mismatch()
   );

@@ -68,7 +68,7 @@ module brn_sys_read #(
     input  wire [                                    11:0] rail_mask_time,
     input  wire [                                     7:0] rail_window,
     input  wire [                                     3:0] rail_base_shift,
-    input  wire [                                    15:0] scrub_period,
+    input  wire [                 `BRN_SCRUB_PERIOD_W-1:0] scrub_period,
     input  wire [                                    15:0] raw_rate,
     input  wire [                                     7:0] raw_burst,
     input  wire [                                     7:0] hk_period,
@@ -225,7 +225,7 @@ module brn_sys_read #(
       ADDR_RAIL_BASE_SHIFT:   rd_data = {28'd0, rail_base_shift};
       ADDR_SCRUB_PASS_TICKS:  rd_data = scrub_pass_ticks;
       ADDR_SCRUB_PASSES:      rd_data = scrub_passes;
-      ADDR_SCRUB_PERIOD:      rd_data = {16'd0, scrub_period};
+      ADDR_SCRUB_PERIOD:      rd_data = {26'd0, scrub_period};
       ADDR_FLASH_CRC:         rd_data = flash_crc;
       ADDR_UPLOAD_STATUS:     rd_data = upload_status;
       ADDR_RAW_RATE:          rd_data = {16'd0, raw_rate};

@@ -67,7 +67,7 @@ module brn_sys_regs #(
     output wire                                            raw_en,
     output wire [                                    15:0] raw_rate,
     output wire [                                     7:0] raw_burst,
-    output wire [                                    15:0] scrub_period,
+    output wire [                 `BRN_SCRUB_PERIOD_W-1:0] scrub_period,
     output wire                                            hk_due,
     output wire [                                    31:0] log_dropped,
     output wire [                                    31:0] raw_sent_total,
