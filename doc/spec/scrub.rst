@@ -22,7 +22,7 @@ The ports of ``brn_scrub`` are listed below. ``K`` is ``BRN_NUM_MEM_KINDS`` (10)
    Port                       Dir Width     Meaning
    ========================== === ========= ===========================================================================
    init_done                  in  1         every ECC memory is initialized
-   scrub_period               in  16        ``SCRUB_PERIOD`` register value
+   scrub_period               in  6         ``SCRUB_PERIOD`` register value
    scrub_req_valid            out K         request for word ``scrub_req_addr`` of client ``k``
    scrub_req_ready            in  K         client ``k`` takes the request
    scrub_req_addr             out 12        word index, shared by all clients

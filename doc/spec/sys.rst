@@ -60,7 +60,7 @@ are marked as added.
    mem_err_counts                 in  320      ``MEM_ERRk`` in bits 32k+31:32k (added)
    scrub_pass_ticks, scrub_passes in  32, 32   ``SCRUB_PASS_TICKS``, ``SCRUB_PASSES`` (added)
    scrub_slow_pulse               in  1        a scrub pass took more than 50 ms (added)
-   scrub_period                   out 16       ``SCRUB_PERIOD`` (added)
+   scrub_period                   out 6        ``SCRUB_PERIOD`` (added)
    upl_cmd_valid                  out 1        an upload command, in the tick after its execution tick (added)
    upl_cmd_op, upl_cmd_value      out 8, 16    opcode and value of the command (added)
    upl_cmd_accept                 in  1        the engine accepts the command, read with ``upl_cmd_valid`` (added)
