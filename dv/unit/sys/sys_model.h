@@ -112,7 +112,7 @@ inline const std::vector<RegSpec>& register_map() {
       {0x12C, "MEM_ERR7", Access::RO, 0, 0xFFFFFFFFu, 0, 0},
       {0x130, "MEM_ERR8", Access::RO, 0, 0xFFFFFFFFu, 0, 0},
       {0x134, "MEM_ERR9", Access::RO, 0, 0xFFFFFFFFu, 0, 0},
-      {0x138, "SCRUB_PERIOD", Access::RW, 32, 0xFFFFu, 1, 40},
+      {0x138, "SCRUB_PERIOD", Access::RW, 32, 0x3Fu, 1, 40},
       {0x140, "FLASH_CRC", Access::RO, 0, 0xFFFFFFFFu, 0, 0},
       {0x144, "UPLOAD_STATUS", Access::RO, 0, 0xFFFF007Fu, 0, 0},
       {0x150, "RAW_RATE", Access::RW, 10, 0xFFFFu, 0, 65535},
