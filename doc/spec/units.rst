@@ -232,20 +232,20 @@ vectors and the log arguments.
 
 .. table:: Memory kinds
 
-   ==== ================ ========================================== ===========
-   Kind Include name     Memories                                   Owner
-   ==== ================ ========================================== ===========
-   0    BRN_MEM_INGRESS  INGRESS table, both banks                  brn_ingress
-   1    BRN_MEM_SHAPER   SHAPER table, both banks                   brn_shaper
-   2    BRN_MEM_COINC    WINDOW and RULE tables                     brn_coinc
-   3    BRN_MEM_FEAT     GAIN and THERMO tables                     brn_feat
-   4    BRN_MEM_CLASS    CLASSIFIER table                           brn_bnn
-   5    BRN_MEM_NETWORK  network memory, a row's five codewords     brn_bnn
-   6    BRN_MEM_QUEUE    event queue                                brn_bnn
-   7    BRN_MEM_COUNTERS counters, both halves                      brn_hist
-   8    BRN_MEM_PRESCALE PRESCALE table                             brn_tlm
-   9    BRN_MEM_CFG      page buffer and region CRC store           brn_cfg
-   ==== ================ ========================================== ===========
+   ==== ================== ========================================== ===========
+   Kind Include name       Memories                                   Owner
+   ==== ================== ========================================== ===========
+   0    BRN_MEM_INGRESS    INGRESS table, both banks                  brn_ingress
+   1    BRN_MEM_SHAPER     SHAPER table, both banks                   brn_shaper
+   2    BRN_MEM_COINC      WINDOW and RULE tables                     brn_coinc
+   3    BRN_MEM_FEAT       GAIN and THERMO tables                     brn_feat
+   4    BRN_MEM_CLASSIFIER CLASSIFIER table                           brn_bnn
+   5    BRN_MEM_NETWORK    network memory, a row's five codewords     brn_bnn
+   6    BRN_MEM_QUEUE      event queue                                brn_bnn
+   7    BRN_MEM_COUNTERS   counters, both halves                      brn_hist
+   8    BRN_MEM_PRESCALE   PRESCALE table                             brn_tlm
+   9    BRN_MEM_CFG        page buffer and region CRC store           brn_cfg
+   ==== ================== ========================================== ===========
 
 A unit has one client port per kind that it owns, with the signals below.
 ``brn_top`` joins them into vectors indexed by kind (``scrub_req_valid``,

@@ -304,7 +304,7 @@
 #define BRN_MEM_SHAPER                 1u
 #define BRN_MEM_COINC                  2u
 #define BRN_MEM_FEAT                   3u
-#define BRN_MEM_CLASS                  4u
+#define BRN_MEM_CLASSIFIER             4u
 #define BRN_MEM_NETWORK                5u
 #define BRN_MEM_QUEUE                  6u
 #define BRN_MEM_COUNTERS               7u
