@@ -277,8 +277,9 @@ voters and self-correction.
 ``RAIL_CHMASK`` resets to ``0x003F``, ``0x0FC0``, ``0x3000`` and ``0xC000`` for rails 0
 to 3. The scrub unit section gives the reset value, unit and range of ``SCRUB_PERIOD``,
 and the configuration engine section the fields of ``FLASH_CRC`` and
-``UPLOAD_STATUS``. Offsets 0x13C, 0x148, 0x14C, 0x16C to 0x3FC and 0x500 to 0xFFC are
-unmapped.
+``UPLOAD_STATUS``. The system unit section gives the values that ``ACT_FEAT`` to
+``SEL_COUNTERS`` hold when initialization has ended. Offsets 0x13C, 0x148, 0x14C, 0x16C
+to 0x3FC and 0x500 to 0xFFC are unmapped.
 
 ``PAGE_BUFFER`` accesses are passed to the configuration engine. A write completes when
 the engine takes it, and a read returns the word that the engine sends back, so both

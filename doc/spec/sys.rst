@@ -347,6 +347,34 @@ selects, so every memory access is counted in the tick after it. All nine stop w
 window. Each clock gate has ``force_on`` tied to ``!rst_n``, so ``gclk`` follows ``clk``
 in reset, and a request raised in a tick passes the clock edge that ends that tick.
 
+The counters also count the memory initialization after reset, which ends before the
+first register read can complete. Tick 0 below is the first tick after reset. An ECC
+memory of D words writes one word a tick from tick 0 and sets its ``init_done`` in tick
+D, apart from the network memory, which starts in tick 1 and sets it in tick 513. A unit
+requests its gate until all of its memories are initialized, and the classifier and
+histogram units hold it one more tick while their registered selects fall. When
+``STATUS.INIT_DONE`` first reads 1, the counters hold the values below.
+
+.. table:: Activity counts after initialization
+
+   ============ ========== ==================================================================
+   Register     First read Ticks counted
+   ============ ========== ==================================================================
+   ACT_FEAT     32         0 to 31, the GAIN table of 32 words (a THERMO lane has 16)
+   ACT_BNN      514        0 to 513, the network memory of 512 words and its last select
+   ACT_HIST     129        0 to 128, the counter memory of 128 words and its last select
+   ACT_TLM      64         0 to 63, the PRESCALE memory of 64 words
+   ACT_CFG      ACT_TICKS  every tick, because the boot holds the gate from reset until it ends
+   SEL_NETWORK  512        2 to 513, one for each network memory word
+   SEL_QUEUE    16         1 to 16, one for each queue entry, the three queue arrays together
+   SEL_COUNTERS 128        1 to 128, one for each counter word
+   ============ ========== ==================================================================
+
+``ACT_CFG`` reads the same as ``ACT_TICKS`` until the boot ends. The other counters keep
+these values until their unit first takes an event, a table write, a scrub request or a
+log entry. The scrub reaches the feature unit only after the 120 words of kinds 0 to 2,
+and the boot writes no table before it has read an image header.
+
 Upset protection
 ~~~~~~~~~~~~~~~~
 
