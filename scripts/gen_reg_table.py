@@ -26,8 +26,8 @@ TICK_RULES = {
 AFTER_INIT = {"STATUS": ("INIT_DONE", "CFG_BUSY")}
 
 # Gate and select counters count from the tick after reset, so the first read includes the
-# gate requests and memory accesses of the initialization, which the spec gives no figure
-# for. They are bounded by the ticks counted since reset.
+# gate requests and memory accesses of the initialization. The system unit section gives
+# each one's first read, as a number or as the register it equals.
 COUNTED = re.compile(r"enabled ticks of |ticks with the .* selected")
 
 BANNER = "// Written by scripts/gen_reg_table.py from the Register map of doc/interface.rst. Do not edit.\n"
@@ -51,7 +51,15 @@ def cxx_table(spec):
         elif register.access == "WO":
             kind, value = "WriteOnly", 0
         elif COUNTED.match(register.text):
-            kind, value = "Counted", 0
+            first = spec["activity"].get(register.name)
+            if first is None:
+                raise spec_regs.SpecError(f"{register.name}: no row in the Activity counts after initialization")
+            if first == "ACT_TICKS":
+                kind, value = "Ticks", 0
+            elif isinstance(first, int):
+                kind, value = "Counted", first
+            else:
+                raise spec_regs.SpecError(f"{register.name}: first read '{first}' has no rule here")
         elif register.name in AFTER_INIT:
             kind, value = "Value", register.reset
             for name in AFTER_INIT[register.name]:
@@ -67,6 +75,10 @@ def cxx_table(spec):
     for name in list(TICK_RULES) + list(AFTER_INIT):
         if name not in {r.name for r in spec["registers"]}:
             raise spec_regs.SpecError(f"{name} has a rule here but is not in the register map")
+    counted = {r.name for r in spec["registers"] if r.access != "WO" and COUNTED.match(r.text)}
+    for name in spec["activity"]:
+        if name not in counted:
+            raise spec_regs.SpecError(f"{name} is in the Activity counts after initialization but counts no gate or select")
     lines += ["};", "", "}  // namespace brn::spec", "", "#endif  // BRN_SPEC_REGS_H", ""]
     return "\n".join(lines)
 

@@ -425,6 +425,19 @@ def code_table(tables, title, code_pattern=r"0x[0-9A-F]{2}|\d+"):
     return result
 
 
+def activity_counts(tables):
+    """First read of each activity counter after reset: a number, or the name of the register it equals."""
+    table = need(tables, "Activity counts after initialization")
+    result = {}
+    for line, cells in table.rows:
+        if not re.fullmatch(r"[A-Z][A-Z0-9_]*", cells[0]) or not re.fullmatch(r"\d[\d,]*|[A-Z][A-Z0-9_]*", cells[1]):
+            raise SpecError(f"{table.where(line)}: row does not parse: {cells}")
+        if cells[0] in result:
+            raise SpecError(f"{table.where(line)}: {cells[0]} listed twice")
+        result[cells[0]] = number(cells[1]) if cells[1][0].isdigit() else cells[1]
+    return result
+
+
 def upload_fields(tables):
     return field_table(tables, "UPLOAD_STATUS fields")
 
@@ -448,5 +461,6 @@ def load():
         "upload": upload_fields(tables),
         "log_codes": code_table(tables, "Event-log codes"),
         "rail_states": code_table(tables, "Rail states"),
+        "activity": activity_counts(tables),
         "rails": rails,
     }
