@@ -195,9 +195,8 @@ TEST_CASE(register_reset_values) {
         want = static_cast<uint32_t>(mission_at_latch >> 32);
         break;
       case spec::ReadKind::Counted:
-        // Counts from the same tick as ACT_TICKS, so never more than the ticks since then.
+        // Initialization only, since nothing has woken the unit yet
         ++counted;
-        want = std::min(result.data, ticks);
         break;
       case spec::ReadKind::WriteOnly:
       case spec::ReadKind::Value:
@@ -213,6 +212,9 @@ TEST_CASE(register_reset_values) {
   }
   CHECK_GT(mapped.size(), 0u);
   CHECK_GT(counted, 0);
+
+  // ACT_CFG follows ACT_TICKS only while the boot holds the configuration gate.
+  CHECK(env.read(reg::kStatus) & reg::kStatusCfgBusy);
 
   // Every other word of the 12-bit space is unmapped.
   int unmapped = 0;
