@@ -440,12 +440,3 @@ but this was not checked by a run.
   wiring of the eleven units.
 - Only the top-level testbenches, `test-fixtures` and `check-spec` have case lists in
   `dv/tests/cases/`. The unit testbenches run every case they register.
-- `make check-spec` fails in two groups. `SCRUB_PERIOD` is a 16-bit register in the RTL
-  and the system model, read back in bits 15:0, while the register map gives the field
-  as bits 5:0. Writes above 40 are refused, so bits 15:6 always read 0. The Memory kinds
-  table names kind 4 `BRN_MEM_CLASS`, as the register header does, while `brn_defs.vh`
-  defines `BRN_MEM_CLASSIFIER`.
-- The register map gives reset 0 for `ACT_FEAT` to `SEL_COUNTERS`, but these count the
-  gate requests and memory selects of the memory initialization, which ends before any
-  register can be read. The specification gives no figure for that count, so the case
-  `register_reset_values` checks only that each is at most the ticks since reset.
