@@ -14,5 +14,6 @@ rtl/lib/macro/brn_clock_gate.v
 rtl/lib/brn_sync.v
 rtl/lib/brn_crc32.v
 rtl/lib/brn_tmr_reg.v
+rtl/lib/brn_err_report.v
 rtl/lib/brn_log_drop.v
 rtl/lib/brn_table_2bank.v
