@@ -575,20 +575,13 @@ module brn_cfg (
   // ---- Functional error report ------------------------------------------------
 
   // The flags leave a register so that no unit input reaches them in the same tick
-  reg [`BRN_ERR_COUNT_W-1:0] fn_corrected_reg;
-  reg [`BRN_ERR_COUNT_W-1:0] fn_uncorrectable_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      fn_corrected_reg     <= {`BRN_ERR_COUNT_W{1'b0}};
-      fn_uncorrectable_reg <= {`BRN_ERR_COUNT_W{1'b0}};
-    end else begin
-      fn_corrected_reg     <= fn_corrected_next;
-      fn_uncorrectable_reg <= fn_uncorrectable_next;
-    end
-  end
-
-  assign fn_corrected     = fn_corrected_reg;
-  assign fn_uncorrectable = fn_uncorrectable_reg;
+  brn_err_report u_err_report (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .corrected_next    (fn_corrected_next),
+      .uncorrectable_next(fn_uncorrectable_next),
+      .corrected         (fn_corrected),
+      .uncorrectable     (fn_uncorrectable)
+  );
 
 endmodule
