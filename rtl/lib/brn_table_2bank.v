@@ -196,25 +196,24 @@ module brn_table_2bank #(
   // uncorrectable word counts once until it is rewritten. The clear waits two ticks
   // after the write, so a read issued beside the write, which returns the old word, is
   // not counted again.
-  reg  [ ADDR_W-1:0] rd_addr_s1_reg;
-  reg  [ ADDR_W-1:0] rd_addr_s2_reg;
-  reg  [   MEMS-1:0] wr_fire_s1_reg;
-  reg  [   MEMS-1:0] wr_fire_s2_reg;
-  reg  [ ADDR_W-1:0] wr_addr_s1_reg;
-  reg  [ ADDR_W-1:0] wr_addr_s2_reg;
-  reg  [  DEPTH-1:0] counted_ue_reg                             [0:MEMS-1];
-  reg  [  DEPTH-1:0] counted_ue_next                            [0:MEMS-1];
-  reg  [  COUNT_W:0] ce_sum;
-  reg  [  COUNT_W:0] ue_sum;
-  reg                new_ue;
-  reg  [COUNT_W-1:0] fn_corrected_reg;
-  reg  [COUNT_W-1:0] fn_uncorrectable_reg;
-  reg                ue_report_reg;
-  reg  [        1:0] param_ue_reg;
-  reg  [        1:0] param_ue_next;
-  wire [   MEMS-1:0] wr_fire = mem_wr_valid & {MEMS{init_done}};
-  wire               rd_bank = rd_addr_s2_reg[ADDR_W-1];
-  wire               scrub_bank = scrub_word_s2_reg[ADDR_W-1];
+  reg  [    ADDR_W-1:0] rd_addr_s1_reg;
+  reg  [    ADDR_W-1:0] rd_addr_s2_reg;
+  reg  [      MEMS-1:0] wr_fire_s1_reg;
+  reg  [      MEMS-1:0] wr_fire_s2_reg;
+  reg  [    ADDR_W-1:0] wr_addr_s1_reg;
+  reg  [    ADDR_W-1:0] wr_addr_s2_reg;
+  wire [MEMS*DEPTH-1:0] counted_ue;
+  reg  [MEMS*DEPTH-1:0] counted_ue_next;
+  reg  [     DEPTH-1:0] counted_word;
+  reg  [     COUNT_W:0] ce_sum;
+  reg  [     COUNT_W:0] ue_sum;
+  reg                   new_ue;
+  reg                   ue_report_reg;
+  reg  [           1:0] param_ue_reg;
+  reg  [           1:0] param_ue_next;
+  wire [      MEMS-1:0] wr_fire = mem_wr_valid & {MEMS{init_done}};
+  wire                  rd_bank = rd_addr_s2_reg[ADDR_W-1];
+  wire                  scrub_bank = scrub_word_s2_reg[ADDR_W-1];
 
   always @(posedge clk) begin
     rd_addr_s1_reg <= rd_addr;
@@ -235,44 +234,65 @@ module brn_table_2bank #(
 
   integer index;
   always @* begin
-    ce_sum        = {(COUNT_W + 1) {1'b0}};
-    ue_sum        = {(COUNT_W + 1) {1'b0}};
-    new_ue        = 1'b0;
-    param_ue_next = 2'b00;
+    ce_sum          = {(COUNT_W + 1) {1'b0}};
+    ue_sum          = {(COUNT_W + 1) {1'b0}};
+    new_ue          = 1'b0;
+    param_ue_next   = 2'b00;
+    counted_ue_next = counted_ue;
     for (index = 0; index < MEMS; index = index + 1) begin
-      counted_ue_next[index] = counted_ue_reg[index];
       if (mem_rsp_corrected[index]) ce_sum = ce_sum + 1'b1;
-      if (mem_rsp_ue[index] && !counted_ue_reg[index][rd_addr_s2_reg]) begin
+      counted_word = counted_ue[index*DEPTH+:DEPTH];
+      if (mem_rsp_ue[index] && !counted_word[rd_addr_s2_reg]) begin
         ue_sum = ue_sum + 1'b1;
         new_ue = 1'b1;
         param_ue_next[rd_bank] = 1'b1;
-        counted_ue_next[index][rd_addr_s2_reg] = 1'b1;
+        counted_word[rd_addr_s2_reg] = 1'b1;
       end
-      if (wr_fire_s2_reg[index]) counted_ue_next[index][wr_addr_s2_reg] = 1'b0;
+      if (wr_fire_s2_reg[index]) counted_word[wr_addr_s2_reg] = 1'b0;
+      counted_ue_next[index*DEPTH+:DEPTH] = counted_word;
     end
     if (|mem_scrub_rsp_ue) param_ue_next[scrub_bank] = 1'b1;
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      fn_corrected_reg     <= {COUNT_W{1'b0}};
-      fn_uncorrectable_reg <= {COUNT_W{1'b0}};
-      ue_report_reg        <= 1'b0;
-      param_ue_reg         <= 2'b00;
-      for (index = 0; index < MEMS; index = index + 1) counted_ue_reg[index] <= {DEPTH{1'b0}};
+      ue_report_reg <= 1'b0;
+      param_ue_reg  <= 2'b00;
     end else begin
-      fn_corrected_reg     <= ce_sum[COUNT_W] ? {COUNT_W{1'b1}} : ce_sum[COUNT_W-1:0];
-      fn_uncorrectable_reg <= ue_sum[COUNT_W] ? {COUNT_W{1'b1}} : ue_sum[COUNT_W-1:0];
-      ue_report_reg        <= new_ue;
-      param_ue_reg         <= param_ue_next;
-      for (index = 0; index < MEMS; index = index + 1)
-      counted_ue_reg[index] <= counted_ue_next[index];
+      ue_report_reg <= new_ue;
+      param_ue_reg  <= param_ue_next;
     end
   end
 
-  assign fn_corrected     = fn_corrected_reg;
-  assign fn_uncorrectable = fn_uncorrectable_reg;
-  assign ue_report        = ue_report_reg;
-  assign param_ue         = param_ue_reg;
+  // The map decides which uncorrectable reads are counted, so it is voted like the counts
+  /* verilator lint_off PINCONNECTEMPTY */
+  brn_tmr_reg #(
+      .WIDTH(MEMS * DEPTH)
+  ) u_counted_ue (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (counted_ue_next),
+      .q       (counted_ue),
+      .mismatch()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  wire [COUNT_W-1:0] fn_corrected_next = ce_sum[COUNT_W] ? {COUNT_W{1'b1}} : ce_sum[COUNT_W-1:0];
+  wire [COUNT_W-1:0] fn_uncorrectable_next = ue_sum[COUNT_W] ? {COUNT_W{1'b1}} : ue_sum[COUNT_W-1:0];
+
+  brn_err_report #(
+      .WIDTH(COUNT_W)
+  ) u_err_report (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .corrected_next    (fn_corrected_next),
+      .uncorrectable_next(fn_uncorrectable_next),
+      .corrected         (fn_corrected),
+      .uncorrectable     (fn_uncorrectable)
+  );
+
+  assign ue_report = ue_report_reg;
+  assign param_ue  = param_ue_reg;
 
 endmodule
