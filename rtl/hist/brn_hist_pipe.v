@@ -71,8 +71,6 @@ module brn_hist_pipe (
   reg               c_fate_reg;
   reg               c_scrub_reg;
   reg  [ CNT_W-1:0] c_data_reg;
-  reg               c_corrected_reg;
-  reg               c_uncorrectable_reg;
   reg               c_from_write_reg;
   reg               c_from_written_reg;
   reg               c_from_older_reg;
@@ -88,7 +86,7 @@ module brn_hist_pipe (
   reg  [ CNT_W-1:0] written_data_reg;
   reg  [ CNT_W-1:0] older_data_reg;
 
-  reg  [ CNT_W-1:0] retire_add_reg      [0:1];
+  reg  [ CNT_W-1:0] retire_add_reg     [0:1];
 
   // ---- Counter memory --------------------------------------------------------
 
@@ -195,24 +193,39 @@ module brn_hist_pipe (
   // decided here, one tick before it is used.
   always @(posedge clk) begin
     if (r2_valid_reg) begin
-      c_addr_reg          <= r2_addr_reg;
-      c_amount_reg        <= r2_amount_reg;
-      c_clear_reg         <= r2_clear_reg;
-      c_fate_reg          <= r2_fate_reg;
-      c_scrub_reg         <= r2_scrub_reg;
-      c_data_reg          <= rsp_uncorrectable ? {CNT_W{1'b0}} : rsp_data;
-      c_corrected_reg     <= rsp_corrected;
-      c_uncorrectable_reg <= rsp_uncorrectable;
-      c_from_write_reg    <= c_valid_reg && (c_addr_reg == r2_addr_reg);
-      c_from_written_reg  <= w_valid_reg && (w_addr_reg == r2_addr_reg);
-      c_from_older_reg    <= written_valid_reg && (written_addr_reg == r2_addr_reg);
+      c_addr_reg         <= r2_addr_reg;
+      c_amount_reg       <= r2_amount_reg;
+      c_clear_reg        <= r2_clear_reg;
+      c_fate_reg         <= r2_fate_reg;
+      c_scrub_reg        <= r2_scrub_reg;
+      c_data_reg         <= rsp_uncorrectable ? {CNT_W{1'b0}} : rsp_data;
+      c_from_write_reg   <= c_valid_reg && (c_addr_reg == r2_addr_reg);
+      c_from_written_reg <= w_valid_reg && (w_addr_reg == r2_addr_reg);
+      c_from_older_reg   <= written_valid_reg && (written_addr_reg == r2_addr_reg);
     end
   end
+
+  wire c_corrected;
+  wire c_uncorrectable;
+
+  // The flags are counted in MEM_ERRk, so they live in triplicated registers
+  /* verilator lint_off PINCONNECTEMPTY */
+  brn_tmr_reg #(
+      .WIDTH(2)
+  ) u_c_flags (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (r2_valid_reg),
+      .wdata   ({rsp_corrected, rsp_uncorrectable}),
+      .q       ({c_corrected, c_uncorrectable}),
+      .mismatch()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // ---- Compute stage ---------------------------------------------------------
 
   wire forwarded = c_from_write_reg || c_from_written_reg || c_from_older_reg;
-  wire word_lost = !forwarded && c_uncorrectable_reg;
+  wire word_lost = !forwarded && c_uncorrectable;
 
   // An uncorrectable word was registered as 0, so it restarts from the increment
   wire [CNT_W-1:0] base_value = c_from_write_reg ? w_data_reg :
@@ -273,7 +286,7 @@ module brn_hist_pipe (
   assign ue_addr = c_addr_reg;
 
   // The scrub reports its own findings, so only functional accesses count here
-  assign fn_corrected = c_valid_reg && !c_scrub_reg && !forwarded && c_corrected_reg;
+  assign fn_corrected = c_valid_reg && !c_scrub_reg && !forwarded && c_corrected;
   assign fn_uncorrectable = c_valid_reg && !c_scrub_reg && word_lost;
 
   // A scrub read of a word that an older access rewrites returned a stale word. The
