@@ -41,64 +41,80 @@ module brn_scrub_count (
 
   // ---- Stage 1: inputs -----------------------------------------------------
 
-  reg [     KINDS-1:0] scrub_corrected_reg;
-  reg [     KINDS-1:0] scrub_uncorrectable_reg;
-  reg [FN_W*KINDS-1:0] fn_corrected_reg;
-  reg [FN_W*KINDS-1:0] fn_uncorrectable_reg;
+  // Every stage is counted exactly once, so the stages live in triplicated registers too
+  localparam INPUTS_W = 2 * KINDS + 2 * FN_W * KINDS;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      scrub_corrected_reg     <= {KINDS{1'b0}};
-      scrub_uncorrectable_reg <= {KINDS{1'b0}};
-      fn_corrected_reg        <= {FN_W * KINDS{1'b0}};
-      fn_uncorrectable_reg    <= {FN_W * KINDS{1'b0}};
-    end else begin
-      scrub_corrected_reg     <= scrub_rsp_valid & scrub_rsp_corrected;
-      scrub_uncorrectable_reg <= scrub_rsp_valid & scrub_rsp_uncorrectable;
-      fn_corrected_reg        <= mem_fn_corrected;
-      fn_uncorrectable_reg    <= mem_fn_uncorrectable;
-    end
-  end
+  wire [INPUTS_W-1:0] inputs_next = {
+    scrub_rsp_valid & scrub_rsp_corrected,
+    scrub_rsp_valid & scrub_rsp_uncorrectable,
+    mem_fn_corrected,
+    mem_fn_uncorrectable
+  };
+  wire [INPUTS_W-1:0] inputs_q;
+  wire [KINDS-1:0] scrub_corrected;
+  wire [KINDS-1:0] scrub_uncorrectable;
+  wire [FN_W*KINDS-1:0] fn_corrected;
+  wire [FN_W*KINDS-1:0] fn_uncorrectable;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  brn_tmr_reg #(
+      .WIDTH(INPUTS_W)
+  ) u_inputs (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   (inputs_next),
+      .q       (inputs_q),
+      .mismatch()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign {scrub_corrected, scrub_uncorrectable, fn_corrected, fn_uncorrectable} = inputs_q;
 
   // ---- Stage 2: increments -------------------------------------------------
 
-  reg     [INC_W*KINDS-1:0] inc_corrected;
-  reg     [INC_W*KINDS-1:0] inc_uncorrectable;
-  reg     [    TOTAL_W-1:0] total_corrected;
-  reg     [    TOTAL_W-1:0] total_uncorrectable;
-  reg     [INC_W*KINDS-1:0] inc_corrected_reg;
-  reg     [INC_W*KINDS-1:0] inc_uncorrectable_reg;
-  reg     [    TOTAL_W-1:0] total_corrected_reg;
-  reg     [    TOTAL_W-1:0] total_uncorrectable_reg;
+  localparam INCREMENTS_W = 2 * INC_W * KINDS + 2 * TOTAL_W;
 
-  integer                   index;
+  reg     [ INC_W*KINDS-1:0] inc_corrected;
+  reg     [ INC_W*KINDS-1:0] inc_uncorrectable;
+  reg     [     TOTAL_W-1:0] total_corrected;
+  reg     [     TOTAL_W-1:0] total_uncorrectable;
+  wire    [INCREMENTS_W-1:0] increments_q;
+  wire    [ INC_W*KINDS-1:0] inc_corrected_q;
+  wire    [ INC_W*KINDS-1:0] inc_uncorrectable_q;
+  wire    [     TOTAL_W-1:0] total_corrected_q;
+  wire    [     TOTAL_W-1:0] total_uncorrectable_q;
+
+  integer                    index;
   always @* begin
     total_corrected     = {TOTAL_W{1'b0}};
     total_uncorrectable = {TOTAL_W{1'b0}};
     for (index = 0; index < KINDS; index = index + 1) begin
       inc_corrected[INC_W*index+:INC_W] =
-          {1'b0, fn_corrected_reg[FN_W*index+:FN_W]} + {{FN_W{1'b0}}, scrub_corrected_reg[index]};
+          {1'b0, fn_corrected[FN_W*index+:FN_W]} + {{FN_W{1'b0}}, scrub_corrected[index]};
       inc_uncorrectable[INC_W*index+:INC_W] =
-          {1'b0, fn_uncorrectable_reg[FN_W*index+:FN_W]} + {{FN_W{1'b0}}, scrub_uncorrectable_reg[index]};
+          {1'b0, fn_uncorrectable[FN_W*index+:FN_W]} + {{FN_W{1'b0}}, scrub_uncorrectable[index]};
       total_corrected = total_corrected + {{(TOTAL_W - INC_W) {1'b0}}, inc_corrected[INC_W*index+:INC_W]};
       total_uncorrectable = total_uncorrectable +
           {{(TOTAL_W - INC_W) {1'b0}}, inc_uncorrectable[INC_W*index+:INC_W]};
     end
   end
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      inc_corrected_reg       <= {INC_W * KINDS{1'b0}};
-      inc_uncorrectable_reg   <= {INC_W * KINDS{1'b0}};
-      total_corrected_reg     <= {TOTAL_W{1'b0}};
-      total_uncorrectable_reg <= {TOTAL_W{1'b0}};
-    end else begin
-      inc_corrected_reg       <= inc_corrected;
-      inc_uncorrectable_reg   <= inc_uncorrectable;
-      total_corrected_reg     <= total_corrected;
-      total_uncorrectable_reg <= total_uncorrectable;
-    end
-  end
+  /* verilator lint_off PINCONNECTEMPTY */
+  brn_tmr_reg #(
+      .WIDTH(INCREMENTS_W)
+  ) u_increments (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .wdata   ({inc_corrected, inc_uncorrectable, total_corrected, total_uncorrectable}),
+      .q       (increments_q),
+      .mismatch()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign {inc_corrected_q, inc_uncorrectable_q, total_corrected_q, total_uncorrectable_q} =
+      increments_q;
 
   // ---- Stage 3: counts -----------------------------------------------------
 
@@ -110,16 +126,15 @@ module brn_scrub_count (
   integer                kind;
 
   always @* begin
-    counts_next[31:0] =
-        add_saturating(counts_q[31:0], total_corrected_reg, total_uncorrectable_reg);
+    counts_next[31:0] = add_saturating(counts_q[31:0], total_corrected_q, total_uncorrectable_q);
     for (kind = 0; kind < KINDS; kind = kind + 1)
     counts_next[32+32*kind+:32] = add_saturating(
       counts_q[32+32*kind+:32],
       {
-        {(TOTAL_W - INC_W) {1'b0}}, inc_corrected_reg[INC_W*kind+:INC_W]
+        {(TOTAL_W - INC_W) {1'b0}}, inc_corrected_q[INC_W*kind+:INC_W]
       },
       {
-        {(TOTAL_W - INC_W) {1'b0}}, inc_uncorrectable_reg[INC_W*kind+:INC_W]
+        {(TOTAL_W - INC_W) {1'b0}}, inc_uncorrectable_q[INC_W*kind+:INC_W]
       }
     );
   end
