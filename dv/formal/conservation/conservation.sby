@@ -11,7 +11,7 @@ timeout 300
 smtbmc bitwuzla
 
 [script]
-read_slang --top conservation_formal brn_secded_enc.v brn_secded_dec.v brn_ram_1p.v brn_ram_2p.v brn_ecc_ram_1p.v brn_ecc_ram_2p.v brn_fifo.v brn_tmr_reg.v brn_log_drop.v brn_table_2bank.v brn_coinc_tables.v brn_coinc_match.v brn_coinc_oldest.v brn_coinc_alloc.v brn_coinc_tracker.v brn_coinc_slot.v brn_coinc_result.v brn_coinc_close.v brn_coinc_out.v brn_coinc.v conservation_formal.sv
+read_slang --top conservation_formal brn_secded_enc.v brn_secded_dec.v brn_ram_1p.v brn_ram_2p.v brn_ecc_ram_1p.v brn_ecc_ram_2p.v brn_fifo.v brn_tmr_reg.v brn_err_report.v brn_log_drop.v brn_table_2bank.v brn_coinc_tables.v brn_coinc_match.v brn_coinc_oldest.v brn_coinc_alloc.v brn_coinc_tracker.v brn_coinc_slot.v brn_coinc_result.v brn_coinc_close.v brn_coinc_out.v brn_coinc.v conservation_formal.sv
 prep -top conservation_formal
 flatten
 opt_clean
@@ -27,6 +27,7 @@ rtl/lib/brn_ecc_ram_1p.v
 rtl/lib/brn_ecc_ram_2p.v
 rtl/lib/brn_fifo.v
 rtl/lib/brn_tmr_reg.v
+rtl/lib/brn_err_report.v
 rtl/lib/brn_log_drop.v
 rtl/lib/brn_table_2bank.v
 rtl/coinc/brn_coinc_tables.v

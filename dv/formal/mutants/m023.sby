@@ -10,7 +10,7 @@ depth 4
 smtbmc yices
 
 [script]
-read_slang --top m023_formal -I rtl/include brn_secded_enc.v brn_secded_dec.v brn_ram_1p.v brn_ram_2p.v brn_ecc_ram_1p.v brn_ecc_ram_2p.v brn_fifo.v brn_tmr_reg.v brn_log_drop.v brn_table_2bank.v brn_ingress_table.v brn_ingress_lane.v brn_ingress_mutant.v m023_formal.sv
+read_slang --top m023_formal -I rtl/include brn_secded_enc.v brn_secded_dec.v brn_ram_1p.v brn_ram_2p.v brn_ecc_ram_1p.v brn_ecc_ram_2p.v brn_fifo.v brn_tmr_reg.v brn_err_report.v brn_log_drop.v brn_table_2bank.v brn_ingress_table.v brn_ingress_lane.v brn_ingress_mutant.v m023_formal.sv
 prep -top m023_formal
 flatten
 opt_clean
@@ -26,6 +26,7 @@ rtl/lib/brn_ecc_ram_1p.v
 rtl/lib/brn_ecc_ram_2p.v
 rtl/lib/brn_fifo.v
 rtl/lib/brn_tmr_reg.v
+rtl/lib/brn_err_report.v
 rtl/lib/brn_log_drop.v
 rtl/lib/brn_table_2bank.v
 rtl/ingress/brn_ingress_table.v
