@@ -88,6 +88,12 @@ $(LIB_BUILD)/ram2p/tb: $(LIB_TB)/tb_ram_2p.cpp $(LIB_DEPS)
 $(LIB_BUILD)/tmr/tb: $(LIB_TB)/tb_tmr_reg.cpp $(LIB_DEPS)
 	$(call lib_verilate,$(@D),brn_tmr_reg,$<,--public-flat-rw -GWIDTH=8 -GRESET_VALUE="8'ha5")
 
+$(LIB_BUILD)/err_report/tb: $(LIB_TB)/tb_err_report.cpp $(LIB_DEPS)
+	$(call lib_verilate,$(@D),brn_err_report,$<,--public-flat-rw -CFLAGS -DTB_WIDTH=3)
+
+$(LIB_BUILD)/err_report_w9/tb: $(LIB_TB)/tb_err_report.cpp $(LIB_DEPS)
+	$(call lib_verilate,$(@D),brn_err_report,$<,--public-flat-rw -GWIDTH=9 -CFLAGS -DTB_WIDTH=9)
+
 $(LIB_BUILD)/log_drop/tb: $(LIB_TB)/tb_log_drop.cpp $(LIB_DEPS)
 	$(call lib_verilate,$(@D),brn_log_drop,$<,-GCOUNT_W=4 -GLOST_W=3 -GTMR=0 \
 	  -CFLAGS "-DTB_COUNT_W=4 -DTB_LOST_W=3 -DTB_TMR=0")
@@ -112,7 +118,7 @@ $(LIB_BUILD)/clock_gate/tb: $(LIB_TB)/tb_clock_gate.cpp $(LIB_DEPS)
 
 LIB_TESTS := $(addprefix secded_,$(LIB_SECDED_WIDTHS)) fifo_d4 fifo_d3 fifo_d1 fifo_d8_tmr \
              fifo_d3_tmr ecc1p_w64 \
-             ecc1p_w16 ecc2p_w32 table2bank ram1p ram2p tmr log_drop log_drop_tmr crc8 crc32 sync clock_gate
+             ecc1p_w16 ecc2p_w32 table2bank ram1p ram2p tmr err_report err_report_w9 log_drop log_drop_tmr crc8 crc32 sync clock_gate
 LIB_TEST_BINS := $(foreach test,$(LIB_TESTS),$(LIB_BUILD)/$(test)/tb)
 
 .PHONY: test-lib
@@ -192,7 +198,7 @@ LIB_LINT_SPECS := brn_secded_enc:-GDATA_W=16 brn_secded_enc:-GDATA_W=137 \
                   brn_fifo: brn_fifo:-GDEPTH=1,-GCOUNT_W=1 brn_fifo:-GWIDTH=300,-GDEPTH=16,-GCOUNT_W=5 \
                   brn_fifo:-GWIDTH=13,-GDEPTH=8,-GCOUNT_W=4,-GTMR=1 brn_fifo:-GDEPTH=3,-GCOUNT_W=2,-GTMR=1 \
                   brn_clock_gate: brn_sync: brn_sync:-GWIDTH=3,-GSTAGES=3,-GRESET_VALUE=3\'h5 \
-                  brn_crc32: brn_crc32:-GDATA_W=8 brn_tmr_reg: brn_tmr_reg:-GWIDTH=40 \
+                  brn_crc32: brn_crc32:-GDATA_W=8 brn_tmr_reg: brn_tmr_reg:-GWIDTH=40 brn_err_report: brn_err_report:-GWIDTH=9 \
                   brn_log_drop: brn_log_drop:-GCOUNT_W=6,-GLOST_W=6,-GTMR=1
 LIB_MACRO_LINT := brn_ram_1p:-GWIDTH=640,-GDEPTH=512,-GADDR_W=9 brn_ram_1p:-GWIDTH=39,-GDEPTH=128,-GADDR_W=7 \
                   brn_ram_1p:-GWIDTH=39,-GDEPTH=256,-GADDR_W=8 brn_ram_2p:-GWIDTH=39,-GDEPTH=256,-GADDR_W=8 \
