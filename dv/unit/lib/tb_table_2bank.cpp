@@ -52,6 +52,35 @@ struct Bench {
 
   Bits stored(int mem, int addr) { return get_bits(word(mem, addr), reference.code_w); }
 
+  // Copy 0 to 2 of the corrected count, of the uncorrectable count or of the counted map
+  uint32_t copy_value(int reg, int copy) {
+    auto* root = top->rootp;
+    const uint32_t copies[3][3] = {
+        {root->brn_table_2bank__DOT__u_err_report__DOT__u_corrected__DOT__copy_a_reg,
+         root->brn_table_2bank__DOT__u_err_report__DOT__u_corrected__DOT__copy_b_reg,
+         root->brn_table_2bank__DOT__u_err_report__DOT__u_corrected__DOT__copy_c_reg},
+        {root->brn_table_2bank__DOT__u_err_report__DOT__u_uncorrectable__DOT__copy_a_reg,
+         root->brn_table_2bank__DOT__u_err_report__DOT__u_uncorrectable__DOT__copy_b_reg,
+         root->brn_table_2bank__DOT__u_err_report__DOT__u_uncorrectable__DOT__copy_c_reg},
+        {root->brn_table_2bank__DOT__u_counted_ue__DOT__copy_a_reg,
+         root->brn_table_2bank__DOT__u_counted_ue__DOT__copy_b_reg,
+         root->brn_table_2bank__DOT__u_counted_ue__DOT__copy_c_reg}};
+    return copies[reg][copy];
+  }
+
+  void flip_copy(int reg, int copy, uint32_t mask) {
+    auto* root = top->rootp;
+    if (reg == 0 && copy == 0) root->brn_table_2bank__DOT__u_err_report__DOT__u_corrected__DOT__copy_a_reg ^= mask;
+    if (reg == 0 && copy == 1) root->brn_table_2bank__DOT__u_err_report__DOT__u_corrected__DOT__copy_b_reg ^= mask;
+    if (reg == 0 && copy == 2) root->brn_table_2bank__DOT__u_err_report__DOT__u_corrected__DOT__copy_c_reg ^= mask;
+    if (reg == 1 && copy == 0) root->brn_table_2bank__DOT__u_err_report__DOT__u_uncorrectable__DOT__copy_a_reg ^= mask;
+    if (reg == 1 && copy == 1) root->brn_table_2bank__DOT__u_err_report__DOT__u_uncorrectable__DOT__copy_b_reg ^= mask;
+    if (reg == 1 && copy == 2) root->brn_table_2bank__DOT__u_err_report__DOT__u_uncorrectable__DOT__copy_c_reg ^= mask;
+    if (reg == 2 && copy == 0) root->brn_table_2bank__DOT__u_counted_ue__DOT__copy_a_reg ^= mask;
+    if (reg == 2 && copy == 1) root->brn_table_2bank__DOT__u_counted_ue__DOT__copy_b_reg ^= mask;
+    if (reg == 2 && copy == 2) root->brn_table_2bank__DOT__u_counted_ue__DOT__copy_c_reg ^= mask;
+  }
+
   Bits encoded(uint64_t value) {
     Bits bits;
     for (int index = 0; index < kDataW; ++index) bits[index] = (value >> index) & 1;
@@ -305,6 +334,94 @@ int main(int argc, char** argv) {
       for (int addr = 0; addr < kDepth && reason.empty(); ++addr)
         if (!bench.clean(mem, addr)) reason = "word left damaged";
     report.end(bench.context, "table_random_upsets_counted_once", reason);
+  }
+
+  // ---- One copy of the error report or of the counted map upset ------------------
+  // Every tick one copy of one of the three registers takes a one-bit upset, in ticks
+  // whose register holds a detection (or a counted word) and in ticks where it holds
+  // none. Single upsets are counted exactly once, and an uncorrectable word exactly
+  // once while it is not rewritten.
+  report.begin(bench.context);
+  {
+    std::string reason;
+    bench.fill();
+    const int widths[3] = {3, 3, kMems * kDepth};
+    uint64_t planted_single = 0;
+    uint64_t planted_double = 0;
+    std::vector<std::vector<bool>> lost(kMems, std::vector<bool>(kDepth, false));
+    int with_detection[3][3] = {};
+    int without_detection[3][3] = {};
+    const uint64_t corrected_before = bench.corrected + bench.scrub_corrected;
+    const uint64_t uncorrectable_before = bench.uncorrectable;
+    int with_total[3] = {};
+    int without_total[3] = {};
+    // A count that holds a detection takes the upset, otherwise the registers take turns
+    auto upset_one = [&](int count) {
+      int reg = count % 3;
+      for (int candidate = 0; candidate < 2; ++candidate)
+        if (bench.copy_value(candidate, 0) != 0) reg = candidate;
+      const uint32_t value = bench.copy_value(reg, 0);
+      if (value != bench.copy_value(reg, 1) || value != bench.copy_value(reg, 2)) {
+        reason = "copies of register " + std::to_string(reg) + " differ before an upset";
+        return;
+      }
+      const int copy = value != 0 ? with_total[reg]++ % 3 : without_total[reg]++ % 3;
+      bench.flip_copy(reg, copy, 1u << (bench.rng() % widths[reg]));
+      if (value != 0) ++with_detection[reg][copy];
+      else ++without_detection[reg][copy];
+    };
+    for (int count = 0; count < 30000 && reason.empty(); ++count) {
+      if (bench.rng() % 40 == 0) {
+        const int mem = bench.rng() % kMems;
+        const int addr = bench.rng() % kDepth;
+        if (bench.clean(mem, addr) && !lost[mem][addr]) {
+          const int bit = bench.rng() % bench.reference.code_w;
+          bench.inject(mem, addr, bit);
+          if (bench.rng() % 4 == 0) {
+            bench.inject(mem, addr, (bit + 1 + bench.rng() % (bench.reference.code_w - 1)) % bench.reference.code_w);
+            lost[mem][addr] = true;
+            ++planted_double;
+          } else {
+            ++planted_single;
+          }
+        }
+      }
+      bench.idle();
+      if (bench.rng() % 4 != 0) bench.read(bench.rng() % kDepth);
+      bench.top->s_scrub_valid = bench.rng() & 1;
+      bench.top->s_scrub_addr = bench.rng() % (kMems * kDepth);
+      upset_one(count);
+      bench.cycle();
+    }
+    for (int addr = 0; addr < kDepth; ++addr) {
+      bench.idle();
+      bench.read(addr);
+      bench.cycle();
+    }
+    bench.idle_cycles(4);
+    for (int mem = 0; mem < kMems; ++mem)
+      for (int addr = 0; addr < kDepth; ++addr)
+        if (!lost[mem][addr]) bench.scrub(mem, addr);
+    const uint64_t corrected = bench.corrected + bench.scrub_corrected - corrected_before;
+    const uint64_t uncorrectable = bench.uncorrectable - uncorrectable_before;
+    if (reason.empty() && corrected != planted_single)
+      reason = std::to_string(planted_single) + " single upsets counted " + std::to_string(corrected) + " times";
+    if (reason.empty() && uncorrectable != planted_double)
+      reason = std::to_string(planted_double) + " lost words counted " + std::to_string(uncorrectable) + " times";
+    for (int reg = 0; reg < 3 && reason.empty(); ++reg)
+      for (int copy = 0; copy < 3 && reason.empty(); ++copy)
+        if (with_detection[reg][copy] == 0 || without_detection[reg][copy] == 0)
+          reason = "register " + std::to_string(reg) + " copy " + std::to_string(copy) + " not upset in both kinds of tick";
+    if (reason.empty() && planted_double == 0) reason = "no uncorrectable word planted";
+    for (int mem = 0; mem < kMems; ++mem)
+      for (int addr = 0; addr < kDepth; ++addr)
+        if (lost[mem][addr]) {
+          bench.idle();
+          bench.write(mem, addr, bench.rng());
+          bench.cycle();
+        }
+    bench.idle_cycles(4);
+    report.end(bench.context, "table_report_and_map_copy_upsets", reason);
   }
 
   bench.top->final();
