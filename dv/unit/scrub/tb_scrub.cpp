@@ -728,6 +728,78 @@ TEST_CASE(upset_each_copy_of_each_register) {
   }
 }
 
+// ---- Upsets of the count pipeline ---------------------------------------------------
+
+// Copies of the two count stages: the registered inputs and the increments
+#define COUNT_COPY(REG, COPY) root->brn_scrub__DOT__u_count__DOT__u_##REG##__DOT__copy_##COPY##_reg
+
+constexpr int kInputsWidth = 2 * kKinds + 2 * 3 * kKinds;
+constexpr int kIncrementsWidth = 2 * 4 * kKinds + 2 * 8;
+
+template <std::size_t N>
+void invert(VlWide<N>& copy, int width) {
+  for (int bit = 0; bit < width; ++bit) copy[bit / 32] ^= 1u << (bit % 32);
+}
+
+void upset_count_copy(Env& env, int stage, int copy) {
+  Vbrn_scrub___024root* root = env.dut->rootp;
+  if (stage == 0) {
+    if (copy == 0) invert(COUNT_COPY(inputs, a), kInputsWidth);
+    if (copy == 1) invert(COUNT_COPY(inputs, b), kInputsWidth);
+    if (copy == 2) invert(COUNT_COPY(inputs, c), kInputsWidth);
+  } else {
+    if (copy == 0) invert(COUNT_COPY(increments, a), kIncrementsWidth);
+    if (copy == 1) invert(COUNT_COPY(increments, b), kIncrementsWidth);
+    if (copy == 2) invert(COUNT_COPY(increments, c), kIncrementsWidth);
+  }
+}
+
+bool carries_detection(const Env::Increment& increment) {
+  for (int kind = 0; kind < kKinds; ++kind)
+    if (increment.corrected[kind] != 0 || increment.uncorrectable[kind] != 0) return true;
+  return false;
+}
+
+// One copy of a count stage, inverted in a tick that carries a detection and in one
+// that carries none, is voted out: every field of MEM_ERRk and SCRUB_STATUS keeps to
+// the model in every tick.
+TEST_CASE(upset_each_copy_of_count_stages) {
+  Env env(200000);
+  env.knobs.period = 1;
+  env.knobs.fn_rate = 0.02;
+  plant_faults(env);
+  env.start_up();
+  env.run(500);
+  int with_detection[2][3] = {};
+  int without_detection[2][3] = {};
+  for (int tick = 0; tick < 20000; ++tick) {
+    env.step();
+    // After the clock the inputs stage holds the last tick, the increments the one before
+    const int stage = tick % 2;
+    const int copy = (tick / 2) % 3;
+    const std::size_t held = env.increments.size();
+    if (held < 2) continue;
+    const Env::Increment& carried = env.increments[held - 1 - stage];
+    if (carries_detection(carried)) {
+      if (with_detection[stage][copy] >= 20) continue;
+      ++with_detection[stage][copy];
+    } else {
+      if (without_detection[stage][copy] >= 20) continue;
+      ++without_detection[stage][copy];
+    }
+    upset_count_copy(env, stage, copy);
+  }
+  env.run(10);
+  for (int stage = 0; stage < 2; ++stage) {
+    for (int copy = 0; copy < 3; ++copy) {
+      CHECK_GT(with_detection[stage][copy], 0);
+      CHECK_GT(without_detection[stage][copy], 0);
+    }
+  }
+  CHECK_GT(env.detections, 0u);
+  CHECK_GE(env.passes, 1u);
+}
+
 // All three copies of the kind forced to a code of no memory kind between two
 // requests: the walk restarts at kind 0 word 0 from the next tick, the pass keeps
 // its start tick and FSM_RECOVER is logged with bit 9.
