@@ -9,6 +9,7 @@
 #include "brn_bench.h"
 #include "brn_model_tlm.h"
 #include "brn_probe.h"
+#include "brn_scrub_bench.h"
 #include "brn_tb_regs_tlm.h"
 
 using namespace brn;
@@ -801,6 +802,151 @@ TEST_CASE(hist_packet_cut_short) {
   for (const std::string& text : env.errors()) FAIL_CHECK(text);
   for (const std::string& text : env.axil().errors()) FAIL_CHECK("AXI4-Lite: " << text);
   for (const std::string& text : env.flash().errors()) FAIL_CHECK("flash: " << text);
+}
+
+// ---- Error reports and error counts -------------------------------------------------------
+
+namespace {
+
+// The words of a register copy, read in one access
+std::vector<uint32_t> copy_words(vpiHandle copy, int width) {
+  s_vpi_value value{};
+  value.format = vpiVectorVal;
+  vpi_get_value(copy, &value);
+  std::vector<uint32_t> words(static_cast<std::size_t>((width + 31) / 32));
+  for (std::size_t word = 0; word < words.size(); ++word) words[word] = value.value.vector[word].aval;
+  if (width % 32) words.back() &= (1u << (width % 32)) - 1;
+  return words;
+}
+
+struct ReportUpsets {
+  TmrRegister reg;
+  int with_detection    = 0;
+  int without_detection = 0;
+};
+
+// Words that traffic reads in the bank in force, and words that only the scrub reads
+std::vector<MemoryWord> report_words(const WordMap& map) {
+  return {
+      map.word(model::kMemIngress, 8 * 0 + 2, "INGRESS lane 0 THRESH, bank 0 slot 2"),
+      map.word(model::kMemIngress, 8 * 2 + 5, "INGRESS lane 2 THRESH, bank 1 slot 1"),
+      map.word(model::kMemShaper, 8 * 2 + 2 * 1, "SHAPER lane 2 word 1, bank 0"),
+      map.word(model::kMemShaper, 8 * 1 + 2 * 0 + 1, "SHAPER lane 1 word 0, bank 1"),
+      map.word(model::kMemCoinc, 16 + 1, "RULE bank 0 word 1"),
+      map.word(model::kMemCoinc, 16 + 4 + 1, "RULE bank 1 word 1"),
+      map.word(model::kMemFeat, 32 + 1 * 16 + 3, "THERMO lane 1 bank 0 word 3"),
+      map.word(model::kMemFeat, 6, "GAIN bank 0 channel 6"),
+      map.word(model::kMemFeat, 16 + 3, "GAIN bank 1 channel 3"),
+      map.word(model::kMemClass, 0, "CLASSIFIER bank 0"),
+      map.word(model::kMemClass, 1, "CLASSIFIER bank 1"),
+      map.word(model::kMemNetwork, 3, "network bank 0 row 3"),
+      map.word(model::kMemNetwork, 256 + 77, "network bank 1 row 77"),
+      map.word(model::kMemCounters, 37, "counter TRIGGER of half 0"),
+      map.word(model::kMemCounters, 64 + 45, "counter SINGLES7 of half 1"),
+      map.word(model::kMemPrescale, 4, "PRESCALE bank 0 word 4"),
+      map.word(model::kMemPrescale, 32 + 3, "PRESCALE bank 1 word 3"),
+      map.word(model::kMemCfg, 10, "page buffer word 10"),
+  };
+}
+
+}  // namespace
+
+// Single-bit upsets in words of every memory kind, some read by traffic and some only by
+// the scrub. In each tick that carries one of their detections, one copy of the error
+// report holding it (a unit's report, a table's report, the counter pipeline flags or a
+// stage of the scrub count pipeline) takes a one-bit upset, and every such register also
+// takes upsets in ticks that carry none. The voters hide every upset: each planted word
+// counts exactly once in its kind, SCRUB_STATUS is their sum, no uncorrectable word is
+// counted and every packet equals the model.
+TEST_CASE(error_report_upsets) {
+  ScrubRun run;
+  BenchOptions options;
+  options.rate = 50000;
+  ScrubStart settings;
+  settings.names = "build/top/tb_upset/names.txt";
+  REQUIRE(start_scrub_run(run, options, settings));
+  TopEnv& env = run.env();
+  Probe& probe = run.probe;
+  WordMap map(probe);
+
+  std::vector<ReportUpsets> targets;
+  const std::regex watched("u_err_report\\.u_(corrected|uncorrectable)$|u_c_flags$|u_count\\.u_(inputs|increments)$");
+  for (const TmrRegister& entry : tmr_registers(probe)) {
+    if (std::regex_search(entry.name, watched)) targets.push_back({entry});
+  }
+  int unit_reports = 0, scrub_stages = 0;
+  for (const ReportUpsets& target : targets) {
+    unit_reports += std::regex_search(target.reg.name, std::regex("^brn_top\\.u_[a-z]+\\.u_err_report\\."));
+    scrub_stages += std::regex_search(target.reg.name, std::regex("u_scrub\\.u_count\\."));
+  }
+  std::printf("  %zu error report registers, %d of unit reports, %d scrub count stages\n", targets.size(),
+              unit_reports, scrub_stages);
+  CHECK_EQ(unit_reports, 16);
+  CHECK_EQ(scrub_stages, 2);
+
+  // A register is hit only while its copies agree, so every upset stays single. Ticks
+  // with a detection take an upset in the next copy in rotation; each register also takes
+  // one in a tick without any, every 64 ticks in rotation over the registers.
+  std::size_t quiet_next = 0;
+  bool armed = true;
+  env.add_hook([&](uint64_t tick) {
+    if (!armed) return;
+    const bool quiet_turn = tick % 64 == 0;
+    for (std::size_t index = 0; index < targets.size(); ++index) {
+      ReportUpsets& target = targets[index];
+      const auto a = copy_words(target.reg.copies[0], target.reg.width);
+      bool carries = false;
+      for (uint32_t word : a) carries = carries || word != 0;
+      const bool quiet_hit = quiet_turn && !carries && index == quiet_next % targets.size();
+      if (!carries && !quiet_hit) continue;
+      if (copy_words(target.reg.copies[1], target.reg.width) != a) continue;
+      if (copy_words(target.reg.copies[2], target.reg.width) != a) continue;
+      if (carries) {
+        const int copy = target.with_detection % 3;
+        CHECK(probe.flip_bit(target.reg.copies[copy], static_cast<int>(rng()() % target.reg.width)));
+        ++target.with_detection;
+      } else {
+        const int copy = target.without_detection % 3;
+        CHECK(probe.flip_bit(target.reg.copies[copy], static_cast<int>(rng()() % target.reg.width)));
+        ++target.without_detection;
+      }
+    }
+    if (quiet_turn) ++quiet_next;
+  });
+
+  auto words = report_words(map);
+  model::ScrubCounts expected;
+  for (MemoryWord& word : words) {
+    if (!resolve(probe, word)) continue;
+    if (!valid_codeword(word)) FAIL_CHECK(word.label << ": stored word is not a codeword of the specified code");
+    CHECK(upset(probe, word, false, 5));
+    expected.add(word.kind, 1, 0);
+  }
+  REQUIRE(next_pass_end(run));
+  REQUIRE(next_pass_end(run));
+  armed = false;
+  env.run(8);
+
+  check_mem_errors(env, expected);
+  int hit_with = 0, hit_without = 0, scrub_with = 0;
+  for (const ReportUpsets& target : targets) {
+    hit_with += target.with_detection > 0;
+    hit_without += target.without_detection > 0;
+    if (std::regex_search(target.reg.name, std::regex("u_scrub\\.u_count\\."))) {
+      scrub_with += target.with_detection > 0;
+      CHECK_GT(target.without_detection, 0);
+    }
+    if (target.with_detection > 0) {
+      std::printf("  %s: %d upsets with a detection, %d without\n", target.reg.name.c_str(), target.with_detection,
+                  target.without_detection);
+    }
+  }
+  std::printf("  %d registers hit with a detection, %d without\n", hit_with, hit_without);
+  CHECK_EQ(scrub_with, 2);
+  CHECK_GE(hit_with, 10);
+  CHECK_EQ(hit_without, static_cast<int>(targets.size()));
+  finish(run, 2, 3);
+  CHECK_EQ(count_code(log_entries(env.epoch()), reg::kLogCounterUe), 0);
 }
 
 int main(int argc, char** argv) { return brn::run(argc, argv); }
