@@ -235,8 +235,8 @@ Error counting
 Every unit counts the corrected flags of its memories (``rsp_corrected``,
 ``a_rsp_corrected`` and ``scrub_rsp_corrected``) as ``fn_corrected`` and
 ``scrub_rsp_corrected`` for the scrub unit. The unit registers ``fn_corrected`` and
-``fn_uncorrectable`` once more at its output, so they come one tick after the flags of
-its memories. With the write-back slot above, a
+``fn_uncorrectable`` once more at its output in a ``brn_err_report``, so they come one
+tick after the flags of its memories. With the write-back slot above, a
 single upset of one word is flagged once, by the first read that finds it, and
 the word is written back. The outcomes for an upset of word ``a`` are listed
 below.
@@ -276,8 +276,10 @@ flagged a corrected word in the response of the previous cycle, saturated at 7.
 Its ``fn_uncorrectable`` output counts an uncorrectable word at the first read
 that finds it and not again until a configuration write to the word is taken
 (cleared two cycles after the write, so that a read beside the write is not
-counted twice). Configuration writes to a memory whose scrub access or write-back
-has waited 16 cycles are held for one cycle (``wr_ready`` low).
+counted twice). Both counts leave a ``brn_err_report``, and the map of the words
+already counted is a triplicated register written in every cycle. Configuration
+writes to a memory whose scrub access or write-back has waited 16 cycles are held
+for one cycle (``wr_ready`` low).
 
 FIFO
 ~~~~
@@ -341,6 +343,29 @@ the three copies otherwise. ``q`` is the majority, so an upset in one copy never
 changes ``q`` and is repaired on the next clock edge. ``mismatch`` is high while
 any copy differs. The copies and the voter carry ``keep`` and ``dont_touch``
 attributes so that synthesis does not merge them.
+
+Error report
+~~~~~~~~~~~~
+
+``brn_err_report`` holds the registered ``fn_corrected`` and ``fn_uncorrectable``
+counts of a unit or a table. Each count is a ``brn_tmr_reg`` of ``WIDTH`` bits, reset
+to 0 and written in every cycle, so each output is its input of the previous cycle,
+as from a plain register. An upset in one copy never changes an output, and the copy
+is repaired on the next clock edge. The ports are listed below.
+
+====================== ==== ========= ==================================================
+Port                   Dir  Width     Description
+====================== ==== ========= ==================================================
+``clk``                in   1         clock
+``rst_n``              in   1         synchronous reset, active low
+``corrected_next``     in   ``WIDTH`` corrected count of this cycle
+``uncorrectable_next`` in   ``WIDTH`` uncorrectable count of this cycle
+``corrected``          out  ``WIDTH`` corrected count of the previous cycle
+``uncorrectable``      out  ``WIDTH`` uncorrectable count of the previous cycle
+====================== ==== ========= ==================================================
+
+``WIDTH`` is ``BRN_ERR_COUNT_W`` (3) by default. The network unit reports its three
+memory kinds through one instance of three times that width.
 
 Lost-entry count
 ~~~~~~~~~~~~~~~~

@@ -290,8 +290,12 @@ Upsets
 Every register of the sequencer is a self-correcting triplicated register (section on
 the shared primitives): the pass flags, the kind and word of the walk, the response
 timer, the pass timer, ``SCRUB_PASS_TICKS`` and ``SCRUB_PASSES``. The counts are one
-triplicated register as well. An upset in one copy is voted out in its own tick, so the
-pass, the counts and every port behave exactly as without it. In particular the pass
+triplicated register as well, and so is each stage of the count pipeline: the registered
+response flags and functional counts of the clients, and the increments per kind with
+their totals. The stages are written in every tick. The clients register their own
+counts in triplicated registers too (error report in the section on the shared
+primitives). An upset in one copy is voted out in its own tick, so the pass, the counts
+and every port behave exactly as without it. In particular the pass
 ends in the same tick, at most 81,468 ticks after its start as the pass-time bound
 gives, and the word in flight is answered and counted as usual.
 

@@ -34,10 +34,22 @@ worst effect of one upset in it.
      - TMR
      - none
    * - scrub
-     - count pipeline and client response flags
-     - rewritten every tick
-     - the detections of one tick are added or lost once in ``MEM_ERRk`` and
-       ``SCRUB_STATUS``
+     - count pipeline: registered scrub response flags and functional counts, increments
+       per kind and totals
+     - TMR, written every tick
+     - none
+   * - all units with a memory
+     - error report of the unit, of every two-bank table and of the counter pipeline
+       (``fn_corrected``, ``fn_uncorrectable``), map of the uncorrectable table words
+       already counted
+     - TMR, written every tick
+     - none
+   * - all units with a memory
+     - read stage of a memory wrapper (stage valids and the codeword registered before the
+       decoder)
+     - rewritten per access
+     - the flags of one read: a clean word counted once as corrected, or one detection
+       counted twice or left to the next read that finds the word
    * - sys
      - bus channel states, ready flag, write address, data and strobe, page-read flag,
        page-buffer wait counts
