@@ -478,6 +478,7 @@ module brn_hist (
   brn_err_report u_err_report (
       .clk               (clk),
       .rst_n             (rst_n),
+      .we                (1'b1),
       .corrected_next    (fn_corrected_next),
       .uncorrectable_next(fn_uncorrectable_next),
       .corrected         (fn_corrected),

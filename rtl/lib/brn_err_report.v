@@ -9,6 +9,7 @@ module brn_err_report #(
 ) (
     input  wire             clk,
     input  wire             rst_n,
+    input  wire             we,
     input  wire [WIDTH-1:0] corrected_next,
     input  wire [WIDTH-1:0] uncorrectable_next,
     output wire [WIDTH-1:0] corrected,
@@ -23,7 +24,7 @@ module brn_err_report #(
   ) u_corrected (
       .clk     (clk),
       .rst_n   (rst_n),
-      .we      (1'b1),
+      .we      (we),
       .wdata   (corrected_next),
       .q       (corrected),
       .mismatch()
@@ -34,7 +35,7 @@ module brn_err_report #(
   ) u_uncorrectable (
       .clk     (clk),
       .rst_n   (rst_n),
-      .we      (1'b1),
+      .we      (we),
       .wdata   (uncorrectable_next),
       .q       (uncorrectable),
       .mismatch()
