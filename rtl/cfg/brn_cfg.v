@@ -574,10 +574,13 @@ module brn_cfg (
 
   // ---- Functional error report ------------------------------------------------
 
-  // The flags leave a register so that no unit input reaches them in the same tick
+  // The flags leave a register so that no unit input reaches them in the same tick. The
+  // copies run on the free-running clock and load only in gated ticks, so they are
+  // repaired while the gate is closed, as the engine's other copies are.
   brn_err_report u_err_report (
-      .clk               (clk),
+      .clk               (clk_free),
       .rst_n             (rst_n),
+      .we                (tick_en),
       .corrected_next    (fn_corrected_next),
       .uncorrectable_next(fn_uncorrectable_next),
       .corrected         (fn_corrected),
