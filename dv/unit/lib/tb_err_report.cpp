@@ -25,6 +25,7 @@ struct Bench {
     top = std::make_unique<Vbrn_err_report>(&context);
     top->clk = 0;
     top->rst_n = 0;
+    top->we = 1;
     top->corrected_next = 0;
     top->uncorrectable_next = 0;
     top->eval();
@@ -132,6 +133,37 @@ int main(int argc, char** argv) {
       reason = "reported totals differ from the inputs";
     if (reason.empty() && (upsets_with == 0 || upsets_without == 0)) reason = "an upset kind was never planted";
     report.end(bench.context, "err_report_upset_one_copy", reason);
+  }
+
+  // ---- Held without a write, one copy upset ---------------------------------------
+  // With the write enable low the report holds its value, as on a gated clock, and an
+  // upset copy is still repaired on the next edge.
+  report.begin(bench.context);
+  {
+    std::string reason;
+    for (int trial = 0; trial < 200 && reason.empty(); ++trial) {
+      const uint32_t corrected = rng() & kMask;
+      const uint32_t uncorrectable = rng() & kMask;
+      bench.top->we = 1;
+      bench.top->corrected_next = corrected;
+      bench.top->uncorrectable_next = uncorrectable;
+      bench.step();
+      bench.top->we = 0;
+      bench.top->corrected_next = rng() & kMask;
+      bench.top->uncorrectable_next = rng() & kMask;
+      const int victim = trial % 6;
+      bench.copy(victim) ^= (rng() & kMask) | 1u;
+      bench.top->eval();
+      for (int hold = 0; hold < 3 && reason.empty(); ++hold) {
+        if (bench.top->corrected != corrected || bench.top->uncorrectable != uncorrectable)
+          reason = "held report changed, trial " + std::to_string(trial);
+        bench.step();
+      }
+      if (reason.empty() && bench.copy(victim) != (victim < 3 ? corrected : uncorrectable))
+        reason = "upset copy not repaired while held";
+    }
+    bench.top->we = 1;
+    report.end(bench.context, "err_report_hold_upset_repaired", reason);
   }
 
   bench.top->final();
