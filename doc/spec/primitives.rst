@@ -349,19 +349,22 @@ Error report
 
 ``brn_err_report`` holds the registered ``fn_corrected`` and ``fn_uncorrectable``
 counts of a unit or a table. Each count is a ``brn_tmr_reg`` of ``WIDTH`` bits, reset
-to 0 and written in every cycle, so each output is its input of the previous cycle,
-as from a plain register. An upset in one copy never changes an output, and the copy
-is repaired on the next clock edge. The ports are listed below.
+to 0 and written in every cycle in which ``we`` is high, so each output is its input of
+the last such cycle, as from a plain register. An upset in one copy never changes an
+output, and the copy is repaired on the next clock edge. Every unit ties ``we`` high,
+except the configuration engine, which clocks its report from the free-running clock
+and writes it in the ticks of its gated clock. The ports are listed below.
 
 ====================== ==== ========= ==================================================
 Port                   Dir  Width     Description
 ====================== ==== ========= ==================================================
 ``clk``                in   1         clock
 ``rst_n``              in   1         synchronous reset, active low
+``we``                 in   1         write enable
 ``corrected_next``     in   ``WIDTH`` corrected count of this cycle
 ``uncorrectable_next`` in   ``WIDTH`` uncorrectable count of this cycle
-``corrected``          out  ``WIDTH`` corrected count of the previous cycle
-``uncorrectable``      out  ``WIDTH`` uncorrectable count of the previous cycle
+``corrected``          out  ``WIDTH`` corrected count of the last written cycle
+``uncorrectable``      out  ``WIDTH`` uncorrectable count of the last written cycle
 ====================== ==== ========= ==================================================
 
 ``WIDTH`` is ``BRN_ERR_COUNT_W`` (3) by default. The network unit reports its three
