@@ -363,5 +363,5 @@ audit's result is the table of long-lived control state in the Interface Specifi
    * - U23
      - The registered error reports of the units and of the two-bank tables, the flags of the counter pipeline and both stages of the scrub count pipeline were single registers rewritten every tick. One upset there added or removed the detections of one tick in ``MEM_ERRk`` and ``SCRUB_STATUS``, which only a reset clears. An upset in a table's map of counted uncorrectable words counted such a word twice or not at all.
      - medium
-     - Every unit and table registers its counts in the shared error report primitive, two triplicated registers written every tick. The counter pipeline flags, the table's counted map and both stages of the scrub count pipeline are triplicated registers written every tick. No client registers its scrub response flags.
-     - test-lib: err_report_upset_one_copy, table_report_and_map_copy_upsets; test-scrub: upset_each_copy_of_count_stages; test-top-upset: error_report_upsets
+     - Every unit and table registers its counts in the shared error report primitive, two triplicated registers written every tick (in the configuration engine on the free-running clock, in its gated ticks). The counter pipeline flags, the table's counted map and both stages of the scrub count pipeline are triplicated registers written every tick. No client registers its scrub response flags.
+     - test-lib: err_report_upset_one_copy, err_report_hold_upset_repaired, table_report_and_map_copy_upsets; test-scrub: upset_each_copy_of_count_stages; test-top-upset: error_report_upsets, cfg_upsets_while_gated
