@@ -574,21 +574,17 @@ module brn_cfg (
 
   // ---- Functional error report ------------------------------------------------
 
-  // The flags leave a register so that no unit input reaches them in the same tick
-  reg [`BRN_ERR_COUNT_W-1:0] fn_corrected_reg;
-  reg [`BRN_ERR_COUNT_W-1:0] fn_uncorrectable_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      fn_corrected_reg     <= {`BRN_ERR_COUNT_W{1'b0}};
-      fn_uncorrectable_reg <= {`BRN_ERR_COUNT_W{1'b0}};
-    end else begin
-      fn_corrected_reg     <= fn_corrected_next;
-      fn_uncorrectable_reg <= fn_uncorrectable_next;
-    end
-  end
-
-  assign fn_corrected     = fn_corrected_reg;
-  assign fn_uncorrectable = fn_uncorrectable_reg;
+  // The flags leave a register so that no unit input reaches them in the same tick. The
+  // copies run on the free-running clock and load only in gated ticks, so they are
+  // repaired while the gate is closed, as the engine's other copies are.
+  brn_err_report u_err_report (
+      .clk               (clk_free),
+      .rst_n             (rst_n),
+      .we                (tick_en),
+      .corrected_next    (fn_corrected_next),
+      .uncorrectable_next(fn_uncorrectable_next),
+      .corrected         (fn_corrected),
+      .uncorrectable     (fn_uncorrectable)
+  );
 
 endmodule
