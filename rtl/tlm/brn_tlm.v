@@ -226,6 +226,7 @@ module brn_tlm (
 
   wire        hk_pending;
   wire        hk_start;
+  wire        hk_advance;
   wire [31:0] hk_word;
 
   brn_tlm_hk u_hk (
@@ -234,7 +235,7 @@ module brn_tlm (
       .hk_due           (hk_due),
       .hk_data          (hk_data),
       .start            (hk_start),
-      .word_index       (index_reg[5:0]),
+      .advance          (hk_advance),
       .pending          (hk_pending),
       .word             (hk_word),
       .hk_snapshot_pulse(hk_snapshot_pulse),
@@ -376,6 +377,7 @@ module brn_tlm (
   assign s_cnt_ready = ((state_reg == ST_COUNTERS) && out_room) || (state_reg == ST_IDLE);
   assign log_entry_pop = load && (state_reg == ST_LOG) && (phase_reg == 2'd2);
   assign raw_pop = load && (state_reg == ST_RAW) && (index_reg == LAST_RAW_WORD);
+  assign hk_advance = load && (state_reg == ST_HK);
 
   // ---- Source time-out -----------------------------------------------------------
 

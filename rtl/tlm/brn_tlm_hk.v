@@ -10,7 +10,7 @@ module brn_tlm_hk (
     input  wire                      hk_due,
     input  wire [`BRN_HK_DATA_W-1:0] hk_data,
     input  wire                      start,
-    input  wire [               5:0] word_index,
+    input  wire                      advance,
     output wire                      pending,
     output wire [              31:0] word,
     output wire                      hk_snapshot_pulse,
@@ -41,17 +41,68 @@ module brn_tlm_hk (
 
   // ---- Snapshot ------------------------------------------------------------------
 
-  reg [`BRN_HK_DATA_W-1:0] snapshot_reg;
+  // Each word is held with its own SECDED check bits, and the words move down one
+  // place at every word of the packet, so the word sent is always at the front
+  localparam WORDS = `BRN_HK_DATA_W / 32;
+  localparam CODE_W = 39;
+  localparam SNAPSHOT_W = WORDS * CODE_W;
+
+  wire [SNAPSHOT_W-1:0] encoded;
+
+  genvar index;
+  generate
+    for (index = 0; index < WORDS; index = index + 1) begin : g_encode
+      brn_secded_enc #(
+          .DATA_W(32)
+      ) u_encoder (
+          .data(hk_data[32*index+:32]),
+          .code(encoded[CODE_W*index+:CODE_W])
+      );
+    end
+  endgenerate
+
+  reg [SNAPSHOT_W-1:0] snapshot_reg;
 
   always @(posedge clk) begin
-    if (start) snapshot_reg <= hk_data;
+    if (start) snapshot_reg <= encoded;
+    else if (advance) snapshot_reg <= {{CODE_W{1'b0}}, snapshot_reg[SNAPSHOT_W-1:CODE_W]};
   end
 
-  // Words past the snapshot read as 0, so the index never reads past its end
-  localparam SPAN_W = 32 << 6;
+  // ---- Word decode ---------------------------------------------------------------
 
-  wire [SPAN_W-1:0] snapshot_span = {{(SPAN_W - `BRN_HK_DATA_W) {1'b0}}, snapshot_reg};
+  // The front word and the one behind it are both decoded, so the word register is
+  // loaded a tick ahead and the decoders stay off the path into the CRC
+  wire [31:0] front_word;
+  wire [31:0] second_word;
+  wire        unused_front_corrected;
+  wire        unused_front_uncorrectable;
+  wire        unused_second_corrected;
+  wire        unused_second_uncorrectable;
 
-  assign word = snapshot_span[32*word_index+:32];
+  brn_secded_dec #(
+      .DATA_W(32)
+  ) u_front_decoder (
+      .code         (snapshot_reg[0+:CODE_W]),
+      .data         (front_word),
+      .corrected    (unused_front_corrected),
+      .uncorrectable(unused_front_uncorrectable)
+  );
+
+  brn_secded_dec #(
+      .DATA_W(32)
+  ) u_second_decoder (
+      .code         (snapshot_reg[CODE_W+:CODE_W]),
+      .data         (second_word),
+      .corrected    (unused_second_corrected),
+      .uncorrectable(unused_second_uncorrectable)
+  );
+
+  reg [31:0] word_reg;
+
+  always @(posedge clk) begin
+    word_reg <= advance ? second_word : front_word;
+  end
+
+  assign word = word_reg;
 
 endmodule
