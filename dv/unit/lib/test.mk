@@ -106,7 +106,7 @@ $(LIB_BUILD)/sync/tb: $(LIB_TB)/tb_sync.cpp $(LIB_DEPS)
 	$(call lib_verilate,$(@D),brn_sync,$<,-GWIDTH=4 -GSTAGES=3 -GRESET_VALUE="4'h5")
 
 $(LIB_BUILD)/clock_gate/tb: $(LIB_TB)/tb_clock_gate.cpp $(LIB_DEPS)
-	$(call lib_verilate,$(@D),brn_clock_gate,$<,)
+	$(call lib_verilate,$(@D),brn_clock_gate,$<,--public-flat-rw)
 
 # ---- Test list ---------------------------------------------------------------
 
