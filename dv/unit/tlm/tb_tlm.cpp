@@ -1364,6 +1364,63 @@ TEST_CASE(hk_packets_backpressure) {
   env.check_framing();
 }
 
+// One bit flipped in several snapshot words while each housekeeping packet waits and
+// is sent. The words move towards the front as they are sent, so a word is flipped at
+// most once, by its place counted from the front.
+TEST_CASE(hk_snapshot_upsets) {
+  Env env;
+  env.hk_random = true;
+  start(env);
+  constexpr int kState = 8;   // ST_HK
+  constexpr int kHeader = 1;  // ST_HEADER
+  constexpr int kKindHk = 1;
+  constexpr int kCodeBits = 39;
+  auto& snapshot = env.root->brn_tlm__DOT__u_hk__DOT__snapshot_reg;
+  brn::Watchdog watchdog(2000000);
+  std::array<bool, kHkPayload> flipped{};
+  int flips = 0;
+  int flips_sending = 0;
+  int packets_flipped = 0;
+  bool in_packet = false;
+  for (int round = 0; round < 40; ++round) {
+    env.tready_rate = (round % 5 == 2) ? 0.2 : 0.7;
+    const int wait = 200 + env.random32() % 300;
+    env.request_hk();
+    for (int tick = 0; tick < wait; ++tick) {
+      env.step();
+      watchdog.tick();
+      const int state = env.root->brn_tlm__DOT__state_reg;
+      const bool hk = env.root->brn_tlm__DOT__kind_reg == kKindHk && (state == kHeader || state == kState);
+      if (hk && !in_packet) {
+        flipped.fill(false);
+        ++packets_flipped;
+      }
+      in_packet = hk;
+      if (!hk || env.random32() % 4 != 0) continue;
+
+      // Words already sent have left the front
+      const int sent = state == kState ? env.root->brn_tlm__DOT__index_reg : 0;
+      const int place = env.random32() % (kHkPayload - sent);
+      if (flipped[sent + place]) continue;
+      flipped[sent + place] = true;
+      const int bit = place * kCodeBits + env.random32() % kCodeBits;
+      snapshot[bit / 32] ^= 1u << (bit % 32);
+      ++flips;
+      if (state == kState) ++flips_sending;
+    }
+  }
+  env.tready_rate = 0.7;
+  env.run_until_idle();
+  std::printf("  %d bits flipped in %d packets, %d of them while words were sent\n", flips, packets_flipped,
+              flips_sending);
+  CHECK_GT(packets_flipped, 30);
+  CHECK_GT(flips, 300);
+  CHECK_GT(flips_sending, 200);
+  CHECK_GT(env.hk_snapshots.size(), 30u);
+  check_hk_packets(env);
+  env.check_framing();
+}
+
 // ---- All packet types ----------------------------------------------------------------
 
 // Histogram, housekeeping, raw-event and log packets interleaved under random
