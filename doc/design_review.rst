@@ -359,3 +359,15 @@ audit's result is the table of long-lived control state in the Interface Specifi
      - medium
      - The assumption asks for the half to be free in the decision tick, as the period scheduler requires, and the free flag is built from registered state. Both proof tasks pass with boundaries possible.
      - formal-hist; formal-period
+
+   * - U27
+     - An upset of a clock-gate enable latch while clk is high and the gate closed gives the gated unit an extra rising edge in mid-period, while its inputs may be changing or already carry the next tick's request, so a transfer can be taken twice or a register can capture an unsettled value. An upset of an open gate's latch cuts the high phase short.
+     - high
+     - Each clock gate holds its enable in three latches (three ICG cells in the synthesis version) loaded from the same enable, and gclk is the majority of the three gated clocks. The majority is positive unate, so it gives no glitch while the copies switch together, and an upset copy is outvoted until it is reloaded in the next low phase.
+     - test-lib: clock_gate_latch_upsets; test-top-upset: clock_gate_latch_upsets
+
+   * - U28
+     - The housekeeping snapshot was held in plain flops from the start of its packet until each word was loaded, so one upset changed the copy of a count that the packet carried.
+     - medium
+     - Each snapshot word is held with its own SECDED check bits. The words move to the front as they are sent, and the two front words are decoded, so the corrected word is registered a tick ahead and the packet keeps its timing. This adds 305 flops (check bits and the word register) where triplication would add 2,496 flops and 1,248 voters, and the shift replaces the 39-way word select. Two upsets in one word still give one wrong word, as the telemetry section specifies.
+     - test-tlm: hk_snapshot_upsets; test-top-telemetry: housekeeping_snapshot_upsets

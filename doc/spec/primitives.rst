@@ -309,11 +309,21 @@ default, ``TMR`` = 0, keeps single registers. The shaper's result queues use
 Clock gate
 ~~~~~~~~~~
 
-``brn_clock_gate`` gates ``clk`` with a latch that is transparent while
-``clk`` is low, so ``gclk`` = ``clk`` AND the latched (``enable`` OR
-``force_on``). Changes of the enables while ``clk`` is high take effect from the
-next rising edge. The synthesis version is the ``sg13g2_lgcp_1`` cell. It is the
-only latch in the design and the only black box in elaboration checks.
+``brn_clock_gate`` holds (``enable`` OR ``force_on``) in three latches, each
+transparent while ``clk`` is low, and gates ``clk`` with each of them. ``gclk`` is
+the majority of the three gated clocks, so in normal operation ``gclk`` = ``clk``
+AND the latched enable. Changes of the enables while ``clk`` is high take effect
+from the next rising edge. The synthesis version is built of three ``sg13g2_lgcp_1``
+cells and the majority gate. Its latches are the only latches in the design, and
+the clock gate is the only black box in elaboration checks.
+
+The three latches are loaded from the same enable in every low phase, so the three
+gated clocks rise and fall together. The majority is positive unate, so it gives no
+glitch while they switch. A latch upset in either phase is outvoted, and the latch is
+loaded again in the next low phase, so one upset moves no edge of ``gclk``. With a
+single latch, an upset of a closed gate while ``clk`` is high would give the unit an
+extra rising edge in mid-period. The three cells have the same inputs and must not be
+merged by synthesis.
 
 Synchronizer
 ~~~~~~~~~~~~

@@ -360,6 +360,10 @@ second count, both bank records, both period records, ``IRQ_STATUS``,
 counters, and the bus state listed in the bus slave section. One upset in one copy is
 voted out in the same tick and corrected at the next clock edge.
 
+Each unit clock gate holds its enable in three latches and takes the majority of the
+three gated clocks (see the clock gate among the primitives), so one latch upset
+neither drops nor adds a clock edge of a unit.
+
 The registers below are not triplicated, because each is rewritten for every transfer,
 entry, read or clock cycle, so an upset changes at most that one event and never a count.
 
@@ -371,5 +375,4 @@ entry, read or clock cycle, so an upset changes at most that one event and never
    read address, read data and response registers   one transfer returns a wrong value or response
    log slots and the log output register            one entry lost, altered or added
    ``MTIME_HI`` latch                               one ``MTIME_HI`` read returns a wrong value
-   clock-gate enable latches (library)              one unit misses or gains one clock edge
    ================================================ ================================================

@@ -167,8 +167,9 @@ Housekeeping packet
 ``hk_due`` sets the pending flag, and the start of a housekeeping packet clears it. When
 ``hk_due`` is high while the flag is set and no housekeeping packet starts in that
 tick, ``hk_skip_pulse`` is high in the next tick. In the start tick all 39 words of
-``hk_data`` are registered, and the payload is sent from those registers.
-``hk_snapshot_pulse`` is high in the tick after the start tick.
+``hk_data`` are registered with their check bits, and the payload is sent from those
+registers (see the upset protection below). ``hk_snapshot_pulse`` is high in the tick
+after the start tick.
 
 Event-log packet
 ~~~~~~~~~~~~~~~~
@@ -260,3 +261,26 @@ ground recognizes the packet by its length and by the ``FSM_RECOVER`` entry with
 argument 9. The counts of its half are lost to the ground, but the readout in
 ``brn_hist`` still runs to its end and clears them, so the next period of that half
 starts from zero.
+
+Upset protection
+~~~~~~~~~~~~~~~~
+
+The packet number is a self-correcting triplicated register, and the packetizer state
+is covered by the recovery and the source time-out above. The housekeeping snapshot is
+held from the start tick of its packet until its last word is loaded, which can take
+many ticks while the output is stalled.
+
+Each snapshot word is held as a (39,32) SECDED codeword written by the library encoder
+in the start tick. At every payload word loaded, the words move one place towards the
+front. The front word and the one behind it are each corrected by a library decoder,
+and the word to be loaded next is registered one tick ahead, so the payload word comes
+from a register and the packet is the same, word for word and tick for tick, as
+without the check bits. One upset anywhere in the snapshot therefore changes no payload
+word. The registered word is rewritten in every tick, so an upset there changes one
+word of one packet only when it falls in the tick before that word is loaded, as in the
+output buffer.
+
+Two upsets in the same codeword before it is sent are not corrected. The decoder then
+passes the stored data bits unchanged, so the packet carries a wrong copy of that one
+count with a good CRC. Nothing reports it. The count itself is not changed, and the
+next housekeeping packet carries it again.

@@ -138,6 +138,10 @@ worst effect of one upset in it.
      - TMR
      - none
    * - tlm
+     - housekeeping snapshot
+     - SECDED per word, corrected at the front of the snapshot
+     - none; two upsets in one word give one wrong word in one packet
+   * - tlm
      - CRC, header, arbiter turn, prescale counts, token bucket, housekeeping request
      - rewritten per packet or bounded by its own limit
      - one packet with a bad CRC, one raw-event decision, one housekeeping packet
@@ -167,4 +171,8 @@ worst effect of one upset in it.
    * - lib
      - FIFO pointers, count and not-full flag with the ``TMR`` option
      - TMR
+     - none
+   * - lib
+     - clock-gate enable latches
+     - three latches a gate, majority of the gated clocks, reloaded in every low phase
      - none
