@@ -15,6 +15,7 @@
 public_flat_rd -module "*" -var "*_reg"
 public_flat_rd -module "brn_clock_gate" -var "enable"
 public_flat_rd -module "brn_clock_gate" -var "force_on"
+public_flat_rd -module "brn_clock_gate" -var "gclk"
 public_flat_rd -module "brn_ram_1p" -var "cs"
 public_flat_rd -module "brn_ram_1p" -var "we"
 public_flat_rd -module "brn_ram_1p" -var "addr"
@@ -73,6 +74,9 @@ public_flat_rw -module "brn_shaper_shadow" -var "s8_shadow_reg"
 public_flat_rw -module "brn_tlm" -var "index_reg"
 public_flat_rw -module "brn_tlm" -var "kind_reg"
 public_flat_rw -module "brn_tlm" -var "state_reg"
+
+// Clock-gate latches flipped in mid-phase
+public_flat_rw -module "brn_clock_gate" -var "enable_latch"
 
 // Log requests forced by the telemetry cases
 public_flat_rw -module "brn_bnn_log" -var "log_valid_reg"

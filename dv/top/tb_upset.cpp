@@ -803,4 +803,95 @@ TEST_CASE(hist_packet_cut_short) {
   for (const std::string& text : env.flash().errors()) FAIL_CHECK("flash: " << text);
 }
 
+// ---- Clock-gate latches ----------------------------------------------------------------------
+
+// One latch copy of each of the five unit clock gates flipped in the middle of the high
+// phase over two periods at 100,000 events/s, mostly with the gate closed, copies in
+// rotation. Right after the flip the model is evaluated with clk still high. The gated
+// clock must not move, and after the next low phase the copies must agree again. Every
+// packet must equal the model and no checker may fire.
+TEST_CASE(clock_gate_latch_upsets) {
+  Probe probe;
+  REQUIRE(load_probe(probe));
+  BenchOptions options;
+  options.rate = 100000;
+  std::unique_ptr<Bench> bench(start_traffic(options));
+  TopEnv& env = bench->env();
+
+  constexpr int kGates = 5;
+  struct Gate {
+    vpiHandle latches = nullptr;
+    vpiHandle gclk    = nullptr;
+    int closed_flips  = 0;
+    int open_flips    = 0;
+    bool pending      = false;
+  };
+  std::array<Gate, kGates> gates;
+  for (int index = 0; index < kGates; ++index) {
+    const std::string base = "brn_top.u_sys.u_power.g_gate[" + std::to_string(index) + "].u_gate.";
+    gates[index].latches = probe.handle(base + "enable_latch");
+    gates[index].gclk    = probe.handle(base + "gclk");
+    REQUIRE(gates[index].latches != nullptr);
+    REQUIRE(gates[index].gclk != nullptr);
+    REQUIRE(probe.width(gates[index].latches) == 3);
+  }
+
+  // The hook runs after each rising edge, with clk high. A gate is hit only when its
+  // copies agree, one gate a tick in rotation, mostly with the gate closed.
+  int faults = 0;
+  int not_reloaded = 0;
+  uint64_t flips = 0;
+  bool armed = false;
+  env.add_hook([&](uint64_t tick) {
+    if (!armed) return;
+    for (Gate& gate : gates) {
+      if (!gate.pending) continue;
+      const uint64_t copies = probe.get(gate.latches);
+      if (copies != 0 && copies != 7 && not_reloaded++ < 4) FAIL_CHECK("latch copies differ after a low phase at " << tick);
+      gate.pending = false;
+    }
+    if (tick % 7 != 0) return;
+    Gate& gate = gates[(tick / 7) % kGates];
+    const uint64_t copies = probe.get(gate.latches);
+    const bool open = copies == 7;
+    if (open && (tick / 7) % 4 != 0) return;
+    const bool before = probe.get_bit(gate.gclk, 0);
+    const int copy = static_cast<int>(flips++ % 3);
+    CHECK(probe.flip_bit(gate.latches, copy));
+    env.top().eval();
+    const bool after = probe.get_bit(gate.gclk, 0);
+    if ((after != before || before != open) && faults++ < 4) {
+      FAIL_CHECK("gated clock moved from " << before << " to " << after << " at tick " << tick);
+    }
+    gate.pending = true;
+    ++(open ? gate.open_flips : gate.closed_flips);
+  });
+
+  armed = true;
+  bench->periods(2, kSpacing, 10000);
+  armed = false;
+  env.run(20000);
+  for (int index = 0; index < kGates; ++index) {
+    std::printf("  gate %d: %d flips with the gate closed, %d open\n", index, gates[index].closed_flips,
+                gates[index].open_flips);
+    CHECK_GT(gates[index].closed_flips, 100);
+  }
+  CHECK_EQ(faults, 0);
+  CHECK_EQ(not_reloaded, 0);
+  CHECK_GE(bench->compare(), 3);
+  const auto entries = log_entries(env.epoch());
+  CHECK_EQ(count_code(entries, reg::kLogFsmRecover), 0);
+  env.check_clean();
+
+  // Two copies of a closed gate must raise the gated clock in the same evaluation, or the
+  // single flips above could not have shown a fault. The run ends here, because the unit
+  // takes that edge.
+  env.run_until([&] { return probe.get(gates[0].latches) == 0; }, 100000);
+  REQUIRE(probe.get(gates[0].latches) == 0);
+  CHECK(probe.flip_bit(gates[0].latches, 0));
+  CHECK(probe.flip_bit(gates[0].latches, 1));
+  env.top().eval();
+  CHECK(probe.get_bit(gates[0].gclk, 0));
+}
+
 int main(int argc, char** argv) { return brn::run(argc, argv); }
