@@ -74,6 +74,7 @@ public_flat_rw -module "brn_shaper_shadow" -var "s8_shadow_reg"
 public_flat_rw -module "brn_tlm" -var "index_reg"
 public_flat_rw -module "brn_tlm" -var "kind_reg"
 public_flat_rw -module "brn_tlm" -var "state_reg"
+public_flat_rw -module "brn_tlm_hk" -var "snapshot_reg"
 
 // Clock-gate latches flipped in mid-phase
 public_flat_rw -module "brn_clock_gate" -var "enable_latch"

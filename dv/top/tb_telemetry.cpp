@@ -373,7 +373,18 @@ TEST_CASE(packets_under_backpressure) {
 
 // ---- Housekeeping contents ---------------------------------------------------------------------
 
-TEST_CASE(housekeeping_contents) {
+namespace {
+
+constexpr int      kCodeBits    = 39;  // SECDED codeword of one snapshot word
+constexpr uint64_t kStateHeader = 1;
+constexpr uint64_t kStateHk     = 8;
+constexpr uint64_t kKindHk      = 1;
+
+// With upsets, one bit of each of several snapshot words is flipped after the rising
+// edge while a housekeeping packet waits and is sent. The words move to the front as
+// they are sent, so a word is hit at most once, by its place counted from the front.
+// Every packet must then carry the words that the snapshot took.
+void housekeeping_run(bool upsets, uint32_t hk_period, int periods) {
   BenchOptions options;
   options.rate         = 20000;
   options.budget       = 60000000;
@@ -388,7 +399,7 @@ TEST_CASE(housekeeping_contents) {
   TelemetrySetup setup;
   setup.rate      = 2000;
   setup.burst     = 2;
-  setup.hk_period = 2;
+  setup.hk_period = hk_period;
   bench.reset_and_configure();
   REQUIRE(bench.boot(false));
   start_telemetry(bench, setup);
@@ -407,17 +418,65 @@ TEST_CASE(housekeeping_contents) {
     if (top.sense_strobe) sense[top.sense_rail & 3].push_back({tick, static_cast<uint16_t>(top.sense_data)});
   });
 
-  bench.periods(6, kSpacing);
+  Probe probe;
+  vpiHandle snapshot = nullptr;
+  vpiHandle state    = nullptr;
+  vpiHandle kind     = nullptr;
+  vpiHandle index    = nullptr;
+  std::vector<std::array<uint32_t, kHousekeepPayload>> held;
+  std::array<bool, kHousekeepPayload> flipped{};
+  bool in_packet = false;
+  int flips      = 0;
+  if (upsets) {
+    snapshot = probe.handle("brn_top.u_tlm.u_hk.snapshot_reg");
+    state    = probe.handle("brn_top.u_tlm.state_reg");
+    kind     = probe.handle("brn_top.u_tlm.kind_reg");
+    index    = probe.handle("brn_top.u_tlm.index_reg");
+    REQUIRE(snapshot && state && kind && index);
+    REQUIRE(probe.width(snapshot) == kHousekeepPayload * kCodeBits);
+    env.add_hook([&](uint64_t) {
+      const uint64_t current = probe.get(state);
+      const bool sending = probe.get(kind) == kKindHk && (current == kStateHeader || current == kStateHk);
+      if (sending && !in_packet) {
+        std::array<uint32_t, kHousekeepPayload> words{};
+        for (int word = 0; word < kHousekeepPayload; ++word) {
+          for (int bit = 0; bit < 32; ++bit) {
+            words[word] |= uint32_t{probe.get_bit(snapshot, word * kCodeBits + bit)} << bit;
+          }
+        }
+        held.push_back(words);
+        flipped.fill(false);
+      }
+      in_packet = sending;
+      if (!sending || rng()() % 2 != 0) return;
+      const int sent  = current == kStateHk ? static_cast<int>(probe.get(index)) : 0;
+      const int place = static_cast<int>(rng()() % (kHousekeepPayload - sent));
+      if (flipped[sent + place]) return;
+      flipped[sent + place] = true;
+      CHECK(probe.flip_bit(snapshot, place * kCodeBits + static_cast<int>(rng()() % kCodeBits)));
+      ++flips;
+    });
+  }
+
+  bench.periods(periods, kSpacing);
   drain_and_close(bench);
   const Epoch& epoch = env.epoch();
   const auto hk = packets_of(epoch, kPacketHousekeep);
+  if (upsets) {
+    std::printf("  %d snapshot bits flipped in %zu housekeeping packets\n", flips, held.size());
+    CHECK_EQ(held.size(), hk.size());
+    CHECK_GE(flips, 10 * static_cast<int>(hk.size()));
+    for (std::size_t packet = 0; packet < std::min(held.size(), hk.size()); ++packet) {
+      for (int word = 0; word < kHousekeepPayload; ++word) CHECK_EQ(hk[packet]->payload(word), held[packet][word]);
+    }
+  }
   const auto hists = env.histograms(epoch);
   REQUIRE(hk.size() >= 3u);
 
-  // Due at every second second tick after the HK_PERIOD write.
+  // Due once every HK_PERIOD second ticks after the HK_PERIOD write.
   std::vector<uint64_t> due;
   for (std::size_t index = seconds_before; index < epoch.second_ticks.size(); ++index) {
-    if ((index - seconds_before) % 2 == 1) due.push_back(epoch.second_ticks[index]);
+    if ((index - seconds_before) % hk_period == hk_period - 1) due.push_back(epoch.second_ticks[index]);
   }
   CHECK_EQ(hk.size(), due.size());
 
@@ -433,10 +492,13 @@ TEST_CASE(housekeeping_contents) {
     CHECK_LE(packet.offer_tick - second, 40u);
 
     // The packet starts in the boundary tick or after it, so it names the new period.
+    // The period begun at the last second tick has sent no histogram yet, and it
+    // follows the last one sent.
     uint32_t period = ~0u;
     for (const HistogramPacket& hist : hists) {
       if (epoch.bench_tick(hist.start_tick, env.now()) == second + 1) period = hist.period;
     }
+    if (second == epoch.second_ticks.back() && !hists.empty()) period = hists.back().period + 1;
     CHECK_EQ(packet.payload(reg::kHkPeriodNum), period);
     CHECK_EQ(packet.payload(reg::kHkBootStatus), boot_status);
     CHECK_EQ(packet.payload(reg::kHkBank0Record), bank0);
@@ -502,9 +564,15 @@ TEST_CASE(housekeeping_contents) {
   CHECK_GT(check.dropped, 0u);
   compare_raw(epoch, check, kSourceA, image.version);
   if (previous) CHECK_LE(uint64_t{previous->payload(reg::kHkRawDropped)}, check.dropped);
-  CHECK_GE(bench.compare(), 6);
+  CHECK_GE(bench.compare(), periods);
   env.check_clean();
 }
+
+}  // namespace
+
+TEST_CASE(housekeeping_contents) { housekeeping_run(false, 2, 6); }
+
+TEST_CASE(housekeeping_snapshot_upsets) { housekeeping_run(true, 1, 3); }
 
 // ---- Reset in the middle of each packet type ----------------------------------------------------
 
