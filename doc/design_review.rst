@@ -360,6 +360,24 @@ audit's result is the table of long-lived control state in the Interface Specifi
      - The assumption asks for the half to be free in the decision tick, as the period scheduler requires, and the free flag is built from registered state. Both proof tasks pass with boundaries possible.
      - formal-hist; formal-period
 
+   * - U24
+     - The readout index, flush step and flush amount of the histogram close are single registers held through a readout or a flush. One upset in the index during a readout repeats or skips counters in the packet, and a skipped counter keeps its count into the next packet of that half. One upset in the flush step or amount adds the flushed triggers to the wrong counter or adds a wrong number, and the ``CLOSE_FLUSH`` entry carries it.
+     - high
+     - The three registers are triplicated with voters in front of the next-state logic and the outputs, which keep their timing.
+     - test-hist: close_field_copy_upsets; test-top-upset: hist_close_state_upsets_200k
+
+   * - U25
+     - The triplicated registers of the classifier, histogram and telemetry units run on gated clocks, so a copy upset while the unit is idle is repaired only when its gate next opens. Without a bound on that wait, a second upset in another copy of the same bit would change the value.
+     - medium
+     - Each of these gates opens while the scrub unit has a request pending for the unit's memory, so a copy is repaired at the latest by the end of the next scrub pass. Two upsets in different copies of one register within one pass interval are the stated limit. The feature unit holds no triplicated register.
+     - test-top-upset: gated_copies_repaired_by_scrub
+
+   * - U26
+     - One upset in the coincidence tracker's tag closes its window early or late or moves it to the other half. One in the tracker or record pattern, the record bank or the rule index of a tracker close picks another rule. Each adds or loses one dead-time trigger or counts it in the other half.
+     - medium
+     - The tracker's tag, pattern and bad-table flag, the record's pattern, bank and bad-table flag and the rule index of both close stages are triplicated registers with voters. The bank and event flags of the close stages stay single, because an upset there changes only the fate of one trigger in its own half.
+     - test-coinc: tracker_field_upsets, tracker_record_upsets, close_index_upsets; test-top-upset: coinc_tracker_field_upsets
+
    * - U27
      - An upset of a clock-gate enable latch while clk is high and the gate closed gives the gated unit an extra rising edge in mid-period, while its inputs may be changing or already carry the next tick's request, so a transfer can be taken twice or a register can capture an unsettled value. An upset of an open gate's latch cuts the high phase short.
      - high

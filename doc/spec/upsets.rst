@@ -12,6 +12,15 @@ access unanswered. Data registers of the event path, whose upset changes one eve
 most, are not listed. The time-outs and their log arguments are given in the unit
 sections.
 
+The triplicated registers of the classifier, histogram and telemetry units run on the
+unit's gated clock, so a copy upset while the gate is closed is repaired only when the
+gate next opens. The gate request of each of these units includes a pending scrub request
+for the unit's memory, so every gate opens at least once in each scrub pass, and a copy is repaired
+at the latest by the end of the next pass. Two upsets in different copies of one register
+within one pass interval (``SCRUB_PERIOD``) are therefore the limit of this protection.
+The configuration engine's copies run on the free-running clock and are repaired in the
+next tick. The feature unit holds no triplicated register.
+
 The table below gives each group of long-lived control registers, its protection and the
 worst effect of one upset in it.
 
@@ -87,16 +96,16 @@ worst effect of one upset in it.
      - one register per slot pair, grant of the lowest request when age gives none
      - events of the slots involved leave out of age order
    * - coinc
-     - close pipeline stage valid, tracker flag, slot number and parity, created trigger
-       with its parity and dead-time flag, presented event slot and fate, tracker reload
-       counts, tracker open and record flags, record parity
+     - close pipeline stage valid, tracker flag, slot number, parity and rule index,
+       created trigger with its parity and dead-time flag, presented event slot and fate,
+       tracker reload counts, tracker open and record flags, tracker tag, pattern and
+       bad-table flag, record parity, pattern, bank and bad-table flag
      - TMR
      - none
    * - coinc
-     - close pipeline pattern bits and event flags, tracker tag and pattern, record fields
-     - rewritten per close or window
-     - one event given a wrong fate, one tracker trigger added, lost or counted in the
-       other half
+     - close pipeline bank and event flags
+     - rewritten per close
+     - one event or tracker trigger given a wrong fate in its own half
    * - feat
      - loop and compare steps
      - recovery, compare time-out (16 ticks)
@@ -119,8 +128,8 @@ worst effect of one upset in it.
      - none
    * - hist
      - readout index, flush step and flush amount
-     - rewritten per close
-     - wrong counters in one or two packets of one half, or one wrong flush count
+     - TMR
+     - none
    * - hist
      - active and closing half, created and retired counts
      - TMR

@@ -4,6 +4,7 @@
 
 #include <cstdio>
 #include <memory>
+#include <optional>
 #include <string>
 
 #include "brn_scrub_bench.h"
@@ -927,6 +928,141 @@ TEST_CASE(writeback_meets_row_write) {
   env.check_clean();
 }
 
+// The scrub read of a bank 1 row with a single error is placed so that the engine's row
+// write of that row falls exactly in the tick in which the write-back would be due. The
+// tick of a free write-back is measured in the same pass on bank 1 row 200, which the
+// stage never writes. The first attempt measures the lead from the SCRUB_PERIOD write to
+// the read, later attempts aim with it. In the meeting the row write must win and no
+// write-back may follow it.
+TEST_CASE(writeback_meets_row_write_same_tick) {
+  ScrubRun run;
+  BenchOptions options;
+  options.rate = 0;
+  REQUIRE(start(run, options, model::kScrubPeriodMax));
+  TopEnv& env = run.env();
+  WordMap map(run.probe);
+
+  MemoryWord first = map.word(model::kMemNetwork, 256, "network bank 1 row 0");
+  REQUIRE(resolve(run.probe, first));
+  const std::string base = first.array.substr(0, first.array.size() - 4);
+  vpiHandle select  = run.probe.handle(base + ".cs");
+  vpiHandle write   = run.probe.handle(base + ".we");
+  vpiHandle address = run.probe.handle(base + ".addr");
+  vpiHandle data    = run.probe.handle(base + ".wdata");
+  vpiHandle memory  = run.probe.handle(first.array);
+  REQUIRE(select && write && address && data && memory);
+
+  // Bank 1 rows on the RAM port: reads, new-data writes and write-backs, which differ
+  // from the stored row in at most the one planted bit.
+  constexpr uint32_t kFreeRow = 200;
+  std::map<uint32_t, uint64_t> read_at;
+  std::map<uint32_t, uint64_t> written_at;
+  std::map<uint32_t, std::vector<uint64_t>> written_back;
+  uint32_t last_written = 0;
+  env.add_hook([&](uint64_t tick) {
+    if (env.in_reset() || !run.probe.get(select)) return;
+    const uint64_t word = run.probe.get(address);
+    if (word < 256) return;
+    const uint32_t row = static_cast<uint32_t>(word - 256);
+    if (!run.probe.get(write)) {
+      read_at[row] = tick;
+      return;
+    }
+    vpiHandle stored = run.probe.word(memory, static_cast<int>(word));
+    int differing = 0;
+    for (int bit = 0; bit < 620 && differing < 2; ++bit) {
+      differing += run.probe.get_bit(data, bit) != run.probe.get_bit(stored, bit);
+    }
+    if (differing < 2) {
+      written_back[row].push_back(tick);
+      return;
+    }
+    written_at[row] = tick;
+    last_written = row;
+  });
+
+  // The fastest SCLK halves the stage; the REBOOT cases test the dividers.
+  CHECK(env.write_ok(reg::kSpiDiv, 0));
+  CHECK(env.write_ok(reg::kCommand, reg::kCmdReboot));
+  REQUIRE(env.run_until([&] { return written_at.size() >= 3; }, 2000000));
+
+  // Row writes are predicted from the mean spacing since the first row, and each attempt
+  // aims with the prediction error of the one before.
+  int64_t lead       = 1 + 3 * (282 + 256) + 8;
+  int64_t write_back = 3;  // read to free write-back, measured on row 200 in every pass
+  int64_t correction = 0;
+  int meetings = 0;
+  for (int attempt = 0; attempt < 4 && meetings == 0; ++attempt) {
+    const uint32_t previous = last_written;
+    const uint32_t base     = written_at.begin()->first;
+    REQUIRE(previous > base);
+    const uint64_t spacing  = written_at[previous] - written_at[previous - 1];
+    auto predicted = [&](uint32_t row) {
+      const uint64_t span = written_at[previous] - written_at[base];
+      return int64_t(written_at[previous] + (span * (row - previous) + (previous - base) / 2) / (previous - base));
+    };
+    const uint64_t earliest = std::max(env.now() + 2000, run.monitor.starts().back() + kUnit + 200);
+    uint32_t target = 0;
+    uint64_t offer  = 0;
+    for (uint32_t row = previous + 1; row < kNetRows; ++row) {
+      const int64_t due = predicted(row) + correction - write_back - lead - 3 * int64_t(row);
+      if (due >= int64_t(earliest)) {
+        target = row;
+        offer  = uint64_t(due);
+        break;
+      }
+    }
+    if (!target) break;
+    const int64_t expected_write = predicted(target);
+    const int64_t expected_read  = int64_t(offer) + lead + 3 * int64_t(target);
+
+    env.run(offer - 1 - env.now());
+    MemoryWord row = map.word(model::kMemNetwork, 256 + target, "network bank 1 row " + std::to_string(target));
+    MemoryWord free_row = map.word(model::kMemNetwork, 256 + kFreeRow, "network bank 1 row 200");
+    REQUIRE(resolve(run.probe, row));
+    REQUIRE(resolve(run.probe, free_row));
+    if (decodes_clean(run.probe, row)) CHECK(upset(run.probe, row, false, 17 + attempt));
+    CHECK(upset(run.probe, free_row, false, 40 + attempt));
+    written_back.erase(target);
+    written_back.erase(kFreeRow);
+    const int request = env.axil().write(reg::kScrubPeriod, 1, 0xF, true);
+    REQUIRE(env.run_until([&] { return read_at.count(target) && read_at[target] >= offer; }, 10000));
+    const AxilResult& result = env.axil().result(request);
+    CHECK_EQ(int(result.resp), int(kRespOkay));
+    env.epoch().model->scrub_schedule().set_period(result.accept_tick, 1);
+    CHECK(env.write_ok(reg::kScrubPeriod, model::kScrubPeriodMax));
+    lead = int64_t(read_at[target]) - int64_t(offer) - 3 * int64_t(target);
+    REQUIRE(env.run_until([&] { return written_at.count(target) != 0 && !written_back[kFreeRow].empty(); }, 4 * spacing));
+    REQUIRE(read_at.count(kFreeRow));
+    write_back = int64_t(written_back[kFreeRow].front()) - int64_t(read_at[kFreeRow]);
+    const int64_t distance = int64_t(written_at[target]) - int64_t(read_at[target]);
+    std::printf("  attempt %d: row %u written %+lld ticks from its scrub read, free write-back %+lld "
+                "(write %+lld and read %+lld from the aim)\n",
+                attempt, target, static_cast<long long>(distance), static_cast<long long>(write_back),
+                static_cast<long long>(int64_t(written_at[target]) - expected_write),
+                static_cast<long long>(int64_t(read_at[target]) - expected_read));
+    env.run(4);
+    CHECK(decodes_clean(run.probe, free_row));
+    correction = int64_t(written_at[target]) - predicted(target);
+    if (distance != write_back) continue;
+
+    // The row write took the write-back's tick; no write-back of the row follows it.
+    ++meetings;
+    for (uint64_t tick : written_back[target]) {
+      if (tick >= read_at[target]) FAIL_CHECK("row " << target << " written back at tick " << tick << " after its scrub read");
+    }
+    CHECK(decodes_clean(run.probe, row));
+  }
+  CHECK_GE(meetings, 1);
+
+  REQUIRE(env.run_until([&] { return (env.read(reg::kStatus) & reg::kStatusSwapPending) != 0; }, 2000000));
+  CHECK_EQ(rows_differing_between_banks(run.probe, memory), 0);
+  CHECK_EQ(env.read(reg::mem_err(model::kMemNetwork)) >> 16, 0u);
+  run.bench->periods(2, kSpacing);
+  CHECK_GE(run.bench->compare(), 2);
+  env.check_clean();
+}
+
 // Register writes to page-buffer words with a single error, each offered a little later
 // against the scrub read of its word: wherever the write falls against the read and the
 // write-back, the buffer keeps the written data. A read before the write finds the error
@@ -1024,6 +1160,176 @@ TEST_CASE(writeback_meets_functional_write) {
   std::printf("  %d writes between a scrub read and its write-back\n", meetings);
   CHECK_GE(meetings, 3);
   CHECK_EQ(env.read(reg::mem_err(model::kMemCfg)), found);
+  finish(run, 1, 1);
+}
+
+// Register reads of word 62 and writes of word 63 of the page buffer, each offered so
+// that its first tick on the engine port is a tick in which the scrub presents a page
+// buffer word. The register access is taken in that tick and the scrub request waits
+// for a later tick. Words 0 to 61 carry a single error each, so every scrub read that
+// was made to wait must still find and repair its word.
+TEST_CASE(page_buffer_scrub_meets_register_access) {
+  ScrubRun run;
+  BenchOptions options;
+  options.rate = 20000;
+  REQUIRE(start(run, options, 1));
+  TopEnv& env = run.env();
+  WordMap map(run.probe);
+
+  constexpr uint32_t kReadWord  = 62;
+  constexpr uint32_t kWriteWord = 63;
+  uint32_t written = 0x3C000000u;
+  CHECK_EQ(int(env.write(reg::kPageBuffer + 4 * kReadWord, 0x5AC3E10Fu)), int(kRespOkay));
+  CHECK_EQ(int(env.write(reg::kPageBuffer + 4 * kWriteWord, written)), int(kRespOkay));
+
+  // Engine request port and the scrub request of memory kind 9
+  vpiHandle pb_valid    = run.probe.handle(find_name(run.probe, "\\.u_cfg\\.pb_req_valid$"));
+  vpiHandle pb_ready    = run.probe.handle(find_name(run.probe, "\\.u_cfg\\.pb_req_ready$"));
+  vpiHandle pb_write    = run.probe.handle(find_name(run.probe, "\\.u_cfg\\.pb_req_we$"));
+  vpiHandle pb_address  = run.probe.handle(find_name(run.probe, "\\.u_cfg\\.pb_req_addr$"));
+  vpiHandle scrub_valid = run.probe.handle(find_name(run.probe, "\\.u_scrub\\.scrub_req_valid$"));
+  vpiHandle scrub_ready = run.probe.handle(find_name(run.probe, "\\.u_scrub\\.scrub_req_ready$"));
+  vpiHandle scrub_addr  = run.probe.handle(find_name(run.probe, "\\.u_scrub\\.scrub_req_addr$"));
+  REQUIRE(pb_valid && pb_ready && pb_write && pb_address && scrub_valid && scrub_ready && scrub_addr);
+
+  quiet_before_pass(run);
+  std::vector<MemoryWord> planted;
+  for (uint32_t flat = 0; flat < kReadWord; ++flat) {
+    planted.push_back(map.word(model::kMemCfg, flat, "page buffer word " + std::to_string(flat)));
+    REQUIRE(resolve(run.probe, planted.back()));
+    CHECK(upset(run.probe, planted.back(), false, static_cast<int>(flat % 30)));
+  }
+  const uint32_t errors_before = env.read(reg::mem_err(model::kMemCfg));
+
+  // Meeting record: the register access and the scrub word waiting in its first tick
+  struct Meeting {
+    bool     write        = false;
+    uint64_t tick         = 0;
+    bool     served       = false;
+    bool     scrub_taken  = false;
+    uint32_t scrub_word   = 0;
+    uint64_t scrub_later  = 0;
+    uint32_t later_word   = 0;
+  };
+  std::vector<Meeting> meetings;
+  std::vector<int> reads, writes;
+  std::vector<uint32_t> write_values;
+  const int kWanted = 3;
+  int read_meetings = 0, write_meetings = 0;
+  int64_t lead = -1;          // ticks from the offer call to the first tick on the engine port
+  uint64_t offered_at = 0;
+  uint64_t due = 0;
+  bool in_flight = false;
+  bool aiming    = true;
+  bool previous_valid = false;
+  bool previous_presented = false, previous_granted = false;
+  int64_t gap = 3;            // grant to the next presentation, measured while undisturbed
+  std::optional<uint64_t> last_grant;
+  std::optional<std::size_t> waiting;  // meeting whose scrub word is not yet taken
+
+  env.add_hook([&](uint64_t tick) {
+    if (env.in_reset()) return;
+    const bool presented = (run.probe.get(scrub_valid) >> model::kMemCfg) & 1;
+    const bool granted   = presented && ((run.probe.get(scrub_ready) >> model::kMemCfg) & 1);
+    const bool valid     = run.probe.get(pb_valid) != 0;
+    const bool started   = presented && (!previous_presented || previous_granted);
+    if (started && last_grant && !in_flight && tick < *last_grant + 16) gap = int64_t(tick) - int64_t(*last_grant);
+    previous_presented = presented;
+    previous_granted   = granted;
+
+    // First tick of a register access on the engine port
+    if (valid && !previous_valid && in_flight) {
+      lead = int64_t(tick) - int64_t(offered_at);
+      if (presented) {
+        Meeting meeting;
+        meeting.write       = run.probe.get(pb_write) != 0;
+        meeting.tick        = tick;
+        meeting.served      = run.probe.get(pb_ready) != 0;
+        meeting.scrub_taken = granted;
+        meeting.scrub_word  = static_cast<uint32_t>(run.probe.get(scrub_addr));
+        const uint32_t word = static_cast<uint32_t>(run.probe.get(pb_address));
+        if (word != (meeting.write ? kWriteWord : kReadWord)) FAIL_CHECK("engine request for word " << word);
+        meetings.push_back(meeting);
+        waiting = meetings.size() - 1;
+        (meeting.write ? write_meetings : read_meetings) += 1;
+      }
+    } else if (granted && waiting && tick > meetings[*waiting].tick) {
+      meetings[*waiting].scrub_later = tick;
+      meetings[*waiting].later_word  = static_cast<uint32_t>(run.probe.get(scrub_addr));
+      waiting.reset();
+    }
+    previous_valid = valid;
+    if (in_flight && env.axil().idle()) in_flight = false;
+
+    // Aim the next access at a scrub presentation, which follows each grant by the gap
+    // measured between undisturbed words.
+    if (granted) last_grant = tick;
+    if (aiming && granted && !in_flight && !due && (read_meetings < kWanted || write_meetings < kWanted)) {
+      const uint32_t word = static_cast<uint32_t>(run.probe.get(scrub_addr));
+      if (word + 6 < kReadWord && gap > 0) {
+        const int64_t span = lead < 0 ? 3 : lead;
+        int64_t ahead = gap;
+        while (ahead < span + 1) ahead += gap;
+        due = tick + static_cast<uint64_t>(ahead - span);
+      }
+    }
+    if (due && tick >= due) {
+      due       = 0;
+      in_flight = true;
+      offered_at = tick;
+      const bool write = read_meetings > write_meetings || (read_meetings == write_meetings && reads.size() > writes.size());
+      if (write) {
+        written += 0x00010001u;
+        write_values.push_back(written);
+        writes.push_back(env.axil().write(reg::kPageBuffer + 4 * kWriteWord, written, 0xF, true));
+      } else {
+        reads.push_back(env.axil().read(reg::kPageBuffer + 4 * kReadWord, true));
+      }
+    }
+  });
+  REQUIRE(next_pass_end(run));
+  if (read_meetings < kWanted || write_meetings < kWanted) REQUIRE(next_pass_end(run));
+  aiming = false;
+  REQUIRE(env.run_until([&] { return env.axil().idle() && !due; }, 2000));
+  env.run(200);
+
+  // Register side
+  for (int id : reads) {
+    const AxilResult& result = env.axil().result(id);
+    CHECK(result.done);
+    CHECK_EQ(int(result.resp), int(kRespOkay));
+    CHECK_EQ(result.data, 0x5AC3E10Fu);
+  }
+  for (int id : writes) {
+    CHECK(env.axil().result(id).done);
+    CHECK_EQ(int(env.axil().result(id).resp), int(kRespOkay));
+  }
+  CHECK_EQ(env.read(reg::kPageBuffer + 4 * kWriteWord), written);
+
+  // Each meeting: the register access taken in its first tick, the scrub word later
+  for (const Meeting& meeting : meetings) {
+    std::printf("  %s at tick %llu: register access %s, scrub word %u taken %+lld ticks later as word %u\n",
+                meeting.write ? "write" : "read", static_cast<unsigned long long>(meeting.tick),
+                meeting.served ? "taken" : "not taken", meeting.scrub_word,
+                meeting.scrub_later ? static_cast<long long>(meeting.scrub_later - meeting.tick) : -1LL,
+                meeting.later_word);
+    CHECK(meeting.served);
+    CHECK(!meeting.scrub_taken);
+    CHECK_GT(meeting.scrub_later, meeting.tick);
+    CHECK_EQ(meeting.later_word, meeting.scrub_word);
+  }
+  std::printf("  %d read and %d write meetings, %zu reads and %zu writes offered\n", read_meetings, write_meetings,
+              reads.size(), writes.size());
+  CHECK_GE(read_meetings, 1);
+  CHECK_GE(write_meetings, 1);
+
+  // Every planted word found once and repaired
+  for (const MemoryWord& word : planted) {
+    if (!decodes_clean(run.probe, word)) FAIL_CHECK(word.label << ": stored word does not decode clean");
+  }
+  const uint32_t errors_after = env.read(reg::mem_err(model::kMemCfg));
+  CHECK_EQ((errors_after & 0xFFFF) - (errors_before & 0xFFFF), uint32_t(planted.size()));
+  CHECK_EQ(errors_after >> 16, errors_before >> 16);
   finish(run, 1, 1);
 }
 

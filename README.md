@@ -89,6 +89,7 @@ make measure-scrub  # scrub pass time at 200,000 and 400,000 events/s, activity 
 make measure-stage         # stage of a full image at the reset value of SPI_DIV (outside CI)
 make measure-activity-raw  # activity at 1,000 events/s with raw events and housekeeping on (outside CI)
 make test-fixtures  # image builder and parser against the reference image (part of make test)
+make check-spec     # RTL, register headers and system model against the specification (part of make test)
 make format-check   # Verible format check of every RTL file, one file at a time
 ```
 
@@ -105,6 +106,15 @@ written by `gen_image.py` from the image layout of the interface specification.
 `make test-fixtures` checks that the generator still writes the committed files, and
 that the image builder and parser of the testbenches read every field, rebuild the same
 bytes and report each header, region and image fault as the boot does.
+
+`make check-spec` reads the top-level port table, the register map and the field, opcode
+and code tables of the interface specification, and fails on any table line it cannot
+parse. It compares them with the ports of `brn_top`, the address constants, decode,
+read fields and range checks of `brn_sys`, the shared definitions, the register header,
+the testbench register header and the register map of the system model. The register
+header test of `test-sys` and the case `register_reset_values` of `test-top` take their
+expected values from tables that `scripts/gen_reg_table.py` writes into the build
+folder from the same parse.
 
 The formal proofs, their cuts and depths are described in `dv/formal/proofs.rst`.
 
@@ -322,8 +332,14 @@ corners, setup and hold.
 Every pair that is not the ready of its own request has more than 0.3 ns of routed
 slack at both corners. `brn_scrub`, `brn_sel` and `brn_sys` have no such pair left.
 
-The loss and swap runs were built before the top-level period and conservation checkers
-were added, so they ran without them. The stress run and `make test-top` ran with them.
+The loss and swap figures above were measured before the top-level period and
+conservation checkers were added, so they ran without them. The stress run and
+`make test-top` ran with them. `tb_loss` now links the same model as `tb_top`, with
+every checker bound, and each loss run prints the dead time of its packets beside the
+model's and fails unless the two are equal. The dead time stays part of the loss figure.
+`make measure-stress` runs one process per seed of `STRESS_SEEDS` (at least three,
+1 2 3 by default), prints the figures of each seed and a total line, and fails unless
+every seed passes.
 
 The shaper figure compares the design with a double-precision model of the same filter
 fed with the same ADC samples. Fed with the pulse before ADC rounding, the same
@@ -391,11 +407,9 @@ but this was not checked by a run.
   running reload has already rewritten it, only the next scrub pass reports it again.
   A network row found while its bank waits for a reload is likewise left to the next
   pass, as the classifier section specifies.
-- A reload request during the release wait of a stage or in the tick an upload command
-  is accepted, and a scrub access to the page buffer in the tick of a register access,
-  are not tested at the top level. At the top level a scrub write-back meets a
-  configuration write to the same row only by chance; the exact meetings are covered by
-  the unit tests.
+- At the top level the exact meeting of a scrub write-back and a configuration write is
+  tested on a network row written by a stage only. The other memory kinds meet their
+  configuration writes exactly in the unit tests alone.
 - At the top level no unit raises a log entry in the first tick after reset, so the case
   `log_entry_first_tick` writes the output registers of the histogram and classifier
   units through public access.
@@ -409,8 +423,10 @@ but this was not checked by a run.
 - The dead-time rules of the reference model rest on a few timing details that the
   specification leaves open (queue entry freed in the staging tick, lone-event start,
   fate link spacing, feature unit spacing), listed in `dv/top/CASES.md`. The model has
-  no classifier pause, so it never predicts RELOAD for a full queue. The stress run was
-  made with seed 1 only, and the loss runs were made before the model had dead time.
+  no classifier pause, so it never predicts RELOAD for a full queue. The stress figure
+  was measured with seed 1 only, and the loss figures before the model had dead time.
+  The targets now run three seeds and compare dead time with the model, but neither was
+  run in full on this version.
 - The synthesis self-check reports "simulated", not "proved", for some of its checks.
   `make synth` does not take that as a proof: it proves the netlist equal to the RTL
   unit by unit with the equivalence checker and fails unless every unit and the top
@@ -424,5 +440,14 @@ but this was not checked by a run.
   (`make formal-mutants`) pass.
 - `brn_top.v` is 921 lines long, past the team's 600-line guide. It holds only the
   wiring of the eleven units.
-- Only the top-level testbenches have case lists in `dv/tests/cases/`. The unit
-  testbenches run every case they register.
+- Only the top-level testbenches, `test-fixtures` and `check-spec` have case lists in
+  `dv/tests/cases/`. The unit testbenches run every case they register.
+- `make check-spec` fails in two groups. `SCRUB_PERIOD` is a 16-bit register in the RTL
+  and the system model, read back in bits 15:0, while the register map gives the field
+  as bits 5:0. Writes above 40 are refused, so bits 15:6 always read 0. The Memory kinds
+  table names kind 4 `BRN_MEM_CLASS`, as the register header does, while `brn_defs.vh`
+  defines `BRN_MEM_CLASSIFIER`.
+- The register map gives reset 0 for `ACT_FEAT` to `SEL_COUNTERS`, but these count the
+  gate requests and memory selects of the memory initialization, which ends before any
+  register can be read. The specification gives no figure for that count, so the case
+  `register_reset_values` checks only that each is at most the ticks since reset.
