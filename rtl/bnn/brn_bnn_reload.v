@@ -70,36 +70,50 @@ module brn_bnn_reload (
   };
   wire [1:0] param_flags = param_ue_all | table_ue_flags;
   wire [1:0] param_pending;
-  wire [1:0] param_reload = (param_flags | param_pending) & bank_ok & ~bank_paused;
+  wire [1:0] reload_paused;
+  wire [1:0] param_reload = (param_flags | param_pending) & bank_ok & ~reload_paused;
 
   // A parameter word reported while its bank waits for another region, or in the tick
   // a row claims the bank, is held, and region 0 is asked for once that reload closes.
-  // A region 0 reload already waiting or running rewrites the word itself.
+  // A region 0 reload that is waiting or not yet accepted rewrites the word itself. One
+  // already accepted may have rewritten the word before this upset, so it is held too.
   wire [1:0] region0_covers;
   wire [1:0] row_claims;
-  wire [1:0] param_hold = param_flags & bank_ok & (bank_paused | row_claims) & ~region0_covers;
+  wire [1:0] region0_displaced;
+  wire [1:0] param_hold = (param_flags & bank_ok & (reload_paused | row_claims) & ~region0_covers) |
+      (region0_displaced & bank_ok);
   assign param_pending = param_held_reg & ~row_claims;
+  wire [1:0] param_release = param_pending & ~reload_paused;
 
   wire net_scrub_bank = net_scrub_addr[ADDR_W-1];
   wire [4:0] net_scrub_region = net_scrub_addr[7:3] + 5'd1;
   wire              net_scrub_reload = net_scrub_ue && (net_scrub_addr[7:0] < LAST_ROW_COUNT) &&
-      bank_ok[net_scrub_bank] && !bank_paused[net_scrub_bank];
+      bank_ok[net_scrub_bank] && !reload_paused[net_scrub_bank];
 
-  // Pause per bank
-  assign bank_paused[0] = reload_need_reg[0] || (reload_busy && !request_bank_reg);
-  assign bank_paused[1] = reload_need_reg[1] || (reload_busy && request_bank_reg);
+  // Pause per bank. A held report keeps its bank paused through the tick between the
+  // close and its own request, so that no event starts a pass in that tick.
+  assign reload_paused[0] = reload_need_reg[0] || (reload_busy && !request_bank_reg);
+  assign reload_paused[1] = reload_need_reg[1] || (reload_busy && request_bank_reg);
+  assign bank_paused = reload_paused | param_held_reg;
   assign classifier_paused = (bank_paused != 2'b00);
 
   assign region0_covers[0] = (reload_need_reg[0] && (need_region0_reg == 5'd0)) ||
-      (reload_busy && !request_bank_reg && (request_region_reg == 5'd0));
+      (request_valid_reg && !request_bank_reg && (request_region_reg == 5'd0));
   assign region0_covers[1] = (reload_need_reg[1] && (need_region1_reg == 5'd0)) ||
-      (reload_busy && request_bank_reg && (request_region_reg == 5'd0));
+      (request_valid_reg && request_bank_reg && (request_region_reg == 5'd0));
   assign row_claims[0] = (net_scrub_reload && !net_scrub_bank) || (weight_ue_valid && !ue_bank);
   assign row_claims[1] = (net_scrub_reload && net_scrub_bank) || (weight_ue_valid && ue_bank);
 
+  // A pass that was running when its bank paused can still report a row, and that row's
+  // region replaces a waiting region 0. The parameter report is then held like any other.
+  assign region0_displaced[0] = reload_need_reg[0] && (need_region0_reg == 5'd0) &&
+      !(request_take && !take_bank) && weight_ue_valid && !ue_bank;
+  assign region0_displaced[1] = reload_need_reg[1] && (need_region1_reg == 5'd0) &&
+      !(request_take && take_bank) && weight_ue_valid && ue_bank;
+
   // Held reports, requests, bad marks and regions
   always @* begin
-    param_held_next     = (param_held_reg | param_hold) & bank_ok & ~(param_pending & ~bank_paused);
+    param_held_next     = (param_held_reg | param_hold) & bank_ok & ~param_release;
     reload_need_next    = reload_need_reg;
     request_valid_next  = request_valid_reg;
     outstanding_next    = outstanding_reg;
@@ -176,6 +190,6 @@ module brn_bnn_reload (
   assign reload_req_valid  = request_valid_reg;
   assign reload_req_bank   = request_bank_reg;
   assign reload_req_region = request_region_reg;
-  assign active            = reload_busy || (reload_need_reg != 2'b00);
+  assign active            = reload_busy || (reload_need_reg != 2'b00) || (param_held_reg != 2'b00);
 
 endmodule
