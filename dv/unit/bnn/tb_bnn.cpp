@@ -981,15 +981,18 @@ TEST_CASE(disabled_and_table_errors) {
   CHECK_EQ(bench.network_select_cycles, select_before);
   CHECK_EQ(bench.reloads.size(), 0u);
 
-  // The second event finds its bank paused by the first and asks for no reload
+  // The second event finds its bank's region 0 reload accepted. The bench rewrites no
+  // word on a reload, so it still reads the failed word and asks once more after it.
   bench.flip_classifier_bit(0, 2);
   bench.flip_classifier_bit(0, 9);
   for (int i = 0; i < 2; ++i) bench.send(bench.make_event(0, rng, Expect::kReload));
   bench.drain();
   CHECK_EQ(bench.count_logs(kLogTableUe, kTableClassifier), 2);
-  REQUIRE(bench.reloads.size() == 1u);
+  REQUIRE(bench.reloads.size() == 2u);
   CHECK_EQ(bench.reloads[0].bank, 0);
   CHECK_EQ(bench.reloads[0].region, 0);
+  CHECK_EQ(bench.reloads[1].bank, 0);
+  CHECK_EQ(bench.reloads[1].region, 0);
 
   // Records flagged by the feature unit; the good event of bank 0 waits for the reload
   bench.write_classifier(0, bench.network(0).margin, true);
@@ -1005,10 +1008,10 @@ TEST_CASE(disabled_and_table_errors) {
   bench.drain();
   CHECK_EQ(bench.count_logs(kLogTableUe, 4), 1);
   CHECK_EQ(bench.count_logs(kLogTableUe, 5), 1);
-  REQUIRE(bench.reloads.size() == 3u);
-  CHECK_EQ(bench.reloads[1].bank, 0);
-  CHECK_EQ(bench.reloads[2].bank, 1);
-  CHECK_EQ(bench.reloads[1].region + bench.reloads[2].region, 0);
+  REQUIRE(bench.reloads.size() == 4u);
+  CHECK_EQ(bench.reloads[2].bank, 0);
+  CHECK_EQ(bench.reloads[3].bank, 1);
+  CHECK_EQ(bench.reloads[2].region + bench.reloads[3].region, 0);
   CHECK_EQ(bench.log_drops, 0);
 
   // With the log held, one entry waits and the others are counted as dropped
@@ -1024,8 +1027,9 @@ TEST_CASE(disabled_and_table_errors) {
   bench.drain();
   CHECK_EQ(bench.count_logs(kLogTableUe, 4), 2);
   CHECK_EQ(bench.log_drops, 2);
+  // The later two flagged events meet the first one's accepted reload: one more region 0
   CHECK_EQ(bench.ue_pulses, 7);
-  CHECK_EQ(bench.reloads.size(), 4u);
+  CHECK_EQ(bench.reloads.size(), 6u);
   CHECK(!bench.top()->classifier_paused);
   bench.check_outcomes();
 }
@@ -1277,10 +1281,10 @@ TEST_CASE(param_ue_reload) {
   CHECK(bench.events[other.id].classified);
   CHECK(!bench.events[waiting.id].classified);
 
-  // Both banks reported while bank 1 waits: only bank 0 asks, after bank 1
+  // Both banks reported while the bank 1 reload runs: bank 0 asks after it, and bank 1
+  // asks again after bank 0, because its running reload may have passed the word
   bench.param_ue_next = 3;
   bench.run(20);
-  // Bank 0 was reported in the second pulse while bank 1 waited: it asks after it
   REQUIRE(bench.reloads.size() == 1u);
   CHECK_EQ(bench.reloads[0].bank, 1);
   CHECK_EQ(bench.reloads[0].region, 0);
@@ -1290,7 +1294,13 @@ TEST_CASE(param_ue_reload) {
   CHECK_EQ(bench.reloads[1].bank, 0);
   CHECK_EQ(bench.reloads[1].region, 0);
   bench.reload_done(true);
+  bench.run(50);
+  REQUIRE(bench.reloads.size() == 3u);
+  CHECK_EQ(bench.reloads[2].bank, 1);
+  CHECK_EQ(bench.reloads[2].region, 0);
+  bench.reload_done(true);
   bench.drain();
+  CHECK_EQ(bench.reloads.size(), 3u);
   CHECK(!bench.top()->classifier_paused);
   CHECK(bench.events[waiting.id].classified);
   CHECK_EQ(bench.logs.size(), 0u);
@@ -1341,7 +1351,7 @@ TEST_CASE(param_ue_held) {
     bench.run(50);
     CHECK(!bench.top()->classifier_paused);
 
-    // A report during a region 0 reload of the same bank is covered by it
+    // A report during an accepted region 0 reload of the same bank asks again after it
     if (good) {
       bench.param_ue_next = 1;
       bench.run(20);
@@ -1351,10 +1361,166 @@ TEST_CASE(param_ue_held) {
       bench.run(20);
       bench.reload_done(true);
       bench.run(50);
-      CHECK_EQ(bench.reloads.size(), 3u);
+      REQUIRE(bench.reloads.size() == 4u);
+      CHECK_EQ(bench.reloads[3].bank, 0);
+      CHECK_EQ(bench.reloads[3].region, 0);
+      bench.reload_done(true);
+      bench.run(50);
+      CHECK_EQ(bench.reloads.size(), 4u);
       CHECK(!bench.top()->classifier_paused);
     }
   }
+}
+
+// A parameter report of bank 0 in each tick around a region 0 reload of that bank. While
+// the reload waits or is not yet accepted it covers the report. From its acceptance on
+// the word may already be rewritten, so a report from the tick after acceptance to the
+// close asks for region 0 again, and one after the close starts a reload of its own.
+TEST_CASE(param_ue_region0_ticks) {
+  enum Tick { kNeed, kRequested, kAccepted, kRunning, kClose, kAfterClose };
+  struct Point {
+    Tick tick;
+    const char* name;
+    size_t reloads;
+  };
+  const Point points[] = {
+      {kNeed, "need", 1},         {kRequested, "requested", 1}, {kAccepted, "accepted", 1},
+      {kRunning, "running", 2},   {kClose, "close", 2},         {kAfterClose, "after close", 2},
+  };
+  for (const Point& point : points) {
+    Bench bench;
+    auto& rng = brn::rng();
+    bring_up(bench, rng);
+    bench.restart_budget();
+    bench.drain();
+    auto* top = bench.top();
+
+    // First report and the need it leaves
+    bench.reload_ready_rate = 0.0;
+    bench.param_ue_next = 1;
+    bench.cycle();
+    CHECK(top->classifier_paused);
+    CHECK_EQ(static_cast<int>(top->reload_req_valid), 0);
+
+    // Need taken into a request
+    if (point.tick == kNeed) bench.param_ue_next = 1;
+    bench.cycle();
+    CHECK_EQ(static_cast<int>(top->reload_req_valid), 1);
+
+    // Request held, then accepted
+    if (point.tick == kRequested) bench.param_ue_next = 1;
+    bench.cycle();
+    CHECK_EQ(static_cast<int>(top->reload_req_valid), 1);
+    CHECK(bench.reloads.empty());
+    bench.reload_ready_rate = 1.0;
+    if (point.tick == kAccepted) bench.param_ue_next = 1;
+    bench.cycle();
+    CHECK_EQ(static_cast<int>(top->reload_req_valid), 0);
+    REQUIRE(bench.reloads.size() == 1u);
+    CHECK_EQ(bench.reloads[0].bank, 0);
+    CHECK_EQ(bench.reloads[0].region, 0);
+
+    // Reload running, then closed
+    bench.run(30);
+    if (point.tick == kRunning) bench.param_ue_next = 1;
+    bench.run(30);
+    CHECK(top->classifier_paused);
+    CHECK_EQ(bench.reloads.size(), 1u);
+    bench.reload_done(true);
+    if (point.tick == kClose) bench.param_ue_next = 1;
+    bench.cycle();
+    if (point.tick == kAfterClose) bench.param_ue_next = 1;
+    bench.cycle();
+
+    // Events sent after the report, so that none is in its pass when the bank pauses
+    Event waiting = bench.make_event(0, rng);
+    Event other = bench.make_event(1, rng);
+    bench.send(waiting);
+    bench.send(other);
+
+    // Second region 0 reload where one is due
+    bench.run(50);
+    std::printf("  report %s: %zu region 0 reloads\n", point.name, bench.reloads.size());
+    REQUIRE(bench.reloads.size() == point.reloads);
+    if (point.reloads == 2u) {
+      CHECK_EQ(bench.reloads[1].bank, 0);
+      CHECK_EQ(bench.reloads[1].region, 0);
+      CHECK(top->classifier_paused);
+      bench.reload_done(true);
+    }
+    bench.drain();
+    CHECK_EQ(bench.reloads.size(), point.reloads);
+    CHECK(!top->classifier_paused);
+    CHECK_EQ(static_cast<int>(top->reload_req_valid), 0);
+    CHECK(bench.events[waiting.id].classified);
+    CHECK(bench.events[other.id].classified);
+    CHECK_EQ(bench.logs.size(), 0u);
+    bench.check_outcomes();
+  }
+}
+
+// A region 0 need waits behind a bank 1 reload while a bank 0 pass that had already
+// issued its last row finds that row uncorrectable. The row's region takes the need, and
+// region 0 is asked for after it.
+TEST_CASE(param_ue_displaced_by_row) {
+  Bench bench;
+  auto& rng = brn::rng();
+  bring_up(bench, rng);
+  bench.restart_budget();
+  bench.drain();
+  auto* root = bench.root();
+
+  // Bank 1 reload accepted and left running
+  bench.param_ue_next = 2;
+  bench.run(10);
+  REQUIRE(bench.reloads.size() == 1u);
+  CHECK_EQ(bench.reloads[0].bank, 1);
+  CHECK_EQ(bench.reloads[0].region, 0);
+
+  // Last row of a bank 0 pass issued with two bits flipped
+  constexpr int kRow = 135;
+  bench.flip_network_bit(0, kRow, 3);
+  bench.flip_network_bit(0, kRow, 40);
+  Event failing = bench.make_event(0, rng, Expect::kReload);
+  bench.send(failing);
+  brn::Watchdog wait(5000);
+  while (!(root->brn_bnn__DOT__u_seq__DOT__seq_state_reg == 2 &&
+           root->brn_bnn__DOT__u_seq__DOT__issue_row_reg == kRow + 1)) {
+    bench.cycle();
+    wait.tick();
+  }
+
+  // Parameter report before the row's report
+  bench.param_ue_next = 1;
+  bench.cycle();
+  bench.cycle();
+  CHECK_EQ(bench.ue_pulses, 0);
+  bench.run(20);
+  CHECK_EQ(bench.ue_pulses, 1);
+  CHECK_EQ(bench.reloads.size(), 1u);
+
+  // Bank 1 closes, then the row region and region 0 of bank 0 follow
+  bench.reload_done(true);
+  bench.run(30);
+  REQUIRE(bench.reloads.size() == 2u);
+  CHECK_EQ(bench.reloads[1].bank, 0);
+  CHECK_EQ(bench.reloads[1].region, kRow / 8 + 1);
+  bench.write_row(0, kRow, bench.network(0).rows[kRow]);
+  bench.finish_cfg();
+  bench.reload_done(true);
+  bench.run(30);
+  REQUIRE(bench.reloads.size() == 3u);
+  CHECK_EQ(bench.reloads[2].bank, 0);
+  CHECK_EQ(bench.reloads[2].region, 0);
+  CHECK(bench.top()->classifier_paused);
+  bench.reload_done(true);
+
+  for (int i = 0; i < 4; ++i) bench.send(bench.make_event(i & 1, rng));
+  bench.drain();
+  CHECK_EQ(bench.reloads.size(), 3u);
+  CHECK(!bench.top()->classifier_paused);
+  CHECK(!bench.events[failing.id].classified);
+  bench.check_outcomes();
 }
 
 // The three scrub clients: every planted error found, write-backs, holes, a reload from
