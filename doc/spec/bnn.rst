@@ -351,15 +351,29 @@ not its log entry is kept. Queue words raise no pulse.
 A ``param_ue`` report, or an uncorrectable CLASSIFIER or network word found by the
 scrub, pauses its bank with a reload request under the same conditions: the bank is
 usable, not marked bad and not already waiting for a reload. A network row report that
-meets none of these is dropped, and the scrub finds the row again in its next pass.
+fails these conditions is dropped. The next event that reads the row ends as RELOAD and
+asks for its region, or the scrub finds the row again in its next pass. No log entry is
+written for these reports, because the reporting unit or the scrub logs them.
+
 A ``param_ue`` or CLASSIFIER report for a usable bank that waits for a reload of
 another region, or that meets a network row request for the bank in the same tick, is
 held. Region 0 of that bank is requested once that reload has closed good, and a failed
-reload drops the held report. A report that meets a region 0 reload of the same bank,
-waiting or outstanding, needs no new request, because that reload rewrites the word. No
-log entry is written for these, because the reporting unit or the scrub logs them.
+reload drops the held report. The bank stays paused while a report is held, so no event
+starts a pass in the tick between the close and the new request.
+
+A report that meets a region 0 reload of the same bank that still waits, or whose
+request is not yet accepted, needs no new request, because that reload rewrites the
+word. This includes the tick in which the request is accepted. A report from the next
+tick up to and including the tick of ``reload_done`` is held, because that reload may
+have rewritten the word before it was upset again. A report of a word that the running reload had not
+yet reached therefore costs one further region 0 reload. The held reports of a bank are
+one flag, so one reload is followed by at most one further region 0 reload, and that
+one asks for no other unless a word is found failed again while it runs.
+
 Events of a paused bank wait in the staging registers, and an event that was
-already in its pass completes with the words it read, which were good.
+already in its pass completes with the words it read, which were good. A failed row
+of such an event takes the place of a waiting region 0 request of its bank, and the
+parameter report is then held in the same way.
 
 The bound checker asserts on the network memory output and the datapath that no
 event is classified with a weight word that failed ECC. The uncorrectable flag of a
@@ -404,7 +418,7 @@ Activity
 
 ``busy`` is high during initialization and whenever the unit holds an event, a
 fate, a class record, a log entry, a pending pulse, a row write, a scrub access
-or response still due, a reload that is needed or outstanding, or a select output
+or response still due, a reload that is needed or outstanding, a held parameter report, or a select output
 high. ``network_select`` is high in the tick after every tick with a network
 memory access (initialization, row read, row write, scrub read, write-back).
 ``queue_select`` is high in the tick after every tick with a queue access, including

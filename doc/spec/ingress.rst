@@ -162,8 +162,8 @@ bit b of ``param_ue`` for one tick, where b is the bank of the word, one tick af
 read or scrub response. The classifier then pauses that bank and asks the configuration engine to
 reload region 0 of it, which rewrites the word (see the Classifier details section). A
 word of the shadow bank found by the scrub is reported the same way, and the
-configuration engine decides by the bank's use. A report that finds its bank already
-waiting for a reload is not kept, and the scrub reports the word again in its next pass.
+configuration engine decides by the bank's use. A report that meets a reload of its bank
+is handled as the Classifier details section specifies.
 
 Rules not stated in the specification
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

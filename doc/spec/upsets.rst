@@ -119,7 +119,7 @@ worst effect of one upset in it.
      - recovery, staging time-out (4 ticks), finish time-out (256 ticks)
      - one event lost or ended as reload pause
    * - bnn
-     - reload requests, region and bank marks
+     - reload requests, region and bank marks, held parameter reports
      - TMR
      - none
    * - hist
