@@ -732,6 +732,62 @@ TEST_CASE(ue_during_region_reload) {
   CHECK_EQ(logged, std::size_t(detections));
 }
 
+// A WINDOW word of the bank in force upset again after the region 0 reload that it started
+// has rewritten it, while that reload still runs. The second report is held, a second
+// region 0 reload rewrites the word, and every packet equals the model. The scrub comes
+// back only after 8 units, so only that second reload can repair the word in time.
+TEST_CASE(window_ue_during_region0_reload) {
+  ScrubRun run;
+  BenchOptions options;
+  options.rate = 50000;
+  REQUIRE(start(run, options, 8));
+  TopEnv& env = run.env();
+  WordMap map(run.probe);
+
+  MemoryWord word = map.word(model::kMemCoinc, 2, "WINDOW bank 0 layer 2");
+  REQUIRE(resolve(run.probe, word));
+  run.bench->periods(1, kSpacing, 1000);
+  env.generator().pause(env.now(), env.now() + 130000);
+  env.run(6000);
+  auto paused = [&] { return (env.read(reg::kStatus) & reg::kStatusPaused) != 0; };
+  auto region0_reads = [&](std::size_t from, uint64_t bytes) {
+    std::vector<uint64_t> ticks;
+    const auto& list = env.flash().commands();
+    for (std::size_t index = from; index < list.size(); ++index) {
+      if (list[index].opcode == 0x03 && list[index].address == uint32_t(kParamOffset) &&
+          list[index].bytes_out >= bytes) {
+        ticks.push_back(list[index].start_tick);
+      }
+    }
+    return ticks;
+  };
+
+  // First upset, found by the refresh reads, and its reload
+  const std::size_t commands = env.flash().commands().size();
+  CHECK(upset(run.probe, word, true, 1));
+  REQUIRE(env.run_until(paused, 2000));
+  REQUIRE(env.run_until([&] { return unchanged(run.probe, word); }, 40000));
+  REQUIRE(paused());
+  CHECK_EQ(region0_reads(commands, 0).size(), 1u);
+
+  // Second upset while that reload still runs
+  const uint64_t second_upset = env.now();
+  CHECK(upset(run.probe, word, true, 5));
+  env.run(100);
+  CHECK(paused());
+  auto settled = [&] { return unchanged(run.probe, word) && !paused(); };
+  const bool repaired = env.run_until(settled, 60000);
+  if (!repaired) FAIL_CHECK(word.label << ": not rewritten within 60,000 ticks of the second upset");
+  const std::vector<uint64_t> reads = region0_reads(commands, 4 * kParamWords);
+  std::printf("  region 0 reads: %zu, second upset at tick %llu\n", reads.size(),
+              static_cast<unsigned long long>(second_upset));
+  REQUIRE(reads.size() == 2u);
+  CHECK_GT(reads[1], second_upset);
+  env.run(200);
+  CHECK(!paused());
+  finish(run, 2, 3);
+}
+
 // An uncorrectable row in the shadow bank after a REBOOT has staged image A there and the
 // swap waits: the bank is not reloaded, loses its intact flag and is marked bad, the swap
 // is cancelled and logged, and the next boundary keeps bank 0.
