@@ -382,4 +382,4 @@ audit's result is the table of long-lived control state in the Interface Specifi
      - A parameter word reported uncorrectable while a region 0 reload of its bank was accepted and running started no new reload. The running reload may already have rewritten the word before the new upset, so the word stayed failed until the next scrub pass, up to one scrub revisit. A failed INGRESS word keeps its channel from counting singles and triggers for that time, and a failed WINDOW word changes how events are grouped. A row failed by a pass that was running when its bank paused also replaced a waiting region 0 request with its own region, with the same result, and a held report let its bank resume for one tick, in which an event could start a pass.
      - high
      - A waiting region 0 reload, or one whose request is not yet accepted, still covers the report, and so does the tick of acceptance. A report from the tick after acceptance up to and including the tick of the close is held and asks for region 0 when the reload closes good. A row that takes a waiting region 0 request holds the parameter report in the same way, and a held report keeps its bank paused. A report of a word that the running reload had not yet reached costs one further region 0 reload, and the held reports of a bank are one flag, so the reloads cannot repeat without a new failed word.
-     - test-bnn: param_ue_region0_ticks, param_ue_displaced_by_row, param_ue_reload, param_ue_held, disabled_and_table_errors
+     - test-bnn: param_ue_region0_ticks, param_ue_displaced_by_row, param_ue_reload, param_ue_held, disabled_and_table_errors; test-top-scrub: window_ue_during_region0_reload
