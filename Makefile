@@ -186,6 +186,10 @@ endef
 $(eval $(call record_run,test,))
 $(eval $(call record_run,sim,sim-))
 
+# record-run-TARGET keeps the same files for a target outside make test and make
+# formal (synth-tmr, test-netlist, a measurement), so the review results can read it.
+$(eval $(call record_run,run,))
+
 .PHONY: test
 test: | $(VENV)/.installed
 	@test -n "$(strip $(ALL_TESTS))" || { echo "error: no test is registered"; exit 1; }
@@ -213,6 +217,18 @@ coverage: | $(VENV)/.installed
 	fi
 	python3 scripts/coverage.py --data $(COVERAGE_DATA) --merged $(COVERAGE_MERGED) --list $(TOP_LIST) \
 	  --include $(RTL_ROOT)/include --exclusions $(COVERAGE_EXCLUSIONS) --covers $(COVER_CHECKERS)
+
+# ---- Review record ----------------------------------------------------------
+
+# The result of every target and case that the review tables name as covering a
+# finding, read from the records of make test, make formal, record-run-TARGET and the
+# measurement targets. Run it after those, because it runs nothing itself.
+REVIEW_RESULTS := doc/review_results.rst
+
+.PHONY: review-results
+review-results:
+	python3 scripts/review_results.py --review doc/design_review.rst --out $(REVIEW_RESULTS) --rtl $(RTL_ROOT) \
+	  $(addprefix --results ,$(RESULTS)/test $(RESULTS)/formal $(RESULTS)/run $(BUILD)/test)
 
 # ---- Tool steps -------------------------------------------------------------
 
