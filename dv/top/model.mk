@@ -23,21 +23,12 @@ TOP_MODEL_FLAGS_public = $(TOP_PUBLIC)
 
 # ---- Model ------------------------------------------------------------------
 
-# names.txt lists every signal of the design, public or not, for the upset injection.
-# It comes from the headers of a model that is verilated with every signal public
-# and never compiled. Names that Verilator makes up (__V*, _Vpast*, clk__0) are left out.
 $(TOP_MODEL_ROOT)/%/built: $(TOP_MODEL_INPUTS)
 	@mkdir -p $(dir $@)
-	@rm -rf $@ $(dir $@)names
+	@rm -rf $@
 	$(TOP_VERILATOR) $(VERILATOR_TEST_FLAGS) $(TOP_CFLAGS) $(TOP_MODEL_FLAGS_$*) \
 	  --top-module brn_top --Mdir $(dir $@) -o brn_top_model \
 	  +incdir+$(RTL_ROOT)/include -f $(TOP_LIST) -f $(CHECKER_LIST) $(abspath $(TOP_MODEL_HARNESS))
-	$(VERILATOR_BASE) --cc --quiet --assert --public-flat-rw --top-module brn_top --Mdir $(dir $@)names \
-	  +incdir+$(RTL_ROOT)/include -f $(TOP_LIST) -f $(CHECKER_LIST)
-	@grep -oh 'brn_top__DOT__[A-Za-z0-9_]*' $(dir $@)names/Vbrn_top*.h | sort -u | \
-	  sed -e 's/__DOT__/./g' -e 's/__BRA__/[/g' -e 's/__KET__/]/g' | \
-	  grep -v -e '__V' -e '\._V' -e '__[0-9][0-9]*$$' > $(dir $@)names.txt
-	@rm -rf $(dir $@)names
 	@touch $@
 
 # The stamp is reached through a pattern rule, so make would delete it as intermediate.
@@ -50,17 +41,43 @@ top-model-%: $(TOP_MODEL_ROOT)/%/built
 	+@$(MAKE) -s --no-print-directory -C $(TOP_MODEL_ROOT)/$* -f $(CURDIR)/scripts/link_model.mk \
 	  -j $(TOP_MODEL_JOBS) $(TOP_MODEL_OPT) objects
 
+# ---- Signal names -----------------------------------------------------------
+
+# names.txt lists every signal of the design, public or not, for the upset injection.
+# It comes from the headers of a model that is verilated with every signal public
+# and never compiled. Names that Verilator makes up (__V*, _Vpast*, clk__0) are left out.
+# The list does not depend on the flavour, so it is made once, and only when a
+# testbench that reads it is built.
+TOP_NAMES := $(TOP_MODEL_ROOT)/names.txt
+
+$(TOP_NAMES): $(TOP_MODEL_INPUTS)
+	@mkdir -p $(dir $@)
+	@rm -rf $@ $(TOP_MODEL_ROOT)/names
+	$(VERILATOR_BASE) --cc --quiet --assert --public-flat-rw --top-module brn_top --Mdir $(TOP_MODEL_ROOT)/names \
+	  +incdir+$(RTL_ROOT)/include -f $(TOP_LIST) -f $(CHECKER_LIST)
+	@grep -oh 'brn_top__DOT__[A-Za-z0-9_]*' $(TOP_MODEL_ROOT)/names/Vbrn_top*.h | sort -u | \
+	  sed -e 's/__DOT__/./g' -e 's/__BRA__/[/g' -e 's/__KET__/]/g' | \
+	  grep -v -e '__V' -e '\._V' -e '__[0-9][0-9]*$$' > $@.tmp
+	@rm -rf $(TOP_MODEL_ROOT)/names
+	@mv $@.tmp $@
+
+.PHONY: top-model-names
+top-model-names: $(TOP_NAMES)
+
 # ---- Testbenches ------------------------------------------------------------
 
-# $(call top_binary,NAME,FLAVOUR,HARNESS) links $(TOP_BUILD)/NAME/NAME from
-# dv/top/NAME.cpp and the HARNESS sources against the FLAVOUR model. The test
-# targets run as separate make processes, so the model is built under a lock and
-# the second process to take it finds the model done.
+# $(call top_binary,NAME,FLAVOUR,HARNESS,NAMES) links $(TOP_BUILD)/NAME/NAME from
+# dv/top/NAME.cpp and the HARNESS sources against the FLAVOUR model, and puts
+# names.txt beside it when NAMES is given. The test targets run as separate make
+# processes, so the model and the names are built under a lock and the second
+# process to take it finds them done.
 define top_binary
 $(BUILD)/top/$(1)/$(1): dv/top/$(1).cpp $(TOP_MODEL_DEPENDS)
 	@mkdir -p $$(dir $$@) $(TOP_MODEL_ROOT)
+	@rm -f $$(dir $$@)names.txt
 	+flock $(TOP_MODEL_ROOT)/$(2).lock $$(MAKE) --no-print-directory top-model-$(2)
 	+$$(MAKE) -s --no-print-directory -C $(TOP_MODEL_ROOT)/$(2) -f $(CURDIR)/scripts/link_model.mk $(TOP_MODEL_OPT) \
 	  NAME=$(1) SOURCE=$(abspath dv/top/$(1).cpp) HARNESS="$(notdir $(basename $(3)))" OUTPUT=$$(abspath $$@) $$(abspath $$@)
-	@cp $(TOP_MODEL_ROOT)/$(2)/names.txt $$(dir $$@)names.txt
+	$(if $(4),+flock $(TOP_MODEL_ROOT)/names.lock $$(MAKE) --no-print-directory top-model-names)
+	$(if $(4),@cp $(TOP_NAMES) $$(dir $$@)names.txt)
 endef

@@ -15,7 +15,7 @@ test-top-recovery_SOURCES = dv/top/tb_recovery.cpp $(RECOVERY_HARNESS)
 test-top-recovery_FLAGS   = $(TOP_CFLAGS) $(TOP_PUBLIC)
 
 # Public access is for the upsets.
-$(eval $(call top_binary,tb_recovery,public,$(RECOVERY_HARNESS)))
+$(eval $(call top_binary,tb_recovery,public,$(RECOVERY_HARNESS),names))
 
 .PHONY: build-test-top-recovery test-top-recovery
 

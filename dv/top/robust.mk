@@ -15,7 +15,7 @@ test-top-robust_SOURCES = dv/top/tb_robust.cpp $(ROBUST_HARNESS)
 test-top-robust_FLAGS   = $(TOP_CFLAGS) $(TOP_PUBLIC)
 
 # Public access is for the upsets.
-$(eval $(call top_binary,tb_robust,public,$(ROBUST_HARNESS)))
+$(eval $(call top_binary,tb_robust,public,$(ROBUST_HARNESS),names))
 
 .PHONY: build-test-top-robust test-top-robust
 

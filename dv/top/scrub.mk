@@ -20,7 +20,7 @@ test-top-scrub_SOURCES = dv/top/tb_scrub.cpp $(SCRUB_HARNESS)
 test-top-scrub_FLAGS   = $(TOP_CFLAGS) $(TOP_PUBLIC)
 
 # Public access is for the upsets.
-$(eval $(call top_binary,tb_scrub,public,$(SCRUB_HARNESS)))
+$(eval $(call top_binary,tb_scrub,public,$(SCRUB_HARNESS),names))
 
 .PHONY: build-test-top-scrub test-top-scrub measure-scrub
 

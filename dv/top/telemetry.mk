@@ -16,7 +16,7 @@ test-top-telemetry_LISTS   = $(TOP_LIST) $(CHECKER_LIST)
 test-top-telemetry_SOURCES = dv/top/tb_telemetry.cpp $(TELEMETRY_HARNESS)
 test-top-telemetry_FLAGS   = $(TOP_CFLAGS) $(TOP_PUBLIC)
 
-$(eval $(call top_binary,tb_telemetry,public,$(TELEMETRY_HARNESS)))
+$(eval $(call top_binary,tb_telemetry,public,$(TELEMETRY_HARNESS),names))
 
 $(TELEMETRY_DIR)/test_model_tlm: dv/model/test_model_tlm.cpp $(TELEMETRY_HARNESS) $(wildcard dv/common/*.h dv/model/*.h)
 	@mkdir -p $(dir $@)

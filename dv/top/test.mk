@@ -60,8 +60,8 @@ $(TOP_BUILD)/tb_top/tb_top: export USER_CPPFLAGS = -I$(abspath $(SPEC_TABLE_DIR)
 
 # Each testbench links the shared model of the public flags it needs.
 $(eval $(call top_binary,tb_top,plain,$(TOP_HARNESS)))
-$(eval $(call top_binary,tb_upset,public,$(TOP_HARNESS)))
-$(eval $(call top_binary,tb_measure,public,$(TOP_HARNESS)))
+$(eval $(call top_binary,tb_upset,public,$(TOP_HARNESS),names))
+$(eval $(call top_binary,tb_measure,public,$(TOP_HARNESS),names))
 $(eval $(call top_binary,tb_loss,plain,$(TOP_HARNESS)))
 
 $(TOP_BUILD)/model/test_model: dv/model/test_model.cpp $(TOP_HARNESS) $(TOP_HEADERS)

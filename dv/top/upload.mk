@@ -23,7 +23,7 @@ test-top-upload-reload_LISTS   = $(TOP_LIST) $(CHECKER_LIST)
 test-top-upload-reload_SOURCES = dv/top/tb_upload_reload.cpp $(UPLOAD_HARNESS)
 test-top-upload-reload_FLAGS   = $(TOP_CFLAGS) $(TOP_PUBLIC)
 
-$(eval $(call top_binary,tb_upload_reload,public,$(UPLOAD_HARNESS)))
+$(eval $(call top_binary,tb_upload_reload,public,$(UPLOAD_HARNESS),names))
 
 .PHONY: build-test-top-upload test-top-upload measure-stage build-test-top-upload-reload test-top-upload-reload
 
