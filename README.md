@@ -91,6 +91,8 @@ make measure-activity-raw  # activity at 1,000 events/s with raw events and hous
 make test-fixtures  # image builder and parser against the reference image (part of make test)
 make check-spec     # RTL, register headers and system model against the specification (part of make test)
 make format-check   # Verible format check of every RTL file, one file at a time
+make record-run-TARGET # run TARGET and keep its log and exit status in build/results/run (outside CI)
+make review-results # result of every covering target and case of the design review record (outside CI)
 ```
 
 Each top-level target runs the cases listed in its file in `dv/tests/cases/`, one name
@@ -103,6 +105,14 @@ design signal that the model does not make public fails.
 
 `dv/tests/fixtures/` holds a reference configuration image and its field values, both
 written by `gen_image.py` from the image layout of the interface specification.
+`make review-results` reads the "Covered by" entry of every row of the design review
+record and looks up each named target and case in the results that make test, make
+formal, the measurement targets and `make record-run-TARGET` left in the build folder.
+It runs nothing itself, so it is run after those, with the targets outside CI (such as
+`synth-tmr` and `test-netlist`) recorded through `make record-run-TARGET`. It writes
+`doc/review_results.rst`, which the record includes, and fails if an entry cannot be
+parsed or if a named case failed, was not found or was recorded before the last RTL change.
+
 `make test-fixtures` checks that the generator still writes the committed files, and
 that the image builder and parser of the testbenches read every field, rebuild the same
 bytes and report each header, region and image fault as the boot does.
