@@ -10,9 +10,17 @@ Scope
 The plan was reviewed twice before unit design, by reviewers who had only the
 requirements and the plan. Each finding below was shown with a concrete failing case.
 The tables give the case, its severity, the fix that is now part of the Interface
-Specification, and the tests that cover it (make target and test case). A covering entry
-marked "not run" names a check that does not exist yet; the case is listed among the
-known issues of the README.
+Specification, and the tests that cover it.
+
+A covering entry names make targets, each followed by a colon and the cases it must
+pass where the target runs several cases (``test-hist: guard_late_event,
+boundary_full_rate``). Several groups are separated by semicolons, and a case name
+that ends in ``*`` stands for every case that starts with it, such as the builds of one
+library case at several widths (``fifo_pointer_upset_realigns_*``). A target named without
+cases, such as a proof or ``synth-tmr``, covers the finding by its whole run. Text in
+parentheses is a note. An entry ``not run:`` followed by a reason names a check that
+does not exist yet, and the finding is then listed among the known issues of the README.
+The result of every entry is given in the results section at the end.
 
 First review
 ============
@@ -79,16 +87,16 @@ budgets. Its findings are listed below.
      - test-cfg: flash_busy_longer_than_timeout, flash_busy_shorter_than_timeout, reset_during_erase_boots_b, reset_during_program_boots_b; test-top: boot_flash_busy
 
    * - R9
-     - With all slots held, one proton counts three dead-time fates and a lone anticoincidence hit counts one.
+     - With all slots held, one proton counts three dead-time fates and a lone anticoincidence hit counts one. Up to four such fates in one tick also overrun the counter port.
      - high
-     - One overflow tracker applies the rule table to slotless triggers and adds one dead-time count per classify or veto pattern.
-     - test-coinc: slots_full_tracker
+     - One overflow tracker applies the rule table to slotless triggers and adds one dead-time count per classify or veto pattern, held as a pending count of its parity.
+     - test-coinc: slots_full_tracker; test-hist: forwarding_same_word
 
    * - R10
      - Rows never written decode as uncorrectable and start reloads that can never clear them.
      - high
      - Every ECC memory writes the zero codeword to every word after reset, before scrub or event processing.
-     - test-lib: ecc1p_w64, ecc2p_w32; test-bnn: init_and_first_tick
+     - test-lib: ecc1p_zero_init_and_no_early_accept_*, ecc2p_zero_init_and_no_early_accept_*; test-bnn: init_and_first_tick
 
    * - R11
      - A second stage overwrites a staged bank just before the boundary, which then activates a mixed image.
@@ -238,7 +246,7 @@ audit's result is the table of long-lived control state in the Interface Specifi
      - Every event reads a network row with one single-bit upset until the scrub reaches it, so ``MEM_ERR5`` counts that one upset up to some 20,000 times in one pass at 400,000 events/s.
      - medium
      - A corrected functional read writes the word back through the scrub write-back slot, and only the read that takes the slot is counted. A functional write to the word cancels the write-back.
-     - test-lib: ecc1p and ecc2p flagged_once cases, table cases; test-bnn: netmem counted_once cases; test-hist: counter_upset_counted_once; test-top-robust: one_count_per_upset_200k; test-top-scrub: scrub_single_in_use_words, scrub_single_shadow_words
+     - test-lib: ecc1p_upset_read_many_times_flagged_once_*, ecc1p_read_meets_scrub_flagged_once_*, ecc1p_random_upsets_flagged_once_*, ecc1p_read_writeback_cancelled_by_write_*, ecc2p_upset_read_many_times_flagged_once_*, ecc2p_read_meets_scrub_flagged_once_*, ecc2p_random_upsets_flagged_once_*, ecc2p_read_writeback_cancelled_by_write_*, table_upset_read_every_tick_counted_once, table_two_memories_counted_once_each, table_read_meets_scrub_counted_once, table_writeback_cancelled_by_write, table_random_upsets_counted_once; test-bnn: netmem_upset_read_many_times_counted_once, netmem_random_upsets_counted_once; test-hist: counter_upset_counted_once; test-top-robust: one_count_per_upset_200k; test-top-scrub: scrub_single_in_use_words, scrub_single_shadow_words
 
    * - U3
      - The shaper heal restarts every channel once per scrub pass, so each channel loses up to 10 us of triggers to reload pause in every pass although nothing was upset.
@@ -310,7 +318,7 @@ audit's result is the table of long-lived control state in the Interface Specifi
      - An upset of a FIFO pointer or count misorders, loses or repeats words for good in every later transfer (event log, classifier fates, histogram readout).
      - medium
      - Both pointers return to slot 0 whenever the FIFO empties.
-     - test-lib: fifo_upset_realigned_when_empty, fifo_pointer_upset_realigns; test-top-recovery: tlm_log_pointer_realign
+     - test-lib: fifo_upset_realigned_when_empty_*, fifo_pointer_upset_realigns_*; test-top-recovery: tlm_log_pointer_realign
 
    * - U15
      - A lost pending-restart bit or capture open flag of a shaper lane leaves a channel's sums wrong for good or a trigger without a result. The lane's result queue count and pointers can disagree for good.
@@ -328,7 +336,7 @@ audit's result is the table of long-lived control state in the Interface Specifi
      - An upset clears the registered not-full flag of a shaper lane's result queue in a tick with a push. The lane ignores ``s_ready`` because the queue cannot overflow, so the results of that sample are lost and their triggers never answered.
      - medium
      - With TMR the shared FIFO triplicates its not-full flag as well, and the shaper's queue uses TMR.
-     - test-lib: fifo_tmr_copy_upset_masked; test-shaper: capture_and_queue_upsets
+     - test-lib: fifo_tmr_copy_upset_masked_*; test-shaper: capture_and_queue_upsets
 
    * - U18
      - The byte engine, the sequencer control, the parser, the upload stepping and the state registers of the configuration engine are triplicated on its gated clock. A copy upset while the engine is idle is repaired only when the gate next opens, at the next boundary or when the scrub pass reaches the page buffer, and a second upset in another copy of the same bit before then changes the value. An idle byte engine can then pull chip select low or start a command, and a sequencer address or opcode can change.
@@ -395,3 +403,11 @@ audit's result is the table of long-lived control state in the Interface Specifi
      - medium
      - Each snapshot word is held with its own SECDED check bits. The words move to the front as they are sent, and the two front words are decoded, so the corrected word is registered a tick ahead and the packet keeps its timing. This adds 305 flops (check bits and the word register) where triplication would add 2,496 flops and 1,248 voters, and the shift replaces the 39-way word select. Two upsets in one word still give one wrong word, as the telemetry section specifies.
      - test-tlm: hk_snapshot_upsets; test-top-telemetry: housekeeping_snapshot_upsets
+
+Results
+=======
+
+The covering runs were made on the RTL named below. A finding counts as covered only
+when every target and case of its entry passed.
+
+.. include:: review_results.rst
