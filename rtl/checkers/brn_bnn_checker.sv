@@ -175,10 +175,58 @@ module brn_bnn_checker (
 
   // ---- Pass ----------------------------------------------------------------------
 
+  // A pass starts in the tick before its row 0 request rises, and that is the tick in
+  // which its bank must not be paused. A pass that started before its bank paused keeps
+  // reading its rows in order until row 135 or until one of its rows fails ECC.
+  logic       read_valid_last;
+  logic [1:0] paused_last;
+  logic       pass_open_reg;
+  logic       pass_bank_reg;
+  logic       pass_event_reg;
+  logic [7:0] pass_row_reg;
+  logic       pass_request;
+  logic       pass_started_running;
+  logic       pass_owns_read;
+
+  assign pass_request = net_read_valid && net_read_addr[7:0] == 8'd0 && !read_valid_last;
+  assign pass_started_running = !paused_last[net_read_addr[8]];
+  assign pass_owns_read = pass_request ? pass_started_running :
+      pass_open_reg && net_read_addr[8] == pass_bank_reg && net_read_addr[7:0] == pass_row_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_valid_last <= 1'b0;
+      paused_last     <= 2'b00;
+      pass_open_reg   <= 1'b0;
+      pass_bank_reg   <= 1'b0;
+      pass_event_reg  <= 1'b0;
+      pass_row_reg    <= 8'd0;
+    end else begin
+      read_valid_last <= net_read_valid;
+      paused_last     <= bank_paused;
+
+      if (pass_request) begin
+        pass_open_reg  <= pass_started_running;
+        pass_bank_reg  <= net_read_addr[8];
+        pass_event_reg <= dp_issue_event;
+        pass_row_reg   <= 8'd0;
+      end
+      if (net_read_fire) begin
+        pass_row_reg <= net_read_addr[7:0] + 8'd1;
+        if (net_read_addr[7:0] == 8'd135) pass_open_reg <= 1'b0;
+      end
+      if (dec_valid && dec_ue && dec_event == pass_event_reg) pass_open_reg <= 1'b0;
+    end
+  end
+
+  no_pass_start_on_paused_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_request |-> pass_started_running)
+  else $error("brn_bnn: pass started for a paused bank");
+
   no_read_of_paused_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
-      net_read_fire |-> !bank_paused[net_read_addr[8]])
-  else $error("brn_bnn: network row read for a paused bank");
+      net_read_fire && bank_paused[net_read_addr[8]] |-> pass_owns_read)
+  else $error("brn_bnn: row read of a paused bank outside a pass started before the pause");
 
   layer_waits_for_last_row :
   assert property (@(posedge clk) disable iff (!rst_n)
