@@ -1523,6 +1523,79 @@ TEST_CASE(param_ue_displaced_by_row) {
   bench.check_outcomes();
 }
 
+// A parameter report, and then a scrub report of a failed row that the pass has already
+// read, pause bank 0 while one of its events is in its pass. That pass keeps reading and
+// is classified, and the next bank 0 event waits in the staging registers for the reload.
+TEST_CASE(pause_during_pass) {
+  for (const bool scrub_report : {false, true}) {
+    Bench bench;
+    auto& rng = brn::rng();
+    bring_up(bench, rng);
+    bench.restart_budget();
+    bench.drain();
+    auto* root = bench.root();
+
+    // Event in its pass, next event of the same bank staged behind it
+    Event running = bench.make_event(0, rng);
+    Event next = bench.make_event(0, rng);
+    bench.send(running);
+    bench.send(next);
+    brn::Watchdog wait(5000);
+    while (!(root->brn_bnn__DOT__u_seq__DOT__seq_state_reg == 1 &&
+             root->brn_bnn__DOT__u_seq__DOT__issue_row_reg >= 40)) {
+      bench.cycle();
+      wait.tick();
+    }
+    CHECK(!bench.top()->classifier_paused);
+
+    // Pause bank 0
+    constexpr int kRow = 5;
+    if (scrub_report) {
+      bench.flip_network_bit(0, kRow, 3);
+      bench.flip_network_bit(0, kRow, 40);
+      bench.scrub(1, kRow);
+      bench.run(4);
+    } else {
+      bench.param_ue_next = 1;
+      bench.run(2);
+    }
+    REQUIRE(bench.top()->classifier_paused);
+    const int row_at_pause = root->brn_bnn__DOT__u_seq__DOT__issue_row_reg;
+    CHECK_EQ(static_cast<int>(root->brn_bnn__DOT__u_seq__DOT__seq_state_reg), 1);
+    bench.run(10);
+    CHECK(bench.top()->classifier_paused);
+    CHECK_GT(static_cast<int>(root->brn_bnn__DOT__u_seq__DOT__issue_row_reg), row_at_pause);
+
+    // The running pass completes, the next event waits
+    bench.run(400);
+    CHECK(bench.events[running.id].classified);
+    CHECK(!bench.events[next.id].classified);
+    CHECK(bench.top()->classifier_paused);
+    REQUIRE(bench.reloads.size() == 1u);
+    CHECK_EQ(bench.reloads[0].bank, 0);
+    CHECK_EQ(bench.reloads[0].region, (scrub_report ? kRow / 8 + 1 : 0));
+
+    // Reload, then the waiting event runs
+    if (scrub_report) {
+      bench.write_row(0, kRow, bench.network(0).rows[kRow]);
+      bench.finish_cfg();
+    }
+    bench.reload_done(true);
+    bench.drain();
+    std::printf("  %s report: %zu reloads\n", scrub_report ? "scrub row" : "parameter",
+                bench.reloads.size());
+    CHECK_EQ(bench.reloads.size(), 1u);
+    CHECK(!bench.top()->classifier_paused);
+    CHECK(bench.events[next.id].classified);
+    CHECK_EQ(bench.scrub_responses.size(), (scrub_report ? 1u : 0u));
+    if (scrub_report) CHECK_EQ(bench.scrub_responses[0].uncorrectable, 1);
+    CHECK_EQ(bench.fn_uncorrectable[1], 0u);
+    CHECK_EQ(bench.logs.size(), 0u);
+    CHECK_EQ(bench.ue_pulses, 0);
+    bench.check_outcomes();
+  }
+}
+
 // The three scrub clients: every planted error found, write-backs, holes, a reload from
 // a network row found by the scrub, and rows counted once by the passes
 TEST_CASE(scrub_clients) {
