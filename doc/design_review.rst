@@ -401,3 +401,9 @@ audit's result is the table of long-lived control state in the Interface Specifi
      - high
      - A waiting region 0 reload, or one whose request is not yet accepted, still covers the report, and so does the tick of acceptance. A report from the tick after acceptance up to and including the tick of the close is held and asks for region 0 when the reload closes good. A row that takes a waiting region 0 request holds the parameter report in the same way, and a held report keeps its bank paused. A report of a word that the running reload had not yet reached costs one further region 0 reload, and the held reports of a bank are one flag, so the reloads cannot repeat without a new failed word.
      - test-bnn: param_ue_region0_ticks, param_ue_displaced_by_row, param_ue_reload, param_ue_held, disabled_and_table_errors; test-top-scrub: window_ue_during_region0_reload
+
+   * - U30
+     - The bound classifier checker failed every network row read of a paused bank. A pass that was running when a parameter report or a scrub row report paused its bank keeps reading its rows, as the classifier section specifies, so any such report stopped a correct run although no count changed. No test paused a bank during a pass.
+     - medium
+     - The checker takes a pass to start in the tick before its row 0 request and fails the pass if its bank was paused in that tick. A read of a paused bank is allowed only as the next row of a pass that started before the pause, up to row 135 or the first row of that pass that fails ECC.
+     - test-bnn: pause_during_pass

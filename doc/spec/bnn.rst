@@ -379,7 +379,8 @@ The bound checker asserts on the network memory output and the datapath that no
 event is classified with a weight word that failed ECC. The uncorrectable flag of a
 decoded row reaches the datapath with the row, a flagged row never enters the
 popcount, no later row of its event is counted, and no class record is made for the
-event.
+event. It also asserts that no pass starts while its bank is paused, and that a paused
+bank is read only by a pass that started before the pause, in row order.
 
 Event log
 ~~~~~~~~~
