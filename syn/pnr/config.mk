@@ -31,7 +31,9 @@ export ADDITIONAL_FAST_LIBS = $(foreach macro,$(UNIT_MACROS),$(SRAM_ROOT)/lib/$(
 
 # The PDK gives the SRAM fast corner at -55 C only, beside the cells' -40 C.
 
-export MACRO_PLACE_HALO = 10 10
+# The classifier's floorplan at 10 um left a 15.6 um channel between two macro
+# rows that the grid could not repair, so its macros keep 20 um apart.
+export MACRO_PLACE_HALO = $(if $(filter brn_bnn,$(UNIT)),20 20,10 10)
 export PDN_TCL          = $(PNR_DIR)pdn.tcl
 
 # ---- Floorplan and placement ------------------------------------------------
@@ -43,10 +45,11 @@ export TNS_END_PERCENT   = 100
 
 # ---- Timing -----------------------------------------------------------------
 
-# The classifier's repair at 0.2 ns left one register-to-macro path 0.015 ns short of
-# hold at the fast corner, so its repair aims at 0.3 ns. A margin is a target of the
-# repair, and no constraint changes with it.
-export HOLD_SLACK_MARGIN = $(if $(filter brn_bnn,$(UNIT)),0.3,0.2)
+# The classifier's repair at 0.2 ns once left a register-to-macro path 0.015 ns
+# short of hold at the fast corner, and at 0.3 ns its delay cells on the queue's
+# write path cost slow setup, so its repair aims at 0.25 ns. A margin is a target of
+# the repair, and no constraint changes with it.
+export HOLD_SLACK_MARGIN = $(if $(filter brn_bnn,$(UNIT)),0.25,0.2)
 
 # Data pins alone are timed until the placement repair has buffered the reset.
 export PRE_FLOORPLAN_TCL                = $(PNR_DIR)reset_untimed.tcl
