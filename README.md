@@ -21,6 +21,22 @@ for one 64 MHz clock on IHP SG13G2.
  s_axil_* ◄─► brn_sys triplicated registers, time and PPS, periods, watchdog, clock gates, activity
 ```
 
+## Release 1.0
+
+This is release 1.0 of the block. It has every feature of the requirements. Apart from
+the effect of one upset on the item passing a register rewritten for every item, which
+the specification gives unit by unit, the known issues below hold no data corruption,
+lost count or hang under one upset at a time. For the release every target behind a figure of this README was run again on the
+release RTL: `make synth`, `synth-tmr`, `test-netlist`, `test-netlist-x`, `pnr-UNIT`
+for all eleven units with `pnr-table`, `port-paths`, `port-paths-routed`,
+`measure-loss`, `measure-loss-swaps`, `measure-stress` (seeds 1, 2 and 3),
+`measure-activity`, `measure-activity-raw`, `measure-scrub`, `measure-stage`,
+`shaper-accuracy`, `sel-railoff`, and `.ci/run` on clean clones (lint, elab, formal,
+test, mutants and coverage). `make review-results` then gave the result of every
+covering test of the design review record (`doc/review_results.rst`). Not run for the
+release: a layout of `brn_top` as a whole, which is laid out unit by unit, so the glue
+cells of `brn_top` are not laid out.
+
 ## Features
 
 - One 64 MHz clock and one synchronous active-low reset; every ECC memory is cleared to
@@ -53,11 +69,18 @@ for one 64 MHz clock on IHP SG13G2.
   back, so each single-bit upset is counted once.
 - Every long-lived control register is triplicated, recovers from an illegal state or
   ends its wait by a time-out (table of long-lived control state in the specification).
-  This includes the control of the coincidence close pipeline, the histogram close
-  state and the shaper's result queues. The configuration engine's copies run on the
-  free-running clock, so they are repaired while its gate is closed. The shaper
-  compares its filter stages with shadow copies and restarts only a channel whose
-  stages were upset.
+  This includes the control of the coincidence close pipeline and overflow tracker, the
+  histogram close with its readout and flush fields, the shaper's result queues, the
+  error reports of every unit and the count stages of the scrub unit. The configuration
+  engine's copies run on the free-running clock, so they are repaired while its gate is
+  closed. The shaper compares its filter stages with shadow copies and restarts only a
+  channel whose stages were upset.
+- Each unit clock gate holds its enable in three latches and votes the three gated
+  clocks, so one upset latch adds or removes no clock edge. The housekeeping snapshot
+  carries SECDED check bits per word while its packet is sent.
+- A parameter word that fails while the region 0 reload of its bank runs is held, and
+  region 0 is reloaded again once that reload closes, so no failed word waits for the
+  next scrub pass.
 - Every unit drives its outputs to other units from registers, apart from the ready of
   a handshake and the clock requests, so each unit is laid out and timed on its own.
 
@@ -105,14 +128,6 @@ design signal that the model does not make public fails.
 
 `dv/tests/fixtures/` holds a reference configuration image and its field values, both
 written by `gen_image.py` from the image layout of the interface specification.
-`make review-results` reads the "Covered by" entry of every row of the design review
-record and looks up each named target and case in the results that make test, make
-formal, the measurement targets and `make record-run-TARGET` left in the build folder.
-It runs nothing itself, so it is run after those, with the targets outside CI (such as
-`synth-tmr` and `test-netlist`) recorded through `make record-run-TARGET`. It writes
-`doc/review_results.rst`, which the record includes, and fails if an entry cannot be
-parsed or if a named case failed, was not found or was recorded before the last RTL change.
-
 `make test-fixtures` checks that the generator still writes the committed files, and
 that the image builder and parser of the testbenches read every field, rebuild the same
 bytes and report each header, region and image fault as the boot does.
@@ -126,6 +141,14 @@ header test of `test-sys` and the case `register_reset_values` of `test-top` tak
 expected values from tables that `scripts/gen_reg_table.py` writes into the build
 folder from the same parse.
 
+`make review-results` reads the "Covered by" entry of every row of the design review
+record and looks up each named target and case in the results that make test, make
+formal, the measurement targets and `make record-run-TARGET` left in the build folder.
+It runs nothing itself, so it is run after those, with the targets outside CI (such as
+`synth-tmr` and `test-netlist`) recorded through `make record-run-TARGET`. It writes
+`doc/review_results.rst`, which the record includes, and fails if an entry cannot be
+parsed or if a named case failed, was not found or was recorded before the last RTL change.
+
 The formal proofs, their cuts and depths are described in `dv/formal/proofs.rst`.
 
 `.ci/run` installs the packages the project uses (Debian packages and a Python virtual
@@ -138,223 +161,97 @@ result of the same sources as its baseline.
 ### CI time
 
 The project aims at half an hour for CI on eight cores, and at a run that a two-core
-machine finishes inside CI's two-hour limit, so the whole run is held to about 8,000
-processor seconds. `.ci/run` prints the wall and processor seconds (user and system,
-of every process it waited for) of each step and of the whole run. The figures below
-come from clean clones with an empty HOME and an empty compiler cache.
+machine finishes inside CI's two-hour limit. `.ci/run` prints the wall and processor
+seconds (user and system, of every process it waited for) of each step and of the whole
+run. The figures below come from clean clones with an empty HOME and an empty compiler
+cache, and every run in the table passed.
 
 | Run | Tree | Wall seconds | Processor seconds |
 |---|---|---|---|
-| Eight cores, nothing else running | this version | 1,111 | 7,496 |
-| Eight cores, nothing else running, with a case per core in every top-level target | this version before the last change of `.ci/run` | 1,302 | 8,021 |
-| Two cores (`taskset -c 0,1`), while synthesis, layout and the netlist runs used the other six cores | this version before the last `brn_cfg` and `.ci/run` changes | 4,371 | 8,278 |
-| Eight cores, previous version | previous version | 3,882 | not recorded (15,934 in the top-level cases alone) |
+| Six cores (`taskset -c 2-7`), while the two-core run below used the other two cores | release 1.0 | 1,795 | 8,033 |
+| Two cores (`taskset -c 0,1`), while the six-core run above, the layout and the netlist runs used the other six cores | release 1.0 | 4,156 | 7,402 |
+| Eight cores, nothing else running | previous version | 1,111 | 7,496 |
 
-Every run in the table passed. Processor time grows when the cores are crowded: with a
-case per core in each of the nine top-level targets and the mutant builds beside them,
-the load average reached 41 on eight cores, and the same work took 8,021 processor
-seconds. `.ci/run` now lets each top-level target run a quarter of the cores' worth of
-cases at once (one case on two cores), which brought the load to about 14 and the run
-to 7,496 processor seconds. The two-core run was made on an earlier tree of this
-version, with other work on the remaining cores, and was not repeated on the last one.
-The steps of the first eight-core run in the table are given below.
+The two-core run was made one commit before the six-core run, on the same RTL and
+tests, before the layout settings of `brn_bnn`, which CI does not read. The steps of
+the six-core run are given below. The mutant run builds its mutants
+beside `make test`, so the two overlap in wall time.
 
 | Step | Wall seconds | Processor seconds |
 |---|---|---|
-| packages | 14 | 15 |
-| lint | 15 | 47 |
-| elab | 1 | 2 |
-| formal | 36 | 125 |
-| test (beside the mutants) | 1,043 | 5,402 |
-| mutants (beside the test) | 965 | 1,904 |
-| coverage | 2 | 1 |
-| total | 1,111 | 7,496 |
+| packages | 18 | 18 |
+| lint | 19 | 59 |
+| elab | 2 | 1 |
+| formal | 48 | 188 |
+| test (beside the mutants) | 1,706 | 5,811 |
+| mutants (beside the test) | 1,071 | 1,954 |
+| coverage | 2 | 2 |
+| total | 1,795 | 8,033 |
 
-The time of a top-level case was split by building variants of the `brn_top` model and
-running case `event_path_50k` of tb_top on each, with the same seed and
-`/usr/bin/time`, on the shared 8-core machine, where runs of one binary varied by about
-8 %. The variants were built with the same make rules and linked through
-`scripts/link_model.mk`.
-
-| Model of the same case | Processor seconds |
-|---|---|
-| Plain, line, branch and cover-point counters | 29.1 to 31.4 |
-| Plain, no counters (`make COVERAGE=0`) | 12.1 |
-| Plain, counters, without `--assert` | 29.6 |
-| Public as in `dv/top/public.vlt`, counters | 51.5 |
-| Every signal public (`--public-flat-rw --vpi`), counters | 97.2 |
-
-The line and branch counters took about 60 % of a plain case. A profile of the model
-without counters (`perf record` on the same case) gives 84 % to model evaluation, 11 %
-to `VerilatedContext::assertCtlGet` and about 3 % to the harness and the reference
-model. Without `--assert` the time did not change measurably, because the checker logic
-and the cover points stay in the model; a model without the checkers was not built.
-Public access cost 22 s with the signals of `public.vlt` and 68 s with every signal
-public. Logic that reads a signal the testbench may write is evaluated again on every
-call of the model, so only the signals the testbenches write are writable.
-
-From these figures the top-level models count the cover points only. The unit tests
-alone gave 99.11 % of lines and 97.78 % of branches on the previous version, against
-99.11 % and 98.12 % with the top-level counters, because `brn_top` itself is wiring.
-The public access to every signal was replaced by `dv/top/public.vlt`, and the model
-with top-level public signals only was dropped, since the upload cases run on the public
-model. With these models `event_path_50k` takes about 13 s and `upset_tmr_copies` about
-35 s of processor time.
-
-The longest cases were shortened where the same rule is checked with fewer ticks. No
-case was removed or moved out of CI, and no check was weakened. The cases and their
-processor seconds before and after, on the old models, are given below.
-
-| Case | Target | Before | After | Change |
-|---|---|---|---|---|
-| scrub_sequencer_upset_mid_pass | test-top-robust | 345 | 158 | three upsets of different registers a pass, 8 passes instead of 20 |
-| scrub_sequencer_upset_between_passes | test-top-robust | 344 | 154 | as above |
-| shaper_heal_no_upset | test-top-robust | 206 | 160 | 6 passes instead of 8 |
-| raw_every_event_1k | test-top-telemetry | 312 | 262 | PPS edges 350,000 ticks apart instead of 500,000 |
-| scrub_double_shadow_words | test-top-scrub | 126 | 115 | 2 passes instead of 3 |
-| event_path_1k | test-top | 66 | 48 | PPS edges 250,000 ticks apart instead of 400,000 |
-| upload_during_traffic_200k | test-top-upload | 224 | 120 | flash at the fastest SCLK, page program of 4,000 ticks |
-| upload_corrupt_page | test-top-upload | 251 | 129 | as above |
-| upload_latchup_during_swap | test-top-upload | 264 | 122 | as above |
-| upload_refusals | test-top-upload | 103 | 77 | fastest SCLK, sector erase of 40,000 ticks |
-| upload_stage_while_swap_pending | test-top-upload | 122 | 80 | fastest SCLK |
-| upload_reset_during_erase | test-top-upload | 113 | 76 | sector erase of 40,000 ticks |
-
-The flash busy times of these cases are settings of the flash model, and the engine
-polls the flash status until each busy period ends, as at any busy time. The other SPI clock
-settings are still run by the top-level REBOOT cases (`reboot_spi_div_0`,
-`reboot_spi_div_15`). `upload_during_traffic_200k` now overlaps 2,528 triggers with
-the upload instead of 5,663. Every top-level target stops a case after 1,200 s.
+The top-level models count cover points only, because the unit tests alone give the
+line and branch figures and the line counters took about 60 % of a top-level case.
+They make public only the signals of `dv/top/public.vlt`. Each top-level target runs a
+quarter of the cores' worth of cases at once (one case on two cores), which keeps the
+cores from crowding, and every top-level target stops a case after 1,200 s.
 
 ## Measured results
 
-The figures below were measured in this repository by the make target named beside
-each. The last column names the design. "Current" is the RTL of this version.
-"Earlier" is the design before the control-state hardening of the previous version
-(scrub sequencer, one count per upset, shaper heal and the audit fixes), and those
-figures were not measured again. This version registered the unit port paths,
-triplicated the control of the coincidence close pipeline and the histogram close
-state, moved the configuration engine's copies to the free-running clock and
-registered the functional error counts and the memory selects of the units.
+Every figure below was measured on the release RTL by the make target named beside it.
+The synthesizable RTL of the measurement, synthesis and layout runs is that of release
+1.0. The loss, stress, activity, scrub and stage runs were made one commit before the
+last change of the classifier checker, whose older rule was stricter, and with every
+checker bound.
 
-| Item | Requirement | Measured | Make target | Design |
-|---|---|---|---|---|
-| Loss to queues and histogram swaps at 200,000 Poisson coincident events/s | at most 0.1 % | 0 of 209,575 events lost (three seeds of 350.1 ms, 1,050 ms at 199,600 events/s, resolution 0.0005 %) | `make measure-loss` | earlier |
-| Loss with an image swap at every boundary (22 swaps, periods of 7 ms) at 200,000 coincident events/s | at most 0.1 % | 0 of 32,077 events lost (161.1 ms at 199,151 events/s, resolution 0.0031 %), 68 of them in the 1,000 ticks before a swap | `make measure-loss-swaps` | earlier |
-| Stress at 400,000 particles/s with bursts that fill the slots and the queue | every trigger in one counter, dead time as the model predicts | TRIGGER equal to counters 0 to 36 in all 13 packets (7,765 triggers, 24.1 ms) and no checker assertion, all 16 slots busy for 253 ticks, queue full for 9,371 ticks, 344 dead-time fates (34 from the overflow tracker, 310 from the full queue), every counter of every packet equal to the model | `make measure-stress` | earlier |
-| Feature, classifier, histogram gates at 1,000 events/s | at most 1 % of ticks | 0.03 %, 0.19 %, 0.16 % | `make measure-activity` | earlier |
-| Network, queue, counter SRAM selects at 1,000 events/s | at most 1 % of ticks | 0.16 %, 0.002 %, 0.02 % | `make measure-activity` | earlier |
-| Feature, classifier, histogram gates at 1,000 events/s with raw events and housekeeping on | at most 1 % of ticks | 0.03 %, 0.22 %, 0.04 % (44 raw-event and 8 housekeeping packets in 50 ms) | `make measure-activity-raw` | earlier |
-| Network, queue, counter SRAM selects at 1,000 events/s with raw events and housekeeping on | at most 1 % of ticks | 0.19 %, 0.003 %, 0.02 % | `make measure-activity-raw` | earlier |
-| Scrub pass at 200,000 events/s, SCRUB_PERIOD 2, a boundary and its readout placed on every pass start | full pass within 50 ms (3,200,000 ticks) | longest of 6 passes 4,442 ticks (0.069 ms) at 200,284 events/s | `make measure-scrub` | earlier |
-| Scrub pass at 400,000 events/s, same schedule | full pass within 50 ms (3,200,000 ticks) | longest of 6 passes 5,129 ticks (0.080 ms) at 400,949 events/s | `make measure-scrub` | earlier |
-| Word revisit at SCRUB_PERIOD 40 (40 x 65,536 ticks plus the longest pass measured) | at most 50 ms | 2,625,882 ticks (41.03 ms) at 200,000 events/s, 2,626,569 ticks (41.04 ms) at 400,000 events/s | `make measure-scrub` | earlier |
-| Feature, classifier, histogram gates at 1,000 events/s with the scrub at its reset period | at most 1 % of ticks | 0.05 %, 0.27 %, 0.22 % (one scrub pass in 50 ms) | `make measure-scrub` | earlier |
-| Network, queue, counter SRAM selects at 1,000 events/s with the scrub at its reset period | at most 1 % of ticks | 0.21 %, 0.004 %, 0.03 % | `make measure-scrub` | earlier |
-| Stage of a full 10,524-byte image at SPI_DIV 1 (16 MHz SCLK), STAGE execution to interrupt | none (boot budget about 6 ms) | 337,002 ticks (5.27 ms) | `make measure-stage` | earlier |
-| Rail-off from the first over-threshold sample | at most 320 ticks | worst 130 ticks over 120 latch-ups | `make sel-railoff` | current |
-| Rail-off bound from the third over-threshold sample | 4 ticks (specified) | proved by k-induction, depth 8 | `make formal-sel` | current |
-| No period mixes images (period scheduler and bank release tracking) | proved | proved by k-induction, depth 12 | `make formal-period` | current |
-| Counter conservation at two channels (coincidence unit) | proved | proved by k-induction, depth 1 | `make formal-conservation` | current |
-| Every event that enters the feature unit leaves exactly once | proved | proved by k-induction, depth 2 | `make formal-feat` | current |
-| Every event that enters the classifier ends in exactly one fate, through the 16-entry queue, pause and region reload | proved | proved by k-induction, depth 2, over both halves together | `make formal-bnn` | current |
-| Every fate that enters the histogram unit is counted once in its half, across swap, guard, close time-out flush and readout | proved | proved by k-induction, depth 4 (fate links) and depth 8 (counter words), with boundaries possible | `make formal-hist` | current |
-| Ingress tag rule (bank, parity and time of the trigger tick) | proved | proved by k-induction, depth 6 | `make formal-tag` | current |
-| Mutants M023, M027 and M030 equivalent to the design | proved | proved by k-induction, depth 4 | `make formal-mutants` | current |
-| Planted mutants of the mutant table (20 control, 20 data rows), each against its catching test | every row killed, proved equivalent or waived | 35 killed, 3 equivalent (proofs passed), 2 waived, no survivor | `make mutants` | current |
-| Peak height against a floating-point model of the same filter, noiseless pulses, every setting | 0.5 LSB RMS, 2 LSB max | 0.288 LSB RMS, 0.500 LSB max over 1,653 settings | `make shaper-accuracy` | current |
-| Classifier throughput | about 146 ticks an event | 143 ticks, 447,552 events/s | `make test-bnn` (case throughput) | current |
-| Boot of a 10,524-byte image at 16 MHz SCLK | about 6 ms | 336,994 ticks (5.27 ms) | `make test-cfg` (case boot_time_div1) | current |
-| One single-bit upset in a network row, a counter word and a table word of the bank in force at 200,000 events/s | each kind counted exactly once, packets equal to the model | network row, counter word and table word each counted once (MEM_ERR5, MEM_ERR7 and MEM_ERR0 rose by 1), every packet equal to the model | `make test-top-robust` (case one_count_per_upset_200k) | current |
-| Shaper heal over 6 scrub passes with no upset | no reload-pause count from the heal | 6 passes, 494 triggers, 0 reload pauses, every packet equal to the model | `make test-top-robust` (case shaper_heal_no_upset) | current |
-| One upset in each copy of every histogram close state during period closes at 200,000 events/s | every period's packet sent exactly once and equal to the model | IDLE, GUARD, WAIT, OFFER, READOUT and CLEAR each upset in every copy, and 12 copy upsets each of the close timer and the flush flag: every packet sent once and equal to the model, no state recovery logged | `make test-top-upset` (case hist_close_state_upsets_200k) | current |
-| Line and branch coverage of the shipped RTL, counted in the unit-test models | at least 90 % each | lines 99.12 % (3,950 of 3,985), branches 97.79 % (1,457 of 1,490); every unit above 95 % of lines and 90 % of branches | `make coverage` | current |
-| Cover points of the test plan | every point hit | 72 of 72 points hit | `make coverage` | current |
-| Full-size synthesis, slow corner, units kept as modules | 64 MHz | worst slack +0.444 ns at 15.625 ns (ingress baseline write-back step), 595,231 cells, 93,737 registers, 19 SRAM macros | `make synth` | current |
-| Equivalence of the synthesized netlist and the RTL, unit by unit | every unit and the top level proved | all 11 units and `brn_top` proved equivalent (`brn_cfg` with both clocks named and the data between them not checked, see Team tools, section 5) | `make synth` | current |
-| Copies and voters of triplicated registers in the synthesized netlist | all | 231 registers, 5,650 bits: 16,950 of 16,950 copies and 5,650 of 5,650 majority voters | `make synth-tmr` | current |
-| Single upsets in triplicated copies, synthesized netlist (rail state, period parity and bank in force, bank records) | no output changes | 4,404 upsets over 533 bits and 5 periods: outputs equal to the run without upsets at all 121 trace points, histograms equal to the model | `make test-netlist` | current |
-| Synthesized netlist started from unknown state, no timing | every control output as specified in reset and known after it | 31 control output bits as specified in reset and known for 1,024 ticks after it | `make test-netlist-x` | current |
-| Layout unit by unit at 64 MHz, slow and fast corners, full size | every net routed, no router DRC, no negative slack | 11 of 11 units pass (table below) | `make pnr-UNIT`, `make pnr-table` | current |
-| Equivalence of each routed netlist and its RTL, macros at their pins | every unit proved | 11 of 11 proved (`brn_cfg` with the data between its two clocks not checked) | `make pnr-UNIT` | current |
-| Paths from a unit input to a unit output with no register, routed and timed with extracted wires | none within 0.3 ns of failing, apart from a handshake ready | handshake readies and one clock request remain; every pair that is not the ready of its own request has at least +0.337 ns (table below) | `make port-paths` (routed netlists, see below) | current |
+| Item | Requirement | Measured | Make target |
+|---|---|---|---|
+| Loss to queues and histogram swaps at 200,000 Poisson coincident events/s | at most 0.1 % | 0 of 209,575 events lost (three seeds of 350.1 ms, 1,050 ms at about 199,600 events/s, resolution 0.0005 %), dead time 0 in the packets and in the model | `make measure-loss` |
+| Loss with an image swap at every boundary (22 swaps, periods of 7 ms) at 200,000 coincident events/s | at most 0.1 % | 0 of 32,077 events lost (161.1 ms at 199,151 events/s, resolution 0.0031 %), dead time 0 in the packets and in the model | `make measure-loss-swaps` |
+| Stress at 400,000 particles/s with bursts that fill the slots and the queue, seeds 1, 2 and 3 | every trigger in one counter, dead time as the model predicts | TRIGGER equal to counters 0 to 36 in all 39 packets (23,393 triggers, 72.3 ms), no checker assertion, 1,038 dead-time fates equal to the model's (84 from the overflow tracker, 954 from the full queue); all 16 slots busy for 253, 173 and 218 ticks and the queue full for 9,371, 9,667 and 9,054 ticks | `make measure-stress` |
+| Feature, classifier, histogram gates at 1,000 events/s | at most 1 % of ticks | 0.04 %, 0.24 %, 0.18 % | `make measure-activity` |
+| Network, queue, counter SRAM selects at 1,000 events/s | at most 1 % of ticks | 0.18 %, 0.004 %, 0.03 % | `make measure-activity` |
+| Feature, classifier, histogram gates at 1,000 events/s with raw events and housekeeping on | at most 1 % of ticks | 0.05 %, 0.27 %, 0.06 % (44 raw-event and 8 housekeeping packets in 50 ms) | `make measure-activity-raw` |
+| Network, queue, counter SRAM selects at 1,000 events/s with raw events and housekeeping on | at most 1 % of ticks | 0.20 %, 0.004 %, 0.03 % | `make measure-activity-raw` |
+| Scrub pass at 200,000 events/s, SCRUB_PERIOD 2, a boundary and its readout placed on every pass start | full pass within 50 ms (3,200,000 ticks) | longest of 6 passes 4,441 ticks (0.069 ms) | `make measure-scrub` |
+| Scrub pass at 400,000 events/s, same schedule | full pass within 50 ms (3,200,000 ticks) | longest of 6 passes 5,128 ticks (0.080 ms) | `make measure-scrub` |
+| Word revisit at SCRUB_PERIOD 40 (40 x 65,536 ticks plus the longest pass measured) | at most 50 ms | 2,625,881 ticks (41.03 ms) at 200,000 events/s, 2,626,568 ticks (41.04 ms) at 400,000 events/s | `make measure-scrub` |
+| Feature, classifier, histogram gates at 1,000 events/s with the scrub at its reset period | at most 1 % of ticks | 0.05 %, 0.27 %, 0.22 % (one scrub pass in 50 ms) | `make measure-scrub` |
+| Network, queue, counter SRAM selects at 1,000 events/s with the scrub at its reset period | at most 1 % of ticks | 0.21 %, 0.004 %, 0.03 % | `make measure-scrub` |
+| Stage of a full 10,524-byte image at SPI_DIV 1 (16 MHz SCLK), STAGE execution to interrupt | none (boot budget about 6 ms) | 337,003 ticks (5.27 ms) | `make measure-stage` |
+| Classifier throughput | about 146 ticks an event | 143 ticks, 447,552 events/s | `make test-bnn` (case throughput) |
+| Boot of a 10,524-byte image at 16 MHz SCLK | about 6 ms | 336,994 ticks (5.27 ms) | `make test-cfg` (case boot_time_div1) |
+| Rail-off from the first over-threshold sample | at most 320 ticks | worst 130 ticks over 120 latch-ups | `make sel-railoff` |
+| Peak height against a floating-point model of the same filter, noiseless pulses, every setting | 0.5 LSB RMS, 2 LSB max | 0.288 LSB RMS, 0.500 LSB max over 1,653 settings | `make shaper-accuracy` |
+| Rail-off bound from the third over-threshold sample | 4 ticks (specified) | proved by k-induction, depth 8 | `make formal-sel` |
+| No period mixes images (period scheduler and bank release tracking) | proved | proved by k-induction, depth 12 | `make formal-period` |
+| Counter conservation at two channels (coincidence unit) | proved | proved by k-induction, depth 1 | `make formal-conservation` |
+| Every event that enters the feature unit leaves exactly once | proved | proved by k-induction, depth 2 | `make formal-feat` |
+| Every event that enters the classifier ends in exactly one fate, through the 16-entry queue, pause and region reload | proved | proved by k-induction, depth 2, over both halves together | `make formal-bnn` |
+| Every fate that enters the histogram unit is counted once in its half, across swap, guard, close time-out flush and readout | proved | proved by k-induction, depth 4 (fate links) and depth 8 (counter words), with boundaries possible | `make formal-hist` |
+| Ingress tag rule (bank, parity and time of the trigger tick) | proved | proved by k-induction, depth 6 | `make formal-tag` |
+| Mutants M023, M027 and M030 equivalent to the design | proved | proved by k-induction, depth 4 | `make formal-mutants` |
+| Planted mutants of the mutant table (20 control, 20 data rows, deliberate test bugs applied to a copy), each against its catching test | every row killed, proved equivalent or waived | 35 killed, 3 equivalent (proofs passed), 2 waived, no survivor | `make mutants` |
+| Unit and top-level tests | every test passes | 597 passed, 0 failed, no known failure | `make test` |
+| Line and branch coverage of the shipped RTL, counted in the unit-test models | at least 90 % each | lines 99.13 % (3,856 of 3,890), branches 97.83 % (1,440 of 1,472); every unit above 95 % of lines and 90 % of branches | `make coverage` |
+| Cover points of the test plan | every point hit | 72 of 72 points hit | `make coverage` |
+| Full-size synthesis, slow corner, units kept as modules | 64 MHz | worst slack +0.307 ns at 15.625 ns (shaper filter product stage), 654,923 cells, 95,532 registers | `make synth` |
+| Equivalence of the synthesized netlist and the RTL, unit by unit | every unit and the top level proved | all 11 units and `brn_top` proved equivalent (`brn_cfg` with both clocks named and the data between them not checked, see Team tools, section 5) | `make synth` |
+| Copies and voters of triplicated registers in the synthesized netlist | all | 311 registers, 6,356 bits: 19,068 of 19,068 copies and 6,356 voters | `make synth-tmr` |
+| Clock-gate cells in the synthesized netlist | three per gate | 15 ICG cells for the 5 gates | `make synth` (netlist) |
+| Single upsets in triplicated copies, synthesized netlist (rail state, period parity and bank in force, bank records) | no output changes | 4,404 upsets over 533 bits and 5 periods: outputs equal to the run without upsets at all 121 trace points, histograms equal to the model | `make test-netlist` |
+| Synthesized netlist started from unknown state, no timing | every control output as specified in reset and known after it | 31 control output bits as specified in reset and known for 1,024 ticks after it | `make test-netlist-x` |
+| Layout unit by unit at 64 MHz, slow and fast corners, full size | every net routed, no router DRC, no negative slack | 11 of 11 units pass, and every routed netlist is proved equal to its RTL (layout section) | `make pnr-UNIT`, `make pnr-table` |
+| Paths from a unit input to a unit output with no register, routed and timed with extracted wires | none within 0.3 ns of failing, apart from a handshake ready | every remaining pair meets setup and hold at both corners; two pairs that are not the ready of their own request come within 0.3 ns (+0.281 ns and +0.210 ns, layout section) | `make port-paths-routed` |
 
-The layout table below was measured with `make synth`, then `make pnr-UNIT` for each
-unit and `make pnr-table`, on the RTL of this version. Ten units were laid out from
-one synthesis run. The last change of this version touched only `brn_cfg` (its release
-wait reaches the clock request through a register), so synthesis was run again and
-`brn_cfg` laid out again from that run. The RTL of the other ten units is the same in
-both runs. Every unit was laid out whole, at full size. Slacks are in ns at the slow
-(1.08 V) and fast (1.32 V) corners, area in um2, and cells include buffers, clock tree,
-taps and hold cells.
-
-| Unit | Cells | Area | Slow setup | Slow hold | Fast setup | Fast hold | DRC | Unrouted | Equivalence | Result |
-|---|---|---|---|---|---|---|---|---|---|---|
-| `brn_ingress` | 53,059 | 844,415 | +1.017 | +0.464 | +2.942 | +0.180 | 0 | 0 | proved | pass |
-| `brn_shaper` | 169,643 | 3,623,680 | +0.454 | +0.700 | +2.684 | +0.120 | 0 | 0 | proved | pass |
-| `brn_coinc` | 103,313 | 1,517,956 | +0.656 | +0.532 | +2.769 | +0.144 | 0 | 0 | proved | pass |
-| `brn_feat` | 63,370 | 975,694 | +0.613 | +0.413 | +2.759 | +0.147 | 0 | 0 | proved | pass |
-| `brn_bnn` | 153,187 | 3,885,309 | +0.013 | +0.763 | +2.684 | +0.218 | 0 | 0 | proved | pass |
-| `brn_hist` | 18,871 | 326,063 | +1.331 | +0.419 | +3.060 | +0.157 | 0 | 0 | proved | pass |
-| `brn_tlm` | 75,065 | 1,184,402 | +0.377 | +0.522 | +1.847 | +0.169 | 0 | 0 | proved | pass |
-| `brn_cfg` | 45,251 | 685,226 | +0.183 | +0.347 | +2.534 | +0.160 | 0 | 0 | proved, crossings between clocks not checked | pass |
-| `brn_scrub` | 16,678 | 224,149 | +0.475 | +0.464 | +2.674 | +0.188 | 0 | 0 | proved | pass |
-| `brn_sel` | 71,669 | 806,842 | +0.814 | +0.460 | +2.806 | +0.176 | 0 | 0 | proved | pass |
-| `brn_sys` | 53,752 | 780,070 | +0.061 | +0.561 | +2.479 | +0.114 | 0 | 0 | proved | pass |
-
-The first layout of `brn_bnn` missed fast-corner hold by 0.015 ns, on a path from a
-row buffer register to a network memory macro. Its hold repair now aims at 0.3 ns
-instead of 0.2 ns (`syn/pnr/config.mk`), and the second layout above passes. No
-constraint was changed for it.
-
-Ports that reach the block's pins take the specification's budget. Between units a
-handshake request is due at 30 % of the period and its ready at 60 % (65 % for the
-ORed table-write ready), and a signal that leaves a register at 30 %, each edge the
-same on both sides of the border, with its reason in `syn/pnr/brn_unit.sdc`. The
-upload command and the page-buffer request of `brn_sys` now leave registers and take
-the request edge, and the engine's accept the ready edge. The glue cells of `brn_top`
-are not laid out.
-
-In this version every path from a unit input to a unit output that was not the ready
-of a handshake was registered, or built from registered state: the upload command,
-page-buffer request, channel mask, period record and housekeeping words of `brn_sys`,
-the scrub start of `brn_scrub`, the latch-up mask of `brn_sel`, the functional error
-counts of every unit that reports to the scrub unit, the memory selects and the
-half-free flag of `brn_hist` and `brn_bnn`, and the release wait of `brn_cfg`.
-`make port-paths` lists the pairs of an input and an output joined by logic with no
-register in the synthesized netlist, and `make port-paths-routed` the same pairs in
-the routed netlists, timed with their extracted wires at both corners. The pairs that
-remain are given below, with the smallest routed slack of each group in ns over both
-corners, setup and hold.
-
-| Unit | Input | Output | Smallest routed slack | Why it stays |
-|---|---|---|---|---|
-| `brn_ingress`, `brn_shaper`, `brn_coinc`, `brn_feat`, `brn_bnn`, `brn_hist` | `s_scrub_valid`, `s_scrub_addr` | `s_scrub_ready` | +0.191 | ready of its own request, timed at the handshake edges |
-| every table client (`brn_ingress`, `brn_shaper`, `brn_coinc`, `brn_feat`, `brn_bnn`, `brn_tlm`) | `cfg_wr_valid`, `cfg_wr_table` | `cfg_wr_ready` | +0.314 | ready of its own request, timed at the handshake edges |
-| `brn_tlm` | `s_log_valid` | `s_log_ready` | +0.456 | ready of its own request |
-| `brn_cfg` | `upl_cmd_op`, `upl_cmd_value` | `upl_cmd_accept` | +0.409 | accept of its own command |
-| every table client | `cfg_wr_valid`, `cfg_wr_addr`, `cfg_wr_table` | `s_scrub_ready` | +0.350 | the scrub waits while a table write holds the memory, because a functional access always wins the port |
-| `brn_bnn` | `s_feat_valid` | `s_scrub_ready` | +0.723 | the scrub waits while an arriving event is written into the queue |
-| `brn_cfg` | `pb_req_valid` | `s_scrub_ready` | +0.510 | the scrub waits for a page-buffer access |
-| `brn_coinc` | `rst_n` | `cfg_wr_ready` | +0.617 | the ready is low in reset, as every handshake requires |
-| `brn_tlm` | `raw_en` | `busy` | +0.337 | `busy` requests the unit's clock in the tick that needs it |
-
-Every pair that is not the ready of its own request has more than 0.3 ns of routed
-slack at both corners. `brn_scrub`, `brn_sel` and `brn_sys` have no such pair left.
-
-The loss and swap figures above were measured before the top-level period and
-conservation checkers were added, so they ran without them. The stress run and
-`make test-top` ran with them. `tb_loss` now links the same model as `tb_top`, with
-every checker bound, and each loss run prints the dead time of its packets beside the
-model's and fails unless the two are equal. The dead time stays part of the loss figure.
-`make measure-stress` runs one process per seed of `STRESS_SEEDS` (at least three,
-1 2 3 by default), prints the figures of each seed and a total line, and fails unless
-every seed passes.
+The loss runs link the same model as `tb_top`, with every checker bound. Each run
+prints the dead time of its packets beside the model's and fails unless the two are
+equal, and the dead time stays part of the loss figure. `make measure-stress` runs one
+process per seed of `STRESS_SEEDS` (at least three, 1 2 3 by default), prints the
+figures of each seed and a total line, and fails unless every seed passes.
 
 The shaper figure compares the design with a double-precision model of the same filter
-fed with the same ADC samples. Fed with the pulse before ADC rounding, the same
-filter gives 0.539 LSB RMS and 2.457 LSB maximum; that comparison is printed for
-information by `make shaper-accuracy` and is not the gated figure.
+fed with the same ADC samples. Fed with the pulse before ADC rounding, the same filter
+gives 0.539 LSB RMS and 2.457 LSB maximum. That comparison is printed for information
+by `make shaper-accuracy` and is not the gated figure.
 
 The netlist test runs outside CI. Its two cases drive the same stimulus, one with
 single upsets injected into one copy at a time, and their output traces are compared
@@ -363,60 +260,121 @@ ready and valid outputs, the AXI4-Stream valid and last, the SPI chip select, cl
 and data out, the rail and channel enables and the interrupt.
 
 The raw-event activity run drives a PPS edge every 6.25 ms to give housekeeping
-packets, with 60-second periods so that the edges end no period. With a period ending
-at every edge the histogram gate read 1.14 %, about 4,500 ticks a boundary.
+packets, with 60-second periods so that the edges end no period. The scrub pass time is
+taken from the pass start and end ticks at the scrub unit's ports and checked against
+`SCRUB_PASS_TICKS`. The revisit figure adds the longest pass measured to the longest
+start interval that `SCRUB_PERIOD` allows.
 
-The scrub pass time is taken from the pass start and end ticks at the scrub unit's
-ports and checked against `SCRUB_PASS_TICKS`. The revisit figure adds the longest pass
-measured to the longest start interval that `SCRUB_PERIOD` allows. The target sets a
-four-hour time-out, since each case runs for many passes.
+## Layout
 
-Not run on this version: the loss, swap, stress, activity, scrub and stage
-measurements (`make measure-top`, `make measure-scrub`, `make measure-stage`,
-`make measure-activity-raw`). This version delays the upload command, the channel
-mask, some housekeeping words, the scrub start, the functional error counts and the
-memory selects by one tick. None of these figures should move by more than that tick,
-but this was not checked by a run.
+Each unit was laid out whole, at full size, from the netlist of `make synth` on the
+release RTL, with `make pnr-UNIT` and then `make pnr-table`. Slacks are in ns at the
+slow (1.08 V) and fast (1.32 V) corners, area in um2, and cells include buffers, clock
+tree, taps and hold cells.
+
+| Unit | Cells | Area | Slow setup | Slow hold | Fast setup | Fast hold | DRC | Unrouted | Equivalence | Result |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `brn_ingress` | 59,803 | 917,442 | +0.439 | +0.564 | +2.692 | +0.175 | 0 | 0 | proved | pass |
+| `brn_shaper` | 175,693 | 3,698,754 | +0.910 | +0.655 | +2.885 | +0.125 | 0 | 0 | proved | pass |
+| `brn_coinc` | 108,092 | 1,575,685 | +1.288 | +0.606 | +3.132 | +0.168 | 0 | 0 | proved | pass |
+| `brn_feat` | 71,158 | 1,075,085 | +0.951 | +0.499 | +2.895 | +0.157 | 0 | 0 | proved | pass |
+| `brn_bnn` | 171,839 | 4,135,957 | +0.031 | +0.508 | +2.788 | +0.160 | 0 | 0 | proved | pass |
+| `brn_hist` | 33,399 | 463,963 | +0.548 | +0.489 | +2.721 | +0.179 | 0 | 0 | proved | pass |
+| `brn_tlm` | 80,787 | 1,269,761 | +0.676 | +0.516 | +1.946 | +0.188 | 0 | 0 | proved | pass |
+| `brn_cfg` | 45,916 | 694,362 | +1.012 | +0.393 | +2.914 | +0.176 | 0 | 0 | proved, crossings between clocks not checked | pass |
+| `brn_scrub` | 19,297 | 262,553 | +0.339 | +0.520 | +2.606 | +0.173 | 0 | 0 | proved | pass |
+| `brn_sel` | 70,455 | 801,266 | +0.637 | +0.500 | +2.775 | +0.183 | 0 | 0 | proved | pass |
+| `brn_sys` | 53,068 | 770,781 | +0.221 | +0.617 | +2.524 | +0.118 | 0 | 0 | proved, glitches on the voted gated clocks not checked | pass |
+
+`brn_bnn` needed four further layouts on the release netlist. With the settings of the
+previous version its floorplan left a 15.6 um channel between two macro rows that the
+power grid could not repair. At 30 % utilization, and with 20 um macro halos, the grid
+closed but slow setup missed by 0.212 ns and 0.127 ns, on the queue's flop memory
+write path, where the hold repair at 0.3 ns had placed delay cells. With 20 um halos and
+the hold repair aiming at 0.2 ns it missed by 0.091 ns, and at 0.25 ns (the table
+above) it passes. Both settings are in `syn/pnr/config.mk` for `brn_bnn` only, and no
+constraint was changed. `brn_sys` holds the five clock gates, whose gated clocks are
+each the vote of three ICG cells, so its equivalence check runs with the glitch rule
+off (Team tools, section 5).
+
+Ports that reach the block's pins take the specification's budget. Between units a
+handshake request is due at 30 % of the period and its ready at 60 % (65 % for the
+ORed table-write ready), and a signal that leaves a register at 30 %, each edge the
+same on both sides of the border, with its reason in `syn/pnr/brn_unit.sdc`. The glue
+cells of `brn_top` are not laid out.
+
+`make port-paths` lists the pairs of a unit input and a unit output joined by logic
+with no register in the synthesized netlist, and `make port-paths-routed` the same
+pairs in the routed netlists, timed with their extracted wires at both corners. The
+pairs that remain are given below, with the smallest routed slack of each group in ns
+over both corners, setup and hold.
+
+| Unit | Input | Output | Smallest routed slack | Why it stays |
+|---|---|---|---|---|
+| `brn_ingress`, `brn_shaper`, `brn_coinc`, `brn_feat`, `brn_bnn`, `brn_hist` | `s_scrub_valid`, `s_scrub_addr` | `s_scrub_ready` | +0.238 | ready of its own request, timed at the handshake edges |
+| every table client (`brn_ingress`, `brn_shaper`, `brn_coinc`, `brn_feat`, `brn_bnn`, `brn_tlm`) | `cfg_wr_valid`, `cfg_wr_table` | `cfg_wr_ready` | +0.404 | ready of its own request, timed at the handshake edges |
+| `brn_tlm` | `s_log_valid` | `s_log_ready` | +0.480 | ready of its own request |
+| `brn_cfg` | `upl_cmd_op`, `upl_cmd_value` | `upl_cmd_accept` | +0.395 | accept of its own command |
+| every table client | `cfg_wr_valid`, `cfg_wr_addr`, `cfg_wr_table` | `s_scrub_ready` | +0.281 | the scrub waits while a table write holds the memory, because a functional access always wins the port |
+| `brn_bnn` | `s_feat_valid` | `s_scrub_ready` | +0.852 | the scrub waits while an arriving event is written into the queue |
+| `brn_cfg` | `pb_req_valid` | `s_scrub_ready` | +0.509 | the scrub waits for a page-buffer access |
+| `brn_coinc` | `rst_n` | `cfg_wr_ready` | +0.492 | the ready is low in reset, as every handshake requires |
+| `brn_tlm` | `raw_en` | `busy` | +0.210 (fast hold) | `busy` requests the unit's clock in the tick that needs it |
+
+`brn_scrub`, `brn_sel` and `brn_sys` have no such pair. Every pair meets setup and hold
+at both corners. Two pairs that are not the ready of their own request come within
+0.3 ns of failing, which the previous version did not: `brn_shaper`'s table write
+address to its scrub ready (+0.281 ns) and `brn_tlm`'s `raw_en` to `busy` (+0.210 ns
+of fast hold, where the hold repair aims at 0.2 ns).
 
 ## Known issues
 
-- The error-count pipeline of the scrub unit and the corrected and uncorrectable flags
-  of the clients are rewritten every tick and not triplicated. An upset there adds or
-  removes the detections of one tick in `MEM_ERRk` and `SCRUB_STATUS`, which only a
-  reset clears.
-- An upset in a clock-gate latch can drop or add one clock edge of a gated unit. Its
-  effect on that unit's handshakes has not been analysed.
-- The triplicated registers of the feature, classifier, histogram and telemetry units
-  run on their gated clocks, so an upset copy is repaired only when the gate next
-  opens. Each of these gates opens while the scrub unit has a request pending for the
-  unit's memory (the gate request terms of `brn_top`), so a copy is repaired at the
-  latest once a scrub pass, as a memory word is. This was found by reading the RTL and
-  is not tested. The configuration engine's copies run on the free-running clock.
-- A functional write-back in a gated unit (PRESCALE, page buffer) can wait for the
-  unit's next clock, because the unit's busy flag covers only scrub write-backs. The
-  upset is still counted once and repaired at the latest by the next scrub read.
-- The readout index, flush step and flush amount of the histogram close are single
-  registers rewritten at every close. An upset there can put wrong counters into one or
-  two packets of one half, or give one wrong flush count. The tag, pattern and record
-  fields of the coincidence overflow tracker are single registers too, so an upset in
-  the tracker tag can add or lose one dead-time trigger or count it in the other half.
-  The control-state table of the specification lists both.
-- After an upset of a channel's baseline, the design's and the model's baselines meet
-  again only with noise on the input. On a noiseless flat input a difference below one
-  LSB can remain until the channel is enabled again.
+Each entry below is a limit of the design or of its verification. One upset in a
+register rewritten for every item changes only the item in flight, as the table of
+long-lived control state in the specification gives unit by unit. Apart from that, no
+entry loses a count, corrupts data or hangs the block with one upset at a time.
+
+- The triplicated registers of the classifier, histogram and telemetry units run on
+  their gated clocks, so an upset copy is repaired when the gate next opens. The scrub
+  opens each of these gates once a pass, so a copy is repaired at the latest by the end
+  of the next pass (case `gated_copies_repaired_by_scrub`). Two upsets in different
+  copies of one register within one pass interval can change its value. The
+  configuration engine's copies run on the free-running clock, and the feature unit has
+  no triplicated register.
+- A corrected PRESCALE or page-buffer word found by a functional read is written back in
+  the unit's next clocked tick, at the latest when the scrub next visits that memory.
+  Until then every read is corrected and the upset is counted once. Only a second upset
+  of the same word in that wait would make it uncorrectable.
+- An upset in the read stage of a memory wrapper (a stage valid or the codeword held in
+  front of the decoder) is seen as an error of that read. It is counted once as a
+  corrected error of that memory kind, like an upset of the word itself, or it delays a
+  detection to the next read of the word.
+- Two upsets in one word of the housekeeping snapshot before it is sent give one wrong
+  word in that packet, with a good CRC. The word register in front of the packet is
+  rewritten for every word, like the other output registers.
+- A network row that the scrub finds uncorrectable while its bank is paused for a
+  reload is not kept. The next event that reads the row ends as RELOAD, which is
+  counted, and asks for the row's region, or the scrub reports the row again in its next
+  pass. No event is classified with a failed row.
+- After an upset of a channel's baseline, the design's and the model's baselines can
+  stay apart on a noiseless input by up to 2^(BASE_SHIFT-8) LSB until noise or a
+  re-enable brings them together. Triggers and counts are unaffected, and the trapezoid
+  removes a constant offset.
+- The reference model differs from the design in two timing details that decide dead
+  time at a slot or queue edge. Its fate link sends a fate every two ticks without the
+  wait for the histogram arbiter. For an event with fewer than seven gained channels
+  that closely follows another, it takes the event from the link up to 12 ticks late or
+  places its feature record up to 12 ticks early. It has no classifier pause either, so
+  it never predicts RELOAD for a full queue. The conditions under which a test would
+  disagree are listed in `dv/top/CASES.md`. No top-level case reaches them.
 - Conservation through the classifier is proved over both halves together. Per half it
   is checked by the bound conservation checker in the unit and top-level simulations
   only, because the parity returns from the queue's ECC meta memory, which the proof
   cuts. The links still covered only by simulation are listed in `dv/formal/proofs.rst`.
-- The lib FIFO testbench keeps `rst_n` private. With `rst_n` public, the cases that
-  start with a one-cycle reset fail on FIFO checker assertions that span that reset
-  cycle, although `disable iff` should cancel them. With two-cycle resets every case
-  passes with every signal public, so the simulator, not the RTL, is at fault.
-- A parameter word reported uncorrectable during a region 0 reload of its bank starts
-  no new reload, because that reload rewrites it. If the word is upset again after the
-  running reload has already rewritten it, only the next scrub pass reports it again.
-  A network row found while its bank waits for a reload is likewise left to the next
-  pass, as the classifier section specifies.
+- The bound classifier checker takes a pass to start in the tick before its row 0
+  request. That a pass running when its bank pauses completes with its class is checked
+  by the unit case `pause_during_pass` only, and no top-level case pauses a bank during
+  a pass.
 - At the top level the exact meeting of a scrub write-back and a configuration write is
   tested on a network row written by a stage only. The other memory kinds meet their
   configuration writes exactly in the unit tests alone.
@@ -425,16 +383,10 @@ but this was not checked by a run.
   units through public access.
 - A raw event whose trigger comes more than 2^31 ticks (33.5 s) after the previous
   selected one gets no token credit, as specified.
-- The housekeeping snapshot is held in plain flops from the start of its packet until
-  each word is loaded, so an upset in that window changes the copy of a count that the
-  packet carries, though never the count itself.
-- The reference model differs from the design in two timing details that decide dead
-  time at a slot or queue edge. Its fate link sends a fate every two ticks without the
-  wait for the histogram arbiter. For an event with fewer than seven gained channels
-  that closely follows another, it takes the event from the link up to 12 ticks late or
-  places its feature record up to 12 ticks early. It has no classifier pause either, so
-  it never predicts RELOAD for a full queue. The cases and the conditions under which a
-  test would disagree are listed in `dv/top/CASES.md`.
+- The lib FIFO testbench keeps `rst_n` private. With `rst_n` public, the cases that
+  start with a one-cycle reset fail on FIFO checker assertions that span that reset
+  cycle, although `disable iff` should cancel them. With two-cycle resets every case
+  passes with every signal public, so the simulator, not the RTL, is at fault.
 - The synthesis self-check reports "simulated", not "proved", for some of its checks.
   `make synth` does not take that as a proof: it proves the netlist equal to the RTL
   unit by unit with the equivalence checker and fails unless every unit and the top
@@ -446,6 +398,21 @@ but this was not checked by a run.
   M037 is waived (a limit value that is never read while it differs); these are the two
   waivers allowed. M023, M027 and M030 count as equivalent only when their proofs
   (`make formal-mutants`) pass.
+- Two unregistered port pairs come within 0.3 ns of failing in the routed units,
+  though both meet timing: `brn_shaper`'s table write address to its scrub ready
+  (+0.281 ns) and `brn_tlm`'s `raw_en` to `busy` (+0.210 ns of fast hold). The layout
+  table gives the pairs.
+- The equivalence check of `brn_sys` runs with the glitch rule off, because each gated
+  clock is the vote of three ICG cells. The function is proved, and one upset latch is
+  shown to move no clock edge by simulation only.
+- `make check-spec` compares the top-level ports, the register map and its fields with
+  the RTL. The port tables of the unit sections use shorthand (wildcards, shared and
+  symbolic widths) and are not compared with the unit RTL, and a few header definitions
+  are skipped with a reason given in the script.
+- `make review-results` judges a result fresh by its time against the newest file under
+  `rtl/`, so a checkout that touches RTL files makes earlier results count as not run.
+- The unit models of `test-lib` and `test-bnn` are built with the simulator's own job
+  count, which takes every core whatever the make job limit.
 - `brn_top.v` is 921 lines long, past the team's 600-line guide. It holds only the
   wiring of the eleven units.
 - Only the top-level testbenches, `test-fixtures` and `check-spec` have case lists in
