@@ -887,6 +887,53 @@ TEST_CASE(writeback_meets_config_write) {
   env.check_clean();
 }
 
+// Accesses to the bank 1 rows on the network RAM port. Only the scrub reads bank 1 while
+// bank 0 is in force. A write that differs from the stored row in at most one bit is a
+// write-back, any other a new row written by the engine.
+struct Bank1RowPort {
+  vpiHandle memory = nullptr;
+  std::map<uint32_t, uint64_t> read_at;
+  std::map<uint32_t, uint64_t> written_at;
+  std::map<uint32_t, std::vector<uint64_t>> written_back;
+  uint32_t last_written = 0;
+
+  bool attach(ScrubRun& run, WordMap& map) {
+    MemoryWord first = map.word(model::kMemNetwork, 256, "network bank 1 row 0");
+    if (!resolve(run.probe, first)) return false;
+    const std::string base = first.array.substr(0, first.array.size() - 4);
+    vpiHandle select  = run.probe.handle(base + ".cs");
+    vpiHandle write   = run.probe.handle(base + ".we");
+    vpiHandle address = run.probe.handle(base + ".addr");
+    vpiHandle data    = run.probe.handle(base + ".wdata");
+    memory            = run.probe.handle(first.array);
+    if (!(select && write && address && data && memory)) return false;
+
+    TopEnv& env = run.env();
+    env.add_hook([this, &run, &env, select, write, address, data](uint64_t tick) {
+      if (env.in_reset() || !run.probe.get(select)) return;
+      const uint64_t word = run.probe.get(address);
+      if (word < 256) return;
+      const uint32_t row = static_cast<uint32_t>(word - 256);
+      if (!run.probe.get(write)) {
+        read_at[row] = tick;
+        return;
+      }
+      vpiHandle stored = run.probe.word(memory, static_cast<int>(word));
+      int differing = 0;
+      for (int bit = 0; bit < 620 && differing < 2; ++bit) {
+        differing += run.probe.get_bit(data, bit) != run.probe.get_bit(stored, bit);
+      }
+      if (differing < 2) {
+        written_back[row].push_back(tick);
+        return;
+      }
+      written_at[row] = tick;
+      last_written = row;
+    });
+    return true;
+  }
+};
+
 // A REBOOT writes the bank 1 rows at the SPI rate. Passes are started by shortening
 // SCRUB_PERIOD so that the scrub reads a bank 1 row with a single error two ticks before
 // the engine writes it: the first attempt measures the lead from the register write to
@@ -899,39 +946,12 @@ TEST_CASE(writeback_meets_row_write) {
   TopEnv& env = run.env();
   WordMap map(run.probe);
 
-  MemoryWord first = map.word(model::kMemNetwork, 256, "network bank 1 row 0");
-  REQUIRE(resolve(run.probe, first));
-  const std::string base = first.array.substr(0, first.array.size() - 4);
-  vpiHandle select  = run.probe.handle(base + ".cs");
-  vpiHandle write   = run.probe.handle(base + ".we");
-  vpiHandle address = run.probe.handle(base + ".addr");
-  vpiHandle data    = run.probe.handle(base + ".wdata");
-  vpiHandle memory  = run.probe.handle(first.array);
-  REQUIRE(select && write && address && data && memory);
-
-  // Reads and new-data writes of bank 1 rows on the RAM port. Only the scrub reads bank 1
-  // while bank 0 is in force, and a write-back differs from the stored row in one bit.
-  std::map<uint32_t, uint64_t> read_at;
-  std::map<uint32_t, uint64_t> written_at;
-  uint32_t last_written = 0;
-  env.add_hook([&](uint64_t tick) {
-    if (env.in_reset() || !run.probe.get(select)) return;
-    const uint64_t word = run.probe.get(address);
-    if (word < 256) return;
-    const uint32_t row = static_cast<uint32_t>(word - 256);
-    if (!run.probe.get(write)) {
-      read_at[row] = tick;
-      return;
-    }
-    vpiHandle stored = run.probe.word(memory, static_cast<int>(word));
-    int differing = 0;
-    for (int bit = 0; bit < 620 && differing < 2; ++bit) {
-      differing += run.probe.get_bit(data, bit) != run.probe.get_bit(stored, bit);
-    }
-    if (differing < 2) return;
-    written_at[row] = tick;
-    last_written = row;
-  });
+  Bank1RowPort port;
+  REQUIRE(port.attach(run, map));
+  std::map<uint32_t, uint64_t>& read_at    = port.read_at;
+  std::map<uint32_t, uint64_t>& written_at = port.written_at;
+  const uint32_t& last_written             = port.last_written;
+  vpiHandle memory                         = port.memory;
 
   CHECK(env.write_ok(reg::kCommand, reg::kCmdReboot));
   REQUIRE(env.run_until([&] { return written_at.size() >= 3; }, 2000000));
@@ -998,44 +1018,14 @@ TEST_CASE(writeback_meets_row_write_same_tick) {
   TopEnv& env = run.env();
   WordMap map(run.probe);
 
-  MemoryWord first = map.word(model::kMemNetwork, 256, "network bank 1 row 0");
-  REQUIRE(resolve(run.probe, first));
-  const std::string base = first.array.substr(0, first.array.size() - 4);
-  vpiHandle select  = run.probe.handle(base + ".cs");
-  vpiHandle write   = run.probe.handle(base + ".we");
-  vpiHandle address = run.probe.handle(base + ".addr");
-  vpiHandle data    = run.probe.handle(base + ".wdata");
-  vpiHandle memory  = run.probe.handle(first.array);
-  REQUIRE(select && write && address && data && memory);
-
-  // Bank 1 rows on the RAM port: reads, new-data writes and write-backs, which differ
-  // from the stored row in at most the one planted bit.
   constexpr uint32_t kFreeRow = 200;
-  std::map<uint32_t, uint64_t> read_at;
-  std::map<uint32_t, uint64_t> written_at;
-  std::map<uint32_t, std::vector<uint64_t>> written_back;
-  uint32_t last_written = 0;
-  env.add_hook([&](uint64_t tick) {
-    if (env.in_reset() || !run.probe.get(select)) return;
-    const uint64_t word = run.probe.get(address);
-    if (word < 256) return;
-    const uint32_t row = static_cast<uint32_t>(word - 256);
-    if (!run.probe.get(write)) {
-      read_at[row] = tick;
-      return;
-    }
-    vpiHandle stored = run.probe.word(memory, static_cast<int>(word));
-    int differing = 0;
-    for (int bit = 0; bit < 620 && differing < 2; ++bit) {
-      differing += run.probe.get_bit(data, bit) != run.probe.get_bit(stored, bit);
-    }
-    if (differing < 2) {
-      written_back[row].push_back(tick);
-      return;
-    }
-    written_at[row] = tick;
-    last_written = row;
-  });
+  Bank1RowPort port;
+  REQUIRE(port.attach(run, map));
+  std::map<uint32_t, uint64_t>& read_at                    = port.read_at;
+  std::map<uint32_t, uint64_t>& written_at                 = port.written_at;
+  std::map<uint32_t, std::vector<uint64_t>>& written_back = port.written_back;
+  const uint32_t& last_written                             = port.last_written;
+  vpiHandle memory                                         = port.memory;
 
   // The fastest SCLK halves the stage; the REBOOT cases test the dividers.
   CHECK(env.write_ok(reg::kSpiDiv, 0));
