@@ -168,25 +168,32 @@ cache, and every run in the table passed.
 
 | Run | Tree | Wall seconds | Processor seconds |
 |---|---|---|---|
+| Eight cores, nothing else running | release 1.0 | 1,151 | 7,563 |
 | Six cores (`taskset -c 2-7`), while the two-core run below used the other two cores | release 1.0 | 1,795 | 8,033 |
 | Two cores (`taskset -c 0,1`), while the six-core run above, the layout and the netlist runs used the other six cores | release 1.0 | 4,156 | 7,402 |
 | Eight cores, nothing else running | previous version | 1,111 | 7,496 |
 
-The two-core run was made one commit before the six-core run, on the same RTL and
-tests, before the layout settings of `brn_bnn`, which CI does not read. The steps of
-the six-core run are given below. The mutant run builds its mutants
+The eight-core run was made on the tree with this README, and the six-core and
+two-core runs on earlier commits of the release, the two-core run before the layout
+settings of `brn_bnn`. The three trees have the same RTL and tests, and CI reads
+neither the layout settings, the review results nor the README. The two-core run took 69 minutes, inside CI's two-hour limit.
+The steps of the eight-core run are given below. The mutant run builds its mutants
 beside `make test`, so the two overlap in wall time.
 
 | Step | Wall seconds | Processor seconds |
 |---|---|---|
-| packages | 18 | 18 |
-| lint | 19 | 59 |
-| elab | 2 | 1 |
-| formal | 48 | 188 |
-| test (beside the mutants) | 1,706 | 5,811 |
-| mutants (beside the test) | 1,071 | 1,954 |
-| coverage | 2 | 2 |
-| total | 1,795 | 8,033 |
+| packages | 16 | 16 |
+| lint | 16 | 50 |
+| elab | 1 | 1 |
+| formal | 32 | 136 |
+| test (beside the mutants) | 1,084 | 5,559 |
+| mutants (beside the test) | 964 | 1,800 |
+| coverage | 2 | 1 |
+| total | 1,151 | 7,563 |
+
+After these runs one testbench change was made: the two row-write meeting cases of
+`test-top-scrub` share one monitor of the network RAM port, and `make test-top-scrub`
+was run again on its own (21 of 21 cases passed).
 
 The top-level models count cover points only, because the unit tests alone give the
 line and branch figures and the line counters took about 60 % of a top-level case.
