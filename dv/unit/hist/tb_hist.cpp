@@ -1261,11 +1261,9 @@ TEST_CASE(close_control_upsets) {
   CHECK_EQ(env.logs[0], kLogFsmRecover << 24 | kHistUnitCode);
 }
 
-// One copy of the close state, its timer or its flush flag flipped in every state of
-// the sequencer, through normal closes and one close by time-out. The voters hide every
-// upset: each half is closed and read out exactly once, as the model predicts.
-TEST_CASE(close_state_copy_upsets) {
-  Env env;
+// Sparse classifier fates only, periods of 6,000 ticks and outputs ready half the time,
+// so that the close upset cases see every close state and a flush by time-out
+void start_close_upset_periods(Env& env) {
   env.knobs.event_rate = 0.02;
   env.knobs.nocoinc_share = 0.0;
   env.knobs.deadtime_share = 0.0;
@@ -1274,6 +1272,14 @@ TEST_CASE(close_state_copy_upsets) {
   env.knobs.half_ready_rate = 0.5;
   env.knobs.cnt_ready_rate = 0.5;
   start_periods(env);
+}
+
+// One copy of the close state, its timer or its flush flag flipped in every state of
+// the sequencer, through normal closes and one close by time-out. The voters hide every
+// upset: each half is closed and read out exactly once, as the model predicts.
+TEST_CASE(close_state_copy_upsets) {
+  Env env;
+  start_close_upset_periods(env);
   auto* root = env.root;
   CData* const states[] = {&root->brn_hist__DOT__u_close__DOT__u_state__DOT__copy_a_reg,
                            &root->brn_hist__DOT__u_close__DOT__u_state__DOT__copy_b_reg,
@@ -1346,14 +1352,7 @@ TEST_CASE(close_state_copy_upsets) {
 // the counters the model expects, and each flush counts and logs the withheld fates.
 TEST_CASE(close_field_copy_upsets) {
   Env env;
-  env.knobs.event_rate = 0.02;
-  env.knobs.nocoinc_share = 0.0;
-  env.knobs.deadtime_share = 0.0;
-  env.knobs.coinc_fate_share = 0.0;
-  env.knobs.period_len = 6000;
-  env.knobs.half_ready_rate = 0.5;
-  env.knobs.cnt_ready_rate = 0.5;
-  start_periods(env);
+  start_close_upset_periods(env);
   auto* root = env.root;
   CData* const indexes[] = {&root->brn_hist__DOT__u_close__DOT__u_readout_index__DOT__copy_a_reg,
                             &root->brn_hist__DOT__u_close__DOT__u_readout_index__DOT__copy_b_reg,
