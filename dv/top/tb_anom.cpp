@@ -1109,4 +1109,93 @@ TEST_CASE(measure_anom_timing) {
   env.check_clean();
 }
 
+// ---- Raw selection by the ANOMALY count alone ------------------------------------------------
+
+namespace {
+
+// Raw selection of the same offers with the ANOMALY prescale at 0, which is the
+// selection of the class and ambiguous counts alone. Those counts advance by the event
+// only, so each event meets them as in the full run.
+std::vector<bool> class_selection(const AnomRun& run, const std::vector<model::RawOutcome>& outcomes) {
+  std::vector<model::RawOffer> offers;
+  for (const model::RawOutcome& outcome : outcomes) offers.push_back(outcome.offer);
+  std::array<ImageParams, 2> params{run.image.params, run.staged.params};
+  for (ImageParams& bank : params) bank.anom_prescale = 0;
+  model::RawSampler sampler(run.settings);
+  const auto alone = sampler.run(offers, [&params](int bank) -> const ImageParams& { return params[bank ? 1 : 0]; });
+  std::vector<bool> selected;
+  for (const model::RawOutcome& outcome : alone) selected.push_back(outcome.fate != model::RawFate::kNotSelected);
+  return selected;
+}
+
+}  // namespace
+
+// Random events at 150,000 events/s, about half flagged, with prescale 16 for every
+// class and for ambiguous events, so most flagged events reach the raw stream only
+// through the ANOMALY count. The bucket refills a token every 1,600 ticks and holds 4.
+void anomaly_count_case(uint16_t anomaly_prescale, uint64_t least_alone) {
+  const BenchOptions options = anom_options(150000);
+  AnomRun run(options);
+  run.image.params.prescale.fill(16);
+  run.image.params.token_bucket  = 16;
+  run.image.params.anom_prescale = anomaly_prescale;
+  run.settings                   = {40000, 4};
+  REQUIRE(enable(run, 0.5));
+  REQUIRE(start(run));
+  TopEnv& env = run.env();
+
+  run.bench.periods(4, kSpacing, kDrain);
+  drain_and_close(run);
+  CHECK_GE(run.bench.compare(), 5);
+
+  // Selection of each offer with and without the ANOMALY count
+  const auto outcomes = predict(run);
+  const auto by_class = class_selection(run, outcomes);
+  REQUIRE(by_class.size() == outcomes.size());
+  uint64_t flagged = 0, sent = 0, dropped = 0, alone = 0, alone_sent = 0, passed_over = 0;
+  std::set<uint32_t> alone_t0;
+  for (std::size_t index = 0; index < outcomes.size(); ++index) {
+    const model::RawOutcome& outcome = outcomes[index];
+    const bool selected = outcome.fate != model::RawFate::kNotSelected;
+    flagged += outcome.offer.anomaly.flag;
+    sent += outcome.fate == model::RawFate::kSent;
+    dropped += outcome.fate == model::RawFate::kDropped;
+    passed_over += outcome.offer.anomaly.flag && !selected;
+    if (!selected || by_class[index]) continue;
+    ++alone;
+    if (outcome.fate == model::RawFate::kSent) {
+      ++alone_sent;
+      alone_t0.insert(outcome.offer.local_t0);
+    }
+  }
+  std::printf("  model: %zu offers, %llu flagged, %llu sent, %llu dropped, %llu selected by the ANOMALY count "
+              "alone (%llu sent), %llu flagged and not selected\n", outcomes.size(),
+              static_cast<unsigned long long>(flagged), static_cast<unsigned long long>(sent),
+              static_cast<unsigned long long>(dropped), static_cast<unsigned long long>(alone),
+              static_cast<unsigned long long>(alone_sent), static_cast<unsigned long long>(passed_over));
+  CHECK_GE(alone_sent, least_alone);
+  if (anomaly_prescale > 1) CHECK_GE(passed_over, 3u);
+
+  // Records of events that only the ANOMALY count selected
+  const RawTally tally = compare_records(env.epoch(), outcomes);
+  CHECK_EQ(tally.missing, 0);
+  uint64_t alone_records = 0;
+  for (const RawPacket& record : raw_records(env.epoch())) {
+    if (!alone_t0.count(record.t0)) continue;
+    ++alone_records;
+    if (!record.anomalous) FAIL_CHECK("record t0=" << record.t0 << " selected by the ANOMALY count without the flag");
+  }
+  std::printf("  %llu records of events selected by the ANOMALY count alone\n",
+              static_cast<unsigned long long>(alone_records));
+  CHECK_EQ(alone_records, alone_sent);
+  CHECK_EQ(uint64_t{env.read(reg::kRawSentTotal)}, sent);
+  CHECK_EQ(uint64_t{env.read(reg::kRawDroppedTotal)}, dropped);
+  CHECK(entries_with(env.epoch(), kLogAnomMissed).empty());
+  env.check_clean();
+}
+
+TEST_CASE(a3_class_16_anomaly_1) { anomaly_count_case(1, 10); }
+
+TEST_CASE(a3_class_16_anomaly_4) { anomaly_count_case(4, 3); }
+
 int main(int argc, char** argv) { return brn::run(argc, argv); }

@@ -106,6 +106,8 @@ are thin.
 | `a2_rails_off` | 50,000 events/s, three latch-ups of rail 0 and then of rail 1, each rail DEAD | LATCHUP_MASK of both rails, no model event hits a dead channel, more than 30 events after rail 0 went off and fewer flagged than without the care mask, more than 100 records equal to the model |
 | `a3_prescale_8` | Fe-like particles through the four inner layers every 2,000 ticks, prescale 1 for even classes and 0 for odd ones, ANOMALY prescale 8 | at least 4 flagged odd-class events and 3 picks by the ANOMALY count, every odd-class record flagged and their number equal to the model, token drops and the totals equal to the model |
 | `a3_prescale_0` | as above with ANOMALY prescale 0 | no odd-class record |
+| `a3_class_16_anomaly_1` | 150,000 events/s, about half flagged, prescale 16 for every class and for ambiguous events, ANOMALY prescale 1, RAW_RATE 40,000 and RAW_BURST 4 | at least 10 records of events that the model selects by the ANOMALY count alone (the class counts alone would not), each flagged and their number equal to the model, no record missing, RAW_SENT_TOTAL and RAW_DROPPED_TOTAL equal to the model, no ANOM_MISSED |
+| `a3_class_16_anomaly_4` | as above with ANOMALY prescale 4 | at least 3 such records, at least 3 flagged events selected by neither count, as above |
 | `a4_ue_anomaly_row` | two bits of anomaly row 20 flipped when a pass reads row 0 | one WEIGHT_UE with bit 9 and row 20, one reload of the region of row 20 in bank 0 within 200 ticks of the failed read, no row 0 of bank 0 read from 8 ticks after the failed read until the reload ends, the event as RELOAD |
 | `scrub_ue_anomaly_word` | SCRUB_PERIOD 1, two bits of anomaly row 45 flipped with the particles paused | one SCRUB_UE of kind 10 and row 45, no WEIGHT_UE, MEM_ERR10 uncorrectable count one higher, one reload of the region of row 45, the word clean afterwards |
 | `corrected_anomaly_word` | SCRUB_PERIOD 1, one bit of anomaly row 5 flipped | MEM_ERR10 and SCRUB_STATUS corrected counts one higher, the word clean afterwards, no WEIGHT_UE, no record changed |
