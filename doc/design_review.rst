@@ -462,7 +462,7 @@ anomaly unit was written.
      - Fe events at class prescale 1 and ANOMALY prescale 8, all flagged. With the ANOMALY prescale used instead of the class one, one in eight is sent instead of all, and an ANOMALY prescale of 0 sends no flagged event at all.
      - medium
      - A flagged event is selected when its class (or ambiguous) prescale or the ANOMALY prescale selects it, both counts advance, and one token test applies.
-     - test-tlm: raw_flagged_class_prescale_one, raw_flagged_both_counts_advance, raw_flagged_class_prescale_zero, raw_flagged_one_token_test; test-top-anom: a3_prescale_8, a3_prescale_0
+     - test-tlm: raw_flagged_class_prescale_one, raw_flagged_both_counts_advance, raw_flagged_class_prescale_zero, raw_flagged_one_token_test; test-top-anom: a3_prescale_8, a3_prescale_0, a3_class_16_anomaly_1, a3_class_16_anomaly_4
 
    * - A4
      - An uncorrectable anomaly row reported only with the in-order result pauses the bank about 140 ticks late, after the next event of that bank has started. That event reads the same bad row, ends as reload pause although it was queued, and can start a second reload of the same region.

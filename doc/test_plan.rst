@@ -280,11 +280,15 @@ assertions off while the upset passes, and the cover points with them.
                                                      already waits for a reload is dropped
    c_anom_result_held_dropped          ``brn_anom``  a result held for 256 ticks is dropped      test-anom stale_results
    c_anom_selected_by_anomaly_prescale ``brn_tlm``   a flagged event is selected by the ANOMALY  test-tlm
-                                                     prescale count while its class count does   raw_flagged_class_prescale_zero
-                                                     not select it
+                                                     prescale count while its class count does   raw_flagged_class_prescale_zero,
+                                                     not select it                               test-top-anom
+                                                                                                 a3_class_16_anomaly_1,
+                                                                                                 a3_class_16_anomaly_4
    =================================== ============= =========================================== =================================
 
 The case classifier_event_ends_early ends its event by the finish time-out after the
 anomaly result was taken, so it sends no cancel. In the case a3_prescale_8 the picks of the ANOMALY count fall on events of even classes,
 which their class count selects as well, so it does not reach
-c_anom_selected_by_anomaly_prescale.
+c_anom_selected_by_anomaly_prescale. The cases a3_class_16_anomaly_1 and
+a3_class_16_anomaly_4 reach it at the top level, because a class prescale of 16 leaves
+most flagged events to the ANOMALY count.

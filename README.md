@@ -501,8 +501,6 @@ entry loses a count, corrupts data or hangs the block with one upset at a time.
   `a1_upset_pass_number`) turn assertions and cover points off for 1,500 ticks after
   the upset, so the older-result drop, the missing result and the 256-tick drop are
   counted as cover points in the unit testbenches of `brn_bnn` and `brn_anom` only.
-  At the top level no event is selected by the ANOMALY prescale alone in
-  `a3_prescale_8`; that selection is covered by `test-tlm`.
 - Boot and stage of the format 2 image (12,092 bytes) take 387,170 and 387,177 ticks at
   SPI_DIV 1 (6.05 ms), within the anomaly network's boot budget of about 6.1 ms and
   above the first release's figure of about 6 ms, which a 12,092-byte image cannot meet
