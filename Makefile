@@ -168,17 +168,19 @@ lint: $(LINT_TARGETS) $(LINT_EXTRA)
 	@echo "lint passed: $(LINT_TARGETS:lint-%=%) $(LINT_EXTRA)"
 
 # record-test-TARGET and record-sim-TARGET keep the output, exit status and
-# seconds of a run. The instrumented binaries of a recorded test write their
-# counts to a folder of the target's own, emptied first.
+# seconds of a run, and in TARGET.cpu the processor seconds (user and system) of
+# everything the run started, builds included. The instrumented binaries of a
+# recorded test write their counts to a folder of the target's own, emptied first.
 COVERAGE_DATA := $(BUILD)/coverage/data
 
 define record_run
 record-$(1)-%:
 	@mkdir -p $(RESULTS)/$(1)
 	@rm -rf $(COVERAGE_DATA)/$$*
-	@status=0; start=$$$$(date +%s); \
-	BRN_COVERAGE_DIR=$(abspath $(COVERAGE_DATA))/$$* \
-	$$(MAKE) --no-print-directory $(2)$$* > $(RESULTS)/$(1)/$$*.log 2>&1 || status=$$$$?; \
+	@status=0; start=$$$$(date +%s); TIMEFORMAT='%U %S'; \
+	{ time BRN_COVERAGE_DIR=$(abspath $(COVERAGE_DATA))/$$* \
+	  $$(MAKE) --no-print-directory $(2)$$* > $(RESULTS)/$(1)/$$*.log 2>&1 || status=$$$$?; } \
+	  2> $(RESULTS)/$(1)/$$*.cpu; \
 	echo $$$$status $$$$(( $$$$(date +%s) - start )) > $(RESULTS)/$(1)/$$*.rc; \
 	cat $(RESULTS)/$(1)/$$*.log
 endef
@@ -195,7 +197,7 @@ test: | $(VENV)/.installed
 	@test -n "$(strip $(ALL_TESTS))" || { echo "error: no test is registered"; exit 1; }
 	@rm -rf $(RESULTS)/test $(COVERAGE_DATA)
 	+@$(MAKE) --no-print-directory --output-sync=target $(addprefix record-test-,$(ALL_TESTS))
-	@python3 scripts/test_summary.py --dir $(RESULTS)/test --known $(KNOWN_FAILS) --cases $(CASE_DIR) $(ALL_TESTS)
+	@python3 scripts/test_summary.py --dir $(RESULTS)/test --known $(KNOWN_FAILS) --cases $(CASE_DIR) --slowest 15 $(ALL_TESTS)
 
 # ---- Coverage ---------------------------------------------------------------
 

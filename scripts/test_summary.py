@@ -38,9 +38,23 @@ def read_cases(directory, target):
     return [name for name in names if name]
 
 
-def read_target(directory, target):
+def read_processor(directory, target):
+    """Processor seconds of the whole run of TARGET (builds included), or None where
+    the run left no TARGET.cpu."""
+    path = directory / f"{target}.cpu"
+    if not path.exists():
+        return None
+    words = path.read_text().split()
+    try:
+        return sum(float(word) for word in words[-2:]) if len(words) >= 2 else None
+    except ValueError:
+        return None
+
+
+def read_target(directory, target, cases_seconds=None):
     """Results (name, passed, reason) of one target, its seconds, the processor seconds
-    of its cases and a problem, if any."""
+    of its cases and a problem, if any. cases_seconds, if given, collects the processor
+    seconds of each case."""
     log = directory / f"{target}.log"
     status_file = directory / f"{target}.rc"
     if not log.exists() or not status_file.exists():
@@ -57,6 +71,8 @@ def read_target(directory, target):
         used = PROCESSOR.match(line)
         if used:
             processor += float(used.group(1))
+            if cases_seconds is not None and running:
+                cases_seconds.append((float(used.group(1)), f"{target}/{running}"))
         started = STARTED.match(line)
         match = RESULT.match(line)
         if started:
@@ -83,6 +99,7 @@ def main():
     parser.add_argument("--dir", required=True, type=Path)
     parser.add_argument("--known", required=True, type=Path)
     parser.add_argument("--cases", type=Path, help="folder of TARGET.txt case lists")
+    parser.add_argument("--slowest", type=int, default=0, help="list the N cases of most processor time")
     parser.add_argument("targets", nargs="+")
     args = parser.parse_args()
 
@@ -94,9 +111,13 @@ def main():
     known_passing = []
     used_known = set()
     processor_total = 0.0
+    run_total = 0.0
+    cases_seconds = []
 
     for target in args.targets:
-        results, seconds, processor, problem = read_target(args.dir, target)
+        results, seconds, processor, problem = read_target(args.dir, target, cases_seconds)
+        whole = read_processor(args.dir, target)
+        run_total += whole or 0.0
         cases = read_cases(args.cases, target)
         if cases is not None:
             reported = {name for name, _, _ in results}
@@ -124,8 +145,9 @@ def main():
         passed += target_pass
         failed += target_fail
         processor_total += processor
+        whole_text = f", {whole:6.0f} s in all" if whole is not None else ""
         lines.append(f"{target:<28} {target_pass:5d} passed {target_fail:5d} failed {seconds:6d} s"
-                     f" {processor:8.0f} s of processor time in cases")
+                     f" {processor:8.0f} s of processor time in cases{whole_text}")
 
     lines.append("")
     if unexpected:
@@ -144,6 +166,12 @@ def main():
     lines.append(f"known failures: {len(known_seen)}")
     lines.append(f"unexpected failures: {len(unexpected)}")
     lines.append(f"processor time in cases: {processor_total:.0f} s")
+    if run_total:
+        lines.append(f"processor time in all, builds and shared boots included: {run_total:.0f} s")
+    if args.slowest and cases_seconds:
+        lines.append(f"The {min(args.slowest, len(cases_seconds))} cases of most processor time:")
+        for used, name in sorted(cases_seconds, reverse=True)[: args.slowest]:
+            lines.append(f"  {used:8.1f} s {name}")
     lines.append(f"{passed} passed, {failed} failed")
 
     sys.stdout.write("\n".join(lines) + "\n")
