@@ -16,5 +16,7 @@ bind brn_top brn_anom_link_checker u_anom_link_checker (
     .result_data    (anom_result_data),
     .cancel_valid   (anom_cancel_valid),
     .cancel_pass    (anom_cancel_pass),
-    .recover_pulse  (anom_recover_pulse)
+    .recover_pulse  (anom_recover_pulse),
+    .enter_valid    (u_anom.result_valid),
+    .enter_pass     (u_anom.result_data[`BRN_ANOM_PASS_W-1:0])
 );

@@ -19,13 +19,17 @@ module brn_anom_link_checker #(
     input logic [`BRN_ANOM_RESULT_W-1:0] result_data,
     input logic                          cancel_valid,
     input logic [  `BRN_ANOM_PASS_W-1:0] cancel_pass,
-    input logic                          recover_pulse
+    input logic                          recover_pulse,
+    input logic                          enter_valid,
+    input logic [  `BRN_ANOM_PASS_W-1:0] enter_pass
 );
 
   localparam int PASS_W = `BRN_ANOM_PASS_W;
   localparam int PASSES = 1 << PASS_W;
   localparam int AGE_W = 10;
   localparam int AGE_MAX = (1 << AGE_W) - 1;
+  localparam int HOLD_W = 8;
+  localparam logic [HOLD_W-1:0] LAST_HOLD = HOLD_W'(HOLD_TICKS - 1);
   // A result enters the buffer at the earliest one tick after its start, so an entry
   // that a younger result overtakes must be older than the drop time.
   localparam int DROP_MIN = HOLD_TICKS + 1;
@@ -122,6 +126,77 @@ module brn_anom_link_checker #(
     end
   end
 
+  // ---- Passes held by the anomaly unit -------------------------------------------
+
+  // The model of the link proof. A pass is live from its start until its result is
+  // taken, it is cancelled (also in the tick of its own start) or its result has been
+  // held 256 ticks since it entered the result buffer. Each pass keeps the passes
+  // started before it, so order does not depend on the 3-bit numbers. A pass that
+  // has not entered the buffer PASS_TICKS after its start, or whose sequencer
+  // recovered, is taken off, so that one upset does not fail every later check.
+  logic [PASSES-1:0] live_reg;
+  logic [PASSES-1:0] entered_reg;
+  logic [PASSES-1:0] closed_reg;
+  logic [PASSES-1:0] before_reg                       [PASSES];
+  logic [HOLD_W-1:0] hold_reg                         [PASSES];
+  logic              removing_reg;
+
+  wire  [PASSES-1:0] held = live_reg & entered_reg;
+  wire  [PASSES-1:0] flying = live_reg & ~entered_reg;
+  logic [PASSES-1:0] overdue;
+
+  always_comb begin
+    for (int pass = 0; pass < PASSES; pass++)
+    overdue[pass] = flying[pass] && age_reg[pass] > AGE_W'(PASS_TICKS);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      live_reg     <= '0;
+      entered_reg  <= '0;
+      closed_reg   <= '0;
+      removing_reg <= 1'b0;
+      for (int pass = 0; pass < PASSES; pass++) begin
+        before_reg[pass] <= '0;
+        hold_reg[pass]   <= '0;
+      end
+    end else begin
+      removing_reg <= cancel_valid && live_reg[cancel_pass] &&
+          (entered_reg[cancel_pass] || (enter_valid && enter_pass == cancel_pass));
+
+      // Hold time and the 256-tick drop
+      for (int pass = 0; pass < PASSES; pass++) begin
+        if (held[pass]) hold_reg[pass] <= hold_reg[pass] + 1'b1;
+        if (held[pass] && hold_reg[pass] == LAST_HOLD) live_reg[pass] <= 1'b0;
+        if (overdue[pass]) live_reg[pass] <= 1'b0;
+      end
+      if (recover_pulse && flying[next_pass_reg-1'b1]) live_reg[next_pass_reg-1'b1] <= 1'b0;
+
+      if (enter_valid) begin
+        entered_reg[enter_pass] <= 1'b1;
+        hold_reg[enter_pass]    <= '0;
+      end
+
+      if (result_take) begin
+        live_reg[result_pass]   <= 1'b0;
+        closed_reg[result_pass] <= 1'b1;
+      end
+
+      if (start_take) begin
+        live_reg[start_pass]    <= 1'b1;
+        entered_reg[start_pass] <= 1'b0;
+        closed_reg[start_pass]  <= 1'b0;
+        before_reg[start_pass]  <= live_reg;
+        for (int pass = 0; pass < PASSES; pass++) before_reg[pass][start_pass] <= 1'b0;
+      end
+
+      if (cancel_valid) begin
+        live_reg[cancel_pass]   <= 1'b0;
+        closed_reg[cancel_pass] <= 1'b1;
+      end
+    end
+  end
+
   // ---- Starts --------------------------------------------------------------------
 
   start_counts_taken_starts :
@@ -140,6 +215,10 @@ module brn_anom_link_checker #(
     $error(
         "brn_anom_link: pass %0d started again while its earlier start may still end", start_pass
     );
+
+  start_number_not_live :
+  assert property (@(posedge clk) disable iff (!rst_n) start_take |-> !live_reg[start_pass])
+  else $error("brn_anom_link: pass %0d started again while it is still live", start_pass);
 
   // ---- Results -------------------------------------------------------------------
 
@@ -183,6 +262,35 @@ module brn_anom_link_checker #(
         threshold_reg[result_pass]
     );
 
+  result_of_held_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> held[result_pass])
+  else $error("brn_anom_link: result of pass %0d offered, which holds no result", result_pass);
+
+  result_of_oldest_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_valid |-> (live_reg & before_reg[result_pass]) == '0)
+  else $error("brn_anom_link: result of pass %0d offered while an older pass is live", result_pass);
+
+  held_result_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) held != '0 && !removing_reg |-> result_valid)
+  else $error("brn_anom_link: no result offered while pass results are held");
+
+  enter_of_flying_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) enter_valid |-> flying[enter_pass])
+  else
+    $error(
+        "brn_anom_link: result of pass %0d entered the buffer, which was not running", enter_pass
+    );
+
+  enter_in_pass_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enter_valid |-> (flying & before_reg[enter_pass]) == '0)
+  else $error("brn_anom_link: result of pass %0d entered before an older running pass", enter_pass);
+
+  pass_enters_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) overdue == '0)
+  else $error("brn_anom_link: a pass made no result %0d ticks after its start", PASS_TICKS);
+
   // ---- Cancels -------------------------------------------------------------------
 
   cancel_ends_pass_once :
@@ -190,6 +298,15 @@ module brn_anom_link_checker #(
       cancel_valid && !outstanding_reg[cancel_pass] |-> !ended_reg[cancel_pass] ||
       ended_age_reg[cancel_pass] > AGE_W'(HELD_MAX))
   else $error("brn_anom_link: cancel of pass %0d, which already ended", cancel_pass);
+
+  cancel_of_open_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cancel_valid |-> started_reg[cancel_pass] && !closed_reg[cancel_pass])
+  else
+    $error(
+        "brn_anom_link: cancel of pass %0d, which was taken, cancelled or never started",
+        cancel_pass
+    );
 
   // ---- Coverage ------------------------------------------------------------------
 
