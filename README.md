@@ -278,6 +278,7 @@ checker bound.
 | Counter conservation at two channels (coincidence unit) | proved | proved by k-induction, depth 1 | `make formal-conservation` |
 | Every event that enters the feature unit leaves exactly once | proved | proved by k-induction, depth 2 | `make formal-feat` |
 | Every event that enters the classifier ends in exactly one fate, through the 16-entry queue, pause and region reload | proved | proved by k-induction, depth 2, over both halves together | `make formal-bnn` |
+| Every anomaly pass started ends once, by its result taken, a cancel or the 256-tick drop, with results in pass order (classifier sequencer and anomaly unit) | proved | proved by k-induction, depth 2, with the anomaly memory cut and a live pass number assumed not started again | `make formal-anom` |
 | Every fate that enters the histogram unit is counted once in its half, across swap, guard, close time-out flush and readout | proved | proved by k-induction, depth 4 (fate links) and depth 8 (counter words), with boundaries possible | `make formal-hist` |
 | Ingress tag rule (bank, parity and time of the trigger tick) | proved | proved by k-induction, depth 6 | `make formal-tag` |
 | Mutants M023, M027 and M030 equivalent to the design | proved | proved by k-induction, depth 4 | `make formal-mutants` |
@@ -285,7 +286,7 @@ checker bound.
 | Unit and top-level tests (new RTL) | every test passes | 703 passed, 0 failed, no known failure | `make test` |
 | Line and branch coverage of the shipped RTL, counted in the unit-test models (new RTL) | at least 90 % each | lines 99.18 %, branches 98.01 %; `brn_anom` 98.39 % of lines (183 of 186) and 98.68 % of branches (75 of 76); every unit above 95 % of lines and 90 % of branches | `make coverage` |
 | Cover points of the test plan (new RTL) | every point hit | 87 of 87 points hit, the 15 of the anomaly network included | `make coverage` |
-| Formal proofs (new RTL) | every proof passes | 8 of 8 targets pass | `make formal` |
+| Formal proofs (new RTL) | every proof passes | 9 of 9 targets pass | `make formal` |
 | Full-size synthesis, slow corner, units kept as modules | 64 MHz | worst slack +0.307 ns at 15.625 ns (shaper filter product stage), 654,923 cells, 95,532 registers | `make synth` |
 | Equivalence of the synthesized netlist and the RTL, unit by unit | every unit and the top level proved | all 11 units and `brn_top` proved equivalent (`brn_cfg` with both clocks named and the data between them not checked, see Team tools, section 5) | `make synth` |
 | Copies and voters of triplicated registers in the synthesized netlist | all | 311 registers, 6,356 bits: 19,068 of 19,068 copies and 6,356 voters | `make synth-tmr` |
