@@ -24,6 +24,7 @@ set block_ports [dict create \
   brn_coinc    {} \
   brn_feat     {} \
   brn_bnn      {} \
+  brn_anom     {} \
   brn_hist     {} \
   brn_tlm      {m_axis_tvalid m_axis_tready m_axis_tdata m_axis_tlast} \
   brn_cfg      {spi_sclk spi_cs_n spi_mosi spi_miso} \
