@@ -62,8 +62,8 @@ set link_output_min   -0.50
 # register there. So both requests are due at 30 % and the accept at 60 %, as the
 # other handshakes. The period
 # parity, the bank in force, the period boundary, the header parity, the scrub
-# period, the rail state and channel masks and the raw and log enables are
-# register state of their sending unit, due at 30 % on both sides.
+# period, the rail state and channel masks, the raw and log enables and the raw
+# burst size are register state of their sending unit, due at 30 % on both sides.
 set handshake_edges {
   s_scrub_valid      in   0.30
   s_scrub_addr       in   0.30
@@ -110,6 +110,7 @@ set handshake_edges {
   rail_chmask        both 0.30
   rail_status        both 0.30
   raw_en             both 0.30
+  raw_burst          both 0.30
   log_en             both 0.30
 }
 
