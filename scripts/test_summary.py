@@ -30,11 +30,16 @@ def read_known(path):
 
 
 def read_cases(directory, target):
-    """Case names listed for TARGET, or None for a target without a case list."""
+    """Case names listed for TARGET, or None for a target without a case list. The
+    cases that TARGET runs on the public model may be listed in TARGET-public.txt."""
     path = directory / f"{target}.txt" if directory else None
     if not path or not path.exists():
         return None
-    names = [line.partition("#")[0].strip() for line in path.read_text().splitlines()]
+    public = directory / f"{target}-public.txt"
+    names = []
+    for listed in (path, public):
+        if listed.exists():
+            names += [line.partition("#")[0].strip() for line in listed.read_text().splitlines()]
     return [name for name in names if name]
 
 

@@ -25,6 +25,12 @@ TOP_MODEL_DEPENDS := $(TOP_MODEL_INPUTS) $(wildcard dv/common/*.h dv/model/*.h d
 TOP_MODEL_FLAGS_plain  =
 TOP_MODEL_FLAGS_public = $(TOP_PUBLIC)
 
+# The plain model is verilated without --vpi, so its folder also compiles the VPI
+# runtime for the testbenches that include the probe. On this model every lookup by
+# name finds nothing.
+TOP_MODEL_OBJECTS_plain  = verilated_vpi.o
+TOP_MODEL_OBJECTS_public =
+
 # ---- Model ------------------------------------------------------------------
 
 $(TOP_MODEL_ROOT)/%/built: $(TOP_MODEL_INPUTS)
@@ -43,7 +49,7 @@ $(TOP_MODEL_ROOT)/%/built: $(TOP_MODEL_INPUTS)
 # kept by the generated makefile.
 top-model-%: $(TOP_MODEL_ROOT)/%/built
 	+@$(MAKE) -s --no-print-directory -C $(TOP_MODEL_ROOT)/$* -f $(CURDIR)/scripts/link_model.mk \
-	  -j $(TOP_MODEL_JOBS) $(TOP_MODEL_OPT) objects
+	  -j $(TOP_MODEL_JOBS) $(TOP_MODEL_OPT) objects $(TOP_MODEL_OBJECTS_$*)
 
 # ---- Signal names -----------------------------------------------------------
 
@@ -70,20 +76,44 @@ top-model-names: $(TOP_NAMES)
 
 # ---- Testbenches ------------------------------------------------------------
 
-# $(call top_binary,NAME,FLAVOUR,HARNESS,NAMES) links $(TOP_BUILD)/NAME/NAME from
-# dv/top/NAME.cpp and the HARNESS sources against the FLAVOUR model, and puts
-# names.txt beside it when NAMES is given. The test targets run as separate make
-# processes, so the model and the names are built under a lock and the second
-# process to take it finds them done.
+# $(call top_binary,NAME,FLAVOUR,HARNESS,NAMES,SOURCE) links $(TOP_BUILD)/NAME/NAME
+# from dv/top/SOURCE.cpp (SOURCE defaults to NAME) and the HARNESS sources against the
+# FLAVOUR model, and puts names.txt beside it when NAMES is given. The test targets run
+# as separate make processes, so the model and the names are built under a lock and
+# the second process to take it finds them done.
 define top_binary
-$(BUILD)/top/$(1)/$(1): dv/top/$(1).cpp $(TOP_MODEL_DEPENDS)
+$(BUILD)/top/$(1)/$(1): dv/top/$(or $(5),$(1)).cpp $(TOP_MODEL_DEPENDS)
 	@mkdir -p $$(dir $$@) $(TOP_MODEL_ROOT)
 	@rm -f $$(dir $$@)names.txt
 	+flock $(TOP_MODEL_ROOT)/$(2).lock $$(MAKE) --no-print-directory top-model-$(2)
 	+$$(MAKE) -s --no-print-directory -C $(TOP_MODEL_ROOT)/$(2) -f $(CURDIR)/scripts/link_model.mk $(TOP_MODEL_OPT) \
-	  NAME=$(1) SOURCE=$(abspath dv/top/$(1).cpp) HARNESS="$(notdir $(basename $(3)))" OUTPUT=$$(abspath $$@) $$(abspath $$@)
+	  NAME=$(1) SOURCE=$(abspath dv/top/$(or $(5),$(1)).cpp) HARNESS="$(notdir $(basename $(3)))" \
+	  OUTPUT=$$(abspath $$@) $$(abspath $$@)
 	$(if $(4),+flock $(TOP_MODEL_ROOT)/names.lock $$(MAKE) --no-print-directory top-model-names)
 	$(if $(4),@cp $(TOP_NAMES) $$(dir $$@)names.txt)
+endef
+
+# ---- Cases on both models ----------------------------------------------------
+
+# A testbench that links both models lists the cases that reach a design signal by
+# name in TARGET-public.txt and the rest in TARGET.txt. The target runs the second
+# list on the plain model as TARGET-plain and then the first on the public model, and
+# the log of TARGET holds both in that order. $(call top_public_cases,TARGET) reads
+# the public list and stops make if a case is in both.
+top_public_cases = $(strip $(call read_cases,$(1)-public) \
+                   $(if $(filter $(call read_cases,$(1)),$(call read_cases,$(1)-public)), \
+                        $(error $(1)-public.txt repeats cases of $(1).txt)))
+
+# $(call top_run_plain,TARGET) runs TARGET-plain in a make of its own, before the
+# public cases. top_run prints its log and ends the recipe when a case failed, so the
+# output and status of this make are dropped, and its log and status lead those of
+# TARGET through FIRST_LOG. A run that wrote no status fails as a whole.
+define top_run_plain
+	@rm -f $(BUILD)/test/$(1)-plain.log $(BUILD)/test/$(1)-plain.rc
+	@$(MAKE) --no-print-directory $(1)-plain TEST_TIMEOUT=$(TEST_TIMEOUT) > /dev/null 2>&1 || true
+	@test -f $(BUILD)/test/$(1)-plain.rc || \
+	  { mkdir -p $(BUILD)/test; echo "FAIL $(1)-plain: the cases on the plain model wrote no result" \
+	      > $(BUILD)/test/$(1)-plain.log; echo 1 > $(BUILD)/test/$(1)-plain.rc; }
 endef
 
 endif
