@@ -152,8 +152,18 @@ a line. The test summary fails a listed case that printed no PASS or FAIL line. 
 top-level testbenches link one of two models in `build/top/model/` instead of
 verilating `brn_top` each. The plain model makes no signal public. The public model
 makes public only the signals that the testbenches reach by name, listed in
-`dv/top/public.vlt`, and only those they write are writable. A case that looks up a
-design signal that the model does not make public fails.
+`dv/top/public.vlt`, and only those they write are writable. It runs at about half
+the speed of the plain model. A case that looks up a design signal that the model does
+not make public fails.
+
+The anomaly, telemetry and upload testbenches are linked against both models (for
+example `tb_anom` and `tb_anom_plain`). Their targets list the cases that reach a
+design signal by name in a second file, `TARGET-public.txt`, and the others in
+`TARGET.txt`. The cases of `TARGET.txt` run first on the plain model, which
+`make TARGET-plain` also does alone, and the cases of `TARGET-public.txt` follow on
+the public model. The log and status of the target cover both, in that order. Make
+stops if a case is listed in both files. The other top-level testbenches link the
+one model that all their cases need.
 
 `dv/tests/fixtures/` holds a reference configuration image and its field values, both
 written by `gen_image.py` from the image layout of the interface specification.
