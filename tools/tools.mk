@@ -178,6 +178,51 @@ tool-tmr-count:
 	python3 tools/tmr_count.py $(BUILD)/synth/brn_top_flat.v $(TMR_DIR)/instances.tsv \
 	  $(addprefix --lib ,$(TMR_LIBS)) -o $(BUILD)/synth/tmr.rpt
 
+# ---- Simulator runs ---------------------------------------------------------
+
+# sim-TARGET runs a registered test with poppy verilate in place of verilator, in
+# a build folder of its own and without coverage counters, which poppy does not
+# count. A model folder that poppy writes holds a pvroot folder, so a model folder
+# without one fails the target and a run never passes on a Verilator build.
+SIM_VERILATE   := poppy verilate
+SIM_BUILD      := $(BUILD)/sim
+SIM_BUILD_JOBS ?= 2
+SIM_FLAGS      := COVERAGE=0 VERILATOR="$(SIM_VERILATE)" LIB_SAMPLED_DISABLE=0
+
+# Targets without a model of the design are refused with this reason.
+SIM_NO_MODEL := test-flash test-fixtures check-spec
+$(foreach target,$(SIM_NO_MODEL),$(eval SIM_REASON_$(target) := it builds no model of the design))
+SIM_TESTS    := $(filter-out $(SIM_NO_MODEL),$(ALL_TESTS))
+
+# A top-level testbench links the shared model of make test, whose link reads
+# Verilator's generated makefile. Under poppy each one is built whole from the
+# TARGET_TOP, _LISTS, _SOURCES, _FLAGS and _DEPENDS variables of its fragment, into
+# the path where its run looks for it, and the run takes that binary as up to date.
+sim_name   = $(basename $(notdir $(firstword $($(1)_SOURCES))))
+sim_binary = $(SIM_BUILD)/$(1)/top/$(call sim_name,$(1))/$(call sim_name,$(1))
+
+sim-top-build-%:
+	$(if $($*_DEPENDS),+$(MAKE) --no-print-directory $($*_DEPENDS))
+	@mkdir -p $(TOP_BUILD)/$(call sim_name,$*)
+	$(SIM_VERILATE) $(VERILATOR_TEST_FLAGS) $($*_FLAGS) --build -j $(SIM_BUILD_JOBS) --top-module $($*_TOP) \
+	  --Mdir $(TOP_BUILD)/$(call sim_name,$*) -o $(call sim_name,$*) +incdir+$(RTL_ROOT)/include \
+	  $(addprefix -f ,$($*_LISTS)) $(abspath $($*_SOURCES))
+	+$(MAKE) --no-print-directory top-model-names
+	cp $(TOP_NAMES) $(TOP_BUILD)/$(call sim_name,$*)/names.txt
+
+sim-%:
+	@case " $(ALL_TESTS) " in *" $* "*) ;; *) echo "error: $* is no registered test"; exit 1 ;; esac
+	@test -z "$(SIM_REASON_$*)" || { echo "error: $* is not run in poppy, because $(SIM_REASON_$*)"; exit 1; }
+	@rm -rf $(SIM_BUILD)/$*
+	$(if $($*_TOP),+$(MAKE) --no-print-directory sim-top-build-$* BUILD=$(SIM_BUILD)/$* $(SIM_FLAGS))
+	+$(MAKE) --no-print-directory $* BUILD=$(SIM_BUILD)/$* $(SIM_FLAGS) $(if $($*_TOP),-o $(call sim_binary,$*))
+	@models=$$(find $(SIM_BUILD)/$* -name 'V*_classes.mk' -printf '%h\n' | sort -u); \
+	test -n "$$models" || { echo "error: $* built no model"; exit 1; }; \
+	for folder in $$models; do \
+	  test -d $$folder/pvroot || { echo "error: $$folder was not built by poppy"; exit 1; }; \
+	done; \
+	echo "sim-$*: model folders built by poppy: $$(echo "$$models" | wc -l)"
+
 # ---- Netlist simulation -----------------------------------------------------
 
 # The flip-flop models name their state after the Liberty state (IQ), which the
