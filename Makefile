@@ -169,26 +169,28 @@ lint: $(LINT_TARGETS) $(LINT_EXTRA)
 
 # record-test-TARGET and record-sim-TARGET keep the output, exit status and
 # seconds of a run. The instrumented binaries of a recorded test write their
-# counts to a folder of the target's own, emptied first.
+# counts to a folder of the target's own, emptied first. Simulator runs get
+# folders apart, so that they never empty the counts of make test.
 COVERAGE_DATA := $(BUILD)/coverage/data
 
+# $(call record_run,KIND,PREFIX,COUNT_FOLDER)
 define record_run
 record-$(1)-%:
 	@mkdir -p $(RESULTS)/$(1)
-	@rm -rf $(COVERAGE_DATA)/$$*
+	@rm -rf $(3)/$$*
 	@status=0; start=$$$$(date +%s); \
-	BRN_COVERAGE_DIR=$(abspath $(COVERAGE_DATA))/$$* \
+	BRN_COVERAGE_DIR=$(abspath $(3))/$$* \
 	$$(MAKE) --no-print-directory $(2)$$* > $(RESULTS)/$(1)/$$*.log 2>&1 || status=$$$$?; \
 	echo $$$$status $$$$(( $$$$(date +%s) - start )) > $(RESULTS)/$(1)/$$*.rc; \
 	cat $(RESULTS)/$(1)/$$*.log
 endef
 
-$(eval $(call record_run,test,))
-$(eval $(call record_run,sim,sim-))
+$(eval $(call record_run,test,,$(COVERAGE_DATA)))
+$(eval $(call record_run,sim,sim-,$(BUILD)/sim/coverage))
 
 # record-run-TARGET keeps the same files for a target outside make test and make
 # formal (synth-tmr, test-netlist, a measurement), so the review results can read it.
-$(eval $(call record_run,run,))
+$(eval $(call record_run,run,,$(COVERAGE_DATA)))
 
 .PHONY: test
 test: | $(VENV)/.installed
@@ -262,11 +264,13 @@ synth: tool-synth
 synth-tmr: $(TMR_DIR)/instances.tsv
 	+@$(MAKE) --no-print-directory tool-tmr-count
 
+# make sim runs the targets of SIM_TESTS (tools/tools.mk), the registered tests that
+# build a model of the design, each through sim-TARGET.
 sim:
-	@test -n "$(strip $(ALL_TESTS))" || { echo "error: no test is registered"; exit 1; }
+	@test -n "$(strip $(SIM_TESTS))" || { echo "error: no test is registered for the simulator"; exit 1; }
 	@rm -rf $(RESULTS)/sim
-	+@$(MAKE) --no-print-directory --output-sync=target $(addprefix record-sim-,$(ALL_TESTS))
-	@python3 scripts/test_summary.py --dir $(RESULTS)/sim --known $(KNOWN_FAILS) --cases $(CASE_DIR) $(ALL_TESTS)
+	+@$(MAKE) --no-print-directory --output-sync=target $(addprefix record-sim-,$(SIM_TESTS))
+	@python3 scripts/test_summary.py --dir $(RESULTS)/sim --known $(KNOWN_FAILS) --cases $(CASE_DIR) $(SIM_TESTS)
 
 # ---- Layout -----------------------------------------------------------------
 

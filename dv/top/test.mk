@@ -32,11 +32,13 @@ STRESS_PERIODS  ?= 12
 STRESS_SEEDS    ?= 1 2 3
 ACTIVITY_WINDOW ?= 3200000
 
-# Variables read by the simulator flow of every registered test
+# Variables read by the simulator flow of every registered test. DEPENDS names
+# files that the build needs first.
 test-top_TOP           := brn_top
 test-top_LISTS         := $(TOP_LIST) $(CHECKER_LIST)
 test-top_SOURCES       := dv/top/tb_top.cpp $(TOP_HARNESS)
-test-top_FLAGS         := $(TOP_CFLAGS)
+test-top_FLAGS          = $(TOP_CFLAGS) -CFLAGS -I$(abspath $(SPEC_TABLE_DIR))
+test-top_DEPENDS        = $(SPEC_TABLE)
 test-top-upset_TOP     := brn_top
 test-top-upset_LISTS   := $(TOP_LIST) $(CHECKER_LIST)
 test-top-upset_SOURCES := dv/top/tb_upset.cpp $(TOP_HARNESS)

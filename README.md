@@ -507,9 +507,6 @@ entry loses a count, corrupts data or hangs the block with one upset at a time.
   SPI_DIV 1 (6.05 ms), within the anomaly network's boot budget of about 6.1 ms and
   above the first release's figure of about 6 ms, which a 12,092-byte image cannot meet
   at a 16 MHz SCLK (`make test-cfg`, cases boot_time_div1 and stage_time_div1).
-- No rule for `make sim-TARGET` exists, although the Team tools document describes
-  one, so `make sim` counts every target as failed. The classifier testbench was run in
-  the simulator by setting the simulator variable by hand (47 of 47 cases passed).
 - The library testbenches read `rtl/lib/lib.f` with its repository paths, so
   `RTL_ROOT` does not reach them. No mutant row lies in the library.
 - `brn_anom` masks the head result of a cancelled pass in the tick of the cancel, so
