@@ -96,6 +96,7 @@ module brn_bnn (
   wire [       4:0] anom_ue_region = ANOM_FIRST_REGION + {2'b00, anom_ue_row[5:3]};
 
   wire [       1:0] bank_ok;
+  wire [       1:0] bank_start_ok;
   wire [       1:0] bank_paused;
   wire              weight_ue_valid;
   wire [ADDR_W-1:0] weight_ue_addr;
@@ -112,6 +113,7 @@ module brn_bnn (
       .rst_n            (rst_n),
       .bank_usable      (bank_usable),
       .bank_ok          (bank_ok),
+      .bank_start_ok    (bank_start_ok),
       .bank_paused      (bank_paused),
       .classifier_paused(classifier_paused),
       .reload_req_valid (reload_req_valid),
@@ -389,7 +391,7 @@ module brn_bnn (
       .class_rsp_anom_enable(class_rsp_anom_enable),
       .class_rsp_anom_thresh(class_rsp_anom_thresh),
       .class_rsp_ue         (class_rsp_ue),
-      .bank_ok              (bank_ok),
+      .bank_start_ok        (bank_start_ok),
       .bank_paused          (bank_paused),
       .net_read_valid       (net_read_valid),
       .net_read_ready       (net_read_ready),

@@ -9,6 +9,7 @@ module brn_bnn_reload (
     input  wire                           rst_n,
     input  wire [                  2-1:0] bank_usable,
     output wire [                  2-1:0] bank_ok,
+    output wire [                  2-1:0] bank_start_ok,
     output wire [                  2-1:0] bank_paused,
     output wire                           classifier_paused,
     output wire                           reload_req_valid,
@@ -55,6 +56,17 @@ module brn_bnn_reload (
   reg        outstanding_next;
   reg  [1:0] param_held_next;
   assign bank_ok = bank_usable & ~bank_bad_reg;
+
+  // Starts see the record of the tick before, so that no unit input reaches the anomaly
+  // start. The bad mark clears in the tick this copy falls, which leaves no gap.
+  reg [1:0] bank_usable_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) bank_usable_reg <= 2'b00;
+    else bank_usable_reg <= bank_usable;
+  end
+
+  assign bank_start_ok = bank_usable_reg & ~bank_bad_reg;
 
   wire ue_bank = weight_ue_addr[ADDR_W-1];
   wire [4:0] ue_region = weight_ue_addr[7:3] + 5'd1;

@@ -26,7 +26,7 @@ module brn_bnn_seq #(
     input  wire                           class_rsp_anom_enable,
     input  wire [ `BRN_ANOM_THRESH_W-1:0] class_rsp_anom_thresh,
     input  wire                           class_rsp_ue,
-    input  wire [                  2-1:0] bank_ok,
+    input  wire [                  2-1:0] bank_start_ok,
     input  wire [                  2-1:0] bank_paused,
     output wire                           net_read_valid,
     input  wire                           net_read_ready,
@@ -133,7 +133,7 @@ module brn_bnn_seq #(
   wire fetch_full = (fetch_state_reg == FETCH_FULL);
 
   // Events that cannot run end as reload pause without a pass
-  wire staged_reject = !bank_ok[staged_bank] || !staged_enable_reg || staged_class_ue_reg ||
+  wire staged_reject = !bank_start_ok[staged_bank] || !staged_enable_reg || staged_class_ue_reg ||
       (staged_table_ue != 2'b00) || staged_queue_ue_reg;
   wire staged_waits = bank_paused[staged_bank];
 
@@ -316,13 +316,16 @@ module brn_bnn_seq #(
     else if (anom_started) pass_count_reg <= pass_count_reg + 1'b1;
   end
 
-  // An event that ends early cancels its anomaly pass, which then makes no result
-  wire active_cancel = active_anom_reg && ((active_ue && !active_failed_reg) || seq_illegal);
+  // An event that ends early cancels its anomaly pass, which then makes no result. A
+  // result already held needs no cancel, because the anomaly unit has let it go.
+  wire result_kept;
+  wire active_ends = active_anom_reg && ((active_ue && !active_failed_reg) || seq_illegal);
+  wire active_cancel = active_ends && !result_kept;
 
   always @(posedge clk) begin
     if (!rst_n) active_anom_reg <= 1'b0;
     else if (start) active_anom_reg <= anom_started;
-    else if (handoff || active_cancel) active_anom_reg <= 1'b0;
+    else if (handoff || active_ends) active_anom_reg <= 1'b0;
   end
 
   always @(posedge clk) begin
@@ -381,25 +384,36 @@ module brn_bnn_seq #(
 
   // ---- Anomaly result ----------------------------------------------------------------
 
-  localparam [PASS_W-1:0] OLDEST_GAP = 3'd3;
+  // The head result is taken into one register whenever that register is free, so the
+  // ready leaves registers only. The result of the event in its pass waits there, the
+  // finishing event uses its own from the tick after the handoff until the fate is
+  // handed on, and any other result is dropped in the tick after it is taken.
+  reg result_held_reg;
+  reg [`BRN_ANOM_RESULT_W-1:0] result_data_reg;
 
-  wire [PASS_W-1:0] result_pass = s_anom_result_data[PASS_W-1:0];
-  wire [ANOM_SCORE_W-1:0] result_score = s_anom_result_data[PASS_W+:ANOM_SCORE_W];
-  wire result_flag = s_anom_result_data[PASS_W+ANOM_SCORE_W];
-  wire result_ue = s_anom_result_data[PASS_W+ANOM_SCORE_W+1];
-  wire [PASS_W-1:0] result_gap = finish_pass_reg - result_pass;
+  wire [PASS_W-1:0] result_pass = result_data_reg[PASS_W-1:0];
+  wire [ANOM_SCORE_W-1:0] result_score = result_data_reg[PASS_W+:ANOM_SCORE_W];
+  wire result_flag = result_data_reg[PASS_W+ANOM_SCORE_W];
+  wire result_ue = result_data_reg[PASS_W+ANOM_SCORE_W+1];
 
-  // Results are looked at from the tick after the handoff until the fate is handed on. One
-  // older than the event is dropped, and one that is neither is left for the anomaly unit.
   wire anom_window = finish_valid_reg && finish_anom_reg && !finish_failed_reg;
-  wire result_older = (result_gap != {PASS_W{1'b0}}) && (result_gap <= OLDEST_GAP);
-  wire result_match = (result_gap == {PASS_W{1'b0}});
-  wire result_take = anom_window && s_anom_result_valid && (result_older || result_match);
-  wire result_used = result_take && result_match;
+  wire result_used = result_held_reg && anom_window && (result_pass == finish_pass_reg);
+  assign result_kept = result_held_reg && !result_used && active_anom_reg &&
+      (result_pass == active_pass_reg);
+  wire result_take = s_anom_result_valid && !result_kept;
 
-  assign s_anom_result_ready = result_take;
+  assign s_anom_result_ready = !result_kept;
 
-  // A result taken in the offer tick is used at once
+  always @(posedge clk) begin
+    if (!rst_n) result_held_reg <= 1'b0;
+    else result_held_reg <= result_take || result_kept;
+  end
+
+  always @(posedge clk) begin
+    if (result_take) result_data_reg <= s_anom_result_data;
+  end
+
+  // A result used in the hand-on tick goes straight into the record
   wire anom_flag = result_used ? result_flag : finish_flag_reg;
   wire [ANOM_SCORE_W-1:0] anom_score = result_used ? result_score : finish_score_reg;
   wire anom_ue = result_used ? result_ue : finish_anom_ue_reg;
@@ -528,6 +542,6 @@ module brn_bnn_seq #(
   assign recover_valid = seq_illegal || fetch_timeout || finish_timeout;
 
   assign busy = (fetch_state_reg != FETCH_EMPTY) || (seq_state_reg != SEQ_IDLE) || finish_valid_reg ||
-      cancel_held_reg;
+      cancel_held_reg || result_held_reg;
 
 endmodule
