@@ -56,6 +56,7 @@ bind brn_bnn brn_bnn_checker u_bnn_checker (
     .done_has_class       (done_has_class),
     .finish_event         (u_seq.finish_event_reg),
     .done_anomalous       (done_class_data[448]),
+    .done_score           (done_class_data[447:440]),
     .dp_load_features     (dp_load_features),
     .dp_features          (dp_features),
     .m_anom_start_valid   (m_anom_start_valid),
@@ -66,9 +67,9 @@ bind brn_bnn brn_bnn_checker u_bnn_checker (
     .s_anom_result_valid  (s_anom_result_valid),
     .s_anom_result_ready  (s_anom_result_ready),
     .s_anom_result_pass   (s_anom_result_data[2:0]),
+    .s_anom_result_score  (s_anom_result_data[10:3]),
+    .s_anom_result_flag   (s_anom_result_data[11]),
     .anom_cancel_valid    (anom_cancel_valid),
     .anom_cancel_pass     (anom_cancel_pass),
-    .finish_valid         (u_seq.finish_valid_reg),
-    .finish_failed        (u_seq.finish_failed_reg),
     .finish_pass          (u_seq.finish_pass_reg)
 );

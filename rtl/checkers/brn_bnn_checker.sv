@@ -56,6 +56,7 @@ module brn_bnn_checker (
     input logic         done_has_class,
     input logic         finish_event,
     input logic         done_anomalous,
+    input logic [  7:0] done_score,
     input logic         dp_load_features,
     input logic [127:0] dp_features,
     input logic         m_anom_start_valid,
@@ -66,10 +67,10 @@ module brn_bnn_checker (
     input logic         s_anom_result_valid,
     input logic         s_anom_result_ready,
     input logic [  2:0] s_anom_result_pass,
+    input logic [  7:0] s_anom_result_score,
+    input logic         s_anom_result_flag,
     input logic         anom_cancel_valid,
     input logic [  2:0] anom_cancel_pass,
-    input logic         finish_valid,
-    input logic         finish_failed,
     input logic [  2:0] finish_pass
 );
 
@@ -295,30 +296,42 @@ module brn_bnn_checker (
   logic       result_fire;
   logic [2:0] start_pass;
   logic [2:0] result_pass;
-  logic [2:0] result_gap;
   logic [2:0] starts_taken;
   logic [7:0] pass_open;
-  logic       finish_result_taken;
+  logic [7:0] result_taken;
+  logic [7:0] taken_flag;
+  logic [7:0] taken_score      [8];
+  logic       last_taken_valid;
+  logic [2:0] last_taken_pass;
 
   assign start_fire  = m_anom_start_valid && m_anom_start_ready;
   assign result_fire = s_anom_result_valid && s_anom_result_ready;
   assign start_pass  = m_anom_start_pass;
   assign result_pass = s_anom_result_pass;
-  assign result_gap  = finish_pass - result_pass;
 
-  // A number is open from its start until its result is taken or it is cancelled
+  // A number is open from its start until its result is taken or it is cancelled. The
+  // result taken for each number is kept until the number starts again.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      starts_taken        <= 3'd0;
-      pass_open           <= 8'd0;
-      finish_result_taken <= 1'b0;
+      starts_taken     <= 3'd0;
+      pass_open        <= 8'd0;
+      result_taken     <= 8'd0;
+      last_taken_valid <= 1'b0;
     end else begin
       if (start_fire) starts_taken <= starts_taken + 3'd1;
       if (anom_cancel_valid) pass_open[anom_cancel_pass] <= 1'b0;
-      if (result_fire) pass_open[result_pass] <= 1'b0;
-      if (start_fire) pass_open[start_pass] <= 1'b1;
-      if (done_fire) finish_result_taken <= 1'b0;
-      if (result_fire && result_gap == 3'd0) finish_result_taken <= 1'b1;
+      if (result_fire) begin
+        pass_open[result_pass]    <= 1'b0;
+        result_taken[result_pass] <= 1'b1;
+        taken_flag[result_pass]   <= s_anom_result_flag;
+        taken_score[result_pass]  <= s_anom_result_score;
+        last_taken_valid          <= 1'b1;
+        last_taken_pass           <= result_pass;
+      end
+      if (start_fire) begin
+        pass_open[start_pass]    <= 1'b1;
+        result_taken[start_pass] <= 1'b0;
+      end
     end
   end
 
@@ -349,20 +362,26 @@ module brn_bnn_checker (
   else
     $error("brn_bnn: cancel of pass %0d, which is not started or already taken", anom_cancel_pass);
 
-  anom_result_in_finish_window :
+  // Only the result of the newest pass can hold the link, while its event is in its pass
+  anom_result_held_for_newest_pass :
   assert property (@(posedge clk) disable iff (!rst_n)
-      result_fire |-> finish_valid && !finish_failed && result_gap <= 3'd3)
-  else $error("brn_bnn: anomaly result of pass %0d taken outside the finish window", result_pass);
-
-  anom_result_only_with_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) s_anom_result_ready |-> s_anom_result_valid)
-  else $error("brn_bnn: anomaly result ready without a result");
+      !s_anom_result_ready |-> last_taken_valid && last_taken_pass == starts_taken - 3'd1)
+  else $error("brn_bnn: anomaly results held off behind a result of an older pass");
 
   anom_flag_needs_result :
   assert property (@(posedge clk) disable iff (!rst_n)
       done_fire && done_has_class && done_anomalous |->
-      finish_result_taken || (result_fire && result_gap == 3'd0))
+      result_taken[finish_pass] && taken_flag[finish_pass])
   else $error("brn_bnn: class record of a flagged event without its anomaly result");
+
+  anom_score_of_own_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_fire && done_has_class && done_score != 8'd0 |->
+      result_taken[finish_pass] && done_score == taken_score[finish_pass])
+  else
+    $error(
+        "brn_bnn: class record score %0d is not the result of pass %0d", done_score, finish_pass
+    );
 
   anom_fate_of_class :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -9,10 +9,7 @@ module brn_cover_anom (
     input logic                        rst_n,
     input logic                        classifier_start,
     input logic                        start_enable,
-    input logic                        result_valid,
-    input logic                        result_ready,
-    input logic [`BRN_ANOM_PASS_W-1:0] result_pass,
-    input logic [`BRN_ANOM_PASS_W-1:0] finish_pass,
+    input logic                        result_used,
     input logic                        cancel_valid,
     input logic                        finish_done,
     input logic                        finish_failed,
@@ -33,7 +30,7 @@ module brn_cover_anom (
   c_anom_cancel :
   cover property (@(posedge clk) rst_n && cancel_valid);
   c_anom_result_taken :
-  cover property (@(posedge clk) rst_n && result_valid && result_ready && result_pass == finish_pass);
+  cover property (@(posedge clk) rst_n && result_used);
 
   // ---- Anomaly memory errors --------------------------------------------------
 
