@@ -536,12 +536,12 @@ void upset_case(const char* pattern, int bit, bool during_pass) {
   env.check_clean();
 }
 
-// A result valid set with nothing held offers the last result again, which is older than
-// every later event.
+// A result valid set with nothing held offers the last result again, which names no
+// waiting event, so the classifier takes it and drops it.
 TEST_CASE(a1_upset_result_valid) { upset_case("u_anom\\.u_results\\.valid_reg$", 0, false); }
 
-// The pass number moved by four is neither the event's own nor older, so it is left
-// for the 256-tick drop.
+// The pass number moved by four names no waiting event, so the classifier takes the
+// result and drops it, and the event is counted without the flag.
 TEST_CASE(a1_upset_pass_number) { upset_case("u_anom\\.u_seq\\.pass_reg$", 2, true); }
 
 // ---- Rails off for good -----------------------------------------------------------------

@@ -106,6 +106,7 @@ struct Event {
   bool anom_flag = false;
   bool anom_ue = false;
   bool anom_taken = false;
+  uint64_t anom_take_cycle = 0;
   bool anom_used = false;
 };
 
@@ -259,6 +260,7 @@ class Bench {
   int send_gap_max = 0;
   uint64_t budget = 2000000;
   int auto_reload_delay = -1;  // answer every reload request as good after this many ticks
+  bool probe_link_paths = false;  // every tick, check that no input reaches the anomaly link outputs
 
   // ---- Observations -------------------------------------------------------------
   std::vector<Fate> fates;
@@ -271,6 +273,7 @@ class Bench {
   uint64_t feat_stall_max = 0;
   int log_drops = 0;
   int ue_pulses = 0;
+  uint64_t link_probes = 0;
   AnomLink anom;
   std::vector<uint64_t> row0_cycles;
   std::vector<uint64_t> ue_pulse_cycles;
@@ -445,6 +448,7 @@ class Bench {
     drive_anom();
 
     top_->eval();
+    if (probe_link_paths) probe_link_outputs();
     observe();
     observe_anom();
 
@@ -609,6 +613,9 @@ class Bench {
   }
 
  private:
+  bool cls_valid_before_ = false;
+  uint64_t cls_offer_cycle_ = 0;
+
   void drive_event(const Event& ev) {
     for (int word = 0; word < 9; ++word) top_->s_feat_data[word] = 0;
     const uint64_t time = ev.id;
@@ -649,17 +656,123 @@ class Bench {
     anom_recover_next = false;
   }
 
+  // Every input is set to other values between two clock edges, and the start, the cancel
+  // and the result ready must not move: they leave registers.
+  void probe_link_outputs() {
+    if (!top_->rst_n) return;
+    auto& rng = brn::rng();
+    const uint8_t start_valid = top_->m_anom_start_valid;
+    const auto start_data = top_->m_anom_start_data;
+    const uint8_t cancel_valid = top_->anom_cancel_valid;
+    const uint8_t cancel_pass = top_->anom_cancel_pass;
+    const uint8_t result_ready = top_->s_anom_result_ready;
+
+    auto& in = *top_;
+    const auto saved_feat_data = in.s_feat_data;
+    const uint8_t saved[] = {in.s_feat_valid, in.s_feat_table_ue, in.m_fate_ready, in.m_cls_ready,
+                             in.m_anom_start_ready, in.s_anom_result_valid, in.anom_ue_valid,
+                             in.anom_ue_from_pass, in.anom_ue_bank, in.anom_ue_row, in.anom_recover_pulse,
+                             in.cfg_wr_valid, in.cfg_wr_bank, in.cfg_wr_table, in.bank_usable,
+                             in.reload_req_ready, in.reload_done_valid, in.reload_done_ok, in.m_log_ready,
+                             in.param_ue, in.s_scrub_valid, in.hk_snapshot_pulse};
+    const uint16_t saved_result = in.s_anom_result_data;
+    const uint16_t saved_cfg_addr = in.cfg_wr_addr;
+    const uint32_t saved_cfg_data = in.cfg_wr_data;
+    const uint16_t saved_scrub_addr = in.s_scrub_addr;
+
+    for (int pattern = 0; pattern < 10; ++pattern) {
+      // All bits inverted, one random pattern, then random patterns that offer a result
+      // of each pass number
+      auto value = [&](uint64_t old, int width) -> uint64_t {
+        const uint64_t mask = (width >= 64) ? ~uint64_t{0} : ((uint64_t{1} << width) - 1);
+        return (pattern == 0 ? ~old : rng()) & mask;
+      };
+      for (int word = 0; word < 17; ++word)
+        in.s_feat_data[word] = static_cast<uint32_t>(value(saved_feat_data[word], 32));
+      in.s_feat_data[16] &= 0x3fffffffu;
+      in.s_feat_valid = value(saved[0], 1);
+      in.s_feat_table_ue = value(saved[1], 2);
+      in.m_fate_ready = value(saved[2], 1);
+      in.m_cls_ready = value(saved[3], 1);
+      in.m_anom_start_ready = value(saved[4], 1);
+      in.s_anom_result_valid = value(saved[5], 1);
+      in.anom_ue_valid = value(saved[6], 1);
+      in.anom_ue_from_pass = value(saved[7], 1);
+      in.anom_ue_bank = value(saved[8], 1);
+      in.anom_ue_row = value(saved[9], 6);
+      in.anom_recover_pulse = value(saved[10], 1);
+      in.cfg_wr_valid = value(saved[11], 1);
+      in.cfg_wr_bank = value(saved[12], 1);
+      in.cfg_wr_table = value(saved[13], 4);
+      in.bank_usable = value(saved[14], 2);
+      in.reload_req_ready = value(saved[15], 1);
+      in.reload_done_valid = value(saved[16], 1);
+      in.reload_done_ok = value(saved[17], 1);
+      in.m_log_ready = value(saved[18], 1);
+      in.param_ue = value(saved[19], 2);
+      in.s_scrub_valid = value(saved[20], 3);
+      in.hk_snapshot_pulse = value(saved[21], 1);
+      in.s_anom_result_data = value(saved_result, 13);
+      in.cfg_wr_addr = value(saved_cfg_addr, 13);
+      in.cfg_wr_data = static_cast<uint32_t>(value(saved_cfg_data, 32));
+      in.s_scrub_addr = value(saved_scrub_addr, 12);
+      if (pattern >= 2) {
+        in.s_anom_result_valid = 1;
+        in.s_anom_result_data = static_cast<uint16_t>((in.s_anom_result_data & ~7u) | (pattern - 2));
+      }
+      top_->eval();
+      ++link_probes;
+      if (top_->m_anom_start_valid != start_valid || top_->m_anom_start_data != start_data)
+        FAIL_CHECK("an input reaches the anomaly start at cycle " << cycle_);
+      if (top_->anom_cancel_valid != cancel_valid || (cancel_valid && top_->anom_cancel_pass != cancel_pass))
+        FAIL_CHECK("an input reaches the anomaly cancel at cycle " << cycle_);
+      if (top_->s_anom_result_ready != result_ready)
+        FAIL_CHECK("an input reaches the anomaly result ready at cycle " << cycle_);
+    }
+
+    in.s_feat_data = saved_feat_data;
+    in.s_feat_valid = saved[0];
+    in.s_feat_table_ue = saved[1];
+    in.m_fate_ready = saved[2];
+    in.m_cls_ready = saved[3];
+    in.m_anom_start_ready = saved[4];
+    in.s_anom_result_valid = saved[5];
+    in.anom_ue_valid = saved[6];
+    in.anom_ue_from_pass = saved[7];
+    in.anom_ue_bank = saved[8];
+    in.anom_ue_row = saved[9];
+    in.anom_recover_pulse = saved[10];
+    in.cfg_wr_valid = saved[11];
+    in.cfg_wr_bank = saved[12];
+    in.cfg_wr_table = saved[13];
+    in.bank_usable = saved[14];
+    in.reload_req_ready = saved[15];
+    in.reload_done_valid = saved[16];
+    in.reload_done_ok = saved[17];
+    in.m_log_ready = saved[18];
+    in.param_ue = saved[19];
+    in.s_scrub_valid = saved[20];
+    in.hk_snapshot_pulse = saved[21];
+    in.s_anom_result_data = saved_result;
+    in.cfg_wr_addr = saved_cfg_addr;
+    in.cfg_wr_data = saved_cfg_data;
+    in.s_scrub_addr = saved_scrub_addr;
+    top_->eval();
+  }
+
   void observe_anom() {
     if (!top_->rst_n) return;
     if (top_->m_anom_start_valid) handle_anom_start();
-    if (top_->s_anom_result_ready && !top_->s_anom_result_valid)
-      FAIL_CHECK("anomaly result ready without a result at cycle " << cycle_);
     if (top_->s_anom_result_valid && top_->s_anom_result_ready) {
       const AnomResult result = anom.buffer.front();
       anom.buffer.pop_front();
       anom.taken.push_back(result);
       auto found = events.find(result.event);
-      if (found != events.end()) found->second.anom_taken = true;
+      const bool own_number = (top_->s_anom_result_data & 7) == static_cast<uint32_t>(result.pass);
+      if (found != events.end() && own_number) {
+        found->second.anom_taken = true;
+        found->second.anom_take_cycle = cycle_;
+      }
     }
     if (top_->anom_cancel_valid) {
       anom.cancels.push_back({cycle_, top_->anom_cancel_pass});
@@ -749,6 +862,8 @@ class Bench {
       fates.push_back({(data >> 6) & 1, data & 0x3f, ((data >> 7) & 1) != 0});
     }
 
+    if (top_->m_cls_valid && !cls_valid_before_) cls_offer_cycle_ = cycle_;
+    cls_valid_before_ = top_->m_cls_valid;
     if (top_->m_cls_valid && top_->m_cls_ready) check_class_output();
 
     if (top_->m_log_valid && top_->m_log_ready) logs.push_back(top_->m_log_data);
@@ -801,13 +916,15 @@ class Bench {
     const int score = static_cast<int>(get_bits(data, 440, 8));
     const bool anomalous = get_bits(data, 448, 1) != 0;
 
-    // A result taken by now was used; a missing one leaves score and flag at 0
+    // The record is handed on in the tick before it is first offered. A result taken with
+    // the event's number at least one tick before that was used; a missing one leaves
+    // score and flag at 0.
     if (ev.anom_enable && !ev.anom_started && !ev.anom_refused)
       FAIL_CHECK("event " << id << " classified without an anomaly start");
-    if (ev.anom_taken && ev.anom_ue) FAIL_CHECK("event " << id << " classified after an uncorrectable anomaly result");
-    if (ev.anom_started && !ev.anom_taken && !ev.allow_missing)
+    ev.anom_used = ev.anom_taken && ev.anom_take_cycle + 2 <= cls_offer_cycle_;
+    if (ev.anom_used && ev.anom_ue) FAIL_CHECK("event " << id << " classified after an uncorrectable anomaly result");
+    if (ev.anom_started && !ev.anom_used && !ev.allow_missing)
       FAIL_CHECK("event " << id << " classified without its anomaly result");
-    ev.anom_used = ev.anom_taken;
     CHECK_EQ(score, ev.anom_used ? ev.anom_score : 0);
     CHECK_EQ(anomalous, ev.anom_used && ev.anom_flag);
 
@@ -2128,8 +2245,9 @@ TEST_CASE(anom_start_refused) {
   CHECK_EQ(bench.anom.starts_taken, 2u);
 }
 
-// Lone events with results that arrive ever later. A result presented up to the tick the
-// fate is handed on is used, a later one is left, and the class record never waits.
+// Lone events with results that arrive ever later. A result presented up to the tick
+// before the fate is handed on is used, a later one is taken and dropped, and the class
+// record never waits.
 TEST_CASE(anom_result_window) {
   Bench bench;
   auto& rng = brn::rng();
@@ -2150,7 +2268,7 @@ TEST_CASE(anom_result_window) {
     REQUIRE(done.anom_started);
     const uint64_t class_cycle = bench.class_cycles.back();
     CHECK_EQ(class_cycle - (done.accept_cycle - 1), 156u);
-    const bool in_time = done.anom_start_cycle + delay <= class_cycle - 1;
+    const bool in_time = done.anom_start_cycle + delay <= class_cycle - 2;
     CHECK_EQ(done.anom_used, in_time);
     CHECK_EQ(bench.count_logs(kLogAnomMissed), missed + (in_time ? 0 : 1));
     used += in_time;
@@ -2161,12 +2279,13 @@ TEST_CASE(anom_result_window) {
   CHECK_GT(used, 20);
   CHECK_GT(missed, 5);
   CHECK_EQ(bench.count_logs(kLogAnomMissed), missed);
-  CHECK_EQ(bench.anom.aged_out, missed);
+  CHECK_EQ(bench.anom.aged_out, 0);
+  CHECK_EQ(bench.anom.taken.size(), static_cast<size_t>(used + missed));
   bench.check_outcomes();
 }
 
-// A result that comes after its event's fate is older than the next event's pass, so the
-// next event drops it and takes its own
+// A result that comes after its event's fate belongs to no waiting event, so it is taken
+// and dropped while the next event is in its pass, and the next event takes its own
 TEST_CASE(anom_older_result_dropped) {
   Bench bench;
   auto& rng = brn::rng();
@@ -2204,7 +2323,7 @@ TEST_CASE(anom_older_result_dropped) {
 }
 
 // A result that never comes, and one whose number is neither the event's nor older: the
-// event is counted without the flag, and the foreign result is left for the 256-tick drop
+// event is counted without the flag, and the foreign result is taken and dropped at once
 TEST_CASE(anom_result_missing) {
   Bench bench;
   auto& rng = brn::rng();
@@ -2238,8 +2357,10 @@ TEST_CASE(anom_result_missing) {
   CHECK_EQ(bench.count_logs(kLogAnomMissed, bench.events[lost.id].anom_pass), 1);
   CHECK_EQ(bench.count_logs(kLogAnomMissed, bench.events[foreign.id].anom_pass), 1);
   CHECK_EQ(bench.count_logs(kLogAnomMissed), 2);
-  CHECK_EQ(bench.anom.aged_out, 1);
-  CHECK_EQ(bench.anom.taken.size(), 1u);
+  CHECK_EQ(bench.anom.aged_out, 0);
+  REQUIRE(bench.anom.taken.size() == 2u);
+  CHECK_EQ(bench.anom.taken[0].event, foreign.id);
+  CHECK_EQ(bench.anom.taken[1].event, after.id);
   CHECK_EQ(bench.anom.cancels.size(), 0u);
 }
 
@@ -2266,8 +2387,9 @@ TEST_CASE(anom_uncorrectable_result) {
   CHECK_EQ(bench.ue_pulses, 0);
 }
 
-// A failed network row cancels the event's anomaly pass in the tick the row is decoded,
-// both while the pass still reads rows (row 20) and once its result is held (row 70)
+// A failed network row cancels the event's anomaly pass in the tick the row is decoded
+// while the pass still reads rows (row 20). Once the classifier holds the result (row 70)
+// no cancel is sent, and the held result is dropped with its event.
 TEST_CASE(anom_cancel_on_weight_ue) {
   for (const int row : {20, 70}) {
     Bench bench;
@@ -2281,15 +2403,25 @@ TEST_CASE(anom_cancel_on_weight_ue) {
     Event failing = bench.make_event(0, rng, Expect::kReload);
     bench.send(failing);
     bench.run(400);
-    REQUIRE(bench.anom.cancels.size() == 1u);
-    CHECK_EQ(bench.anom.cancels[0].second, bench.events[failing.id].anom_pass);
     REQUIRE(bench.ue_pulse_cycles.size() == 1u);
-    CHECK_EQ(bench.anom.cancels[0].first + 1, bench.ue_pulse_cycles[0]);
-    CHECK_EQ(bench.anom.cancelled, 1);
-    CHECK(!bench.events[failing.id].anom_taken);
-    std::printf("  row %d: cancel %llu ticks after the start\n", row,
-                static_cast<unsigned long long>(bench.anom.cancels[0].first -
-                                                bench.events[failing.id].anom_start_cycle));
+    const bool held = (row == 70);  // row 70 is decoded after the result is offered
+    const Event& failed = bench.events[failing.id];
+    if (held) {
+      CHECK_EQ(bench.anom.cancels.size(), 0u);
+      CHECK(failed.anom_taken);
+      CHECK_LT(failed.anom_take_cycle, bench.ue_pulse_cycles[0]);
+      CHECK_EQ(bench.anom.taken.size(), 1u);
+    } else {
+      REQUIRE(bench.anom.cancels.size() == 1u);
+      CHECK_EQ(bench.anom.cancels[0].second, failed.anom_pass);
+      CHECK_EQ(bench.anom.cancels[0].first + 1, bench.ue_pulse_cycles[0]);
+      CHECK_EQ(bench.anom.cancelled, 1);
+      CHECK(!failed.anom_taken);
+      std::printf("  row %d: cancel %llu ticks after the start\n", row,
+                  static_cast<unsigned long long>(bench.anom.cancels[0].first - failed.anom_start_cycle));
+    }
+    CHECK_EQ(bench.anom.bad_cancels, 0);
+    CHECK_EQ(bench.anom.aged_out, 0);
 
     bench.write_row(0, row, bench.network(0).rows[row]);
     bench.finish_cfg();
@@ -2297,8 +2429,8 @@ TEST_CASE(anom_cancel_on_weight_ue) {
     for (int i = 0; i < 4; ++i) bench.send(bench.make_event(i & 1, rng));
     bench.drain();
     bench.check_outcomes();
-    CHECK_EQ(bench.anom.taken.size(), 4u);
-    CHECK_EQ(bench.anom.cancels.size(), 1u);
+    CHECK_EQ(bench.anom.taken.size(), held ? 5u : 4u);
+    CHECK_EQ(bench.anom.cancels.size(), held ? 0u : 1u);
     CHECK_EQ(bench.count_logs(kLogAnomMissed), 0);
   }
 }
@@ -2507,6 +2639,88 @@ TEST_CASE(anom_cancels_meet) {
   bench.check_outcomes();
   CHECK_EQ(bench.anom.taken.size(), 4u);
   CHECK_EQ(bench.count_logs(kLogAnomMissed), 0);
+}
+
+// No input of the unit reaches the anomaly start, the cancel or the result ready in the
+// same tick. In every tick of a run with late, missing and refused results, held class
+// records, a failed row and a finish time-out, each input is set to other values between
+// two clock edges, and none of these outputs may move.
+TEST_CASE(anom_link_outputs_registered) {
+  Bench bench;
+  auto& rng = brn::rng();
+  bring_up(bench, rng);
+  bench.restart_budget();
+  bench.drain();
+
+  bench.probe_link_paths = true;
+  bench.cls_ready_rate = 0.5;
+  bench.anom.start_ready_rate = 0.8;
+  std::uniform_int_distribution<int> delay(60, 170);
+  const uint32_t first = bench.anom.starts_taken;
+  for (uint32_t ordinal = first; ordinal < first + 40; ++ordinal) bench.anom.delay_of[ordinal] = delay(rng);
+  std::vector<uint32_t> ids;
+  for (int i = 0; i < 24; ++i) {
+    Event ev = bench.make_event(i & 1, rng);
+    ev.allow_missing = true;
+    ids.push_back(ev.id);
+    bench.send(ev);
+    if (i % 6 == 5) bench.drain();
+  }
+  bench.drain();
+
+  // A failed row 20 of bank 0 cancels the pass of its event
+  bench.anom.start_ready_rate = 1.0;
+  bench.flip_network_bit(0, 20, 137 + 5);
+  bench.flip_network_bit(0, 20, 137 + 90);
+  bench.send(bench.make_event(0, rng, Expect::kReload));
+  bench.run(400);
+  bench.write_row(0, 20, bench.network(0).rows[20]);
+  bench.finish_cfg();
+  bench.reload_done(true);
+  for (int i = 0; i < 4; ++i) {
+    Event ev = bench.make_event(i & 1, rng);
+    ev.allow_missing = true;
+    ids.push_back(ev.id);
+    bench.send(ev);
+  }
+  bench.drain();
+
+  // A finish entry whose argmax result never matches times out and cancels its pass
+  bench.anom.delay_of[bench.anom.starts_taken] = 600;
+  bench.send(bench.make_event(1, rng, Expect::kReload));
+  brn::Watchdog wait(5000);
+  while (!bench.root()->brn_bnn__DOT__u_seq__DOT__finish_valid_reg) {
+    bench.cycle();
+    wait.tick();
+  }
+  bench.root()->brn_bnn__DOT__u_seq__DOT__finish_event_reg ^= 1;
+  bench.run(300);
+  for (int i = 0; i < 4; ++i) {
+    Event ev = bench.make_event(i & 1, rng);
+    ev.allow_missing = true;
+    ids.push_back(ev.id);
+    bench.send(ev);
+  }
+  bench.drain();
+  bench.check_outcomes();
+
+  int used = 0;
+  int missed = 0;
+  for (uint32_t id : ids) {
+    const Event& ev = bench.events[id];
+    CHECK(ev.classified);
+    used += ev.anom_used;
+    missed += ev.anom_started && !ev.anom_used;
+  }
+  std::printf("  %llu probes, %d results used, %d missed, %d starts refused, %zu cancels\n",
+              static_cast<unsigned long long>(bench.link_probes), used, missed, bench.anom.refused,
+              bench.anom.cancels.size());
+  CHECK_GT(bench.link_probes, 10000u);
+  CHECK_GT(used, 0);
+  CHECK_GT(missed, 0);
+  CHECK_GT(bench.anom.refused, 0);
+  CHECK_EQ(bench.anom.cancels.size(), 2u);
+  CHECK_EQ(bench.count_logs(kLogFsmRecover, kUnitCode), 1);
 }
 
 int main(int argc, char** argv) { return brn::run(argc, argv); }
