@@ -236,8 +236,8 @@ link follow the rules of the classifier's anomaly link table.
                                        bank clear, so no start is offered
    c_anom_cancel                       a pass is cancelled because its event ended before its    a1_ue_network_row
                                        result was taken
-   c_anom_result_taken                 the result with the pass number of the finishing event    flagged_mix_200k
-                                       is taken
+   c_anom_result_taken                 the held result with the pass number of the finishing     flagged_mix_200k
+                                       event is used
    =================================== ========================================================= ===============================
 
 The error cases of the anomaly memory and the count of flagged events are listed below.
@@ -262,8 +262,8 @@ The error cases of the anomaly memory and the count of flagged events are listed
 The other rules are reached by the unit testbenches, which drive the far side of the
 link or the class record themselves, so their points are counted in the unit named in
 the table. The top-level upset cases a1_upset_result_valid and a1_upset_pass_number
-reach the older result, the missing result and the 256-tick drop as well, but they turn
-assertions off while the upset passes, and the cover points with them.
+reach the dropped result and the missing result as well, but they turn assertions off
+while the upset passes, and the cover points with them.
 
 .. table:: Anomaly cover points in the units
 
@@ -272,8 +272,9 @@ assertions off while the upset passes, and the cover points with them.
    =================================== ============= =========================================== =================================
    c_anom_start_refused                ``brn_bnn``   ``m_anom_start_ready`` is low in the pass   test-bnn anom_start_refused
                                                      start tick
-   c_anom_older_result_dropped         ``brn_bnn``   a result older than the finishing event is  test-bnn anom_older_result_dropped
-                                                     taken and dropped
+   c_anom_older_result_dropped         ``brn_bnn``   a held result that names neither the event  test-bnn anom_older_result_dropped
+                                                     in its pass nor the finishing event is
+                                                     dropped
    c_anom_result_missing               ``brn_bnn``   a fate is handed on with no result of its   test-bnn anom_result_missing
                                                      pass number (``ANOM_MISSED``)
    c_anom_report_dropped_waiting       ``brn_bnn``   an anomaly report of a usable bank that     test-bnn anom_reports

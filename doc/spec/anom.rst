@@ -103,9 +103,11 @@ its result keeps its place in pass order and is offered in tick t + 7, no later 
 the result the pass would have made without the error.
 
 A result is dropped when it has been held 256 ticks since it entered the buffer, so a
-result that the classifier never takes (after an upset of a pass number or of the
-classifier's finish state) frees the buffer and the gate. Entries leave the buffer only
-by being taken, by this drop or by a cancel, so the results left keep their order.
+result that the classifier never takes frees the buffer and the gate. The classifier
+takes every result in the tick it is offered unless its own result register holds the
+result of the event in its pass, so only an upset leaves a result here for long. Entries
+leave the buffer only by being taken, by this drop or by a cancel, so the results left
+keep their order.
 
 A cancel names a pass number. In the tick after it, a pass of that number that is
 still reading rows reads no further row, its rows in the pipeline are dropped, and a

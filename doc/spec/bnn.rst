@@ -122,6 +122,11 @@ Events leave the staging registers in queue order. An event of a paused bank
 therefore also holds the events behind it, whatever their bank, until its bank is
 resumed or marked bad.
 
+The first rule reads ``bank_usable`` through a register, so it sees the record of the
+tick before. The anomaly start leaves the unit in the start tick, and no input may reach
+it in that tick. A bank's record changes only while no event of the bank is in the unit
+or while the bank is paused for its reload, so the delay changes no fate.
+
 The timing of an event on its way to the pass is listed below, with A the tick of its
 transfer on ``s_feat`` and P the tick in which it is read from the head of the queue. The
 staging registers are empty from the tick after their event starts its pass or offers its
@@ -235,26 +240,31 @@ the two units in step.
                                                                     offered, which the next start takes again
    the event ends early, before its result is taken                 the pass is cancelled by its number (uncorrectable network row,
                                                                     finish time-out, sequencer recovery)
-   the oldest held result is older than the finishing event         that result is taken and dropped, and the next one is looked at
-   the held result has the number of the finishing event            the result is taken: score and flag go to the class record,
+   the event ends early, after its result is taken                  no cancel is sent, and the held result is dropped
+   the held result has the number of the event in its pass          the result stays in the result register
+   the held result has the number of the finishing event            the result is used: score and flag go to the class record,
                                                                     and an uncorrectable result ends the event as RELOAD
-   no result of its number is held when the fate is handed on       the event is counted without the flag, and ``ANOM_MISSED`` is
+   the held result has any other number                             the result is dropped, so a result older than the finishing
+                                                                    event never holds the link
+   no result of its number is used when the fate is handed on       the event is counted without the flag, and ``ANOM_MISSED`` is
                                                                     logged with the pass number
    ================================================================ ===============================================================
 
-A result is older than the event when the event's pass number minus the result's is 1
-to 3 modulo 8. A held result that is neither the event's nor older is left for the
-anomaly unit's 256-tick drop. The classifier looks at the results from the tick after
-the handoff of its event until the tick in which the fate and class record are handed
-to the output register, and takes its result in that tick at the latest, so a result
-that arrives in that window is used. An uncorrectable result is neither logged nor
-reported as a reload by the classifier, since ``brn_anom`` reports the failed row on
-``anom_ue_valid``.
+The classifier takes the offered result into a one-entry result register whenever the
+register is free or its result leaves in that tick, so ``s_anom_result_ready`` is
+decoded from registers only. The rules above apply to the held result in the tick after
+it is taken. Only the result of the event in its pass stays longer, and it stays at most
+until that event's fate is handed on, so no result holds the link for good. The
+finishing event looks at the result register from the tick after its handoff until the
+tick in which the fate and class record are handed to the output register, so its
+result is used when it is offered up to the tick before that last tick. An uncorrectable
+result is neither logged nor reported as a reload by the classifier, since ``brn_anom``
+reports the failed row on ``anom_ue_valid``.
 
 The link timing of a lone event is listed below, with A the tick of its transfer on
-``s_feat`` and S = A + 6 the tick of the start. The result of a lone event arrives about
-71 ticks after the start, long before its window opens, so the transfer to ``m_cls``
-stays 156 ticks.
+``s_feat`` and S = A + 6 the tick of the start. The result of a lone event is taken
+into the result register 71 ticks after the start and waits there for its window, so the
+transfer to ``m_cls`` stays 156 ticks.
 
 .. table:: Anomaly link timing of a lone event
 
@@ -263,8 +273,10 @@ stays 156 ticks.
    ====================================================== ===============================
    start offered, classifier pass started                 S = A + 6
    row 0 read                                             S + 1
+   result offered and taken into the result register      S + 71
    handoff, next event may start                          S + 143
-   results looked at                                      S + 144 to S + 149
+   result register looked at                              S + 144 to S + 149
+   last tick in which an offered result is still used     S + 148
    fate and class record handed on, last tick of use      S + 149
    class record on ``m_cls``                              S + 150 = A + 156
    ====================================================== ===============================
@@ -274,7 +286,9 @@ the tick in which the failed row reaches the sequencer, the tick before
 ``weight_ue_pulse``. For a finish time-out it is the time-out tick, and for a sequencer
 recovery the tick in which the illegal state is seen. A finish time-out in the tick of
 a cancel of the event in its pass is sent one tick later. Only a number that was started
-and whose result was not taken is cancelled.
+and whose result was not taken is cancelled. When the result is taken in the tick of its
+cancel, the anomaly unit ignores the cancel and the classifier drops the result in the
+tick after. The start, the cancel and the result ready are decoded from registers only.
 
 The anomalous bit of the fate is set on a class or ``AMBIGUOUS`` fate of a flagged event.
 The class record carries the flag as ``anomalous`` and the score, both 0 when the event
@@ -525,7 +539,7 @@ Activity
 ~~~~~~~~
 
 ``busy`` is high during initialization and whenever the unit holds an event, a
-fate, a class record, a log entry, a pending pulse, a held anomaly cancel, a row write,
+fate, a class record, a log entry, a pending pulse, a held anomaly cancel or result, a row write,
 a scrub access or response still due, a reload that is needed or outstanding, a held
 parameter report, or a select output high. ``network_select`` is high in the tick after every tick with a network
 memory access (initialization, row read, row write, scrub read, write-back).

@@ -139,11 +139,12 @@ worst effect of one upset in it.
      - none
    * - bnn
      - anomaly pass count, pass numbers and result-expected flags of the event in its pass
-       and of the finish entry, taken score and flag, held cancel
-     - rewritten per event; the count needs no repair, because the anomaly unit only
-       returns the number it was given
-     - one or two events counted without the flag, logged as ``ANOM_MISSED``, and a
-       result left for the anomaly unit's 256-tick drop
+       and of the finish entry, held result, taken score and flag, held cancel
+     - rewritten per event; a held result that names neither the event in its pass nor
+       the finishing event is dropped in the next tick; the count needs no repair,
+       because the anomaly unit only returns the number it was given
+     - one or two events counted without the flag and logged as ``ANOM_MISSED``, or one
+       event given the score and flag of a stray result
    * - anom
      - pass sequencer state
      - recovery

@@ -491,15 +491,14 @@ entry loses a count, corrupts data or hangs the block with one upset at a time.
 - The reference model gives every anomaly pass a result. It predicts no `ANOM_MISSED`
   entry, no cancel and no uncorrectable anomaly row, so the top-level cases check those
   by expectations of their own taken from the specification (`dv/top/CASES.md`).
-- One upset of a held anomaly result's pass number can leave a result that is neither
-  the event's nor older at the head of the result buffer. It blocks the results behind
-  it until its 256-tick drop, so up to two events are counted without the flag and
-  logged as `ANOM_MISSED`. No count of a fate changes. Three cancels in one tick, which
-  takes two upsets, lose one of them, and its result is then dropped as older or by the
-  256-tick drop.
+- One upset of a held anomaly result's pass number costs its event the flag, which is
+  logged as `ANOM_MISSED`. The classifier takes that result and drops it in the next
+  tick, so it holds no result behind it. No count of a fate changes. Three cancels in
+  one tick, which takes two upsets, lose one of them, and the classifier drops that
+  pass's result when it is offered.
 - The top-level upset cases of the anomaly link (`a1_upset_result_valid`,
   `a1_upset_pass_number`) turn assertions and cover points off for 1,500 ticks after
-  the upset, so the older-result drop, the missing result and the 256-tick drop are
+  the upset, so the dropped result, the missing result and the 256-tick drop are
   counted as cover points in the unit testbenches of `brn_bnn` and `brn_anom` only.
 - Boot and stage of the format 2 image (12,092 bytes) take 387,170 and 387,177 ticks at
   SPI_DIV 1 (6.05 ms), within the anomaly network's boot budget of about 6.1 ms and
@@ -510,9 +509,9 @@ entry loses a count, corrupts data or hangs the block with one upset at a time.
   the simulator by setting the simulator variable by hand (47 of 47 cases passed).
 - The library testbenches read `rtl/lib/lib.f` with its repository paths, so
   `RTL_ROOT` does not reach them. No mutant row lies in the library.
-- `brn_anom` masks the head result of a cancelled pass in the tick of the cancel, so
-  `cancel_valid` reaches `m_result_valid` through logic with no register. The
-  classifier never takes a result in the tick it cancels that pass, so the mask only
-  guards against an upset. The path is not yet timed (`make port-paths` was not run).
+- `brn_anom` registers the cancel before it masks the head result of the cancelled
+  pass, so that head is still offered in the tick of the cancel. The classifier can
+  take it in that tick; the anomaly unit then ignores the cancel, and the classifier
+  drops the result in the tick after.
 - Only the top-level testbenches, `test-fixtures` and `check-spec` have case lists in
   `dv/tests/cases/`. The unit testbenches run every case they register.
