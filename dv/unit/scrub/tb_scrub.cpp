@@ -921,7 +921,7 @@ TEST_CASE(illegal_kind_with_slow_clients) {
     env.run(brn::rng()() % 40000);
     const bool forced_in_pass = env.running;
     const uint64_t forced = env.now;
-    force_kind(env, static_cast<uint8_t>(kKinds + brn::rng()() % 6));
+    force_kind(env, static_cast<uint8_t>(kKinds + brn::rng()() % (16 - kKinds)));
     env.run_passes(pass, 200000);
     if (forced_in_pass) CHECK_LE(env.ends[pass - 1] - forced, kRecoverBound);
     CHECK_LE(env.ends[pass - 1] - env.starts[pass - 1], 2 * kRecoverBound);
