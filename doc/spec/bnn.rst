@@ -252,7 +252,9 @@ the two units in step.
 
 The classifier takes the offered result into a one-entry result register whenever the
 register is free or its result leaves in that tick, so ``s_anom_result_ready`` is
-decoded from registers only. The rules above apply to the held result in the tick after
+decoded from registers only. It takes no result in the tick of a finish time-out cancel
+and in the tick in which a held time-out cancel is sent, so no pass ends both by its
+taken result and by a later cancel. The rules above apply to the held result in the tick after
 it is taken. Only the result of the event in its pass stays longer, and it stays at most
 until that event's fate is handed on, so no result holds the link for good. The
 finishing event looks at the result register from the tick after its handoff until the

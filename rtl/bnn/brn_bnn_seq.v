@@ -400,9 +400,12 @@ module brn_bnn_seq #(
   wire result_used = result_held_reg && anom_window && (result_pass == finish_pass_reg);
   assign result_kept = result_held_reg && !result_used && active_anom_reg &&
       (result_pass == active_pass_reg);
-  wire result_take = s_anom_result_valid && !result_kept;
+  // No result is taken while a time-out cancel is decided or held back, so a pass never
+  // ends both by its result and by a cancel sent after that result was taken
+  wire cancel_block;
+  wire result_take = s_anom_result_valid && !result_kept && !cancel_block;
 
-  assign s_anom_result_ready = !result_kept;
+  assign s_anom_result_ready = !result_kept && !cancel_block;
 
   always @(posedge clk) begin
     if (!rst_n) result_held_reg <= 1'b0;
@@ -457,6 +460,8 @@ module brn_bnn_seq #(
     if (cancel_hold)
       cancel_held_pass_reg <= cancel_held_reg ? cancel_held_pass_reg : finish_pass_reg;
   end
+
+  assign cancel_block = finish_cancel || cancel_held_reg;
 
   assign anom_cancel_valid = active_cancel || finish_cancel || cancel_held_reg;
   assign anom_cancel_pass = active_cancel ? active_pass_reg :

@@ -362,10 +362,13 @@ module brn_bnn_checker (
   else
     $error("brn_bnn: cancel of pass %0d, which is not started or already taken", anom_cancel_pass);
 
-  // Only the result of the newest pass can hold the link, while its event is in its pass
+  // Only the result of the newest pass can hold the link, while its event is in its pass.
+  // The link is also held in a tick that sends a cancel, which covers the time-out
+  // cancel and its held copy.
   anom_result_held_for_newest_pass :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !s_anom_result_ready |-> last_taken_valid && last_taken_pass == starts_taken - 3'd1)
+      !s_anom_result_ready |->
+      (last_taken_valid && last_taken_pass == starts_taken - 3'd1) || anom_cancel_valid)
   else $error("brn_bnn: anomaly results held off behind a result of an older pass");
 
   anom_flag_needs_result :
