@@ -51,6 +51,12 @@ export TNS_END_PERCENT   = 100
 # the repair, and no constraint changes with it.
 export HOLD_SLACK_MARGIN = $(if $(filter brn_bnn,$(UNIT)),0.25,0.2)
 
+# The shaper's hold repair after global routing padded the scrub ready at its
+# output, where the short path from the request meets the long one from the table
+# address, and that path then missed slow setup by 0.15 ns once routed. Its
+# repairs keep 0.3 ns of setup slack in hand, so less delay goes there.
+export SETUP_SLACK_MARGIN = $(if $(filter brn_shaper,$(UNIT)),0.3,0)
+
 # Data pins alone are timed until the placement repair has buffered the reset.
 export PRE_FLOORPLAN_TCL                = $(PNR_DIR)reset_untimed.tcl
 export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(PNR_DIR)reset_timed.tcl
