@@ -54,8 +54,10 @@ export HOLD_SLACK_MARGIN = $(if $(filter brn_bnn,$(UNIT)),0.25,0.2)
 # The shaper's hold repair after global routing padded the scrub ready at its
 # output, where the short path from the request meets the long one from the table
 # address, and that path then missed slow setup by 0.15 ns once routed. Its
-# repairs keep 0.3 ns of setup slack in hand, so less delay goes there.
-export SETUP_SLACK_MARGIN = $(if $(filter brn_shaper,$(UNIT)),0.3,0)
+# repairs keep 0.3 ns of setup slack in hand, so less delay goes there. The
+# classifier's hold repair put 0.5 ns of delay cells on the reset input of its queue
+# memory, which then missed slow setup by 0.2 ns, so it keeps the same margin.
+export SETUP_SLACK_MARGIN = $(if $(filter brn_shaper brn_bnn,$(UNIT)),0.3,0)
 
 # Data pins alone are timed until the placement repair has buffered the reset.
 export PRE_FLOORPLAN_TCL                = $(PNR_DIR)reset_untimed.tcl
