@@ -10,6 +10,7 @@
 #include <cstdint>
 #include <cstdio>
 #include <functional>
+#include <iterator>
 #include <map>
 #include <memory>
 #include <optional>
@@ -466,12 +467,9 @@ class Env {
     top_->sense_rail   = sense.rail;
     top_->sense_data   = sense.data;
 
-    // PPS
-    bool pps = false;
-    for (uint64_t high : pps_high_) {
-      if (tick_ >= high && tick_ < high + 64) pps = true;
-    }
-    top_->pps = pps;
+    // PPS. The edges are kept sorted, so only the latest one up to this tick can hold it high.
+    const auto later = std::upper_bound(pps_high_.begin(), pps_high_.end(), tick_);
+    top_->pps = later != pps_high_.begin() && tick_ < *std::prev(later) + 64;
 
     // SPI flash, answering the pins of this tick
     top_->spi_miso = flash_.step(tick_, post_.cs_n, post_.sclk, post_.mosi);
