@@ -6,11 +6,10 @@
 #define BRN_SCRUB_BENCH_H
 
 #include <algorithm>
+#include <array>
 #include <cstdio>
-#include <map>
 #include <memory>
 #include <regex>
-#include <set>
 #include <string>
 #include <vector>
 
@@ -52,14 +51,14 @@ class ScrubMonitor {
 
   bool attach(TopEnv& env, const Probe& probe) {
     probe_ = &probe;
-    const char* const ports[] = {"scrub_pass_pulse", "init_done", "scrub_req_valid", "scrub_req_ready",
-                                 "scrub_req_addr",   "scrub_rsp_valid"};
+    const char* const ports[kPorts] = {"scrub_pass_pulse", "init_done", "scrub_req_valid", "scrub_req_ready",
+                                       "scrub_req_addr",   "scrub_rsp_valid"};
     bool found = true;
-    for (const char* port : ports) {
-      const std::string name = find_name(probe, std::string("\\.u_scrub\\.") + port + "$");
+    for (int port = 0; port < kPorts; ++port) {
+      const std::string name = find_name(probe, std::string("\\.u_scrub\\.") + ports[port] + "$");
       vpiHandle handle = name.empty() ? nullptr : probe.handle(name);
       if (!handle) {
-        FAIL_CHECK("no public signal for brn_scrub port " << port);
+        FAIL_CHECK("no public signal for brn_scrub port " << ports[port]);
         found = false;
       }
       handles_[port] = handle;
@@ -91,20 +90,23 @@ class ScrubMonitor {
   }
 
  private:
-  uint64_t get(const char* port) const { return probe_->get(handles_.at(port)); }
+  // The ports are read in every tick, so their handles are kept in port order.
+  enum Port { kPassPulse, kInitDone, kReqValid, kReqReady, kReqAddr, kRspValid, kPorts };
+
+  uint64_t get(Port port) const { return probe_->get(handles_[port]); }
 
   void sample(TopEnv& env, uint64_t tick) {
     if (env.in_reset()) {
       restart();
       return;
     }
-    if (!first_init_done_ && get("init_done")) first_init_done_ = tick;
-    if (get("scrub_pass_pulse")) {
+    if (!first_init_done_ && get(kInitDone)) first_init_done_ = tick;
+    if (get(kPassPulse)) {
       starts_.push_back(tick);
       running_ = true;
     }
     // The pass ended with the last response if no request follows it in the next tick.
-    const uint64_t presented = get("scrub_req_valid");
+    const uint64_t presented = get(kReqValid);
     if (end_candidate_) {
       if (!presented) {
         ends_.push_back(end_candidate_);
@@ -112,16 +114,16 @@ class ScrubMonitor {
       }
       end_candidate_ = 0;
     }
-    const uint64_t valid = presented & get("scrub_req_ready");
+    const uint64_t valid = presented & get(kReqReady);
     if (valid) {
       const int kind = __builtin_ctzll(valid);
       if (__builtin_popcountll(valid) != 1 || outstanding_ != 0) ++protocol_errors_;
       ++outstanding_;
       last_kind_ = kind;
-      last_word_ = static_cast<uint32_t>(get("scrub_req_addr"));
+      last_word_ = static_cast<uint32_t>(get(kReqAddr));
       if (keep_requests_) requests_.push_back({tick, kind, last_word_});
     }
-    const uint64_t response = get("scrub_rsp_valid");
+    const uint64_t response = get(kRspValid);
     if (response) {
       ++responses_;
       if (outstanding_ == 0) ++protocol_errors_;
@@ -131,7 +133,7 @@ class ScrubMonitor {
   }
 
   const Probe*                     probe_ = nullptr;
-  std::map<std::string, vpiHandle> handles_;
+  std::array<vpiHandle, kPorts>    handles_{};
   std::vector<uint64_t>            starts_;
   std::vector<uint64_t>            ends_;
   std::vector<Request>             requests_;
@@ -241,9 +243,9 @@ inline bool upset(const Probe& probe, const MemoryWord& word, bool twice, int fi
 // Behavioral arrays below a unit, in name order, each with its depth.
 inline std::vector<std::string> arrays_under(const Probe& probe, const std::string& pattern) {
   std::vector<std::string> result;
-  std::set<std::string> names(probe.names().begin(), probe.names().end());
+  const std::regex array("\\.mem$");
   for (const std::string& name : probe.matching(pattern)) {
-    if (std::regex_search(name, std::regex("\\.mem$"))) result.push_back(name);
+    if (std::regex_search(name, array)) result.push_back(name);
   }
   std::sort(result.begin(), result.end());
   return result;
