@@ -10,6 +10,7 @@
 #include <regex>
 #include <stdexcept>
 #include <string>
+#include <unordered_map>
 #include <unordered_set>
 #include <vector>
 
@@ -23,6 +24,7 @@ namespace brn {
 class Probe {
  public:
   bool load_names(const std::string& path) {
+    matches_.clear();
     std::ifstream in(path);
     std::string line;
     while (std::getline(in, line)) {
@@ -34,12 +36,17 @@ class Probe {
     return !names_.empty();
   }
 
+  // A search of every name takes a noticeable part of a short case, and the memory
+  // word lookups repeat their patterns, so the result of each pattern is kept.
   std::vector<std::string> matching(const std::string& pattern) const {
+    const auto known = matches_.find(pattern);
+    if (known != matches_.end()) return known->second;
     const std::regex expression(pattern);
     std::vector<std::string> result;
     for (const std::string& name : names_) {
       if (std::regex_search(name, expression)) result.push_back(name);
     }
+    matches_.emplace(pattern, result);
     return result;
   }
 
@@ -115,6 +122,7 @@ class Probe {
 
   std::vector<std::string>        names_;
   std::unordered_set<std::string> listed_;
+  mutable std::unordered_map<std::string, std::vector<std::string>> matches_;
 };
 
 }  // namespace brn
