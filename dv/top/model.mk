@@ -8,10 +8,13 @@ ifndef TOP_MODEL_MK
 TOP_MODEL_MK := 1
 
 # The -MAKEFLAGS of TOP_CFLAGS reach only a --build, so the model's own make takes the
-# optimisation levels from TOP_MODEL_OPT.
+# optimisation levels from TOP_MODEL_OPT. The model code at -O1 ran the cases faster
+# than at -O2 or -O3 and compiles in about 60 % of the time. The runtime library is
+# compiled with -O3, which unrolls the assertion-control query that every cover point
+# makes in every evaluation.
 TOP_MODEL_ROOT    := $(BUILD)/top/model
 TOP_MODEL_JOBS    ?= 3
-TOP_MODEL_OPT     := OPT_FAST=-O2 OPT_GLOBAL=-O2
+TOP_MODEL_OPT     := OPT_FAST=-O1 OPT_GLOBAL=-O3
 TOP_MODEL_HARNESS := $(sort $(wildcard dv/common/brn_*.cpp dv/model/brn_*.cpp))
 TOP_MODEL_INPUTS  := $(TOP_MODEL_HARNESS) dv/top/model.mk dv/top/public.vlt scripts/link_model.mk \
                      $(wildcard $(RTL_ROOT)/*/*.v $(RTL_ROOT)/*/*.sv $(RTL_ROOT)/include/*.vh \
