@@ -41,12 +41,15 @@ $(ANOM_CASES): $(ANOM_TB)/onnx_check.py $(ANOM_TB)/test.mk | $(ANOM_PY_READY)
 .PHONY: anom-onnx test-anom
 anom-onnx: $(ANOM_CASES)
 
-# The full run writes the scores again, so a failed script leaves no old file behind
+# The full run writes the scores again, so a failed script leaves no old file behind.
+# Cases named in TEST_ARGS run alone, and the scores are written only for the ONNX case.
+ANOM_ONNX_RUN := $(if $(TEST_ARGS),$(filter onnx_networks,$(TEST_ARGS)),onnx_networks)
+
 test-anom: $(ANOM_BIN) | $(ANOM_PY_READY)
-	@status=0; rm -f $(ANOM_CASES); \
-	$(ANOM_PYTHON) $(ANOM_TB)/onnx_check.py --seed $(ANOM_SEED) --out $(ANOM_CASES) \
-	  > $(ANOM_BUILD)/test.log 2>&1 || status=1; \
-	$(ANOM_BIN) $(ANOM_RUNFLAGS) +onnx=$(ANOM_CASES) >> $(ANOM_BUILD)/test.log 2>&1 || status=1; \
+	@status=0; rm -f $(ANOM_CASES); : > $(ANOM_BUILD)/test.log; \
+	$(if $(ANOM_ONNX_RUN),$(ANOM_PYTHON) $(ANOM_TB)/onnx_check.py --seed $(ANOM_SEED) --out $(ANOM_CASES) \
+	  >> $(ANOM_BUILD)/test.log 2>&1 || status=1;) \
+	$(ANOM_BIN) $(ANOM_RUNFLAGS) +onnx=$(ANOM_CASES) $(TEST_ARGS) >> $(ANOM_BUILD)/test.log 2>&1 || status=1; \
 	echo $$status > $(ANOM_BUILD)/test.rc; cat $(ANOM_BUILD)/test.log; exit $$status
 
 UNIT_TESTS += test-anom

@@ -52,13 +52,23 @@ bnn-onnx: $(BNN_CASES) | $(BNN_PY_READY)
 	@status=0; $(BNN_PYTHON) $(BNN_TB)/onnx_check.py $(BNN_CASES) > $(BNN_BUILD)/onnx.log 2>&1 || \
 	  status=$$?; cat $(BNN_BUILD)/onnx.log; exit $$status
 
+# Cases named in TEST_ARGS run alone, each in the binary that holds it, and only
+# those binaries are built. The ONNX check runs when the random-network case does.
+BNN_MEM_CASES := $(shell sed -n 's/^TEST_CASE(\([a-z0-9_]*\)).*/\1/p' $(BNN_TB)/tb_bnn_netmem.cpp)
+BNN_MAIN_ARGS := $(filter-out $(BNN_MEM_CASES),$(TEST_ARGS))
+BNN_MEM_ARGS  := $(filter $(BNN_MEM_CASES),$(TEST_ARGS))
+BNN_RUN_MAIN  := $(if $(TEST_ARGS),$(BNN_MAIN_ARGS),all)
+BNN_RUN_MEM   := $(if $(TEST_ARGS),$(BNN_MEM_ARGS),all)
+BNN_RUN_ONNX  := $(if $(TEST_ARGS),$(filter random_networks,$(TEST_ARGS)),all)
+
 # The full run rewrites the dump, so the ONNX check sees this run's results
-test-bnn: $(BNN_BIN) $(BNN_MEM_BIN) | $(BNN_PY_READY)
-	@status=0; \
-	$(BNN_BIN) $(BNN_RUNFLAGS) +dump=$(BNN_CASES) > $(BNN_BUILD)/test.log 2>&1 || status=$$?; \
-	$(BNN_MEM_BIN) $(BNN_RUNFLAGS) >> $(BNN_BUILD)/test.log 2>&1 || status=1; \
-	$(BNN_PYTHON) $(BNN_TB)/onnx_check.py $(BNN_CASES) > $(BNN_BUILD)/onnx.log 2>&1 || status=1; \
-	cat $(BNN_BUILD)/onnx.log >> $(BNN_BUILD)/test.log; \
+test-bnn: $(if $(BNN_RUN_MAIN),$(BNN_BIN)) $(if $(BNN_RUN_MEM),$(BNN_MEM_BIN)) | $(BNN_PY_READY)
+	@status=0; : > $(BNN_BUILD)/test.log; \
+	$(if $(BNN_RUN_MAIN),$(BNN_BIN) $(BNN_RUNFLAGS) +dump=$(BNN_CASES) $(BNN_MAIN_ARGS) \
+	  >> $(BNN_BUILD)/test.log 2>&1 || status=$$?;) \
+	$(if $(BNN_RUN_MEM),$(BNN_MEM_BIN) $(BNN_RUNFLAGS) $(BNN_MEM_ARGS) >> $(BNN_BUILD)/test.log 2>&1 || status=1;) \
+	$(if $(BNN_RUN_ONNX),$(BNN_PYTHON) $(BNN_TB)/onnx_check.py $(BNN_CASES) > $(BNN_BUILD)/onnx.log 2>&1 || status=1; \
+	  cat $(BNN_BUILD)/onnx.log >> $(BNN_BUILD)/test.log;) \
 	echo $$status > $(BNN_BUILD)/test.rc; cat $(BNN_BUILD)/test.log; exit $$status
 
 UNIT_TESTS += test-bnn

@@ -30,13 +30,14 @@ build-test-cfg:
 
 # The cases run as separate processes, CFG_JOBS at a time, each under the time limit,
 # because their sum at the slow SPI settings comes close to it. A case keeps its seed,
-# which the runner derives from the base seed and the case name.
+# which the runner derives from the base seed and the case name. Cases named in
+# TEST_ARGS run alone.
 CFG_JOBS ?= 4
 
 test-cfg: build-test-cfg
 	@mkdir -p $(BUILD)/test $(CFG_BUILD)/log
 	@status=0; \
-	cases=$$($(CFG_BUILD)/obj/tb_cfg --list) || { echo "FAIL test-cfg: no case list"; exit 1; }; \
+	cases=$(if $(TEST_ARGS),"$(TEST_ARGS)",$$($(CFG_BUILD)/obj/tb_cfg --list)) || { echo "FAIL test-cfg: no case list"; exit 1; }; \
 	printf '%s\n' $$cases | xargs -P $(CFG_JOBS) -I{} sh -c \
 	  'timeout $(TEST_TIMEOUT) $(CFG_BUILD)/obj/tb_cfg $(CFG_RUNFLAGS) {} > $(CFG_BUILD)/log/{}.log 2>&1; \
 	   echo $$? > $(CFG_BUILD)/log/{}.rc'; \

@@ -28,7 +28,7 @@ $(COINC_BIN): $(COINC_RTL) $(COINC_CHECKERS) $(COINC_SOURCES) $(COINC_HEADERS) $
 
 .PHONY: test-coinc
 test-coinc: $(COINC_BIN)
-	@status=0; $(COINC_BIN) $(COINC_RUNFLAGS) > $(COINC_BUILD)/test.log 2>&1 || status=$$?; \
+	@status=0; $(COINC_BIN) $(COINC_RUNFLAGS) $(TEST_ARGS) > $(COINC_BUILD)/test.log 2>&1 || status=$$?; \
 	echo $$status > $(COINC_BUILD)/test.rc; cat $(COINC_BUILD)/test.log; exit $$status
 
 UNIT_TESTS += test-coinc

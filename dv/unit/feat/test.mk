@@ -28,7 +28,7 @@ $(FEAT_BIN): $(FEAT_RTL) $(FEAT_CHECKERS) $(FEAT_TB)/tb_feat.cpp dv/common/test_
 
 .PHONY: test-feat
 test-feat: $(FEAT_BIN)
-	@status=0; $(FEAT_BIN) $(FEAT_RUNFLAGS) > $(FEAT_BUILD)/test.log 2>&1 || status=$$?; \
+	@status=0; $(FEAT_BIN) $(FEAT_RUNFLAGS) $(TEST_ARGS) > $(FEAT_BUILD)/test.log 2>&1 || status=$$?; \
 	echo $$status > $(FEAT_BUILD)/test.rc; cat $(FEAT_BUILD)/test.log; exit $$status
 
 UNIT_TESTS += test-feat

@@ -26,7 +26,7 @@ $(HIST_BIN): $(HIST_LISTS) $(HIST_RTL) $(HIST_CHECKERS) $(HIST_SOURCES)
 
 .PHONY: test-hist
 test-hist: $(HIST_BIN)
-	@status=0; timeout $(or $(TEST_TIMEOUT),1200) $(HIST_BIN) $(HIST_RUNFLAGS) > $(HIST_BUILD)/test.log 2>&1 || status=$$?; \
+	@status=0; timeout $(or $(TEST_TIMEOUT),1200) $(HIST_BIN) $(HIST_RUNFLAGS) $(TEST_ARGS) > $(HIST_BUILD)/test.log 2>&1 || status=$$?; \
 	cat $(HIST_BUILD)/test.log; exit $$status
 
 UNIT_TESTS += test-hist

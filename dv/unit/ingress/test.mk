@@ -27,7 +27,7 @@ $(INGRESS_BIN): $(INGRESS_LISTS) $(INGRESS_RTL) $(INGRESS_CHECKERS) $(INGRESS_SO
 
 .PHONY: test-ingress
 test-ingress: $(INGRESS_BIN)
-	@status=0; timeout $(or $(TEST_TIMEOUT),1200) $(INGRESS_BIN) $(INGRESS_RUNFLAGS) > $(INGRESS_BUILD)/test.log 2>&1 || status=$$?; \
+	@status=0; timeout $(or $(TEST_TIMEOUT),1200) $(INGRESS_BIN) $(INGRESS_RUNFLAGS) $(TEST_ARGS) > $(INGRESS_BUILD)/test.log 2>&1 || status=$$?; \
 	cat $(INGRESS_BUILD)/test.log; exit $$status
 
 UNIT_TESTS += test-ingress

@@ -38,12 +38,23 @@ $(SCRUB_BUILD)/tb_scrub_stall: $(SCRUB_LISTS) $(SCRUB_LIB) $(SCRUB_RTL) $(SCRUB_
 
 SCRUB_BINS := $(SCRUB_BUILD)/tb_scrub $(SCRUB_BUILD)/tb_scrub_stall
 
+# Cases named in TEST_ARGS run alone, in each build whose case list holds them
 .PHONY: test-scrub
 test-scrub: $(SCRUB_BINS)
-	@status=0; for bin in $(SCRUB_BINS); do \
+	@status=0; rm -f $(addsuffix .log,$(SCRUB_BINS)); \
+	for bin in $(SCRUB_BINS); do \
+	  args=; \
+	  if [ -n "$(TEST_ARGS)" ]; then \
+	    list=" $$($$bin --list | tr '\n' ' ') "; \
+	    for name in $(TEST_ARGS); do case "$$list" in *" $$name "*) args="$$args $$name";; esac; done; \
+	    [ -n "$$args" ] || continue; \
+	  fi; \
 	  echo "== $$(basename $$bin)"; \
-	  timeout $(or $(TEST_TIMEOUT),1200) $$bin $(SCRUB_RUNFLAGS) > $$bin.log 2>&1 || status=$$?; \
+	  timeout $(or $(TEST_TIMEOUT),1200) $$bin $(SCRUB_RUNFLAGS) $$args > $$bin.log 2>&1 || status=$$?; \
 	  cat $$bin.log; \
+	done; \
+	for name in $(TEST_ARGS); do \
+	  grep -qs "^RUN  $$name " $(addsuffix .log,$(SCRUB_BINS)) || { echo "FAIL $$name: no such test"; status=1; }; \
 	done; exit $$status
 
 UNIT_TESTS += test-scrub

@@ -25,7 +25,7 @@ $(SEL_BIN): $(SEL_LISTS) $(SEL_RTL) $(SEL_CHECKERS) $(SEL_SOURCES)
 
 .PHONY: test-sel sel-railoff
 test-sel: $(SEL_BIN)
-	@status=0; timeout $(or $(TEST_TIMEOUT),1200) $(SEL_BIN) $(SEL_RUNFLAGS) > $(SEL_BUILD)/test.log 2>&1 || status=$$?; \
+	@status=0; timeout $(or $(TEST_TIMEOUT),1200) $(SEL_BIN) $(SEL_RUNFLAGS) $(TEST_ARGS) > $(SEL_BUILD)/test.log 2>&1 || status=$$?; \
 	cat $(SEL_BUILD)/test.log; exit $$status
 
 # Worst rail-off time over random latch-ups, against the 320-tick requirement

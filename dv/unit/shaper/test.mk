@@ -28,7 +28,7 @@ $(SHAPER_BIN): $(SHAPER_LISTS) $(SHAPER_RTL) $(SHAPER_CHECKERS) $(SHAPER_SOURCES
 
 .PHONY: test-shaper shaper-accuracy
 test-shaper: $(SHAPER_BIN)
-	@status=0; timeout $(or $(TEST_TIMEOUT),1200) $(SHAPER_BIN) $(SHAPER_RUNFLAGS) > $(SHAPER_BUILD)/test.log 2>&1 || status=$$?; \
+	@status=0; timeout $(or $(TEST_TIMEOUT),1200) $(SHAPER_BIN) $(SHAPER_RUNFLAGS) $(TEST_ARGS) > $(SHAPER_BUILD)/test.log 2>&1 || status=$$?; \
 	cat $(SHAPER_BUILD)/test.log; exit $$status
 
 shaper-accuracy: $(SHAPER_BIN)

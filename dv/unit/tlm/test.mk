@@ -25,7 +25,7 @@ $(TLM_BIN): $(TLM_LISTS) $(TLM_RTL) $(TLM_CHECKERS) $(TLM_SOURCES)
 
 .PHONY: test-tlm
 test-tlm: $(TLM_BIN)
-	@status=0; timeout $(or $(TEST_TIMEOUT),1200) $(TLM_BIN) $(TLM_RUNFLAGS) > $(TLM_BUILD)/test.log 2>&1 || status=$$?; \
+	@status=0; timeout $(or $(TEST_TIMEOUT),1200) $(TLM_BIN) $(TLM_RUNFLAGS) $(TEST_ARGS) > $(TLM_BUILD)/test.log 2>&1 || status=$$?; \
 	cat $(TLM_BUILD)/test.log; exit $$status
 
 UNIT_TESTS += test-tlm
