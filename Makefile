@@ -104,6 +104,13 @@ TEST_ARGS            ?=
 VERILATOR            ?= verilator
 VERILATE_BUILD       ?=
 
+# The unit-test models are compiled by their generated makefiles with these levels.
+# The start-up code (OPT_SLOW) is left unoptimised, as Verilator has it, because it
+# runs once a model and took most of the compile time at -O2. The unit runs are short,
+# and at -O1 they took at most a few percent longer for half the compile time.
+UNIT_OPT       ?= -O1
+UNIT_MODEL_OPT  = OPT_FAST=$(UNIT_OPT) OPT_GLOBAL=-O2
+
 # Every test.mk verilates through $(VERILATOR), so the coverage options reach every
 # registered test without changes to its file. The checkers keep their cover points
 # but get no line or branch counters.
@@ -133,7 +140,7 @@ build-$(1):
 	@mkdir -p $(BUILD)/test/$(1)
 	$$(VERILATOR) $$(VERILATE_BUILD) $(VERILATOR_TEST_FLAGS) $(5) --top-module $(2) \
 	  --Mdir $(BUILD)/test/$(1) -o $(1) +incdir+$(RTL_ROOT)/include $(addprefix -f ,$(3)) $(abspath $(4))
-	+$$(MAKE) -s --no-print-directory -C $(BUILD)/test/$(1) -f V$(2).mk
+	+$$(MAKE) -s --no-print-directory -C $(BUILD)/test/$(1) -f V$(2).mk $$(UNIT_MODEL_OPT)
 
 $(1): build-$(1)
 	timeout $(TEST_TIMEOUT) $(BUILD)/test/$(1)/$(1) $(TEST_PLUSARGS) $(TEST_ARGS)

@@ -26,21 +26,23 @@ BNN_HEADERS   := $(BNN_TB)/bnn_model.h dv/common/test_runner.h
 
 # Public signal access is for the upset injection cases. -Wno-fatal: lint runs
 # separately with -Wall, and style warnings on the checkers must not stop the build.
-BNN_VFLAGS    := --cc --exe --build --assert --x-assign unique --x-initial unique --quiet \
+BNN_VFLAGS    := --cc --exe --assert --x-assign unique --x-initial unique --quiet \
                  --public-flat-rw -Wno-fatal \
-                 -CFLAGS "-O2 -std=c++17 -I$(abspath dv/common) -I$(abspath $(BNN_TB))"
+                 -CFLAGS "-std=c++17 -I$(abspath dv/common) -I$(abspath $(BNN_TB))"
 BNN_RUNFLAGS  := +verilator+rand+reset+2 +verilator+seed+$(BNN_SEED) +seed=$(BNN_SEED)
 
 $(BNN_BIN): $(BNN_RTL) $(BNN_CHECKERS) $(BNN_TB)/tb_bnn.cpp $(BNN_HEADERS) $(BNN_TB)/test.mk
 	@mkdir -p $(BNN_BUILD)
 	$(or $(VERILATOR),verilator) $(BNN_VFLAGS) --top-module brn_bnn --Mdir $(BNN_BUILD)/obj \
 	  -o $(abspath $@) +incdir+$(BNN_ROOT)/include $(BNN_RTL) $(BNN_CHECKERS) $(BNN_TB)/tb_bnn.cpp
+	+$(MAKE) -s --no-print-directory -C $(BNN_BUILD)/obj -f Vbrn_bnn.mk $(UNIT_MODEL_OPT)
 
 # The network memory alone, for its scrub port, which the unit ties off
 $(BNN_MEM_BIN): $(BNN_RTL) $(BNN_MEM_CHECKERS) $(BNN_TB)/tb_bnn_netmem.cpp dv/common/test_runner.h $(BNN_TB)/test.mk
 	@mkdir -p $(BNN_BUILD)
 	$(or $(VERILATOR),verilator) $(BNN_VFLAGS) --top-module brn_row_mem --Mdir $(BNN_BUILD)/obj_netmem \
 	  -o $(abspath $@) +incdir+$(BNN_ROOT)/include $(BNN_RTL) $(BNN_MEM_CHECKERS) $(BNN_TB)/tb_bnn_netmem.cpp
+	+$(MAKE) -s --no-print-directory -C $(BNN_BUILD)/obj_netmem -f Vbrn_row_mem.mk $(UNIT_MODEL_OPT)
 
 # The random-network case writes the networks, vectors and RTL results for the ONNX check
 $(BNN_CASES): $(BNN_BIN)

@@ -16,9 +16,9 @@ CFG_CHECKERS := $(RTL_ROOT)/checkers/brn_fifo_checker.sv $(RTL_ROOT)/checkers/br
 CFG_CHECKERS += $(addprefix $(RTL_ROOT)/checkers/,brn_cover_cfg.sv brn_cover_cfg_bind.sv)
 
 # Public access is needed to plant illegal states.
-CFG_VFLAGS   := --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique \
+CFG_VFLAGS   := --cc --exe --assert --x-assign unique --x-initial unique \
                 --public-flat-rw --top-module brn_cfg --Mdir $(CFG_BUILD)/obj -o tb_cfg \
-                -CFLAGS "-O2 -std=c++17 -I$(abspath dv/common)" -LDFLAGS -lz
+                -CFLAGS "-std=c++17 -I$(abspath dv/common)" -LDFLAGS -lz
 CFG_RUNFLAGS := +verilator+rand+reset+2 +verilator+seed+1
 
 .PHONY: build-test-cfg test-cfg
@@ -27,6 +27,7 @@ build-test-cfg:
 	$(VERILATOR) $(CFG_VFLAGS) +incdir+$(RTL_ROOT)/include $(addprefix -f ,$(CFG_LISTS)) \
 	  $(CFG_CHECKERS) $(abspath $(CFG_TB)/tb_cfg.cpp) $(abspath $(CFG_TB)/tb_upload.cpp) \
 	  $(abspath dv/common/brn_image.cpp)
+	+$(MAKE) -s --no-print-directory -C $(CFG_BUILD)/obj -f Vbrn_cfg.mk $(UNIT_MODEL_OPT)
 
 # The cases run as separate processes, CFG_JOBS at a time, each under the time limit,
 # because their sum at the slow SPI settings comes close to it. A case keeps its seed,

@@ -16,15 +16,16 @@ COINC_HEADERS  := $(COINC_TB)/coinc_bench.h $(COINC_TB)/coinc_model.h dv/common/
 COINC_BIN      := $(COINC_BUILD)/tb_coinc
 
 # Public signal access is for the upset injection cases
-COINC_VFLAGS   := --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique --quiet \
+COINC_VFLAGS   := --cc --exe --assert --x-assign unique --x-initial unique --quiet \
                   --public-flat-rw -Wno-fatal \
-                  -CFLAGS "-O2 -std=c++17 -I$(abspath dv/common) -I$(abspath $(COINC_TB))"
+                  -CFLAGS "-std=c++17 -I$(abspath dv/common) -I$(abspath $(COINC_TB))"
 COINC_RUNFLAGS := +verilator+rand+reset+2 +verilator+seed+$(COINC_SEED)
 
 $(COINC_BIN): $(COINC_RTL) $(COINC_CHECKERS) $(COINC_SOURCES) $(COINC_HEADERS) $(COINC_TB)/test.mk
 	@mkdir -p $(COINC_BUILD)
 	$(or $(VERILATOR),verilator) $(COINC_VFLAGS) --top-module brn_coinc --Mdir $(COINC_BUILD)/obj -o $(abspath $@) \
 	  +incdir+$(COINC_ROOT)/include $(COINC_RTL) $(COINC_CHECKERS) $(COINC_SOURCES)
+	+$(MAKE) -s --no-print-directory -C $(COINC_BUILD)/obj -f Vbrn_coinc.mk $(UNIT_MODEL_OPT)
 
 .PHONY: test-coinc
 test-coinc: $(COINC_BIN)

@@ -16,8 +16,8 @@ FEAT_CHECKERS  := $(addprefix $(FEAT_ROOT)/checkers/,brn_fifo_checker.sv brn_ecc
 
 # Public signal access is for the upset injection cases. -Wno-fatal: lint runs
 # separately with -Wall, and style warnings on the checkers must not stop the build.
-FEAT_VFLAGS    := --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique --quiet \
-                  --public-flat-rw -Wno-fatal -CFLAGS "-O2 -std=c++17 -I$(abspath dv/common)"
+FEAT_VFLAGS    := --cc --exe --assert --x-assign unique --x-initial unique --quiet \
+                  --public-flat-rw -Wno-fatal -CFLAGS "-std=c++17 -I$(abspath dv/common)"
 FEAT_RUNFLAGS  := +verilator+rand+reset+2 +verilator+seed+$(FEAT_SEED) +seed=$(FEAT_SEED)
 
 $(FEAT_BIN): $(FEAT_RTL) $(FEAT_CHECKERS) $(FEAT_TB)/tb_feat.cpp dv/common/test_runner.h \
@@ -25,6 +25,7 @@ $(FEAT_BIN): $(FEAT_RTL) $(FEAT_CHECKERS) $(FEAT_TB)/tb_feat.cpp dv/common/test_
 	@mkdir -p $(FEAT_BUILD)
 	$(or $(VERILATOR),verilator) $(FEAT_VFLAGS) --top-module brn_feat --Mdir $(FEAT_BUILD)/obj \
 	  -o $(abspath $@) +incdir+$(FEAT_ROOT)/include $(FEAT_RTL) $(FEAT_CHECKERS) $(FEAT_TB)/tb_feat.cpp
+	+$(MAKE) -s --no-print-directory -C $(FEAT_BUILD)/obj -f Vbrn_feat.mk $(UNIT_MODEL_OPT)
 
 .PHONY: test-feat
 test-feat: $(FEAT_BIN)

@@ -19,10 +19,10 @@ HIST_RUNFLAGS := +verilator+rand+reset+2 +verilator+seed+1
 $(HIST_BIN): $(HIST_LISTS) $(HIST_RTL) $(HIST_CHECKERS) $(HIST_SOURCES)
 	@mkdir -p $(HIST_BUILD)
 	$(or $(VERILATOR),verilator) $(VERILATE_BUILD) --cc --exe --quiet --assert --x-assign unique \
-	  --x-initial unique --public-flat-rw -CFLAGS -O2 -CFLAGS -I$(abspath dv/common) \
+	  --x-initial unique --public-flat-rw -CFLAGS -I$(abspath dv/common) \
 	  --top-module brn_hist --Mdir $(HIST_BUILD)/obj -o $(abspath $(HIST_BIN)) \
 	  +incdir+$(RTL_ROOT)/include $(HIST_RTL) $(HIST_CHECKERS) $(abspath $(HIST_TB)/tb_hist.cpp)
-	+$(MAKE) -s --no-print-directory -C $(HIST_BUILD)/obj -f Vbrn_hist.mk
+	+$(MAKE) -s --no-print-directory -C $(HIST_BUILD)/obj -f Vbrn_hist.mk $(UNIT_MODEL_OPT)
 
 .PHONY: test-hist
 test-hist: $(HIST_BIN)

@@ -19,11 +19,11 @@ INGRESS_RUNFLAGS := +verilator+rand+reset+2 +verilator+seed+1
 $(INGRESS_BIN): $(INGRESS_LISTS) $(INGRESS_RTL) $(INGRESS_CHECKERS) $(INGRESS_SOURCES)
 	@mkdir -p $(INGRESS_BUILD)
 	$(or $(VERILATOR),verilator) $(VERILATE_BUILD) --cc --exe --quiet --assert --x-assign unique \
-	  --x-initial unique --public-flat-rw --flatten -CFLAGS -O2 -CFLAGS -I$(abspath dv/common) \
+	  --x-initial unique --public-flat-rw --flatten -CFLAGS -I$(abspath dv/common) \
 	  -CFLAGS -I$(abspath $(INGRESS_TB)) --top-module brn_ingress --Mdir $(INGRESS_BUILD)/obj \
 	  -o $(abspath $(INGRESS_BIN)) +incdir+$(RTL_ROOT)/include $(INGRESS_RTL) $(INGRESS_CHECKERS) \
 	  $(abspath $(INGRESS_TB)/tb_ingress.cpp)
-	+$(MAKE) -s --no-print-directory -C $(INGRESS_BUILD)/obj -f Vbrn_ingress.mk
+	+$(MAKE) -s --no-print-directory -C $(INGRESS_BUILD)/obj -f Vbrn_ingress.mk $(UNIT_MODEL_OPT)
 
 .PHONY: test-ingress
 test-ingress: $(INGRESS_BIN)

@@ -21,10 +21,10 @@ SCRUB_STALL_EN := 11'h6A5
 define scrub_build
 	@mkdir -p $(SCRUB_BUILD)/$(notdir $(1))_obj
 	$(or $(VERILATOR),verilator) $(VERILATE_BUILD) --cc --exe --quiet --assert --x-assign unique \
-	  --x-initial unique --public-flat-rw -CFLAGS -O2 -CFLAGS -I$(abspath dv/common) $(3) \
+	  --x-initial unique --public-flat-rw -CFLAGS -I$(abspath dv/common) $(3) \
 	  --top-module brn_scrub --Mdir $(SCRUB_BUILD)/$(notdir $(1))_obj -o $(abspath $(1)) \
 	  +incdir+$(RTL_ROOT)/include $(SCRUB_LIB) $(SCRUB_RTL) $(SCRUB_CHECKER) $(2) $(abspath $(SCRUB_TB)/tb_scrub.cpp)
-	+$(MAKE) -s --no-print-directory -C $(SCRUB_BUILD)/$(notdir $(1))_obj -f Vbrn_scrub.mk
+	+$(MAKE) -s --no-print-directory -C $(SCRUB_BUILD)/$(notdir $(1))_obj -f Vbrn_scrub.mk $(UNIT_MODEL_OPT)
 endef
 
 $(SCRUB_BUILD)/tb_scrub: $(SCRUB_LISTS) $(SCRUB_LIB) $(SCRUB_RTL) $(SCRUB_CHECKER) $(SCRUB_INCLUDES) $(SCRUB_SOURCES) \

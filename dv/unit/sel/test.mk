@@ -18,10 +18,10 @@ SEL_RUNFLAGS := +verilator+rand+reset+2 +verilator+seed+1
 $(SEL_BIN): $(SEL_LISTS) $(SEL_RTL) $(SEL_CHECKERS) $(SEL_SOURCES)
 	@mkdir -p $(SEL_BUILD)
 	$(or $(VERILATOR),verilator) $(VERILATE_BUILD) --cc --exe --quiet --assert --x-assign unique \
-	  --x-initial unique --public-flat-rw -CFLAGS -O2 -CFLAGS -I$(abspath dv/common) \
+	  --x-initial unique --public-flat-rw -CFLAGS -I$(abspath dv/common) \
 	  --top-module brn_sel --Mdir $(SEL_BUILD)/obj -o $(abspath $(SEL_BIN)) \
 	  +incdir+$(RTL_ROOT)/include $(SEL_RTL) $(SEL_CHECKERS) $(abspath $(SEL_TB)/tb_sel.cpp)
-	+$(MAKE) -s --no-print-directory -C $(SEL_BUILD)/obj -f Vbrn_sel.mk
+	+$(MAKE) -s --no-print-directory -C $(SEL_BUILD)/obj -f Vbrn_sel.mk $(UNIT_MODEL_OPT)
 
 .PHONY: test-sel sel-railoff
 test-sel: $(SEL_BIN)

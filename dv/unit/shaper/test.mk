@@ -20,11 +20,11 @@ SHAPER_RUNFLAGS := +verilator+rand+reset+2 +verilator+seed+1
 $(SHAPER_BIN): $(SHAPER_LISTS) $(SHAPER_RTL) $(SHAPER_CHECKERS) $(SHAPER_SOURCES)
 	@mkdir -p $(SHAPER_BUILD)
 	$(or $(VERILATOR),verilator) $(VERILATE_BUILD) --cc --exe --quiet --assert --x-assign unique \
-	  --x-initial unique --public-flat-rw --flatten -CFLAGS -O2 -CFLAGS -I$(abspath dv/common) \
+	  --x-initial unique --public-flat-rw --flatten -CFLAGS -I$(abspath dv/common) \
 	  -CFLAGS -I$(abspath $(SHAPER_TB)) --top-module brn_shaper --Mdir $(SHAPER_BUILD)/obj \
 	  -o $(abspath $(SHAPER_BIN)) +incdir+$(RTL_ROOT)/include $(SHAPER_RTL) $(SHAPER_CHECKERS) \
 	  $(abspath $(SHAPER_TB)/tb_shaper.cpp)
-	+$(MAKE) -s --no-print-directory -C $(SHAPER_BUILD)/obj -f Vbrn_shaper.mk
+	+$(MAKE) -s --no-print-directory -C $(SHAPER_BUILD)/obj -f Vbrn_shaper.mk $(UNIT_MODEL_OPT)
 
 .PHONY: test-shaper shaper-accuracy
 test-shaper: $(SHAPER_BIN)

@@ -7,7 +7,7 @@ SYS_LISTS := $(RTL_ROOT)/lib/lib.f $(RTL_ROOT)/sys/sys.f
 SYS_EXTRA := $(SYS_TB)/tb_sys.vlt $(RTL_ROOT)/checkers/brn_sys_checker.sv \
              $(RTL_ROOT)/checkers/brn_sys_bind.sv \
              $(RTL_ROOT)/checkers/brn_cover_sys.sv $(RTL_ROOT)/checkers/brn_cover_sys_bind.sv \
-             --vpi -CFLAGS -I$(CURDIR)/$(SYS_TB) -CFLAGS -O2 -CFLAGS -std=c++17
+             --vpi -CFLAGS -I$(CURDIR)/$(SYS_TB) -CFLAGS -std=c++17
 
 $(eval $(call verilated_test,test-sys,brn_sys,$(SYS_LISTS),$(SYS_TB)/tb_sys.cpp,$(SYS_EXTRA)))
 

@@ -18,10 +18,10 @@ TLM_RUNFLAGS := +verilator+rand+reset+2 +verilator+seed+1
 $(TLM_BIN): $(TLM_LISTS) $(TLM_RTL) $(TLM_CHECKERS) $(TLM_SOURCES)
 	@mkdir -p $(TLM_BUILD)
 	$(or $(VERILATOR),verilator) $(VERILATE_BUILD) --cc --exe --quiet --assert --x-assign unique \
-	  --x-initial unique --public-flat-rw -CFLAGS -O2 -CFLAGS -I$(abspath dv/common) -LDFLAGS -lz \
+	  --x-initial unique --public-flat-rw -CFLAGS -I$(abspath dv/common) -LDFLAGS -lz \
 	  --top-module brn_tlm --Mdir $(TLM_BUILD)/obj -o $(abspath $(TLM_BIN)) \
 	  +incdir+$(RTL_ROOT)/include $(TLM_RTL) $(TLM_CHECKERS) $(abspath $(TLM_TB)/tb_tlm.cpp)
-	+$(MAKE) -s --no-print-directory -C $(TLM_BUILD)/obj -f Vbrn_tlm.mk
+	+$(MAKE) -s --no-print-directory -C $(TLM_BUILD)/obj -f Vbrn_tlm.mk $(UNIT_MODEL_OPT)
 
 .PHONY: test-tlm
 test-tlm: $(TLM_BIN)
