@@ -379,7 +379,7 @@ MUTANTS_JOBS ?= $(shell nproc)
 .PHONY: mutants
 mutants:
 	python3 dv/mutants/run.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants --results $(RESULTS)/test \
-	  --wait $(MUTANTS_WAIT) --jobs $(MUTANTS_JOBS)
+	  --wait $(MUTANTS_WAIT) --jobs $(MUTANTS_JOBS) --venv $(VENV)
 
 # ---- Formatting -------------------------------------------------------------
 

@@ -10,6 +10,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
@@ -57,14 +58,20 @@ def read_table(path):
 
 
 def copy_rtl(source, work):
-    """Copy rtl/ to WORK/rtl and point its file lists at the copy."""
+    """Make WORK a copy of the repository whose rtl/ is a copy of SOURCE and whose
+    other files are links to the repository's own. Make runs inside WORK, so every
+    copy hands the simulator and the compiler the same relative paths, and the
+    compiler cache serves the files that a mutant leaves unchanged."""
     if work.exists():
         shutil.rmtree(work)
+    work.mkdir(parents=True)
+    root = Path.cwd()
+    for entry in sorted(root.iterdir()):
+        if entry.name.startswith(".") or entry.name in ("rtl", "build"):
+            continue
+        (work / entry.name).symlink_to(entry.resolve())
     target = work / "rtl"
     shutil.copytree(source, target)
-    for file_list in target.rglob("*.f"):
-        text = file_list.read_text()
-        file_list.write_text(re.sub(r"(?<![\w/.])rtl/", f"{target.as_posix()}/", text))
     return target
 
 
@@ -112,6 +119,12 @@ def make_env():
     env = dict(os.environ)
     for name in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES"):
         env.pop(name, None)
+    # The copies share the repository's compiler cache, which hashes the paths below
+    # the base folder relative to the compile folder, so a copy's own path is not
+    # part of the hash.
+    root = Path.cwd().resolve()
+    env.setdefault("CCACHE_DIR", (root / "build" / "ccache").as_posix())
+    env.setdefault("CCACHE_BASEDIR", root.as_posix())
     return env
 
 
@@ -131,7 +144,7 @@ def failed_line(paths, pattern, offsets):
     return False
 
 
-def run_make(words, log, timeout, stop_at=None, watch=None):
+def run_make(words, log, timeout, stop_at=None, watch=None, cwd=None):
     """Exit status of make, None on a time-out, or STOPPED when a line matching the
     pattern stop_at was written to the log or to a *.log file below watch."""
     with log.open("a") as output:
@@ -143,6 +156,7 @@ def run_make(words, log, timeout, stop_at=None, watch=None):
             stdout=output,
             stderr=subprocess.STDOUT,
             env=make_env(),
+            cwd=cwd,
             start_new_session=True,
         )
         deadline = time.monotonic() + timeout
@@ -172,17 +186,17 @@ STARTED = re.compile(r"^RUN  (\S+)")
 ANY_FAIL = re.compile(r"^FAIL \S", re.M)
 
 
-def run_test(test, rtl_root, build, log, timeout, stop_on_fail=False):
-    """Runs one test target on RTL_ROOT and judges it from its output."""
+def run_test(test, work, log, timeout, venv, stop_on_fail=False):
+    """Runs one test target in the copy WORK and judges it from its output."""
     target, _, case = test.partition("/")
     # Mutant models need no coverage counters, which only slow them down.
-    words = [f"RTL_ROOT={rtl_root.as_posix()}", f"BUILD={build.as_posix()}", "COVERAGE=0", target,
+    words = ["RTL_ROOT=rtl", "BUILD=build", f"VENV={venv.resolve().as_posix()}", "COVERAGE=0", target,
              f"TEST_ARGS={case}"]
     stop_at = None
     if stop_on_fail:
         stop_at = re.compile(rf"^FAIL {re.escape(case)}(:|$)", re.M) if case else ANY_FAIL
     start = time.monotonic()
-    status = run_make(words, log, timeout, stop_at, build)
+    status = run_make(words, log, timeout, stop_at, work / "build", cwd=work)
     seconds = time.monotonic() - start
     if status is None:
         return "timeout", seconds
@@ -211,12 +225,13 @@ def run_test(test, rtl_root, build, log, timeout, stop_on_fail=False):
     return ("passed" if status == 0 else "failed"), seconds
 
 
-def read_mutant_file(build, mutated):
-    """True if a verilated model under BUILD read the mutated file."""
+def read_mutant_file(work, mutated):
+    """True if a verilated model under WORK/build read the mutated file. The models
+    name their files relative to WORK."""
     wanted = mutated.resolve()
-    for depend in build.rglob("*__ver.d"):
+    for depend in (work / "build").rglob("*__ver.d"):
         for word in depend.read_text().split():
-            if word.endswith(mutated.name) and Path(word).resolve() == wanted:
+            if word.endswith(mutated.name) and (work / word).resolve() == wanted:
                 return True
     return False
 
@@ -261,7 +276,81 @@ def finished_without(test, results, newest):
         return False
 
 
-def baseline(test, args):
+def whole_baseline(target, args):
+    """The whole TARGET run on an unchanged copy: state, seconds, log and whether
+    the first FAIL line may stop a run."""
+    work = args.build / "baseline" / target
+    copy_rtl(args.rtl, work)
+    log = work / "make.log"
+    state, seconds = run_test(target, work, log, args.build_timeout + args.timeout, args.venv)
+    # A passing run whose logs still hold a FAIL line (an expected failure inside a
+    # case) cannot be stopped at the first one.
+    logs = [log] + sorted((work / "build").rglob("*.log"))
+    stoppable = state == "passed" and not failed_line(logs, ANY_FAIL, {})
+    if state == "passed" and not args.keep:
+        shutil.rmtree(work / "build", ignore_errors=True)
+    return state, seconds, log, stoppable
+
+
+class Baselines:
+    """Runs each target once on an unchanged copy, however many of its cases the
+    table names. A case passes its baseline when it passed in that run, which is
+    how the results of make test serve as baselines too."""
+
+    def __init__(self, args, slots):
+        self.args = args
+        self.slots = slots
+        self.lock = threading.Lock()
+        self.runs = {}
+
+    def whole(self, target):
+        with self.lock:
+            entry = self.runs.setdefault(target, [threading.Lock(), None])
+        with entry[0]:
+            if entry[1] is None:
+                with self.slots:
+                    entry[1] = whole_baseline(target, self.args)
+            return entry[1]
+
+
+class Queue:
+    """Hands out the rows whose baselines passed. A row of a unit that no other job
+    is building goes first, so that the later mutants of a unit find its unchanged
+    files in the compiler cache."""
+
+    def __init__(self):
+        self.condition = threading.Condition()
+        self.ready = []
+        self.busy = {}
+        self.closed = False
+
+    def add(self, rows):
+        with self.condition:
+            self.ready += rows
+            self.condition.notify_all()
+
+    def close(self):
+        with self.condition:
+            self.closed = True
+            self.condition.notify_all()
+
+    def take(self):
+        with self.condition:
+            while not self.ready and not self.closed:
+                self.condition.wait()
+            if not self.ready:
+                return None
+            row = next((row for row in self.ready if not self.busy.get(row["unit"])), self.ready[0])
+            self.ready.remove(row)
+            self.busy[row["unit"]] = self.busy.get(row["unit"], 0) + 1
+            return row
+
+    def done(self, row):
+        with self.condition:
+            self.busy[row["unit"]] -= 1
+
+
+def baseline(test, args, baselines):
     if args.results:
         deadline = time.monotonic() + args.wait
         while True:
@@ -274,16 +363,10 @@ def baseline(test, args):
             time.sleep(10)
         if recorded:
             return recorded
-    work = args.build / "baseline" / test.replace("/", "_")
-    copy = copy_rtl(args.rtl, work)
-    log = work / "make.log"
-    state, seconds = run_test(test, copy, work / "build", log, args.build_timeout + args.timeout)
-    # A passing run whose logs still hold a FAIL line (an expected failure inside a
-    # case) cannot be stopped at the first one.
-    logs = [log] + sorted((work / "build").rglob("*.log"))
-    stoppable = state == "passed" and not failed_line(logs, ANY_FAIL, {})
-    if state == "passed" and not args.keep:
-        shutil.rmtree(work / "build", ignore_errors=True)
+    target, _, case = test.partition("/")
+    state, seconds, log, stoppable = baselines.whole(target)
+    if case and state == "passed" and not re.search(rf"^PASS {re.escape(case)}$", log.read_text(errors="replace"), re.M):
+        state = "no-result"
     return test, state, seconds, log, stoppable
 
 
@@ -297,12 +380,12 @@ def mutant(row, args, limits, stoppable):
     # The baseline passed without a FAIL line, so the first FAIL line kills the
     # mutant and the rest of the target need not run.
     limit = limits[row["test"]]
-    state, _ = run_test(row["test"], copy, work / "build", log, limit, stop_on_fail=row["test"] in stoppable)
+    state, _ = run_test(row["test"], work, log, limit, args.venv, stop_on_fail=row["test"] in stoppable)
     if state == "timeout":
         return row, state, f"no result within {limit:.0f} s, see {log}"
     if state in ("build-error", "no-result"):
         return row, state, f"see {log}"
-    if not read_mutant_file(work / "build", mutated):
+    if not read_mutant_file(work, mutated):
         return row, "not-built", f"no model under {work / 'build'} read {mutated}"
     if state == "failed":
         result = ("killed", "")
@@ -338,6 +421,7 @@ def main():
     parser.add_argument("--timeout", type=float, default=900, help="seconds for a test run")
     parser.add_argument("--build-timeout", type=float, default=1200, help="seconds added for the build")
     parser.add_argument("--keep", action="store_true", help="keep the build folders")
+    parser.add_argument("--venv", type=Path, default=Path("build/venv"), help="Python environment of the tests")
     parser.add_argument("--results", type=Path,
                         help="results of a make test run of the same tree, used as the baselines it passed")
     parser.add_argument("--wait", type=float, default=0,
@@ -377,31 +461,43 @@ def main():
     args.newest = newest_source() if args.results else 0
 
     # Each test must pass on an unchanged copy before its mutants mean anything. A
-    # test's mutants start as soon as its own baseline is known.
+    # test's mutants start as soon as its own baseline is known. Baseline runs and
+    # mutants share the job count.
     limits = {}
     stoppable = set()
     failed_baselines = []
     results = []
+    slots = threading.Semaphore(args.jobs)
+    baselines = Baselines(args, slots)
+    queue = Queue()
+
+    def start(test):
+        test, state, seconds, log, clean = baseline(test, args, baselines)
+        recorded = " (recorded by make test)" if args.results and log.parent == args.results else ""
+        print(f"baseline {test}: {state} in {seconds:.1f} s{recorded}", flush=True)
+        if state != "passed":
+            failed_baselines.append(test)
+            print(f"  see {log}", flush=True)
+            return
+        limits[test] = args.build_timeout + min(args.timeout, max(60.0, 10 * seconds))
+        if clean:
+            stoppable.add(test)
+        queue.add([row for row in rows if row["test"] == test])
+
+    def work():
+        while (row := queue.take()) is not None:
+            with slots:
+                results.append(mutant(row, args, limits, stoppable))
+            queue.done(row)
+
     with ThreadPoolExecutor(max_workers=args.jobs) as pool, \
             ThreadPoolExecutor(max_workers=len(tests)) as waiting:
-        pending = []
-
-        def start(test):
-            test, state, seconds, log, clean = baseline(test, args)
-            recorded = " (recorded by make test)" if args.results and log.parent == args.results else ""
-            print(f"baseline {test}: {state} in {seconds:.1f} s{recorded}", flush=True)
-            if state != "passed":
-                failed_baselines.append(test)
-                print(f"  see {log}", flush=True)
-                return []
-            limits[test] = args.build_timeout + min(args.timeout, max(60.0, 10 * seconds))
-            if clean:
-                stoppable.add(test)
-            return [pool.submit(mutant, row, args, limits, stoppable) for row in rows if row["test"] == test]
-
+        workers = [pool.submit(work) for _ in range(args.jobs)]
         for future in [waiting.submit(start, test) for test in tests]:
-            pending += future.result()
-        results = [future.result() for future in pending]
+            future.result()
+        queue.close()
+        for future in workers:
+            future.result()
     results += [(row, "baseline-failed", "") for row in rows if row["test"] in failed_baselines]
     results.sort(key=lambda result: result[0]["id"])
 
