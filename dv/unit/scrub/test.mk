@@ -21,10 +21,10 @@ SCRUB_STALL_EN := 11'h6A5
 define scrub_build
 	@mkdir -p $(SCRUB_BUILD)/$(notdir $(1))_obj
 	$(or $(VERILATOR),verilator) $(VERILATE_BUILD) --cc --exe --quiet --assert --x-assign unique \
-	  --x-initial unique --public-flat-rw -CFLAGS -O2 -CFLAGS -I$(abspath dv/common) $(3) \
+	  --x-initial unique --public-flat-rw -CFLAGS -I$(abspath dv/common) $(3) \
 	  --top-module brn_scrub --Mdir $(SCRUB_BUILD)/$(notdir $(1))_obj -o $(abspath $(1)) \
 	  +incdir+$(RTL_ROOT)/include $(SCRUB_LIB) $(SCRUB_RTL) $(SCRUB_CHECKER) $(2) $(abspath $(SCRUB_TB)/tb_scrub.cpp)
-	+$(MAKE) -s --no-print-directory -C $(SCRUB_BUILD)/$(notdir $(1))_obj -f Vbrn_scrub.mk
+	+$(MAKE) -s --no-print-directory -C $(SCRUB_BUILD)/$(notdir $(1))_obj -f Vbrn_scrub.mk $(UNIT_MODEL_OPT)
 endef
 
 $(SCRUB_BUILD)/tb_scrub: $(SCRUB_LISTS) $(SCRUB_LIB) $(SCRUB_RTL) $(SCRUB_CHECKER) $(SCRUB_INCLUDES) $(SCRUB_SOURCES) \
@@ -38,12 +38,23 @@ $(SCRUB_BUILD)/tb_scrub_stall: $(SCRUB_LISTS) $(SCRUB_LIB) $(SCRUB_RTL) $(SCRUB_
 
 SCRUB_BINS := $(SCRUB_BUILD)/tb_scrub $(SCRUB_BUILD)/tb_scrub_stall
 
+# Cases named in TEST_ARGS run alone, in each build whose case list holds them
 .PHONY: test-scrub
 test-scrub: $(SCRUB_BINS)
-	@status=0; for bin in $(SCRUB_BINS); do \
+	@status=0; rm -f $(addsuffix .log,$(SCRUB_BINS)); \
+	for bin in $(SCRUB_BINS); do \
+	  args=; \
+	  if [ -n "$(TEST_ARGS)" ]; then \
+	    list=" $$($$bin --list | tr '\n' ' ') "; \
+	    for name in $(TEST_ARGS); do case "$$list" in *" $$name "*) args="$$args $$name";; esac; done; \
+	    [ -n "$$args" ] || continue; \
+	  fi; \
 	  echo "== $$(basename $$bin)"; \
-	  timeout $(or $(TEST_TIMEOUT),1200) $$bin $(SCRUB_RUNFLAGS) > $$bin.log 2>&1 || status=$$?; \
+	  timeout $(or $(TEST_TIMEOUT),1200) $$bin $(SCRUB_RUNFLAGS) $$args > $$bin.log 2>&1 || status=$$?; \
 	  cat $$bin.log; \
+	done; \
+	for name in $(TEST_ARGS); do \
+	  grep -qs "^RUN  $$name " $(addsuffix .log,$(SCRUB_BINS)) || { echo "FAIL $$name: no such test"; status=1; }; \
 	done; exit $$status
 
 UNIT_TESTS += test-scrub
