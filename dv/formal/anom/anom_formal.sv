@@ -33,7 +33,7 @@ module anom_formal (
   logic                          class_rsp_anom_enable;
   logic [`BRN_ANOM_THRESH_W-1:0] class_rsp_anom_thresh;
   logic                          class_rsp_ue;
-  logic [                 1:0]   bank_ok;
+  logic [                 1:0]   bank_start_ok;
   logic [                 1:0]   bank_paused;
   logic                          net_read_ready;
   logic                          dp_ram_stage_valid;
@@ -90,7 +90,7 @@ module anom_formal (
       .class_rsp_anom_enable(class_rsp_anom_enable),
       .class_rsp_anom_thresh(class_rsp_anom_thresh),
       .class_rsp_ue         (class_rsp_ue),
-      .bank_ok              (bank_ok),
+      .bank_start_ok        (bank_start_ok),
       .bank_paused          (bank_paused),
       .net_read_valid       (),
       .net_read_ready       (net_read_ready),
@@ -406,27 +406,32 @@ module anom_formal (
   end
 
   // Classifier link state: the pass count, the pass of the event in its pass and of
-  // the event finishing, and a held cancel
+  // the event finishing, the result register and a held cancel
   wire [PASS_W-1:0] active_pass = u_bnn_seq.active_pass_reg;
   wire [PASS_W-1:0] finish_pass = u_bnn_seq.finish_pass_reg;
   wire [PASS_W-1:0] held_cancel_pass = u_bnn_seq.cancel_held_pass_reg;
+  wire              kept_valid = u_bnn_seq.result_held_reg;
+  wire [PASS_W-1:0] kept_pass = u_bnn_seq.result_data_reg[PASS_W-1:0];
 
   always_comb begin
     if (check) begin
       assert (u_bnn_seq.pass_count_reg == next_pass_reg);
       if (u_bnn_seq.seq_state_reg != 2'd0)
         assert (active_pass == next_pass_reg || active_pass == next_pass_reg - 1'b1);
+      if (kept_valid) assert (started_pass_reg[kept_pass] && closed_reg[kept_pass]);
       if (u_bnn_seq.active_anom_reg) begin
         assert (active_pass == next_pass_reg - 1'b1);
         assert (!u_bnn_seq.active_failed_reg && u_bnn_seq.seq_state_reg != 2'd0);
-        assert (started_pass_reg[active_pass] && !closed_reg[active_pass]);
+        assert (started_pass_reg[active_pass]);
+        assert (!closed_reg[active_pass] || (kept_valid && kept_pass == active_pass));
       end
       if (u_bnn_seq.finish_anom_reg) begin
         assert (u_bnn_seq.finish_valid_reg);
         assert (!u_bnn_seq.finish_failed_reg);
         if (u_bnn_seq.seq_state_reg == 2'd0) assert (finish_pass == next_pass_reg - 1'b1);
         else assert (finish_pass == active_pass - 1'b1);
-        assert (started_pass_reg[finish_pass] && !closed_reg[finish_pass]);
+        assert (started_pass_reg[finish_pass]);
+        assert (!closed_reg[finish_pass] || (kept_valid && kept_pass == finish_pass));
       end
       if (u_bnn_seq.cancel_held_reg) begin
         assert (started_pass_reg[held_cancel_pass] && !closed_reg[held_cancel_pass]);
