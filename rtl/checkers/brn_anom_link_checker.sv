@@ -47,9 +47,11 @@ module brn_anom_link_checker #(
 
   // ---- Outstanding passes ------------------------------------------------------
 
-  // A pass is outstanding from its start until its result is taken, it is cancelled,
-  // or a younger result is taken after it has been held past the drop. The age of an
-  // ended number tells a second ending from a cancel of a number long free.
+  // A pass is outstanding from its start until its result is taken into the
+  // classifier's result register, it is cancelled, or a younger result is taken after
+  // it has been held past the drop. A taken result ends its pass even if the classifier
+  // then drops it. The age of an ended number tells a second ending from a cancel of a
+  // number long free.
   logic [            PASS_W-1:0] next_pass_reg;
   logic [            PASSES-1:0] outstanding_reg;
   logic [            PASSES-1:0] started_reg;
@@ -129,11 +131,12 @@ module brn_anom_link_checker #(
   // ---- Passes held by the anomaly unit -------------------------------------------
 
   // The model of the link proof. A pass is live from its start until its result is
-  // taken, it is cancelled (also in the tick of its own start) or its result has been
-  // held 256 ticks since it entered the result buffer. Each pass keeps the passes
-  // started before it, so order does not depend on the 3-bit numbers. A pass that
-  // has not entered the buffer PASS_TICKS after its start, or whose sequencer
-  // recovered, is taken off, so that one upset does not fail every later check.
+  // taken into the classifier's result register, it is cancelled (also in the tick of
+  // its own start) or its result has been held 256 ticks since it entered the result
+  // buffer. Each pass keeps the passes started before it, so order does not depend on
+  // the 3-bit numbers. A pass that has not entered the buffer PASS_TICKS after its
+  // start, or whose sequencer recovered, is taken off, so that one upset does not fail
+  // every later check.
   logic [PASSES-1:0] live_reg;
   logic [PASSES-1:0] entered_reg;
   logic [PASSES-1:0] closed_reg;

@@ -21,53 +21,53 @@ module anom_formal (
   // Left undriven, so the proof script makes them free
   logic                          queue_empty;
   logic                          queue_rsp_valid;
-  logic [  `BRN_FEATURE_W-1:0]   queue_rsp_features;
-  logic [          META_W-1:0]   queue_rsp_meta;
+  logic [    `BRN_FEATURE_W-1:0] queue_rsp_features;
+  logic [            META_W-1:0] queue_rsp_meta;
   logic                          queue_rsp_features_ue;
   logic                          queue_rsp_meta_ue;
-  logic [                 3:0]   queue_rsp_entry;
-  logic [                 1:0]   queue_rsp_bank_parity;
+  logic [                   3:0] queue_rsp_entry;
+  logic [                   1:0] queue_rsp_bank_parity;
   logic                          class_rsp_valid;
-  logic [                15:0]   class_rsp_margin;
+  logic [                  15:0] class_rsp_margin;
   logic                          class_rsp_enable;
   logic                          class_rsp_anom_enable;
   logic [`BRN_ANOM_THRESH_W-1:0] class_rsp_anom_thresh;
   logic                          class_rsp_ue;
-  logic [                 1:0]   bank_start_ok;
-  logic [                 1:0]   bank_paused;
+  logic [                   1:0] bank_start_ok;
+  logic [                   1:0] bank_paused;
   logic                          net_read_ready;
   logic                          dp_ram_stage_valid;
   logic                          dp_code_stage_valid;
   logic                          dp_ue_valid;
-  logic [                 7:0]   dp_ue_row;
+  logic [                   7:0] dp_ue_row;
   logic                          dp_ue_event;
   logic                          final_valid;
   logic                          final_event;
-  logic [    `BRN_CLASS_W-1:0]   final_class;
-  logic [    `BRN_SCORE_W-1:0]   final_best;
-  logic [    `BRN_SCORE_W-1:0]   final_second;
+  logic [      `BRN_CLASS_W-1:0] final_class;
+  logic [      `BRN_SCORE_W-1:0] final_best;
+  logic [      `BRN_SCORE_W-1:0] final_second;
   logic                          done_ready;
 
   // ---- Anomaly unit inputs -----------------------------------------------------
 
   logic                          cfg_wr_valid;
   logic                          cfg_wr_bank;
-  logic [`BRN_CFG_TABLE_W-1:0]   cfg_wr_table;
-  logic [ `BRN_CFG_ADDR_W-1:0]   cfg_wr_addr;
-  logic [ `BRN_CFG_DATA_W-1:0]   cfg_wr_data;
+  logic [  `BRN_CFG_TABLE_W-1:0] cfg_wr_table;
+  logic [   `BRN_CFG_ADDR_W-1:0] cfg_wr_addr;
+  logic [   `BRN_CFG_DATA_W-1:0] cfg_wr_data;
   logic                          scrub_valid;
-  logic [`BRN_SCRUB_ADDR_W-1:0]  scrub_addr;
+  logic [ `BRN_SCRUB_ADDR_W-1:0] scrub_addr;
 
   // ---- Link --------------------------------------------------------------------
 
-  logic                           start_valid;
-  logic                           start_ready;
-  logic [ `BRN_ANOM_START_W-1:0]  start_data;
-  logic                           result_valid;
-  logic                           result_ready;
-  logic [`BRN_ANOM_RESULT_W-1:0]  result_data;
-  logic                           cancel_valid;
-  logic [          PASS_W-1:0]    cancel_pass;
+  logic                          start_valid;
+  logic                          start_ready;
+  logic [ `BRN_ANOM_START_W-1:0] start_data;
+  logic                          result_valid;
+  logic                          result_ready;
+  logic [`BRN_ANOM_RESULT_W-1:0] result_data;
+  logic                          cancel_valid;
+  logic [            PASS_W-1:0] cancel_pass;
 
   /* verilator lint_off PINCONNECTEMPTY */
   brn_bnn_seq u_bnn_seq (
@@ -185,37 +185,39 @@ module anom_formal (
     if (!started_reg) assume (!rst_n);
   end
 
-  wire check = started_reg && rst_n;
+  wire               check = started_reg && rst_n;
 
   // ---- Link events -------------------------------------------------------------
 
-  wire              start_take = start_valid && start_ready;
-  wire [PASS_W-1:0] start_pass = start_data[PASS_BASE+:PASS_W];
-  wire              result_take = result_valid && result_ready;
-  wire [PASS_W-1:0] result_pass = result_data[PASS_W-1:0];
+  wire               start_take = start_valid && start_ready;
+  wire  [PASS_W-1:0] start_pass = start_data[PASS_BASE+:PASS_W];
+  wire               result_take = result_valid && result_ready;
+  wire  [PASS_W-1:0] result_pass = result_data[PASS_W-1:0];
 
   // A result enters the two-entry buffer
-  wire              enter = u_anom.result_valid;
-  wire [PASS_W-1:0] enter_pass = u_anom.result_data[PASS_W-1:0];
+  wire               enter = u_anom.result_valid;
+  wire  [PASS_W-1:0] enter_pass = u_anom.result_data[PASS_W-1:0];
 
   // Sequencer state and the registered cancel inside the unit
-  wire [       1:0] anom_state = u_anom.u_seq.seq_state_reg;
-  wire              anom_running = anom_state == 2'd1 || anom_state == 2'd2;
-  wire              kill_valid = u_anom.cancel_reg;
-  wire [PASS_W-1:0] kill_pass = u_anom.cancel_pass_reg;
+  wire  [       1:0] anom_state = u_anom.u_seq.seq_state_reg;
+  wire               anom_running = anom_state == 2'd1 || anom_state == 2'd2;
+  wire               kill_valid = u_anom.cancel_reg;
+  wire  [PASS_W-1:0] kill_pass = u_anom.cancel_pass_reg;
 
   // ---- Passes outstanding --------------------------------------------------------
 
-  // A pass is live from its start until its result is taken, it is cancelled or its
-  // result has been held 256 ticks. Order keeps, for each pass, the passes started
-  // before it, so the relation does not depend on the 3-bit numbers.
+  // A pass is live from its start until its result is taken into the classifier's
+  // result register, it is cancelled or its result has been held 256 ticks. A taken
+  // result ends its pass even if the classifier drops it afterwards. Order keeps, for
+  // each pass, the passes started before it, so the relation does not depend on the
+  // 3-bit numbers.
   logic [PASS_W-1:0] next_pass_reg;
   logic [PASSES-1:0] live_reg;
   logic [PASSES-1:0] entered_reg;
   logic [PASSES-1:0] started_pass_reg;
   logic [PASSES-1:0] closed_reg;
-  logic [PASSES-1:0] before_reg      [PASSES];
-  logic [ AGE_W-1:0] age_reg         [PASSES];
+  logic [PASSES-1:0] before_reg                                              [PASSES];
+  logic [ AGE_W-1:0] age_reg                                                 [PASSES];
   logic              removing_reg;
 
   wire  [PASSES-1:0] held = live_reg & entered_reg;
@@ -428,8 +430,11 @@ module anom_formal (
       if (u_bnn_seq.finish_anom_reg) begin
         assert (u_bnn_seq.finish_valid_reg);
         assert (!u_bnn_seq.finish_failed_reg);
-        if (u_bnn_seq.seq_state_reg == 2'd0) assert (finish_pass == next_pass_reg - 1'b1);
-        else assert (finish_pass == active_pass - 1'b1);
+        if (u_bnn_seq.seq_state_reg == 2'd0) begin
+          assert (finish_pass == next_pass_reg - 1'b1);
+        end else begin
+          assert (finish_pass == active_pass - 1'b1);
+        end
         assert (started_pass_reg[finish_pass]);
         assert (!closed_reg[finish_pass] || (kept_valid && kept_pass == finish_pass));
       end
