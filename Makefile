@@ -104,6 +104,13 @@ TEST_ARGS            ?=
 VERILATOR            ?= verilator
 VERILATE_BUILD       ?=
 
+# The unit-test models are compiled by their generated makefiles with these levels.
+# The start-up code (OPT_SLOW) is left unoptimised, as Verilator has it, because it
+# runs once a model and took most of the compile time at -O2. The unit runs are short,
+# and at -O1 they took at most a few percent longer for half the compile time.
+UNIT_OPT       ?= -O1
+UNIT_MODEL_OPT  = OPT_FAST=$(UNIT_OPT) OPT_GLOBAL=-O2
+
 # Every test.mk verilates through $(VERILATOR), so the coverage options reach every
 # registered test without changes to its file. The checkers keep their cover points
 # but get no line or branch counters.
@@ -133,7 +140,7 @@ build-$(1):
 	@mkdir -p $(BUILD)/test/$(1)
 	$$(VERILATOR) $$(VERILATE_BUILD) $(VERILATOR_TEST_FLAGS) $(5) --top-module $(2) \
 	  --Mdir $(BUILD)/test/$(1) -o $(1) +incdir+$(RTL_ROOT)/include $(addprefix -f ,$(3)) $(abspath $(4))
-	+$$(MAKE) -s --no-print-directory -C $(BUILD)/test/$(1) -f V$(2).mk
+	+$$(MAKE) -s --no-print-directory -C $(BUILD)/test/$(1) -f V$(2).mk $$(UNIT_MODEL_OPT)
 
 $(1): build-$(1)
 	timeout $(TEST_TIMEOUT) $(BUILD)/test/$(1)/$(1) $(TEST_PLUSARGS) $(TEST_ARGS)
@@ -171,26 +178,28 @@ lint: $(LINT_TARGETS) $(LINT_EXTRA)
 # seconds of a run, and in TARGET.cpu the processor seconds (user and system) of
 # everything the run started, builds included. The instrumented binaries of a
 # recorded test write their counts to a folder of the target's own, emptied first.
+# Simulator runs get folders apart, so that they never empty the counts of make test.
 COVERAGE_DATA := $(BUILD)/coverage/data
 
+# $(call record_run,KIND,PREFIX,COUNT_FOLDER)
 define record_run
 record-$(1)-%:
 	@mkdir -p $(RESULTS)/$(1)
-	@rm -rf $(COVERAGE_DATA)/$$*
+	@rm -rf $(3)/$$*
 	@status=0; start=$$$$(date +%s); TIMEFORMAT='%U %S'; \
-	{ time BRN_COVERAGE_DIR=$(abspath $(COVERAGE_DATA))/$$* \
+	{ time BRN_COVERAGE_DIR=$(abspath $(3))/$$* \
 	  $$(MAKE) --no-print-directory $(2)$$* > $(RESULTS)/$(1)/$$*.log 2>&1 || status=$$$$?; } \
 	  2> $(RESULTS)/$(1)/$$*.cpu; \
 	echo $$$$status $$$$(( $$$$(date +%s) - start )) > $(RESULTS)/$(1)/$$*.rc; \
 	cat $(RESULTS)/$(1)/$$*.log
 endef
 
-$(eval $(call record_run,test,))
-$(eval $(call record_run,sim,sim-))
+$(eval $(call record_run,test,,$(COVERAGE_DATA)))
+$(eval $(call record_run,sim,sim-,$(BUILD)/sim/coverage))
 
 # record-run-TARGET keeps the same files for a target outside make test and make
 # formal (synth-tmr, test-netlist, a measurement), so the review results can read it.
-$(eval $(call record_run,run,))
+$(eval $(call record_run,run,,$(COVERAGE_DATA)))
 
 .PHONY: test
 test: | $(VENV)/.installed
@@ -264,11 +273,13 @@ synth: tool-synth
 synth-tmr: $(TMR_DIR)/instances.tsv
 	+@$(MAKE) --no-print-directory tool-tmr-count
 
+# make sim runs the targets of SIM_TESTS (tools/tools.mk), the registered tests that
+# build a model of the design, each through sim-TARGET.
 sim:
-	@test -n "$(strip $(ALL_TESTS))" || { echo "error: no test is registered"; exit 1; }
+	@test -n "$(strip $(SIM_TESTS))" || { echo "error: no test is registered for the simulator"; exit 1; }
 	@rm -rf $(RESULTS)/sim
-	+@$(MAKE) --no-print-directory --output-sync=target $(addprefix record-sim-,$(ALL_TESTS))
-	@python3 scripts/test_summary.py --dir $(RESULTS)/sim --known $(KNOWN_FAILS) --cases $(CASE_DIR) $(ALL_TESTS)
+	+@$(MAKE) --no-print-directory --output-sync=target $(addprefix record-sim-,$(SIM_TESTS))
+	@python3 scripts/test_summary.py --dir $(RESULTS)/sim --known $(KNOWN_FAILS) --cases $(CASE_DIR) $(SIM_TESTS)
 
 # ---- Layout -----------------------------------------------------------------
 
@@ -374,7 +385,7 @@ MUTANTS_JOBS ?= $(shell nproc)
 .PHONY: mutants
 mutants:
 	python3 dv/mutants/run.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants --results $(RESULTS)/test \
-	  --wait $(MUTANTS_WAIT) --jobs $(MUTANTS_JOBS)
+	  --wait $(MUTANTS_WAIT) --jobs $(MUTANTS_JOBS) --venv $(VENV)
 
 # ---- Formatting -------------------------------------------------------------
 

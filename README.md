@@ -152,8 +152,18 @@ a line. The test summary fails a listed case that printed no PASS or FAIL line. 
 top-level testbenches link one of two models in `build/top/model/` instead of
 verilating `brn_top` each. The plain model makes no signal public. The public model
 makes public only the signals that the testbenches reach by name, listed in
-`dv/top/public.vlt`, and only those they write are writable. A case that looks up a
-design signal that the model does not make public fails.
+`dv/top/public.vlt`, and only those they write are writable. It runs at about half
+the speed of the plain model. A case that looks up a design signal that the model does
+not make public fails.
+
+The anomaly, telemetry and upload testbenches are linked against both models (for
+example `tb_anom` and `tb_anom_plain`). Their targets list the cases that reach a
+design signal by name in a second file, `TARGET-public.txt`, and the others in
+`TARGET.txt`. The cases of `TARGET.txt` run first on the plain model, which
+`make TARGET-plain` also does alone, and the cases of `TARGET-public.txt` follow on
+the public model. The log and status of the target cover both, in that order. Make
+stops if a case is listed in both files. The other top-level testbenches link the
+one model that all their cases need.
 
 `dv/tests/fixtures/` holds a reference configuration image and its field values, both
 written by `gen_image.py` from the image layout of the interface specification.
@@ -278,6 +288,7 @@ checker bound.
 | Counter conservation at two channels (coincidence unit) | proved | proved by k-induction, depth 1 | `make formal-conservation` |
 | Every event that enters the feature unit leaves exactly once | proved | proved by k-induction, depth 2 | `make formal-feat` |
 | Every event that enters the classifier ends in exactly one fate, through the 16-entry queue, pause and region reload | proved | proved by k-induction, depth 2, over both halves together | `make formal-bnn` |
+| Every anomaly pass started ends once, by its result taken, a cancel or the 256-tick drop, with results in pass order (classifier sequencer and anomaly unit) | proved | proved by k-induction, depth 2, with the anomaly memory cut and a live pass number assumed not started again | `make formal-anom` |
 | Every fate that enters the histogram unit is counted once in its half, across swap, guard, close time-out flush and readout | proved | proved by k-induction, depth 4 (fate links) and depth 8 (counter words), with boundaries possible | `make formal-hist` |
 | Ingress tag rule (bank, parity and time of the trigger tick) | proved | proved by k-induction, depth 6 | `make formal-tag` |
 | Mutants M023, M027 and M030 equivalent to the design | proved | proved by k-induction, depth 4 | `make formal-mutants` |
@@ -285,7 +296,7 @@ checker bound.
 | Unit and top-level tests (new RTL) | every test passes | 703 passed, 0 failed, no known failure | `make test` |
 | Line and branch coverage of the shipped RTL, counted in the unit-test models (new RTL) | at least 90 % each | lines 99.18 %, branches 98.01 %; `brn_anom` 98.39 % of lines (183 of 186) and 98.68 % of branches (75 of 76); every unit above 95 % of lines and 90 % of branches | `make coverage` |
 | Cover points of the test plan (new RTL) | every point hit | 87 of 87 points hit, the 15 of the anomaly network included | `make coverage` |
-| Formal proofs (new RTL) | every proof passes | 8 of 8 targets pass | `make formal` |
+| Formal proofs (new RTL) | every proof passes | 9 of 9 targets pass | `make formal` |
 | Full-size synthesis, slow corner, units kept as modules | 64 MHz | worst slack +0.307 ns at 15.625 ns (shaper filter product stage), 654,923 cells, 95,532 registers | `make synth` |
 | Equivalence of the synthesized netlist and the RTL, unit by unit | every unit and the top level proved | all 11 units and `brn_top` proved equivalent (`brn_cfg` with both clocks named and the data between them not checked, see Team tools, section 5) | `make synth` |
 | Copies and voters of triplicated registers in the synthesized netlist | all | 311 registers, 6,356 bits: 19,068 of 19,068 copies and 6,356 voters | `make synth-tmr` |
@@ -491,28 +502,24 @@ entry loses a count, corrupts data or hangs the block with one upset at a time.
 - The reference model gives every anomaly pass a result. It predicts no `ANOM_MISSED`
   entry, no cancel and no uncorrectable anomaly row, so the top-level cases check those
   by expectations of their own taken from the specification (`dv/top/CASES.md`).
-- One upset of a held anomaly result's pass number can leave a result that is neither
-  the event's nor older at the head of the result buffer. It blocks the results behind
-  it until its 256-tick drop, so up to two events are counted without the flag and
-  logged as `ANOM_MISSED`. No count of a fate changes. Three cancels in one tick, which
-  takes two upsets, lose one of them, and its result is then dropped as older or by the
-  256-tick drop.
+- One upset of a held anomaly result's pass number costs its event the flag, which is
+  logged as `ANOM_MISSED`. The classifier takes that result and drops it in the next
+  tick, so it holds no result behind it. No count of a fate changes. Three cancels in
+  one tick, which takes two upsets, lose one of them, and the classifier drops that
+  pass's result when it is offered.
 - The top-level upset cases of the anomaly link (`a1_upset_result_valid`,
   `a1_upset_pass_number`) turn assertions and cover points off for 1,500 ticks after
-  the upset, so the older-result drop, the missing result and the 256-tick drop are
+  the upset, so the dropped result, the missing result and the 256-tick drop are
   counted as cover points in the unit testbenches of `brn_bnn` and `brn_anom` only.
 - Boot and stage of the format 2 image (12,092 bytes) take 387,170 and 387,177 ticks at
   SPI_DIV 1 (6.05 ms), within the anomaly network's boot budget of about 6.1 ms and
   above the first release's figure of about 6 ms, which a 12,092-byte image cannot meet
   at a 16 MHz SCLK (`make test-cfg`, cases boot_time_div1 and stage_time_div1).
-- No rule for `make sim-TARGET` exists, although the Team tools document describes
-  one, so `make sim` counts every target as failed. The classifier testbench was run in
-  the simulator by setting the simulator variable by hand (47 of 47 cases passed).
 - The library testbenches read `rtl/lib/lib.f` with its repository paths, so
   `RTL_ROOT` does not reach them. No mutant row lies in the library.
-- `brn_anom` masks the head result of a cancelled pass in the tick of the cancel, so
-  `cancel_valid` reaches `m_result_valid` through logic with no register. The
-  classifier never takes a result in the tick it cancels that pass, so the mask only
-  guards against an upset. The path is not yet timed (`make port-paths` was not run).
+- `brn_anom` registers the cancel before it masks the head result of the cancelled
+  pass, so that head is still offered in the tick of the cancel. The classifier can
+  take it in that tick; the anomaly unit then ignores the cancel, and the classifier
+  drops the result in the tick after.
 - Only the top-level testbenches, `test-fixtures` and `check-spec` have case lists in
   `dv/tests/cases/`. The unit testbenches run every case they register.
