@@ -274,15 +274,15 @@ checker bound.
 | Word revisit at SCRUB_PERIOD 40 (40 x 65,536 ticks plus the longest pass measured) | at most 50 ms | 2,625,881 ticks (41.03 ms) at 200,000 events/s, 2,626,568 ticks (41.04 ms) at 400,000 events/s | `make measure-scrub` |
 | Feature, classifier, histogram gates at 1,000 events/s with the scrub at its reset period | at most 1 % of ticks | 0.05 %, 0.27 %, 0.22 % (one scrub pass in 50 ms) | `make measure-scrub` |
 | Network, queue, counter SRAM selects at 1,000 events/s with the scrub at its reset period | at most 1 % of ticks | 0.21 %, 0.004 %, 0.03 % | `make measure-scrub` |
-| Stage of a full 10,524-byte image at SPI_DIV 1 (16 MHz SCLK), STAGE execution to interrupt | none (boot budget about 6 ms) | 337,003 ticks (5.27 ms) | `make measure-stage` |
+| Stage of a full 12,092-byte format 2 image at SPI_DIV 1 (16 MHz SCLK), STAGE execution to interrupt (new RTL) | about 6.1 ms (boot budget of the anomaly network) | 387,179 ticks (6.05 ms) | `make measure-stage` |
 | Classifier throughput | about 146 ticks an event | 143 ticks, 447,552 events/s | `make test-bnn` (case throughput) |
 | Classifier capacity with the anomaly network, row 0 to row 0 of back-to-back passes (new RTL) | 143 ticks (447,552 events/s) | closest spacing 143 ticks, 72 pairs at 143 | `make test-top-anom` (case measure_anom_timing) |
 | Lone event, feature link to `m_cls`, with the anomaly network (new RTL) | 156 ticks | 156 ticks for each of 12 events | `make test-top-anom` (case measure_anom_timing) |
 | Anomaly pass, start to result (new RTL) | about 70 ticks, at most 143 | 71 ticks for each of 12 lone passes, at most 71 over 73 passes under load | `make test-top-anom` (case measure_anom_timing) |
 | Boot of the 12,092-byte format 2 image at 16 MHz SCLK (new RTL) | about 6.1 ms | 387,170 ticks (6.05 ms) | `make test-cfg` (case boot_time_div1) |
 | Stage of the format 2 image at SPI_DIV 1, command to end (new RTL) | about 6.1 ms | 387,177 ticks (6.05 ms) | `make test-cfg` (case stage_time_div1) |
-| Rail-off from the first over-threshold sample | at most 320 ticks | worst 130 ticks over 120 latch-ups | `make sel-railoff` |
-| Peak height against a floating-point model of the same filter, noiseless pulses, every setting | 0.5 LSB RMS, 2 LSB max | 0.288 LSB RMS, 0.500 LSB max over 1,653 settings | `make shaper-accuracy` |
+| Rail-off from the first over-threshold sample (new RTL) | at most 320 ticks | worst 130 ticks over 120 latch-ups | `make sel-railoff` |
+| Peak height against a floating-point model of the same filter, noiseless pulses, every setting (new RTL) | 0.5 LSB RMS, 2 LSB max | 0.288 LSB RMS, 0.500 LSB max over 1,653 settings | `make shaper-accuracy` |
 | Rail-off bound from the third over-threshold sample | 4 ticks (specified) | proved by k-induction, depth 8 | `make formal-sel` |
 | No period mixes images (period scheduler and bank release tracking) | proved | proved by k-induction, depth 12 | `make formal-period` |
 | Counter conservation at two channels (coincidence unit) | proved | proved by k-induction, depth 1 | `make formal-conservation` |
@@ -297,14 +297,14 @@ checker bound.
 | Line and branch coverage of the shipped RTL, counted in the unit-test models (new RTL) | at least 90 % each | lines 99.18 %, branches 98.01 %; `brn_anom` 98.39 % of lines (183 of 186) and 98.68 % of branches (75 of 76); every unit above 95 % of lines and 90 % of branches | `make coverage` |
 | Cover points of the test plan (new RTL) | every point hit | 87 of 87 points hit, the 15 of the anomaly network included | `make coverage` |
 | Formal proofs (new RTL) | every proof passes | 9 of 9 targets pass | `make formal` |
-| Full-size synthesis, slow corner, units kept as modules | 64 MHz | worst slack +0.307 ns at 15.625 ns (shaper filter product stage), 654,923 cells, 95,532 registers | `make synth` |
-| Equivalence of the synthesized netlist and the RTL, unit by unit | every unit and the top level proved | all 11 units and `brn_top` proved equivalent (`brn_cfg` with both clocks named and the data between them not checked, see Team tools, section 5) | `make synth` |
-| Copies and voters of triplicated registers in the synthesized netlist | all | 311 registers, 6,356 bits: 19,068 of 19,068 copies and 6,356 voters | `make synth-tmr` |
-| Clock-gate cells in the synthesized netlist | three per gate | 15 ICG cells for the 5 gates | `make synth` (netlist) |
-| Single upsets in triplicated copies, synthesized netlist (rail state, period parity and bank in force, bank records) | no output changes | 4,404 upsets over 533 bits and 5 periods: outputs equal to the run without upsets at all 121 trace points, histograms equal to the model | `make test-netlist` |
-| Synthesized netlist started from unknown state, no timing | every control output as specified in reset and known after it | 31 control output bits as specified in reset and known for 1,024 ticks after it | `make test-netlist-x` |
-| Layout unit by unit at 64 MHz, slow and fast corners, full size | every net routed, no router DRC, no negative slack | 11 of 11 units pass, and every routed netlist is proved equal to its RTL (layout section) | `make pnr-UNIT`, `make pnr-table` |
-| Paths from a unit input to a unit output with no register, routed and timed with extracted wires | none within 0.3 ns of failing, apart from a handshake ready | every remaining pair meets setup and hold at both corners; two pairs that are not the ready of their own request come within 0.3 ns (+0.281 ns and +0.210 ns, layout section) | `make port-paths-routed` |
+| Full-size synthesis, slow corner, units kept as modules (new RTL) | 64 MHz | worst slack +0.524 ns at 15.625 ns, 689,143 cells, 100,121 registers | `make synth` |
+| Equivalence of the synthesized netlist and the RTL, unit by unit (new RTL) | every unit and the top level proved | all 12 units and `brn_top` proved equivalent (`brn_cfg` with both clocks named and the data between them not checked, `brn_sys` with the glitch rule off, see Team tools, section 5) | `make synth` |
+| Copies and voters of triplicated registers in the synthesized netlist (new RTL) | all | 364 registers, 6,523 bits: 19,569 of 19,569 copies and 6,523 voters | `make synth-tmr` |
+| Clock-gate cells in the synthesized netlist (new RTL) | three per gate | 18 ICG cells for the 6 gates | `make synth` (netlist) |
+| Single upsets in triplicated copies, synthesized netlist (rail state, period parity and bank in force, bank records) (new RTL) | no output changes | 4,404 upsets over 533 bits and 5 periods: outputs equal to the run without upsets at all 133 trace points, histograms equal to the model | `make test-netlist` |
+| Synthesized netlist started from unknown state, no timing (new RTL) | every control output as specified in reset and known after it | 31 control output bits as specified in reset and known for 1,024 ticks after it | `make test-netlist-x` |
+| Layout unit by unit at 64 MHz, slow and fast corners, full size (new RTL) | every net routed, no router DRC, no negative slack | 12 of 12 units pass, and every routed netlist is proved equal to its RTL (layout section) | `make pnr-UNIT`, `make pnr-table` |
+| Paths from a unit input to a unit output with no register, routed and timed with extracted wires (new RTL) | none within 0.3 ns of failing, apart from a handshake ready | every remaining pair meets setup and hold at both corners; one pair that is not the ready of its own request comes within 0.3 ns (`brn_tlm` `raw_en` and `raw_burst` to `busy`, +0.197 ns of fast hold, layout section) | `make port-paths-routed` |
 
 The loss runs link the same model as `tb_top`, with every checker bound. Each run
 prints the dead time of its packets beside the model's and fails unless the two are
@@ -331,41 +331,48 @@ start interval that `SCRUB_PERIOD` allows.
 
 ## Layout
 
-Each unit was laid out whole, at full size, from the netlist of `make synth` on the
-release RTL, with `make pnr-UNIT` and then `make pnr-table`. Slacks are in ns at the
-slow (1.08 V) and fast (1.32 V) corners, area in um2, and cells include buffers, clock
+Each unit was laid out whole, at full size, with `make pnr-UNIT` and then
+`make pnr-table`, from a netlist of `make synth` on the RTL of this version.
+`brn_bnn` was laid out from the netlist of the RTL of this README. The other eleven
+units were laid out from the netlist of an earlier synthesis run of the same version,
+whose RTL differs from this one only in `brn_bnn` (its registered anomaly link) and in
+the bound checkers, which synthesis does not read. Slacks are in ns at the slow
+(1.08 V) and fast (1.32 V) corners, area in um2, and cells include buffers, clock
 tree, taps and hold cells.
 
 | Unit | Cells | Area | Slow setup | Slow hold | Fast setup | Fast hold | DRC | Unrouted | Equivalence | Result |
 |---|---|---|---|---|---|---|---|---|---|---|
-| `brn_ingress` | 59,803 | 917,442 | +0.439 | +0.564 | +2.692 | +0.175 | 0 | 0 | proved | pass |
-| `brn_shaper` | 175,693 | 3,698,754 | +0.910 | +0.655 | +2.885 | +0.125 | 0 | 0 | proved | pass |
-| `brn_coinc` | 108,092 | 1,575,685 | +1.288 | +0.606 | +3.132 | +0.168 | 0 | 0 | proved | pass |
-| `brn_feat` | 71,158 | 1,075,085 | +0.951 | +0.499 | +2.895 | +0.157 | 0 | 0 | proved | pass |
-| `brn_bnn` | 171,839 | 4,135,957 | +0.031 | +0.508 | +2.788 | +0.160 | 0 | 0 | proved | pass |
-| `brn_hist` | 33,399 | 463,963 | +0.548 | +0.489 | +2.721 | +0.179 | 0 | 0 | proved | pass |
-| `brn_tlm` | 80,787 | 1,269,761 | +0.676 | +0.516 | +1.946 | +0.188 | 0 | 0 | proved | pass |
-| `brn_cfg` | 45,916 | 694,362 | +1.012 | +0.393 | +2.914 | +0.176 | 0 | 0 | proved, crossings between clocks not checked | pass |
-| `brn_scrub` | 19,297 | 262,553 | +0.339 | +0.520 | +2.606 | +0.173 | 0 | 0 | proved | pass |
-| `brn_sel` | 70,455 | 801,266 | +0.637 | +0.500 | +2.775 | +0.183 | 0 | 0 | proved | pass |
-| `brn_sys` | 53,068 | 770,781 | +0.221 | +0.617 | +2.524 | +0.118 | 0 | 0 | proved, glitches on the voted gated clocks not checked | pass |
+| `brn_ingress` | 58,787 | 914,635 | +0.562 | +0.476 | +2.751 | +0.160 | 0 | 0 | proved | pass |
+| `brn_shaper` | 178,093 | 3,724,131 | +0.134 | +0.693 | +2.805 | +0.055 | 0 | 0 | proved | pass |
+| `brn_coinc` | 108,392 | 1,580,504 | +0.941 | +0.598 | +2.899 | +0.158 | 0 | 0 | proved | pass |
+| `brn_feat` | 71,887 | 1,084,559 | +1.188 | +0.535 | +3.008 | +0.153 | 0 | 0 | proved | pass |
+| `brn_bnn` | 176,472 | 4,172,605 | +0.262 | +0.700 | +2.806 | +0.116 | 0 | 0 | proved | pass |
+| `brn_anom` | 31,825 | 851,065 | +0.983 | +0.606 | +3.264 | +0.162 | 0 | 0 | proved | pass |
+| `brn_hist` | 34,172 | 470,736 | +1.197 | +0.376 | +2.978 | +0.168 | 0 | 0 | proved | pass |
+| `brn_tlm` | 83,035 | 1,300,088 | +0.793 | +0.487 | +1.907 | +0.189 | 0 | 0 | proved | pass |
+| `brn_cfg` | 46,132 | 695,316 | +0.141 | +0.379 | +2.516 | +0.163 | 0 | 0 | proved, crossings between clocks not checked | pass |
+| `brn_scrub` | 20,400 | 280,802 | +0.572 | +0.451 | +2.711 | +0.177 | 0 | 0 | proved | pass |
+| `brn_sel` | 70,851 | 803,567 | +0.925 | +0.455 | +2.886 | +0.164 | 0 | 0 | proved | pass |
+| `brn_sys` | 57,514 | 821,001 | +0.143 | +0.695 | +2.494 | +0.075 | 0 | 0 | proved, glitches on the voted gated clocks not checked | pass |
 
-`brn_bnn` needed four further layouts on the release netlist. With the settings of the
-previous version its floorplan left a 15.6 um channel between two macro rows that the
-power grid could not repair. At 30 % utilization, and with 20 um macro halos, the grid
-closed but slow setup missed by 0.212 ns and 0.127 ns, on the queue's flop memory
-write path, where the hold repair at 0.3 ns had placed delay cells. With 20 um halos and
-the hold repair aiming at 0.2 ns it missed by 0.091 ns, and at 0.25 ns (the table
-above) it passes. Both settings are in `syn/pnr/config.mk` for `brn_bnn` only, and no
-constraint was changed. `brn_sys` holds the five clock gates, whose gated clocks are
-each the vote of three ICG cells, so its equivalence check runs with the glitch rule
-off (Team tools, section 5).
+`brn_anom` passed its first layout with the settings of the other units that hold
+macros, with its four 256x64 macros. Two units needed a second layout. `brn_shaper`
+missed slow setup by 0.091 ns, because the hold repair after global routing placed
+1.6 ns of delay cells on its scrub ready, where the short path from the request meets
+the long one from the table address. `brn_bnn` missed slow setup by 0.202 ns on the
+reset input of its queue's flop memory, behind 0.5 ns of hold cells. Both now keep
+0.3 ns of setup slack in hand during repair (`SETUP_SLACK_MARGIN` in
+`syn/pnr/config.mk`, for these two units only). `brn_bnn` keeps its 20 um macro halos
+and its hold repair target of 0.25 ns from the release. No constraint was changed.
+`brn_sys` holds the six clock gates, whose gated clocks are each the vote of three ICG
+cells, so its equivalence check runs with the glitch rule off (Team tools, section 5).
 
 Ports that reach the block's pins take the specification's budget. Between units a
 handshake request is due at 30 % of the period and its ready at 60 % (65 % for the
 ORed table-write ready), and a signal that leaves a register at 30 %, each edge the
-same on both sides of the border, with its reason in `syn/pnr/brn_unit.sdc`. The glue
-cells of `brn_top` are not laid out.
+same on both sides of the border, with its reason in `syn/pnr/brn_unit.sdc`. The raw
+burst size (`raw_burst`) is such a register of `brn_sys`, as the raw enable is, and is
+timed so. The glue cells of `brn_top` are not laid out.
 
 `make port-paths` lists the pairs of a unit input and a unit output joined by logic
 with no register in the synthesized netlist, and `make port-paths-routed` the same
@@ -375,21 +382,29 @@ over both corners, setup and hold.
 
 | Unit | Input | Output | Smallest routed slack | Why it stays |
 |---|---|---|---|---|
-| `brn_ingress`, `brn_shaper`, `brn_coinc`, `brn_feat`, `brn_bnn`, `brn_hist` | `s_scrub_valid`, `s_scrub_addr` | `s_scrub_ready` | +0.238 | ready of its own request, timed at the handshake edges |
-| every table client (`brn_ingress`, `brn_shaper`, `brn_coinc`, `brn_feat`, `brn_bnn`, `brn_tlm`) | `cfg_wr_valid`, `cfg_wr_table` | `cfg_wr_ready` | +0.404 | ready of its own request, timed at the handshake edges |
-| `brn_tlm` | `s_log_valid` | `s_log_ready` | +0.480 | ready of its own request |
-| `brn_cfg` | `upl_cmd_op`, `upl_cmd_value` | `upl_cmd_accept` | +0.395 | accept of its own command |
-| every table client | `cfg_wr_valid`, `cfg_wr_addr`, `cfg_wr_table` | `s_scrub_ready` | +0.281 | the scrub waits while a table write holds the memory, because a functional access always wins the port |
-| `brn_bnn` | `s_feat_valid` | `s_scrub_ready` | +0.852 | the scrub waits while an arriving event is written into the queue |
-| `brn_cfg` | `pb_req_valid` | `s_scrub_ready` | +0.509 | the scrub waits for a page-buffer access |
-| `brn_coinc` | `rst_n` | `cfg_wr_ready` | +0.492 | the ready is low in reset, as every handshake requires |
-| `brn_tlm` | `raw_en` | `busy` | +0.210 (fast hold) | `busy` requests the unit's clock in the tick that needs it |
+| `brn_ingress`, `brn_shaper`, `brn_coinc`, `brn_feat`, `brn_bnn`, `brn_anom`, `brn_hist` | `s_scrub_valid`, `s_scrub_addr` | `s_scrub_ready` | +0.189 (fast hold) | ready of its own request, timed at the handshake edges |
+| every table client (`brn_ingress`, `brn_shaper`, `brn_coinc`, `brn_feat`, `brn_bnn`, `brn_anom`, `brn_tlm`) | `cfg_wr_valid`, `cfg_wr_table` | `cfg_wr_ready` | +0.212 (fast hold) | ready of its own request, timed at the handshake edges |
+| `brn_tlm` | `s_log_valid` | `s_log_ready` | +0.395 | ready of its own request |
+| `brn_cfg` | `upl_cmd_op`, `upl_cmd_value` | `upl_cmd_accept` | +0.355 | accept of its own command |
+| every table client | `cfg_wr_valid`, `cfg_wr_addr`, `cfg_wr_table` | `s_scrub_ready` | +0.324 | the scrub waits while a table write holds the memory, because a functional access always wins the port |
+| `brn_bnn` | `s_feat_valid` | `s_scrub_ready` | +1.007 | the scrub waits while an arriving event is written into the queue |
+| `brn_cfg` | `pb_req_valid` | `s_scrub_ready` | +0.460 | the scrub waits for a page-buffer access |
+| `brn_coinc` | `rst_n` | `cfg_wr_ready` | +0.979 | the ready is low in reset, as every handshake requires |
+| `brn_tlm` | `raw_en`, `raw_burst` | `busy` | +0.197 (fast hold) | `busy` requests the unit's clock in the tick that needs it |
 
 `brn_scrub`, `brn_sel` and `brn_sys` have no such pair. Every pair meets setup and hold
-at both corners. Two pairs that are not the ready of their own request come within
-0.3 ns of failing, which the previous version did not: `brn_shaper`'s table write
-address to its scrub ready (+0.281 ns) and `brn_tlm`'s `raw_en` to `busy` (+0.210 ns
-of fast hold, where the hold repair aims at 0.2 ns).
+at both corners. `brn_anom` takes `cancel_valid` and `cancel_pass` into registers
+before its result buffer reads them, as the specification gives, so no pair joins its
+cancel to `m_result_valid`. The anomaly link of `brn_bnn` first had five pairs, from
+`s_anom_result_valid` and `s_anom_result_data` to `s_anom_result_ready` and
+`anom_cancel_valid` and from `bank_usable` to `m_anom_start_valid`, which missed the
+link budget by up to 1.96 ns in the synthesized netlist and 1.55 ns once routed. The
+start, the cancel and the result ready now leave registers (classifier unit section),
+and none of these pairs remains. The script keeps the 64 worst paths to each output,
+so a pair whose paths are all better than those of another pair to the same output
+can be left out of a report. One pair that is not the ready of its own request comes
+within 0.3 ns of failing: `brn_tlm`'s `raw_en` and `raw_burst` to `busy` (+0.197 ns and
++0.257 ns of fast hold, where the hold repair aims at 0.2 ns).
 
 ## Known issues
 
@@ -468,10 +483,9 @@ entry loses a count, corrupts data or hangs the block with one upset at a time.
   M037 is waived (a limit value that is never read while it differs); these are the two
   waivers allowed. M023, M027 and M030 count as equivalent only when their proofs
   (`make formal-mutants`) pass.
-- Two unregistered port pairs come within 0.3 ns of failing in the routed units,
-  though both meet timing: `brn_shaper`'s table write address to its scrub ready
-  (+0.281 ns) and `brn_tlm`'s `raw_en` to `busy` (+0.210 ns of fast hold). The layout
-  table gives the pairs.
+- One group of unregistered port pairs comes within 0.3 ns of failing in the routed
+  units, though it meets timing: `brn_tlm`'s `raw_en` and `raw_burst` to `busy`
+  (+0.197 ns and +0.257 ns of fast hold). The layout section gives the pairs.
 - The equivalence check of `brn_sys` runs with the glitch rule off, because each gated
   clock is the vote of three ICG cells. The function is proved, and one upset latch is
   shown to move no clock edge by simulation only.
@@ -521,5 +535,15 @@ entry loses a count, corrupts data or hangs the block with one upset at a time.
   pass, so that head is still offered in the tick of the cancel. The classifier can
   take it in that tick; the anomaly unit then ignores the cancel, and the classifier
   drops the result in the tick after.
+- In the simulator (`make sim`), `test-sel` and `test-coinc` do not compile, because
+  their testbenches include the module headers that only Verilator writes. The case
+  `illegal_kind_with_slow_clients` of `test-scrub` failed there because it forced kind
+  16 into the 4-bit kind field. The case now forces kinds 11 to 15 and passes in
+  Verilator, and it has not been run in the simulator again. Seven top-level targets
+  have not been run in the simulator (Team tools, section 6).
+- The proof of the anomaly link counts a cancel against the passes ended in earlier
+  ticks only. A cancel of the event in its pass in the tick in which the classifier
+  takes that pass's result, which the specification allows and the anomaly unit then
+  ignores, is not covered by that property (proof notes, anomaly link).
 - Only the top-level testbenches, `test-fixtures` and `check-spec` have case lists in
   `dv/tests/cases/`. The unit testbenches run every case they register.
