@@ -56,6 +56,7 @@ struct AxilResult {
 class AxilMaster {
  public:
   explicit AxilMaster(uint64_t seed = 1) : rng_(seed) {}
+  void reseed(uint64_t seed) { rng_.seed(seed); }
 
   void set_delays(int max_valid_delay, double ready_probability) {
     max_delay_ = max_valid_delay;

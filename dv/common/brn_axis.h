@@ -150,6 +150,11 @@ struct Backpressure {
 class AxisSink {
  public:
   explicit AxisSink(uint64_t seed = 1) : rng_(seed) {}
+  // A stall drawn before the reseed ends with it, so the new backpressure holds at once.
+  void reseed(uint64_t seed) {
+    rng_.seed(seed);
+    stall_until_ = 0;
+  }
 
   void set_backpressure(const Backpressure& backpressure) { backpressure_ = backpressure; }
   // tready held low for ticks in [from, to).

@@ -20,11 +20,18 @@
 
 namespace brn {
 
+// Set while the runner drops a booted state whose counts the cases forked from it write.
+inline bool& coverage_muted() {
+  static bool muted = false;
+  return muted;
+}
+
 // Writes one file of counts below BRN_COVERAGE_DIR and drops the points from the
 // context. Call it before the model is destroyed, because the context keeps
 // pointers to the model's counters.
 inline void write_coverage(VerilatedContext& context) {
 #if VM_COVERAGE
+  if (coverage_muted()) return;
   static unsigned written = 0;
   const char* folder = std::getenv("BRN_COVERAGE_DIR");
   if (folder == nullptr || *folder == '\0') return;

@@ -56,6 +56,13 @@ class EventGenerator {
     for (auto& list : pulses_) list.clear();
   }
   void set_rate(double rate) { config_.rate = rate; }
+  // Random sources as a new generator of this seed has them.
+  void reseed(uint64_t seed) {
+    config_.seed = seed;
+    rng_.seed(seed);
+    for (int channel = 0; channel < 16; ++channel) noise_rng_[channel].seed(seed * 7919 + channel);
+    normal_.reset();
+  }
   // No Poisson particle arrives in [from, to).
   void pause(uint64_t from, uint64_t to) { pauses_.push_back({from, to}); }
   bool active(uint64_t tick) const { return started_ && tick >= start_tick_; }

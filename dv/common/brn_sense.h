@@ -38,6 +38,10 @@ class CurrentSense {
     channel_current_.fill(0.0);
   }
 
+  void reseed(uint64_t seed) {
+    rng_.seed(seed);
+    normal_.reset();
+  }
   void set_base(int rail, double codes) { base_[rail] = codes; }
   void set_channel_current(int channel, double codes) { channel_current_[channel] = codes; }
   void set_noise(double sigma) { noise_ = sigma; }

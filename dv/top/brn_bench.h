@@ -7,6 +7,9 @@
 
 #include <cstdio>
 #include <functional>
+#include <memory>
+#include <sstream>
+#include <string>
 
 #include "Vbrn_top.h"
 #include "brn_env.h"
@@ -32,6 +35,30 @@ struct BenchOptions {
   int                           anomaly_threshold = -1;   // below 0, drawn by enable_anomaly
 };
 
+// The options that decide the state at the end of the boot, as text. Rate, backpressure
+// and budget act only after it.
+inline std::string boot_key(const BenchOptions& options) {
+  std::ostringstream key;
+  key << "lanes";
+  for (const ShaperSetting& lane : options.lanes) {
+    key << " " << lane.rise << "/" << lane.flat << "/" << lane.pileup_pre << "/" << lane.tau << "/" << lane.norm_gain
+        << "/" << lane.norm_shift;
+  }
+  key << std::hex << " chan_en " << options.chan_en << " ctrl " << options.ctrl << std::dec << " period "
+      << options.period_len << " corrupt " << int(options.corrupt_a) << "/" << int(options.corrupt_b) << "/"
+      << options.corrupt_region << " load_b " << options.load_b << " busy " << options.flash_busy << " anomaly "
+      << options.anomaly << "/" << options.anomaly_threshold;
+  return key.str();
+}
+
+// A shared boot runs under the default sink and budget, which the case then replaces.
+inline BenchOptions boot_options(BenchOptions options) {
+  const BenchOptions defaults;
+  options.backpressure = defaults.backpressure;
+  options.budget       = defaults.budget;
+  return options;
+}
+
 class Bench {
  public:
   explicit Bench(const BenchOptions& options) : options_(options), env_(make_config(options)) {
@@ -47,9 +74,17 @@ class Bench {
   }
 
   TopEnv& env() { return env_; }
+  const BenchOptions& options() const { return options_; }
   const Image& image_a() const { return image_a_; }
   const Image& image_b() const { return image_b_; }
   model::BootPrediction& prediction() { return prediction_; }
+  // Image A replaced in the flash before the reset, with the boot it predicts.
+  void replace_image_a(const Image& image) {
+    image_a_ = image;
+    env_.flash().load(kImageAAddress, build_image(image, {options_.corrupt_a, options_.corrupt_region}));
+    set_prediction(model::predict_boot(env_.flash().memory(), false, false));
+  }
+
   void set_prediction(const model::BootPrediction& prediction) {
     prediction_ = prediction;
     env_.set_model_image(prediction_.safe ? safe_set_image() : prediction_.image);
@@ -68,6 +103,16 @@ class Bench {
     CHECK_EQ(int(first.resp), int(kRespOkay));
     CHECK_EQ(first.offer_tick, env_.epoch().origin);
     CHECK_LE(first.accept_tick, env_.epoch().origin + kInitTicks + 2);
+  }
+
+  // Settings of a case that starts from a booted bench: its own random sources and the
+  // options that act after the boot.
+  void resume(const BenchOptions& options) {
+    options_ = options;
+    env_.reseed(seed(), seed() ^ 0x1234);
+    env_.generator().set_rate(options.rate);
+    env_.sink().set_backpressure(options.backpressure);
+    env_.set_budget(options.budget);
   }
 
   // Waits for the boot result and the activation, then starts the stimulus.
@@ -171,6 +216,72 @@ class Bench {
   model::BootPrediction prediction_{};
   uint32_t              boot_status_ = 0;
   int                   first_write_ = -1;
+};
+
+// ---- Shared boots -------------------------------------------------------------------
+
+// A case declares the boot it starts from by a setup type with key(), boot(slot), which
+// builds the state in the slot and boots it, and resume(state), which applies the case's
+// own settings. The state lives in a slot of its type until the case ends.
+template <class Run>
+std::unique_ptr<Run>& booted() {
+  static std::unique_ptr<Run> run;
+  return run;
+}
+
+template <class Setup>
+Boot boot_of(const Setup& setup) {
+  using Run = typename Setup::Run;
+  Boot boot;
+  boot.key     = setup.key();
+  boot.run     = [setup] { setup.boot(booted<Run>()); };
+  boot.release = [](bool coverage) {
+    coverage_muted() = !coverage;
+    booted<Run>().reset();
+    coverage_muted() = false;
+  };
+  return boot;
+}
+
+template <class Setup>
+void run_booted(const Setup& setup, void (*body)(typename Setup::Run&)) {
+  auto& run = booted<typename Setup::Run>();
+  REQUIRE(run != nullptr);
+  setup.resume(*run);
+  body(*run);
+}
+
+// A change of image A before the boot, named for the boot key.
+struct ImageEdit {
+  const char* name  = nullptr;
+  void (*apply)(Image&) = nullptr;
+};
+
+// A bench booted with the options and image A as edited, the stimulus started unless
+// start is false.
+struct BenchBoot {
+  using Run = Bench;
+  BenchOptions options;
+  bool         start = true;
+  ImageEdit    edit{};
+
+  std::string key() const { return "bench " + boot_key(options) + (edit.name ? std::string(", ") + edit.name : ""); }
+
+  void boot(std::unique_ptr<Bench>& slot) const {
+    slot = std::make_unique<Bench>(boot_options(options));
+    if (edit.apply) {
+      Image image = slot->image_a();
+      edit.apply(image);
+      slot->replace_image_a(image);
+    }
+    slot->reset_and_configure();
+    REQUIRE(slot->boot(false));
+  }
+
+  void resume(Bench& bench) const {
+    bench.resume(options);
+    if (start) bench.env().start_stimulus();
+  }
 };
 
 // ---- Helpers ------------------------------------------------------------------------
@@ -282,5 +393,18 @@ inline void sharp_particle(EventGenerator& generator, uint64_t tick, std::initia
 }
 
 }  // namespace brn
+
+// ---- Case macros ----------------------------------------------------------------------
+
+// BOOTED_CASE(name, Setup, state, setup arguments...) registers a case whose body gets
+// the booted state as its parameter; BENCH_CASE(name, BenchOptions{...}) gets bench.
+#define BOOTED_CASE(name, Setup, state, ...)                                                          \
+  static void BRN_CONCAT(booted_body_, name)(Setup::Run & state);                                     \
+  static const ::brn::Registrar BRN_CONCAT(test_registrar_, name)(                                    \
+      #name, [] { ::brn::run_booted(Setup{__VA_ARGS__}, BRN_CONCAT(booted_body_, name)); },           \
+      [] { return ::brn::boot_of(Setup{__VA_ARGS__}); });                                             \
+  static void BRN_CONCAT(booted_body_, name)(Setup::Run & state)
+
+#define BENCH_CASE(name, ...) BOOTED_CASE(name, ::brn::BenchBoot, bench, __VA_ARGS__)
 
 #endif  // BRN_BENCH_H

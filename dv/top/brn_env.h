@@ -194,6 +194,16 @@ class Env {
 
   void add_hook(std::function<void(uint64_t)> hook) { hooks_.push_back(std::move(hook)); }
 
+  // Random sources of a case that starts from a shared boot, each seeded from the case
+  // seed as at construction, and the cycle budget of the case.
+  void reseed(uint64_t case_seed, uint64_t generator_seed) {
+    generator_.reseed(generator_seed);
+    axil_.reseed(case_seed ^ 0xA5);
+    sink_.reseed(case_seed ^ 0x5A);
+    sense_.reseed(case_seed ^ 0x33);
+  }
+  void set_budget(uint64_t budget) { watchdog_.set_budget(budget); }
+
   // ---- Reset --------------------------------------------------------------------
 
   // Holds rst_n low for the given cycles. Pending bus transfers are dropped; the first

@@ -432,16 +432,21 @@ struct ScrubStart {
   bool        traffic_period  = true;
 };
 
-// Boots image A with traffic, sets SCRUB_PERIOD (0 keeps the reset value) and runs one
-// period. The model's pass schedule takes the first pass start seen, which the
-// specification ties to init_done.
-inline bool start_scrub_run(ScrubRun& run, const BenchOptions& options, const ScrubStart& settings) {
+// Boots image A with the monitor attached from the reset on.
+inline bool boot_scrub_run(ScrubRun& run, const BenchOptions& options, const ScrubStart& settings) {
   if (!load_public_names(run.probe, settings.names)) return false;
   run.bench = std::make_unique<Bench>(options);
   if (!run.monitor.attach(run.env(), run.probe)) return false;
   run.bench->reset_and_configure();
-  if (!run.bench->boot()) return false;
+  return run.bench->boot(false);
+}
+
+// Starts the traffic on a booted run, sets SCRUB_PERIOD (0 keeps the reset value) and
+// runs one period. The model's pass schedule takes the first pass start seen, which the
+// specification ties to init_done.
+inline bool resume_scrub_run(ScrubRun& run, const ScrubStart& settings) {
   TopEnv& env = run.env();
+  env.start_stimulus();
   CHECK_GE(run.monitor.starts().size(), 1u);
   if (!run.monitor.starts().empty()) {
     CHECK_EQ(run.monitor.starts().front(), run.monitor.first_init_done() + 1);
@@ -453,6 +458,29 @@ inline bool start_scrub_run(ScrubRun& run, const BenchOptions& options, const Sc
   if (settings.traffic_period) run.bench->periods(1, run.spacing, 10000);
   return true;
 }
+
+inline bool start_scrub_run(ScrubRun& run, const BenchOptions& options, const ScrubStart& settings) {
+  return boot_scrub_run(run, options, settings) && resume_scrub_run(run, settings);
+}
+
+// A scrub run booted once for the cases of equal boot options and names.
+struct ScrubBoot {
+  using Run = ScrubRun;
+  BenchOptions options;
+  ScrubStart   settings;
+
+  std::string key() const { return "scrub " + settings.names + " " + boot_key(options); }
+
+  void boot(std::unique_ptr<ScrubRun>& slot) const {
+    slot = std::make_unique<ScrubRun>();
+    REQUIRE(boot_scrub_run(*slot, boot_options(options), settings));
+  }
+
+  void resume(ScrubRun& run) const {
+    run.bench->resume(options);
+    REQUIRE(resume_scrub_run(run, settings));
+  }
+};
 
 // Runs until the pass after the current one has ended.
 inline bool next_pass_end(ScrubRun& run, uint64_t limit = 0) {
@@ -546,5 +574,8 @@ inline std::vector<LogEntry> recoveries_of(const Epoch& epoch, uint32_t unit) {
 }
 
 }  // namespace brn
+
+// SCRUB_CASE(name, BenchOptions{...}, ScrubStart{...}) gets the booted ScrubRun as run.
+#define SCRUB_CASE(name, ...) BOOTED_CASE(name, ::brn::ScrubBoot, run, __VA_ARGS__)
 
 #endif  // BRN_SCRUB_BENCH_H

@@ -71,23 +71,27 @@ $(TOP_BUILD)/model/test_model: dv/model/test_model.cpp $(TOP_HARNESS) $(TOP_HEAD
 # ---- Runs -----------------------------------------------------------------------
 
 # $(call top_run,BINARY,CASES,TARGET,PLUSARGS,FIRST_LOG) runs each case as its own
-# process, in parallel, and gathers the logs in case order into $(BUILD)/test/TARGET.log
-# after FIRST_LOG, if given.
+# process, TOP_JOBS at once, and gathers the logs in case order into
+# $(BUILD)/test/TARGET.log after FIRST_LOG, if given. The testbench starts the processes
+# itself: the cases that start from the same boot are forked from one process that
+# booted once for them. Its own log, with the processor seconds of each shared boot,
+# comes before the case logs.
 define top_run
 	@mkdir -p $(BUILD)/test $(TOP_BUILD)/log
 	@status=0; \
-	printf '%s\n' $(2) | xargs -P $(TOP_JOBS) -I{} sh -c \
-	  'timeout $(TEST_TIMEOUT) $(TOP_BUILD)/$(1)/$(1) $(TOP_PLUSARGS) $(4) {} > $(TOP_BUILD)/log/{}.log 2>&1; \
-	   echo $$? > $(TOP_BUILD)/log/{}.rc'; \
+	for name in $(2); do rm -f $(TOP_BUILD)/log/$$name.log $(TOP_BUILD)/log/$$name.rc; done; \
+	$(TOP_BUILD)/$(1)/$(1) $(TOP_PLUSARGS) $(4) +jobs=$(TOP_JOBS) +logs=$(TOP_BUILD)/log +timeout=$(TEST_TIMEOUT) \
+	  $(2) > $(TOP_BUILD)/log/$(3).runner.log 2>&1 || status=1; \
 	: > $(TOP_BUILD)/log/$(3).log; \
 	for first in $(5); do \
 	  cat $$first.log >> $(TOP_BUILD)/log/$(3).log; \
 	  [ "$$(cat $$first.rc)" = 0 ] || status=1; \
 	done; \
+	cat $(TOP_BUILD)/log/$(3).runner.log >> $(TOP_BUILD)/log/$(3).log; \
 	for name in $(2); do \
-	  cat $(TOP_BUILD)/log/$$name.log >> $(TOP_BUILD)/log/$(3).log; \
-	  rc=$$(cat $(TOP_BUILD)/log/$$name.rc); \
-	  grep -q "^PASS $$name$$\|^FAIL $$name:" $(TOP_BUILD)/log/$$name.log || \
+	  [ ! -f $(TOP_BUILD)/log/$$name.log ] || cat $(TOP_BUILD)/log/$$name.log >> $(TOP_BUILD)/log/$(3).log; \
+	  rc=$$(cat $(TOP_BUILD)/log/$$name.rc 2>/dev/null || echo none); \
+	  grep -q "^PASS $$name$$\|^FAIL $$name:" $(TOP_BUILD)/log/$$name.log 2>/dev/null || \
 	    echo "FAIL $$name: exit $$rc without a result" >> $(TOP_BUILD)/log/$(3).log; \
 	  [ "$$rc" = 0 ] || status=1; \
 	done; \

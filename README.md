@@ -155,6 +155,19 @@ makes public only the signals that the testbenches reach by name, listed in
 `dv/top/public.vlt`, and only those they write are writable. A case that looks up a
 design signal that the model does not make public fails.
 
+A top-level case declares the boot it starts from: the options that decide the state at
+the end of the boot (images and their faults, channel mask, control, period length,
+flash busy time, anomaly settings, monitors attached from reset). The testbench runs
+the listed cases itself, `TOP_JOBS` processes at once. It boots once for every key that
+two or more cases share, and forks each of those cases from the booted process. The
+forked case reseeds its random sources from its own seed and then applies the options
+that act only after the boot (event rate, sink backpressure, cycle budget). Images of a
+shared boot are drawn from a seed of the boot key, so a case run alone starts from the
+same images. Checks made in the boot count in every case that starts from it. Every
+other case runs in a fresh process and boots itself. A case still stops after 1,200 s,
+less the wall time of the boot it shares. Each case log names its shared boot with the
+boot's processor seconds, and the target log gives each shared boot's seconds once.
+
 `dv/tests/fixtures/` holds a reference configuration image and its field values, both
 written by `gen_image.py` from the image layout of the interface specification.
 `make test-fixtures` checks that the generator still writes the committed files, and
