@@ -63,16 +63,25 @@ void boot_flash_checks(TopEnv& env, const model::BootPrediction& expected, std::
   }
 }
 
-// Runs a bench with Poisson traffic at a rate and compares every histogram packet.
-void traffic_case(double rate, const std::array<ShaperSetting, 4>& lanes, int periods, uint64_t spacing,
-                  const Backpressure& backpressure = {0.8, 2e-4, 50, 1500}) {
+BenchOptions traffic_options(double rate, const std::array<ShaperSetting, 4>& lanes,
+                             const Backpressure& backpressure = {0.8, 2e-4, 50, 1500}) {
   BenchOptions options;
   options.rate         = rate;
   options.lanes        = lanes;
   options.backpressure = backpressure;
-  Bench bench(options);
-  bench.reset_and_configure();
-  REQUIRE(bench.boot());
+  return options;
+}
+
+std::array<ShaperSetting, 4> mixed_lanes() {
+  std::array<ShaperSetting, 4> lanes = lanes_of(8, 4, 60);
+  lanes[1] = ShaperSetting{24, 12, 0, 120.0};
+  lanes[2] = ShaperSetting{64, 32, 0, 300.0};
+  lanes[3] = ShaperSetting{12, 20, 50, 80.0};
+  return lanes;
+}
+
+// Poisson traffic on a booted bench, every histogram packet compared.
+void traffic_case(Bench& bench, int periods, uint64_t spacing) {
   bench.check_boot_registers();
   bench.periods(periods, spacing);
   const int compared = bench.compare();
@@ -233,12 +242,7 @@ TEST_CASE(register_reset_values) {
 
 // ---- Boot and event path ---------------------------------------------------------------
 
-TEST_CASE(boot_good) {
-  BenchOptions options;
-  options.rate = 20000;
-  Bench bench(options);
-  bench.reset_and_configure();
-  REQUIRE(bench.boot());
+BENCH_CASE(boot_good, BenchOptions{.rate = 20000}) {
   bench.check_boot_registers();
   CHECK_EQ(bench.env().read(reg::kBank1Record), 0u);
   CHECK_EQ(bench.env().read(reg::kPeriodNum), 0u);
@@ -258,31 +262,21 @@ TEST_CASE(boot_good) {
   bench.env().check_clean();
 }
 
-TEST_CASE(event_path_1k) { traffic_case(1000.0, lanes_of(16, 8, 100), 3, 250000); }
+BENCH_CASE(event_path_1k, traffic_options(1000.0, lanes_of(16, 8, 100))) { traffic_case(bench, 3, 250000); }
 
-TEST_CASE(event_path_50k) { traffic_case(50000.0, lanes_of(32, 16, 200, 60), 4, kSpacing); }
+BENCH_CASE(event_path_50k, traffic_options(50000.0, lanes_of(32, 16, 200, 60))) { traffic_case(bench, 4, kSpacing); }
 
-TEST_CASE(event_path_200k) {
-  std::array<ShaperSetting, 4> lanes = lanes_of(8, 4, 60);
-  lanes[1] = ShaperSetting{24, 12, 0, 120.0};
-  lanes[2] = ShaperSetting{64, 32, 0, 300.0};
-  lanes[3] = ShaperSetting{12, 20, 50, 80.0};
-  traffic_case(200000.0, lanes, 6, kSpacing);
-}
+BENCH_CASE(event_path_200k, traffic_options(200000.0, mixed_lanes())) { traffic_case(bench, 6, kSpacing); }
 
-TEST_CASE(event_path_backpressure) {
-  traffic_case(100000.0, lanes_of(16, 8, 100), 5, 30000, Backpressure{0.3, 1e-3, 200, 6000});
+BENCH_CASE(event_path_backpressure,
+           traffic_options(100000.0, lanes_of(16, 8, 100), Backpressure{0.3, 1e-3, 200, 6000})) {
+  traffic_case(bench, 5, 30000);
 }
 
 // ---- Same-tick triggers (R2) ------------------------------------------------------------
 
-TEST_CASE(same_tick_triggers) {
-  BenchOptions options;
-  options.rate = 0;
-  Bench bench(options);
+BENCH_CASE(same_tick_triggers, BenchOptions{.rate = 0}) {
   TopEnv& env = bench.env();
-  bench.reset_and_configure();
-  REQUIRE(bench.boot());
 
   // Slot 0 of streams 0, 2 and 3 (F1 pad 0, F2 pad 2, B1) in one tick; F1 pad 4 and F2
   // pad 3 one tick apart; F1, F2 and AC1 in one tick (veto); two F1 pads with F2.
@@ -316,14 +310,9 @@ TEST_CASE(same_tick_triggers) {
 
 // Channels 3 and 14 are disabled in mid-period, away from any particle: they raise no
 // trigger from then on, feature vectors lose them, and the headers report the change.
-TEST_CASE(channel_mask_change) {
-  BenchOptions options;
-  options.rate = 100000;
-  Bench bench(options);
+BENCH_CASE(channel_mask_change, BenchOptions{.rate = 100000}) {
   bench.check_mask = false;
   TopEnv& env = bench.env();
-  bench.reset_and_configure();
-  REQUIRE(bench.boot());
   bench.periods(1, kSpacing, 8000);
 
   const uint16_t mask = 0xFFFF & ~((1u << 3) | (1u << 14));
@@ -351,13 +340,8 @@ TEST_CASE(channel_mask_change) {
 
 // ---- Period boundaries (R1) -----------------------------------------------------------
 
-TEST_CASE(boundary_burst) {
-  BenchOptions options;
-  options.rate = 400000;
-  Bench bench(options);
+BENCH_CASE(boundary_burst, BenchOptions{.rate = 400000}) {
   TopEnv& env = bench.env();
-  bench.reset_and_configure();
-  REQUIRE(bench.boot());
   env.run(2000);
 
   // Besides the Poisson burst, a prompt particle straddles each boundary: F1 opens the
@@ -378,14 +362,8 @@ TEST_CASE(boundary_burst) {
   env.check_clean();
 }
 
-TEST_CASE(boundary_defer) {
-  BenchOptions options;
-  options.rate         = 50000;
-  options.backpressure = Backpressure{1.0, 0.0, 0, 0};
-  Bench bench(options);
+BENCH_CASE(boundary_defer, BenchOptions{.rate = 50000, .backpressure = Backpressure{1.0, 0.0, 0, 0}}) {
   TopEnv& env = bench.env();
-  bench.reset_and_configure();
-  REQUIRE(bench.boot());
 
   // Period 0 ends; its packet is held back until after the fourth of the next five
   // second ticks, so the boundaries at the first three are deferred.
@@ -420,14 +398,8 @@ TEST_CASE(boundary_defer) {
 
 // ---- Resets -------------------------------------------------------------------------------
 
-TEST_CASE(reset_mid_traffic) {
-  BenchOptions options;
-  options.rate         = 100000;
-  options.backpressure = Backpressure{0.5, 0.0, 0, 0};
-  Bench bench(options);
+BENCH_CASE(reset_mid_traffic, BenchOptions{.rate = 100000, .backpressure = Backpressure{0.5, 0.0, 0, 0}}) {
   TopEnv& env = bench.env();
-  bench.reset_and_configure();
-  REQUIRE(bench.boot());
   bench.periods(2, kSpacing, 4000);
 
   // Reset while a packet is on the stream.
@@ -456,13 +428,8 @@ TEST_CASE(reset_mid_traffic) {
 
 // ---- Time --------------------------------------------------------------------------------
 
-TEST_CASE(pps_jump_and_time_load) {
-  BenchOptions options;
-  options.rate = 30000;
-  Bench bench(options);
+BENCH_CASE(pps_jump_and_time_load, BenchOptions{.rate = 30000}) {
   TopEnv& env = bench.env();
-  bench.reset_and_configure();
-  REQUIRE(bench.boot());
   env.pps_train(1, kSpacing);
   env.run(10000);
 
@@ -737,14 +704,8 @@ TEST_CASE(boot_reset_during_boot) {
 
 namespace {
 
-void reboot_case(uint32_t divider) {
-  BenchOptions options;
-  options.rate   = 20000;
-  options.budget = 60000000;
-  Bench bench(options);
+void reboot_case(Bench& bench, uint32_t divider) {
   TopEnv& env = bench.env();
-  bench.reset_and_configure();
-  REQUIRE(bench.boot());
   bench.periods(1, kSpacing, 8000);
 
   CHECK(env.write_ok(reg::kSpiDiv, divider));
@@ -787,8 +748,8 @@ void reboot_case(uint32_t divider) {
 
 }  // namespace
 
-TEST_CASE(reboot_spi_div_0) { reboot_case(0); }
+BENCH_CASE(reboot_spi_div_0, BenchOptions{.rate = 20000, .budget = 60000000}) { reboot_case(bench, 0); }
 
-TEST_CASE(reboot_spi_div_15) { reboot_case(15); }
+BENCH_CASE(reboot_spi_div_15, BenchOptions{.rate = 20000, .budget = 60000000}) { reboot_case(bench, 15); }
 
 int main(int argc, char** argv) { return brn::run(argc, argv); }
