@@ -68,13 +68,6 @@ void write_field(const Probe& probe, const Field& field, uint64_t value) {
 
 // ---- Bring-up and checks -------------------------------------------------------------
 
-std::unique_ptr<Bench> start(const BenchOptions& options) {
-  auto bench = std::make_unique<Bench>(options);
-  bench->reset_and_configure();
-  if (bench->boot()) bench->periods(1, kSpacing, 10000);
-  return bench;
-}
-
 // Counters outside first..last must equal the model; inside, the differences move
 // events between counters only, at most moved of them.
 void check_moved(const std::array<int64_t, 64>& difference, int first, int last, int moved) {
@@ -98,13 +91,11 @@ void check_moved(const std::array<int64_t, 64>& difference, int first, int last,
 
 // All copies of the bus read channel state set to an illegal encoding: the channel is
 // idle again, FSM_RECOVER 0x200 is logged, and reads and writes are answered.
-TEST_CASE(bus_read_state_illegal) {
+BENCH_CASE(bus_read_state_illegal, BenchOptions{.rate = 50000}) {
   Probe probe;
   REQUIRE(load_public_names(probe, kNames));
-  BenchOptions options;
-  options.rate = 50000;
-  std::unique_ptr<Bench> bench = start(options);
-  TopEnv& env = bench->env();
+  bench.periods(1, kSpacing, 10000);
+  TopEnv& env = bench.env();
   const auto state = register_copies(probe, "brn_top.u_sys.u_axil.u_r_state");
   REQUIRE(state.size() == 3u);
 
@@ -118,23 +109,21 @@ TEST_CASE(bus_read_state_illegal) {
     CHECK(env.write_ok(reg::kChanEn, 0xFFFF));
     CHECK_EQ(env.read(reg::kChanEn, &response, 200), 0xFFFFu);
   }
-  bench->periods(2, kSpacing);
+  bench.periods(2, kSpacing);
   const auto entries = entries_with(env.epoch(), reg::kLogFsmRecover);
   CHECK_EQ(int(entries.size()), rounds);
   for (const LogEntry& entry : entries) CHECK_EQ(entry.argument, 0x200u);
-  CHECK_GE(bench->compare(), 3);
+  CHECK_GE(bench.compare(), 3);
   env.check_clean();
 }
 
 // All copies of the bus ready flag cleared after the initialisation: the next access is
 // taken at once and answered.
-TEST_CASE(bus_ready_all_copies_cleared) {
+BENCH_CASE(bus_ready_all_copies_cleared, BenchOptions{.rate = 50000}) {
   Probe probe;
   REQUIRE(load_public_names(probe, kNames));
-  BenchOptions options;
-  options.rate = 50000;
-  std::unique_ptr<Bench> bench = start(options);
-  TopEnv& env = bench->env();
+  bench.periods(1, kSpacing, 10000);
+  TopEnv& env = bench.env();
   const auto active = register_copies(probe, "brn_top.u_sys.u_axil.u_active");
   REQUIRE(active.size() == 3u);
 
@@ -150,8 +139,8 @@ TEST_CASE(bus_ready_all_copies_cleared) {
     CHECK_LE(result.accept_tick, result.offer_tick + 2);
     CHECK(env.write_ok(reg::kChanEn, 0xFFFF));
   }
-  bench->periods(2, kSpacing);
-  CHECK_GE(bench->compare(), 3);
+  bench.periods(2, kSpacing);
+  CHECK_GE(bench.compare(), 3);
   env.check_clean();
 }
 
@@ -160,13 +149,11 @@ TEST_CASE(bus_ready_all_copies_cleared) {
 // The idle packetizer moved into a histogram packet with no readout: a 13-word packet
 // with a good CRC closes it, FSM_RECOVER 9 is logged, the stream goes on with the next
 // sequence number and the next histogram packet is complete.
-TEST_CASE(tlm_packet_without_source) {
+BENCH_CASE(tlm_packet_without_source, BenchOptions{.rate = 20000}) {
   Probe probe;
   REQUIRE(load_public_names(probe, kNames));
-  BenchOptions options;
-  options.rate = 20000;
-  std::unique_ptr<Bench> bench = start(options);
-  TopEnv& env = bench->env();
+  bench.periods(1, kSpacing, 10000);
+  TopEnv& env = bench.env();
   vpiHandle state = signal(probe, "brn_top.u_tlm.state_reg");
   vpiHandle kind  = signal(probe, "brn_top.u_tlm.kind_reg");
   REQUIRE(state != nullptr);
@@ -196,7 +183,7 @@ TEST_CASE(tlm_packet_without_source) {
               static_cast<unsigned long long>(closed.end_tick - upset));
   const uint32_t closed_sequence = closed.sequence;
 
-  bench->periods(2, kSpacing);
+  bench.periods(2, kSpacing);
   REQUIRE(short_index + 1 < env.epoch().packets.size());
   CHECK_EQ(env.epoch().packets[short_index + 1].sequence, closed_sequence + 1);
   bool complete = false;
@@ -211,7 +198,7 @@ TEST_CASE(tlm_packet_without_source) {
   const auto entries = entries_with(env.epoch(), reg::kLogFsmRecover);
   CHECK_EQ(entries.size(), 1u);
   if (!entries.empty()) CHECK_EQ(entries.front().argument, 9u);
-  CHECK_GE(bench->compare(), 3);
+  CHECK_GE(bench.compare(), 3);
 
   // The short packet is the one stream fault allowed.
   int short_packets = 0;
@@ -228,14 +215,11 @@ TEST_CASE(tlm_packet_without_source) {
 // The read pointer of the event-log FIFO upset while the boot entries wait with LOG_EN
 // low: that fill may come out misordered, but once the FIFO has emptied the pointers
 // agree again, so two later bus-state recoveries come out as exactly two entries.
-TEST_CASE(tlm_log_pointer_realign) {
+BENCH_CASE(tlm_log_pointer_realign, BenchOptions{.rate = 20000, .ctrl = 0}) {
   Probe probe;
   REQUIRE(load_public_names(probe, kNames));
-  BenchOptions options;
-  options.rate = 20000;
-  options.ctrl = 0;
-  std::unique_ptr<Bench> bench = start(options);
-  TopEnv& env = bench->env();
+  bench.periods(1, kSpacing, 10000);
+  TopEnv& env = bench.env();
   const std::string fifo = "brn_top.u_tlm.u_log.u_entries.";
   vpiHandle read_pointer = signal(probe, fifo + "rd_ptr_reg");
   vpiHandle count        = signal(probe, fifo + "count_reg");
@@ -274,8 +258,8 @@ TEST_CASE(tlm_log_pointer_realign) {
     CHECK_EQ(int(entry.code), int(reg::kLogFsmRecover));
     CHECK_EQ(entry.argument, 0x100u);
   }
-  bench->periods(2, kSpacing);
-  CHECK_GE(bench->compare(), 3);
+  bench.periods(2, kSpacing);
+  CHECK_GE(bench.compare(), 3);
   env.check_clean();
 }
 
@@ -283,14 +267,11 @@ TEST_CASE(tlm_log_pointer_realign) {
 
 // The age order of two held slots inverted while three or more events are held, which
 // can close a cycle: every event still leaves and every count equals the model.
-TEST_CASE(coinc_age_order_cycle) {
+BENCH_CASE(coinc_age_order_cycle, BenchOptions{.rate = 100000, .backpressure = Backpressure{0.5, 1e-3, 200, 3000}}) {
   Probe probe;
   REQUIRE(load_public_names(probe, kNames));
-  BenchOptions options;
-  options.rate         = 100000;
-  options.backpressure = Backpressure{0.5, 1e-3, 200, 3000};
-  std::unique_ptr<Bench> bench = start(options);
-  TopEnv& env = bench->env();
+  bench.periods(1, kSpacing, 10000);
+  TopEnv& env = bench.env();
   std::vector<vpiHandle> slots;
   for (int slot = 0; slot < 16; ++slot) {
     slots.push_back(signal(probe, "brn_top.u_coinc.g_slot[" + std::to_string(slot) + "].u_slot.state_reg"));
@@ -326,8 +307,8 @@ TEST_CASE(coinc_age_order_cycle) {
   }
   std::printf("  %d age pairs inverted\n", flips);
   CHECK_GE(flips, 4);
-  bench->periods(3, kSpacing);
-  CHECK_GE(bench->compare(), 4);
+  bench.periods(3, kSpacing);
+  CHECK_GE(bench.compare(), 4);
   env.check_clean();
 }
 
@@ -336,13 +317,11 @@ TEST_CASE(coinc_age_order_cycle) {
 // The reading flag of the thermometer encoder cleared during its compare step: the step
 // ends after 16 ticks, the event keeps exactly one fate (its class may change) and every
 // other count equals the model.
-TEST_CASE(feat_thermo_reading_lost) {
+BENCH_CASE(feat_thermo_reading_lost, BenchOptions{.rate = 20000}) {
   Probe probe;
   REQUIRE(load_public_names(probe, kNames));
-  BenchOptions options;
-  options.rate = 20000;
-  std::unique_ptr<Bench> bench = start(options);
-  TopEnv& env = bench->env();
+  bench.periods(1, kSpacing, 10000);
+  TopEnv& env = bench.env();
   vpiHandle step    = signal(probe, "brn_top.u_feat.u_thermo.step_reg");
   vpiHandle reading = signal(probe, "brn_top.u_feat.u_thermo.reading_reg");
   REQUIRE(step != nullptr);
@@ -356,7 +335,7 @@ TEST_CASE(feat_thermo_reading_lost) {
     env.run(20);
     CHECK(probe.get(step) != 3);
   }
-  bench->periods(3, kSpacing);
+  bench.periods(3, kSpacing);
   std::array<int64_t, 64> difference{};
   CHECK_GE(model_difference(env, difference), 4);
   check_moved(difference, 0, model::kCntAmbiguous, rounds);
@@ -369,13 +348,11 @@ TEST_CASE(feat_thermo_reading_lost) {
 // The distance count of an open capture pushed past its limit: that capture ends at the
 // channel's next sample, its one event may change fate, and every other count, the
 // triggers and the singles equal the model.
-TEST_CASE(shaper_capture_limit) {
+BENCH_CASE(shaper_capture_limit, BenchOptions{.rate = 50000}) {
   Probe probe;
   REQUIRE(load_public_names(probe, kNames));
-  BenchOptions options;
-  options.rate = 50000;
-  std::unique_ptr<Bench> bench = start(options);
-  TopEnv& env = bench->env();
+  bench.periods(1, kSpacing, 10000);
+  TopEnv& env = bench.env();
   const std::string capture = "brn_top.u_shaper.g_lane[" + std::to_string(kLane) + "].u_lane.u_capture.";
   vpiHandle open = signal(probe, capture + "u_open.copy_a_reg");
   REQUIRE(open != nullptr);
@@ -394,7 +371,7 @@ TEST_CASE(shaper_capture_limit) {
     env.run(8);
   }
   CHECK_EQ(hits, rounds);
-  bench->periods(3, kSpacing);
+  bench.periods(3, kSpacing);
   std::array<int64_t, 64> difference{};
   CHECK_GE(model_difference(env, difference), 4);
   check_moved(difference, 0, model::kCntReload, hits);
@@ -403,13 +380,11 @@ TEST_CASE(shaper_capture_limit) {
 
 // The pile-up distance of an idle channel, saturated at 256, moved past its limit: it
 // counts as 256, so the next trigger is not piled up, exactly as the model has it.
-TEST_CASE(shaper_pileup_gap_limit) {
+BENCH_CASE(shaper_pileup_gap_limit, BenchOptions{.rate = 10000}) {
   Probe probe;
   REQUIRE(load_public_names(probe, kNames));
-  BenchOptions options;
-  options.rate = 10000;
-  std::unique_ptr<Bench> bench = start(options);
-  TopEnv& env = bench->env();
+  bench.periods(1, kSpacing, 10000);
+  TopEnv& env = bench.env();
   const std::string capture = "brn_top.u_shaper.g_lane[" + std::to_string(kLane) + "].u_lane.u_capture.";
 
   int hits = 0;
@@ -424,8 +399,8 @@ TEST_CASE(shaper_pileup_gap_limit) {
     ++hits;
   }
   CHECK_EQ(hits, 4);
-  bench->periods(3, kSpacing);
-  CHECK_GE(bench->compare(), 4);
+  bench.periods(3, kSpacing);
+  CHECK_GE(bench.compare(), 4);
   env.check_clean();
 }
 
@@ -433,13 +408,11 @@ TEST_CASE(shaper_pileup_gap_limit) {
 // its channels restart, so a particle on all four of its channels 20 ticks later ends
 // in reload pause, the triggers and singles equal the model
 // and the settings are reloaded, so later periods equal the model exactly.
-TEST_CASE(shaper_settings_compare) {
+BENCH_CASE(shaper_settings_compare, BenchOptions{.rate = 50000}) {
   Probe probe;
   REQUIRE(load_public_names(probe, kNames));
-  BenchOptions options;
-  options.rate = 50000;
-  std::unique_ptr<Bench> bench = start(options);
-  TopEnv& env = bench->env();
+  bench.periods(1, kSpacing, 10000);
+  TopEnv& env = bench.env();
   vpiHandle rise =
       signal(probe, "brn_top.u_shaper.g_lane[" + std::to_string(kLane) + "].u_lane.lane_rise_reg");
   REQUIRE(rise != nullptr);
@@ -451,7 +424,7 @@ TEST_CASE(shaper_settings_compare) {
   const uint64_t upset = env.now();
   sharp_particle(env.generator(), upset + 20, {4 * kLane, 4 * kLane + 1, 4 * kLane + 2, 4 * kLane + 3});
   env.run(kSpacing - 4000);
-  bench->periods(3, kSpacing);
+  bench.periods(3, kSpacing);
 
   std::array<int64_t, 64> difference{};
   CHECK_GE(model_difference(env, difference), 5);
@@ -471,13 +444,11 @@ TEST_CASE(shaper_settings_compare) {
 // The frame slot inverted: samples of a few ticks go to the wrong channels, the next
 // frame puts the slot right, every period keeps its conservation and the periods after
 // the upset equal the model exactly.
-TEST_CASE(ingress_frame_resync) {
+BENCH_CASE(ingress_frame_resync, BenchOptions{.rate = 50000}) {
   Probe probe;
   REQUIRE(load_public_names(probe, kNames));
-  BenchOptions options;
-  options.rate = 50000;
-  std::unique_ptr<Bench> bench = start(options);
-  TopEnv& env = bench->env();
+  bench.periods(1, kSpacing, 10000);
+  TopEnv& env = bench.env();
   vpiHandle slot = signal(probe, "brn_top.u_ingress.slot_reg");
   REQUIRE(slot != nullptr);
 
@@ -490,7 +461,7 @@ TEST_CASE(ingress_frame_resync) {
   env.run(8);
   env.context().assertOn(true);
   env.run(kSpacing - 4008);
-  bench->periods(3, kSpacing);
+  bench.periods(3, kSpacing);
 
   std::array<int64_t, 64> difference{};
   CHECK_GE(model_difference(env, difference), 5);

@@ -25,13 +25,7 @@ const char* const kNames = "build/top/tb_robust/names.txt";
 
 // The monitor samples the ports after the clock edge, so its ticks are one below those
 // of the bus master, in which the model takes the SCRUB_PERIOD writes.
-bool start(ScrubRun& run, const BenchOptions& options, uint32_t period) {
-  ScrubStart settings;
-  settings.names           = kNames;
-  settings.period          = period;
-  settings.schedule_offset = 1;
-  return start_scrub_run(run, options, settings);
-}
+ScrubStart scrub_start(uint32_t period) { return ScrubStart{.names = kNames, .period = period, .schedule_offset = 1}; }
 
 }  // namespace
 
@@ -87,12 +81,7 @@ void check_passes(ScrubRun& run) {
 // inverted, in a running pass or between passes. The voters hide every such upset, so
 // every pass keeps its order, its start in the model's schedule and its registers, no
 // recovery is logged, no error is counted and every packet equals the model.
-void sequencer_upsets(bool mid_pass) {
-  ScrubRun run;
-  BenchOptions options;
-  options.rate   = 50000;
-  options.budget = 200000000;
-  REQUIRE(start(run, options, 1));
+void sequencer_upsets(ScrubRun& run, bool mid_pass) {
   TopEnv& env = run.env();
   run.monitor.keep_requests(true);
 
@@ -148,9 +137,13 @@ void sequencer_upsets(bool mid_pass) {
 
 }  // namespace
 
-TEST_CASE(scrub_sequencer_upset_mid_pass) { sequencer_upsets(true); }
+SCRUB_CASE(scrub_sequencer_upset_mid_pass, BenchOptions{.rate = 50000, .budget = 200000000}, scrub_start(1)) {
+  sequencer_upsets(run, true);
+}
 
-TEST_CASE(scrub_sequencer_upset_between_passes) { sequencer_upsets(false); }
+SCRUB_CASE(scrub_sequencer_upset_between_passes, BenchOptions{.rate = 50000, .budget = 200000000}, scrub_start(1)) {
+  sequencer_upsets(run, false);
+}
 
 // ---- One count per upset -------------------------------------------------------------
 
@@ -158,12 +151,7 @@ TEST_CASE(scrub_sequencer_upset_between_passes) { sequencer_upsets(false); }
 // 200,000 events/s, planted after a pass end so that functional reads meet them first.
 // Each upset adds the model's detections to its kind and to SCRUB_STATUS, each word is
 // clean again before the second pass ends, and every packet equals the model.
-TEST_CASE(one_count_per_upset_200k) {
-  ScrubRun run;
-  BenchOptions options;
-  options.rate   = 200000;
-  options.budget = 400000000;
-  REQUIRE(start(run, options, 1));
+SCRUB_CASE(one_count_per_upset_200k, BenchOptions{.rate = 200000, .budget = 400000000}, scrub_start(1)) {
   TopEnv& env = run.env();
   WordMap map(run.probe);
 
@@ -207,12 +195,7 @@ TEST_CASE(one_count_per_upset_200k) {
 
 // Six scrub passes at 100,000 events/s with no upset: the heal gives no reload pause,
 // so RELOAD stays 0 in every packet and every packet equals the model.
-TEST_CASE(shaper_heal_no_upset) {
-  ScrubRun run;
-  BenchOptions options;
-  options.rate   = 100000;
-  options.budget = 400000000;
-  REQUIRE(start(run, options, 1));
+SCRUB_CASE(shaper_heal_no_upset, BenchOptions{.rate = 100000, .budget = 400000000}, scrub_start(1)) {
   TopEnv& env = run.env();
 
   constexpr int kPasses = 6;
@@ -265,12 +248,7 @@ constexpr int kUpsetLane = 1;
 // give. A particle on every channel of the lane 40 ticks after the upset falls in the
 // settle time and ends as reload pause, and one 3,000 ticks later must be classified as
 // without the upset, which only a heal at the specified sample gives.
-TEST_CASE(shaper_stage_upsets) {
-  ScrubRun run;
-  BenchOptions options;
-  options.rate   = 20000;
-  options.budget = 200000000;
-  REQUIRE(start(run, options, 1));
+SCRUB_CASE(shaper_stage_upsets, BenchOptions{.rate = 20000, .budget = 200000000}, scrub_start(1)) {
   TopEnv& env = run.env();
 
   const std::string lane = "u_shaper\\.g_lane\\[" + std::to_string(kUpsetLane) + "\\]\\.u_lane\\.u_filter\\.";
@@ -324,12 +302,7 @@ TEST_CASE(shaper_stage_upsets) {
 // waiting: the walk restarts at kind 0 word 0 with the start tick kept, FSM_RECOVER
 // 0x208 is logged, and the pass ends within the specified bound. The pass registers
 // follow the ports and no error is counted. The same upset between passes has no effect.
-TEST_CASE(scrub_walk_restart) {
-  ScrubRun run;
-  BenchOptions options;
-  options.rate   = 50000;
-  options.budget = 200000000;
-  REQUIRE(start(run, options, 1));
+SCRUB_CASE(scrub_walk_restart, BenchOptions{.rate = 50000, .budget = 200000000}, scrub_start(1)) {
   TopEnv& env = run.env();
   ControlRegister kind, waiting, addr;
   REQUIRE(resolve_register(run.probe, "\\.u_scrub\\.u_seq\\.u_kind", kind));
@@ -395,12 +368,7 @@ TEST_CASE(scrub_walk_restart) {
 // The response to a page-buffer scrub read lost in its tick: the sequencer gives up
 // 16 ticks after the taking tick with FSM_RECOVER 0x108, the pass goes on and ends, the
 // lost word is not counted, and the next pass is regular.
-TEST_CASE(scrub_response_timeout) {
-  ScrubRun run;
-  BenchOptions options;
-  options.rate   = 50000;
-  options.budget = 200000000;
-  REQUIRE(start(run, options, 1));
+SCRUB_CASE(scrub_response_timeout, BenchOptions{.rate = 50000, .budget = 200000000}, scrub_start(1)) {
   TopEnv& env = run.env();
   const std::string name = find_name(run.probe, "\\.u_cfg\\.u_upload\\.u_buffer\\.scrub_stage2_reg$");
   vpiHandle stage = name.empty() ? nullptr : run.probe.handle(name);
@@ -441,11 +409,7 @@ TEST_CASE(scrub_response_timeout) {
 // All copies of the bus write channel state set to an illegal encoding: the channel is
 // idle in the next tick, FSM_RECOVER 0x100 is logged, and writes and reads are answered
 // afterwards.
-TEST_CASE(bus_write_state_illegal) {
-  ScrubRun run;
-  BenchOptions options;
-  options.rate = 50000;
-  REQUIRE(start(run, options, 1));
+SCRUB_CASE(bus_write_state_illegal, BenchOptions{.rate = 50000}, scrub_start(1)) {
   TopEnv& env = run.env();
   ControlRegister state;
   REQUIRE(resolve_register(run.probe, "\\.u_sys\\.u_axil\\.u_w_state", state));
@@ -468,11 +432,7 @@ TEST_CASE(bus_write_state_illegal) {
 // The page-read issued flag set in all copies in the execution tick of a PAGE_BUFFER
 // read, so the read is never sent to the engine: the read ends with SLVERR and data 0,
 // with rvalid no earlier than 256 ticks after execution, and the next access is OKAY.
-TEST_CASE(page_buffer_read_timeout) {
-  ScrubRun run;
-  BenchOptions options;
-  options.rate = 20000;
-  REQUIRE(start(run, options, 1));
+SCRUB_CASE(page_buffer_read_timeout, BenchOptions{.rate = 20000}, scrub_start(1)) {
   TopEnv& env = run.env();
   ControlRegister issued;
   REQUIRE(resolve_register(run.probe, "\\.u_sys\\.u_regs\\.u_command\\.u_read_issued", issued));
@@ -505,11 +465,7 @@ TEST_CASE(page_buffer_read_timeout) {
 // A coincidence slot waiting for shaper results forced from WAIT (2) to LOOKUP (3): the
 // slot returns to waiting with one FSM_RECOVER entry of unit 7, its event still gets
 // exactly one outcome, and every packet equals the model.
-TEST_CASE(coinc_slot_lookup_lost) {
-  ScrubRun run;
-  BenchOptions options;
-  options.rate = 100000;
-  REQUIRE(start(run, options, 1));
+SCRUB_CASE(coinc_slot_lookup_lost, BenchOptions{.rate = 100000}, scrub_start(1)) {
   TopEnv& env = run.env();
   std::vector<vpiHandle> states;
   for (int slot = 0; slot < 16; ++slot) {
@@ -622,11 +578,7 @@ TEST_CASE(single_copy_control_upsets) {
 // The classifier fetch sequencer forced to 2 while idle, and every copy of the histogram
 // close state forced to 7 while idle: each returns to idle with one FSM_RECOVER entry of
 // its unit (4 and 3), no fate is added and every packet equals the model.
-TEST_CASE(classifier_and_close_idle_states) {
-  ScrubRun run;
-  BenchOptions options;
-  options.rate = 20000;
-  REQUIRE(start(run, options, 1));
+SCRUB_CASE(classifier_and_close_idle_states, BenchOptions{.rate = 20000}, scrub_start(1)) {
   TopEnv& env = run.env();
   const std::string fetch_name = find_name(run.probe, "\\.u_bnn\\.u_seq\\.fetch_state_reg$");
   vpiHandle fetch = fetch_name.empty() ? nullptr : run.probe.handle(fetch_name);
@@ -662,11 +614,7 @@ TEST_CASE(classifier_and_close_idle_states) {
 // The finish flag of the classifier sequencer inverted while an event waits for its
 // argmax: that one event is counted as reload pause instead of its class, with one
 // FSM_RECOVER entry of unit 4, and every other count equals the model.
-TEST_CASE(classifier_finish_flag_upset) {
-  ScrubRun run;
-  BenchOptions options;
-  options.rate = 20000;
-  REQUIRE(start(run, options, 1));
+SCRUB_CASE(classifier_finish_flag_upset, BenchOptions{.rate = 20000}, scrub_start(1)) {
   TopEnv& env = run.env();
   const std::string flag_name  = find_name(run.probe, "\\.u_bnn\\.u_seq\\.finish_event_reg$");
   const std::string valid_name = find_name(run.probe, "\\.u_bnn\\.u_seq\\.finish_valid_reg$");

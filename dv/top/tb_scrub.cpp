@@ -29,6 +29,8 @@ bool start(ScrubRun& run, const BenchOptions& options, uint32_t period, bool tra
   return start_scrub_run(run, options, settings);
 }
 
+ScrubStart scrub_start(uint32_t period) { return ScrubStart{.names = kNames, .period = period}; }
+
 // Runs to a number of ticks before the next pass start, with no particle and no PPS edge
 // from then until after the pass, so that only the scrub reads the words planted then.
 void quiet_before_pass(ScrubRun& run, uint64_t lead = 3000, uint64_t after = 8000) {
@@ -180,11 +182,7 @@ TEST_CASE(scrub_pass_timing) {
 // One bit in a word of every kind that no event reads: each is found by the next pass,
 // counted once in its kind (twice for a refreshed WINDOW word), logged with its word and
 // written back.
-TEST_CASE(scrub_single_shadow_words) {
-  ScrubRun run;
-  BenchOptions options;
-  options.rate = 50000;
-  REQUIRE(start(run, options, 1));
+SCRUB_CASE(scrub_single_shadow_words, BenchOptions{.rate = 50000}, scrub_start(1)) {
   TopEnv& env = run.env();
   WordMap map(run.probe);
 
@@ -225,11 +223,7 @@ TEST_CASE(scrub_single_shadow_words) {
 
 // One bit in words that traffic reads (bank in force): corrected on every read, counted by
 // the rules of each unit, written back by the scrub, and every packet equal to the model.
-TEST_CASE(scrub_single_in_use_words) {
-  ScrubRun run;
-  BenchOptions options;
-  options.rate = 100000;
-  REQUIRE(start(run, options, 1));
+SCRUB_CASE(scrub_single_in_use_words, BenchOptions{.rate = 100000}, scrub_start(1)) {
   TopEnv& env = run.env();
   WordMap map(run.probe);
 
@@ -290,11 +284,7 @@ TEST_CASE(scrub_single_in_use_words) {
 // word gets the corrected word, so every packet equals the model, each such read counts
 // as corrected in MEM_ERR6 and no event ends as reload pause. Every arrival rewrites its
 // entry, so the words are planted again every 50 ticks.
-TEST_CASE(queue_single_under_traffic) {
-  ScrubRun run;
-  BenchOptions options;
-  options.rate = 300000;
-  REQUIRE(start(run, options, model::kScrubPeriodMax));
+SCRUB_CASE(queue_single_under_traffic, BenchOptions{.rate = 300000}, scrub_start(model::kScrubPeriodMax)) {
   TopEnv& env = run.env();
   WordMap map(run.probe);
 
@@ -335,11 +325,7 @@ TEST_CASE(queue_single_under_traffic) {
 // Two bits of one codeword in words of the bank that holds no image (bank 1) and in the
 // page buffer: counted uncorrectable by every pass and once by the WINDOW refresh, logged,
 // never written back, and no reload starts, because no image uses the bank.
-TEST_CASE(scrub_double_shadow_words) {
-  ScrubRun run;
-  BenchOptions options;
-  options.rate = 50000;
-  REQUIRE(start(run, options, 1));
+SCRUB_CASE(scrub_double_shadow_words, BenchOptions{.rate = 50000}, scrub_start(1)) {
   TopEnv& env = run.env();
   WordMap map(run.probe);
 
@@ -387,11 +373,7 @@ TEST_CASE(scrub_double_shadow_words) {
 // Two bits in a layer-2 weight row of bank 0 while an event's pass is reading layer 1:
 // the event ends as reload pause, region 13 is read again from image A, the row is
 // repaired, the classifier resumes, and only that one event moves against the model.
-TEST_CASE(weight_ue_mid_event) {
-  ScrubRun run;
-  BenchOptions options;
-  options.rate = 10000;
-  REQUIRE(start(run, options, 0));
+SCRUB_CASE(weight_ue_mid_event, BenchOptions{.rate = 10000}, scrub_start(0)) {
   TopEnv& env = run.env();
   WordMap map(run.probe);
 
@@ -453,11 +435,7 @@ TEST_CASE(weight_ue_mid_event) {
 // scrub with no event in flight: the bank pauses, region 0 is read again from image A,
 // the word is rewritten and the classifier resumes. With no event during the reload,
 // every packet equals the model.
-TEST_CASE(table_ue_bank_in_force) {
-  ScrubRun run;
-  BenchOptions options;
-  options.rate = 50000;
-  REQUIRE(start(run, options, 1));
+SCRUB_CASE(table_ue_bank_in_force, BenchOptions{.rate = 50000}, scrub_start(1)) {
   TopEnv& env = run.env();
   WordMap map(run.probe);
 
@@ -501,11 +479,7 @@ TEST_CASE(table_ue_bank_in_force) {
 // again, the word is rewritten and the channel counts singles again. The frozen baseline
 // can differ from the model's by a fraction of a code, so counts are checked only before
 // the upset.
-TEST_CASE(ingress_ue_bank_in_force) {
-  ScrubRun run;
-  BenchOptions options;
-  options.rate = 50000;
-  REQUIRE(start(run, options, 1));
+SCRUB_CASE(ingress_ue_bank_in_force, BenchOptions{.rate = 50000}, scrub_start(1)) {
   TopEnv& env = run.env();
   WordMap map(run.probe);
 
@@ -539,11 +513,7 @@ TEST_CASE(ingress_ue_bank_in_force) {
 
 // Two bits in a counter word that the readout reads next: the packet marks that counter
 // invalid, COUNTER_UE is logged, and every other counter equals the model.
-TEST_CASE(counter_ue_during_readout) {
-  ScrubRun run;
-  BenchOptions options;
-  options.rate = 50000;
-  REQUIRE(start(run, options, 0));
+SCRUB_CASE(counter_ue_during_readout, BenchOptions{.rate = 50000}, scrub_start(0)) {
   TopEnv& env = run.env();
   WordMap map(run.probe);
 
@@ -591,11 +561,7 @@ TEST_CASE(counter_ue_during_readout) {
 // ends as reload pause and is logged QUEUE_UE, none is lost, and the counts move from the
 // model only by those events. Every arrival rewrites its entry, so only an event that
 // waits in the queue after a plant meets a bad word, and plants come every 50 ticks.
-TEST_CASE(queue_ue_under_traffic) {
-  ScrubRun run;
-  BenchOptions options;
-  options.rate = 300000;
-  REQUIRE(start(run, options, model::kScrubPeriodMax));
+SCRUB_CASE(queue_ue_under_traffic, BenchOptions{.rate = 300000}, scrub_start(model::kScrubPeriodMax)) {
   TopEnv& env = run.env();
   WordMap map(run.probe);
 
@@ -656,11 +622,7 @@ TEST_CASE(queue_ue_under_traffic) {
 // its region is read. Every scrub read of a bad row counts once, both rows are repaired
 // and the classifier resumes. No particle arrives until then, so every packet equals the
 // model.
-TEST_CASE(ue_during_region_reload) {
-  ScrubRun run;
-  BenchOptions options;
-  options.rate = 20000;
-  REQUIRE(start(run, options, 1));
+SCRUB_CASE(ue_during_region_reload, BenchOptions{.rate = 20000}, scrub_start(1)) {
   TopEnv& env = run.env();
   WordMap map(run.probe);
 
@@ -738,11 +700,7 @@ TEST_CASE(ue_during_region_reload) {
 // has rewritten it, while that reload still runs. The second report is held, a second
 // region 0 reload rewrites the word, and every packet equals the model. The scrub comes
 // back only after 8 units, so only that second reload can repair the word in time.
-TEST_CASE(window_ue_during_region0_reload) {
-  ScrubRun run;
-  BenchOptions options;
-  options.rate = 50000;
-  REQUIRE(start(run, options, 8));
+SCRUB_CASE(window_ue_during_region0_reload, BenchOptions{.rate = 50000}, scrub_start(8)) {
   TopEnv& env = run.env();
   WordMap map(run.probe);
 
@@ -793,11 +751,7 @@ TEST_CASE(window_ue_during_region0_reload) {
 // An uncorrectable row in the shadow bank after a REBOOT has staged image A there and the
 // swap waits: the bank is not reloaded, loses its intact flag and is marked bad, the swap
 // is cancelled and logged, and the next boundary keeps bank 0.
-TEST_CASE(ue_during_image_swap) {
-  ScrubRun run;
-  BenchOptions options;
-  options.rate = 20000;
-  REQUIRE(start(run, options, 1));
+SCRUB_CASE(ue_during_image_swap, BenchOptions{.rate = 20000}, scrub_start(1)) {
   TopEnv& env = run.env();
   WordMap map(run.probe);
 
@@ -831,11 +785,7 @@ TEST_CASE(ue_during_image_swap) {
 // Single upsets in bank 1 rows just before a REBOOT rewrites bank 1 while the scrub runs:
 // every configuration write wins over a pending write-back, so afterwards every bank 1
 // row of the image equals its bank 0 row, and the swapped-in bank classifies as the model.
-TEST_CASE(writeback_meets_config_write) {
-  ScrubRun run;
-  BenchOptions options;
-  options.rate = 20000;
-  REQUIRE(start(run, options, 1));
+SCRUB_CASE(writeback_meets_config_write, BenchOptions{.rate = 20000}, scrub_start(1)) {
   TopEnv& env = run.env();
   WordMap map(run.probe);
 
@@ -940,11 +890,7 @@ struct Bank1RowPort {
 // SCRUB_PERIOD so that the scrub reads a bank 1 row with a single error two ticks before
 // the engine writes it: the first attempt measures the lead from the register write to
 // the read, and later attempts aim with it. The written data must stand in every row.
-TEST_CASE(writeback_meets_row_write) {
-  ScrubRun run;
-  BenchOptions options;
-  options.rate = 1000;
-  REQUIRE(start(run, options, model::kScrubPeriodMax));
+SCRUB_CASE(writeback_meets_row_write, BenchOptions{.rate = 1000}, scrub_start(model::kScrubPeriodMax)) {
   TopEnv& env = run.env();
   WordMap map(run.probe);
 
@@ -1012,11 +958,7 @@ TEST_CASE(writeback_meets_row_write) {
 // stage never writes. The first attempt measures the lead from the SCRUB_PERIOD write to
 // the read, later attempts aim with it. In the meeting the row write must win and no
 // write-back may follow it.
-TEST_CASE(writeback_meets_row_write_same_tick) {
-  ScrubRun run;
-  BenchOptions options;
-  options.rate = 0;
-  REQUIRE(start(run, options, model::kScrubPeriodMax));
+SCRUB_CASE(writeback_meets_row_write_same_tick, BenchOptions{.rate = 0}, scrub_start(model::kScrubPeriodMax)) {
   TopEnv& env = run.env();
   WordMap map(run.probe);
 
@@ -1115,11 +1057,7 @@ TEST_CASE(writeback_meets_row_write_same_tick) {
 // against the scrub read of its word: wherever the write falls against the read and the
 // write-back, the buffer keeps the written data. A read before the write finds the error
 // and counts it, a read after it finds a clean word.
-TEST_CASE(writeback_meets_functional_write) {
-  ScrubRun run;
-  BenchOptions options;
-  options.rate = 20000;
-  REQUIRE(start(run, options, 1));
+SCRUB_CASE(writeback_meets_functional_write, BenchOptions{.rate = 20000}, scrub_start(1)) {
   TopEnv& env = run.env();
   WordMap map(run.probe);
 
@@ -1216,11 +1154,7 @@ TEST_CASE(writeback_meets_functional_write) {
 // buffer word. The register access is taken in that tick and the scrub request waits
 // for a later tick. Words 0 to 61 carry a single error each, so every scrub read that
 // was made to wait must still find and repair its word.
-TEST_CASE(page_buffer_scrub_meets_register_access) {
-  ScrubRun run;
-  BenchOptions options;
-  options.rate = 20000;
-  REQUIRE(start(run, options, 1));
+SCRUB_CASE(page_buffer_scrub_meets_register_access, BenchOptions{.rate = 20000}, scrub_start(1)) {
   TopEnv& env = run.env();
   WordMap map(run.probe);
 
@@ -1387,11 +1321,7 @@ TEST_CASE(page_buffer_scrub_meets_register_access) {
 // single error is initialized again, a page-buffer read offered in the first tick after
 // reset is accepted after initialization and reads 0, and the first pass starts over from
 // kind 0, word 0.
-TEST_CASE(reset_mid_pass) {
-  ScrubRun run;
-  BenchOptions options;
-  options.rate = 50000;
-  REQUIRE(start(run, options, 1));
+SCRUB_CASE(reset_mid_pass, BenchOptions{.rate = 50000}, scrub_start(1)) {
   TopEnv& env = run.env();
   WordMap map(run.probe);
 
@@ -1418,6 +1348,7 @@ TEST_CASE(reset_mid_pass) {
 
   // First tick after reset: the page-buffer read and the configuration writes of a boot
   const int first_read  = env.axil().read(reg::kPageBuffer + 4 * 10, true);
+  const BenchOptions& options = run.bench->options();
   const int first_write = env.axil().write(reg::kChanEn, options.chan_en, 0xF, true);
   env.axil().write(reg::kPeriodLen, options.period_len);
   env.axil().write(reg::kCtrl, options.ctrl);
@@ -1460,11 +1391,7 @@ TEST_CASE(reset_mid_pass) {
 
 // One copy of a created or retired count of either parity flipped during traffic and at
 // boundaries: no half closes by the time-out and every packet equals the model.
-TEST_CASE(hist_count_copy_upset) {
-  ScrubRun run;
-  BenchOptions options;
-  options.rate = 100000;
-  REQUIRE(start(run, options, 0));
+SCRUB_CASE(hist_count_copy_upset, BenchOptions{.rate = 100000}, scrub_start(0)) {
   TopEnv& env = run.env();
 
   std::vector<std::array<vpiHandle, 3>> counts;
@@ -1515,11 +1442,7 @@ TEST_CASE(hist_count_copy_upset) {
 // An upset in a shaper pipeline register between the delay memories and the running sums
 // while the detectors are quiet: the next scrub pass heals every channel, and every packet
 // after the heal equals the model.
-TEST_CASE(shaper_pipeline_upset) {
-  ScrubRun run;
-  BenchOptions options;
-  options.rate = 50000;
-  REQUIRE(start(run, options, 1));
+SCRUB_CASE(shaper_pipeline_upset, BenchOptions{.rate = 50000}, scrub_start(1)) {
   TopEnv& env = run.env();
 
   std::vector<std::string> registers;

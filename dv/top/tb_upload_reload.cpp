@@ -213,19 +213,11 @@ std::optional<std::size_t> read_index(TopEnv& env, std::size_t first, uint32_t a
   return std::nullopt;
 }
 
-bool start_reload_run(ScrubRun& run) {
-  BenchOptions options;
-  options.rate   = 0;
-  options.budget = 60000000;
-  ScrubStart settings;
-  settings.names  = "build/top/tb_upload_reload/names.txt";
-  settings.period = 1;
-  if (!start_scrub_run(run, options, settings)) return false;
+const BenchOptions kReloadOptions{.rate = 0, .budget = 60000000};
+const ScrubStart   kReloadStart{.names = "build/top/tb_upload_reload/names.txt", .period = 1};
 
-  // The fastest SCLK halves the flash transfers; the REBOOT cases test the dividers.
-  CHECK(run.env().write_ok(reg::kSpiDiv, 0));
-  return true;
-}
+// The fastest SCLK halves the flash transfers; the REBOOT cases test the dividers.
+void fastest_sclk(ScrubRun& run) { CHECK(run.env().write_ok(reg::kSpiDiv, 0)); }
 
 // Runs to the end of a running pass, then to a number of ticks before the next start.
 uint64_t before_next_pass(ScrubRun& run, uint64_t lead) {
@@ -248,9 +240,8 @@ uint64_t before_next_pass(ScrubRun& run, uint64_t lead) {
 // that starts about 1,000 ticks after the boundary, raises a region 0 reload inside that
 // wait. The reload must be taken and read its region first, and the stage must then
 // load image A into bank 0 and set the swap.
-TEST_CASE(upload_reload_in_release_wait) {
-  ScrubRun run;
-  REQUIRE(start_reload_run(run));
+SCRUB_CASE(upload_reload_in_release_wait, kReloadOptions, kReloadStart) {
+  fastest_sclk(run);
   TopEnv& env = run.env();
   WordMap map(run.probe);
   Uploader uploader(env);
@@ -333,9 +324,8 @@ TEST_CASE(upload_reload_in_release_wait) {
 // attempt measures the ticks from that grant to the reload request and from the offer
 // to the engine port, the later ones aim with them. Both are taken, the reload reads its
 // region first, and the command then runs and gives the model's CRC.
-TEST_CASE(upload_reload_at_command_accept) {
-  ScrubRun run;
-  REQUIRE(start_reload_run(run));
+SCRUB_CASE(upload_reload_at_command_accept, kReloadOptions, kReloadStart) {
+  fastest_sclk(run);
   TopEnv& env = run.env();
   WordMap map(run.probe);
   Uploader uploader(env);

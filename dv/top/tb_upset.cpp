@@ -18,9 +18,11 @@ namespace {
 
 constexpr uint64_t kSpacing = 24000;
 
+const char* const kNames = "build/top/tb_upset/names.txt";
+
 bool load_probe(Probe& probe) {
   std::string path;
-  if (!plusarg_value("names", path)) path = "build/top/tb_upset/names.txt";
+  if (!plusarg_value("names", path)) path = kNames;
   const bool loaded = probe.load_names(path);
   if (!loaded) FAIL_CHECK("no public names in " << path);
   return loaded;
@@ -80,25 +82,15 @@ std::vector<std::string> ram_arrays(const Probe& probe) {
   return result;
 }
 
-Bench* start_traffic(BenchOptions options) {
-  auto* bench = new Bench(options);
-  bench->reset_and_configure();
-  if (!bench->boot()) return bench;
-  bench->periods(1, kSpacing, 10000);
-  return bench;
-}
-
 }  // namespace
 
 // ---- Triplicated registers ---------------------------------------------------------------
 
-TEST_CASE(upset_tmr_copies) {
+BENCH_CASE(upset_tmr_copies, BenchOptions{.rate = 100000}) {
   Probe probe;
   REQUIRE(load_probe(probe));
-  BenchOptions options;
-  options.rate = 100000;
-  std::unique_ptr<Bench> bench(start_traffic(options));
-  TopEnv& env = bench->env();
+  bench.periods(1, kSpacing, 10000);
+  TopEnv& env = bench.env();
 
   auto registers = tmr_registers(probe);
   REQUIRE(!registers.empty());
@@ -160,19 +152,17 @@ TEST_CASE(upset_tmr_copies) {
   for (const TmrRegister& entry : registers) {
     if (!agree(entry)) std::printf("  copies of %s still differ\n", entry.name.c_str());
   }
-  CHECK_GE(bench->compare(), 5);
+  CHECK_GE(bench.compare(), 5);
   env.check_clean();
 }
 
 // ---- Memory words ------------------------------------------------------------------------
 
-TEST_CASE(upset_memory_words) {
+BENCH_CASE(upset_memory_words, BenchOptions{.rate = 100000}) {
   Probe probe;
   REQUIRE(load_probe(probe));
-  BenchOptions options;
-  options.rate = 100000;
-  std::unique_ptr<Bench> bench(start_traffic(options));
-  TopEnv& env = bench->env();
+  bench.periods(1, kSpacing, 10000);
+  TopEnv& env = bench.env();
 
   const auto arrays = ram_arrays(probe);
   REQUIRE(!arrays.empty());
@@ -228,7 +218,7 @@ TEST_CASE(upset_memory_words) {
   }
   env.run(30000);
   CHECK_EQ(next, targets.size());
-  CHECK_GE(bench->compare(), 5);
+  CHECK_GE(bench.compare(), 5);
   const auto entries = log_entries(env.epoch());
   CHECK_EQ(count_code(entries, reg::kLogCounterUe), 0);
   CHECK_EQ(count_code(entries, reg::kLogWeightUe), 0);
@@ -241,13 +231,11 @@ TEST_CASE(upset_memory_words) {
 // Two bits of one weight codeword of row 77 in bank 0: the next event classified ends as
 // reload pause, region 10 is read again from image A, the word is repaired and every
 // later event is classified as before.
-TEST_CASE(weight_word_uncorrectable) {
+BENCH_CASE(weight_word_uncorrectable, BenchOptions{.rate = 10000}) {
   Probe probe;
   REQUIRE(load_probe(probe));
-  BenchOptions options;
-  options.rate = 10000;
-  std::unique_ptr<Bench> bench(start_traffic(options));
-  TopEnv& env = bench->env();
+  bench.periods(1, kSpacing, 10000);
+  TopEnv& env = bench.env();
 
   vpiHandle memory = probe.handle("brn_top.u_bnn.u_netmem.u_ram.mem");
   REQUIRE(memory != nullptr);
@@ -272,7 +260,7 @@ TEST_CASE(weight_word_uncorrectable) {
   CHECK(repaired);
   CHECK(env.read(reg::kIrqStatus) & reg::kIrqWeightUe);
   CHECK(!(env.read(reg::kStatus) & reg::kStatusPaused));
-  CHECK_EQ(env.read(reg::kBank0Record), bench->prediction().bank_record());
+  CHECK_EQ(env.read(reg::kBank0Record), bench.prediction().bank_record());
   const auto entries = log_entries(env.epoch());
   const LogEntry* weight = first_code(entries, reg::kLogWeightUe);
   CHECK(weight != nullptr);
@@ -321,15 +309,13 @@ TEST_CASE(weight_word_uncorrectable) {
 
 // ---- LOCAL_TICK rollover ---------------------------------------------------------------------
 
-TEST_CASE(local_tick_rollover) {
+BENCH_CASE(local_tick_rollover, BenchOptions{.rate = 100000}) {
   // LOCAL_TICK rolls over every 67 s, so it is moved to 20,000 ticks before the wrap
   // through public access, right after a boundary and away from any particle.
   Probe probe;
   REQUIRE(load_probe(probe));
-  BenchOptions options;
-  options.rate = 100000;
-  std::unique_ptr<Bench> bench(start_traffic(options));
-  TopEnv& env = bench->env();
+  bench.periods(1, kSpacing, 10000);
+  TopEnv& env = bench.env();
 
   std::vector<vpiHandle> counters;
   for (const std::string& name : probe.matching("u_sys.*local_tick[a-z_]*(_reg|\\.copy_[abc]_reg)$")) {
@@ -370,7 +356,7 @@ TEST_CASE(local_tick_rollover) {
   bool wrapped = false;
   for (const HistogramPacket& hist : hists) wrapped = wrapped || hist.start_tick < 100000;
   CHECK(wrapped);
-  CHECK_GE(bench->compare(true), 4);
+  CHECK_GE(bench.compare(true), 4);
   check_lengths(env, env.epoch());
   env.check_clean();
 }
@@ -384,15 +370,10 @@ TEST_CASE(local_tick_rollover) {
 // of every register must stay as it was, the pins must stay idle, and afterwards a
 // FLASH_CRC command must give zlib's CRC-32 of the flash and the packets must count as
 // the model.
-TEST_CASE(cfg_upsets_while_gated) {
+BENCH_CASE(cfg_upsets_while_gated, BenchOptions{.rate = 20000}) {
   Probe probe;
   REQUIRE(load_probe(probe));
-  BenchOptions options;
-  options.rate = 20000;
-  Bench bench(options);
   TopEnv& env = bench.env();
-  bench.reset_and_configure();
-  REQUIRE(bench.boot());
 
   std::vector<TmrRegister> registers;
   // The page buffer runs on the gated clock with its memory, so its initialization flag
@@ -576,14 +557,11 @@ bool copies_agree(const Probe& probe, const TmrRegister& entry) { return differi
 // time-out reaches, are covered by the unit test. The voters hide every upset: each
 // period's packet is sent exactly once, no recovery is logged and every packet equals
 // the model.
-TEST_CASE(hist_close_state_upsets_200k) {
+BENCH_CASE(hist_close_state_upsets_200k, BenchOptions{.rate = 200000, .budget = 100000000}) {
   Probe probe;
   REQUIRE(load_probe(probe));
-  BenchOptions options;
-  options.rate   = 200000;
-  options.budget = 100000000;
-  std::unique_ptr<Bench> bench(start_traffic(options));
-  TopEnv& env = bench->env();
+  bench.periods(1, kSpacing, 10000);
+  TopEnv& env = bench.env();
   TmrRegister state, timer, flag, index, step, amount;
   REQUIRE(find_register(probe, "brn_top.u_hist.u_close.u_state", state));
   REQUIRE(find_register(probe, "brn_top.u_hist.u_close.u_timer", timer));
@@ -645,7 +623,7 @@ TEST_CASE(hist_close_state_upsets_200k) {
   });
 
   const std::size_t packets_before = env.epoch().packets.size();
-  bench->periods(3, kSpacing, 10000);
+  bench.periods(3, kSpacing, 10000);
   armed = false;
   env.run(2000);
 
@@ -672,7 +650,7 @@ TEST_CASE(hist_close_state_upsets_200k) {
     CHECK(complete_histogram(packet));
   }
   CHECK_EQ(histogram_packets, 3);
-  CHECK_GE(bench->compare(), 4);
+  CHECK_GE(bench.compare(), 4);
   CHECK_EQ(env.read(reg::kPeriodNum), 4u);
   const auto entries = log_entries(env.epoch());
   CHECK_EQ(count_code(entries, reg::kLogFsmRecover), 0);
@@ -761,13 +739,11 @@ TEST_CASE(coinc_tracker_field_upsets) {
 // packet with its CRC word. That packet is stamped with the first offer of its own word
 // 0, carries the model's counters, sets no HIST_READY and is logged once with
 // FSM_RECOVER 9. The next packets are whole and equal the model.
-TEST_CASE(hist_packet_cut_short) {
+BENCH_CASE(hist_packet_cut_short, BenchOptions{.rate = 20000}) {
   Probe probe;
   REQUIRE(load_probe(probe));
-  BenchOptions options;
-  options.rate = 20000;
-  std::unique_ptr<Bench> bench(start_traffic(options));
-  TopEnv& env = bench->env();
+  bench.periods(1, kSpacing, 10000);
+  TopEnv& env = bench.env();
   vpiHandle state = probe.handle("brn_top.u_tlm.state_reg");
   vpiHandle kind  = probe.handle("brn_top.u_tlm.kind_reg");
   vpiHandle index = probe.handle("brn_top.u_tlm.index_reg");
@@ -826,7 +802,7 @@ TEST_CASE(hist_packet_cut_short) {
   CHECK_EQ(bool(env.read(reg::kIrqStatus) & reg::kIrqHistReady), ready_expected);
 
   env.run(kSpacing - (env.now() - upset));
-  bench->periods(2, kSpacing, 10000);
+  bench.periods(2, kSpacing, 10000);
   CHECK(env.read(reg::kIrqStatus) & reg::kIrqHistReady);
 
   // The model's counters of every period, with the boundary of the cut packet's period
@@ -938,15 +914,8 @@ const GatedUnit kGatedUnits[] = {
 // every copy must agree again by the end of the next pass, which opens each of these
 // gates while it scrubs the unit's memory. Traffic then resumes and every packet must
 // equal the model.
-TEST_CASE(gated_copies_repaired_by_scrub) {
-  ScrubRun run;
-  BenchOptions options;
-  options.rate   = 20000;
-  options.budget = 100000000;
-  ScrubStart settings;
-  settings.names  = "build/top/tb_upset/names.txt";
-  settings.period = 1;
-  REQUIRE(start_scrub_run(run, options, settings));
+SCRUB_CASE(gated_copies_repaired_by_scrub, BenchOptions{.rate = 20000, .budget = 100000000},
+           ScrubStart{.names = kNames, .period = 1}) {
   TopEnv& env = run.env();
   Probe& probe = run.probe;
   REQUIRE(run.period == 1u);
@@ -1142,13 +1111,7 @@ std::vector<MemoryWord> report_words(const WordMap& map) {
 // takes upsets in ticks that carry none. The voters hide every upset: each planted word
 // counts exactly once in its kind, SCRUB_STATUS is their sum, no uncorrectable word is
 // counted and every packet equals the model.
-TEST_CASE(error_report_upsets) {
-  ScrubRun run;
-  BenchOptions options;
-  options.rate = 50000;
-  ScrubStart settings;
-  settings.names = "build/top/tb_upset/names.txt";
-  REQUIRE(start_scrub_run(run, options, settings));
+SCRUB_CASE(error_report_upsets, BenchOptions{.rate = 50000}, ScrubStart{.names = kNames}) {
   TopEnv& env = run.env();
   Probe& probe = run.probe;
   WordMap map(probe);
@@ -1241,13 +1204,11 @@ TEST_CASE(error_report_upsets) {
 // rotation. Right after the flip the model is evaluated with clk still high. The gated
 // clock must not move, and after the next low phase the copies must agree again. Every
 // packet must equal the model and no checker may fire.
-TEST_CASE(clock_gate_latch_upsets) {
+BENCH_CASE(clock_gate_latch_upsets, BenchOptions{.rate = 100000}) {
   Probe probe;
   REQUIRE(load_probe(probe));
-  BenchOptions options;
-  options.rate = 100000;
-  std::unique_ptr<Bench> bench(start_traffic(options));
-  TopEnv& env = bench->env();
+  bench.periods(1, kSpacing, 10000);
+  TopEnv& env = bench.env();
 
   constexpr int kGates = 6;
   struct Gate {
@@ -1299,7 +1260,7 @@ TEST_CASE(clock_gate_latch_upsets) {
   });
 
   armed = true;
-  bench->periods(2, kSpacing, 10000);
+  bench.periods(2, kSpacing, 10000);
   armed = false;
   env.run(20000);
   for (int index = 0; index < kGates; ++index) {
@@ -1309,7 +1270,7 @@ TEST_CASE(clock_gate_latch_upsets) {
   }
   CHECK_EQ(faults, 0);
   CHECK_EQ(not_reloaded, 0);
-  CHECK_GE(bench->compare(), 3);
+  CHECK_GE(bench.compare(), 3);
   const auto entries = log_entries(env.epoch());
   CHECK_EQ(count_code(entries, reg::kLogFsmRecover), 0);
   env.check_clean();
