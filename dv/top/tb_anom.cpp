@@ -141,6 +141,42 @@ bool start(AnomRun& run, bool stimulus = true) {
   return true;
 }
 
+// Image A with every event offered for raw selection and the network tuned at the
+// case's rate to flag a share of the events, booted once for the cases of equal
+// settings. The raw settings are written after the boot.
+struct AnomBoot {
+  using Run = AnomRun;
+  BenchOptions       options;
+  double             flagged  = 0.5;
+  model::RawSettings settings = {65535, 16};
+
+  std::string key() const {
+    std::ostringstream key;
+    key << "anomaly " << boot_key(options) << " tuned at " << options.rate << " events/s to flag " << flagged;
+    return key.str();
+  }
+
+  void boot(std::unique_ptr<AnomRun>& slot) const {
+    slot = std::make_unique<AnomRun>(boot_options(options));
+    AnomRun& run = *slot;
+    every_event(run);
+    REQUIRE(enable(run, flagged));
+    load_flash(run);
+    run.bench.reset_and_configure();
+    REQUIRE(run.bench.boot(false));
+    boot_done(run);
+  }
+
+  void resume(AnomRun& run) const {
+    run.bench.resume(options);
+    run.settings = settings;
+    run.bench.check_boot_registers();
+    start_telemetry(run);
+  }
+};
+
+#define ANOM_CASE(name, ...) BOOTED_CASE(name, AnomBoot, run, __VA_ARGS__)
+
 bool attach_names(AnomRun& run) { return load_public_names(run.probe, "build/top/tb_anom/names.txt"); }
 
 // Stops the particles, lets every event finish and closes the last period.
@@ -308,15 +344,7 @@ MemoryWord anomaly_word(const Probe& probe, int bank, int row) {
 // ---- Flagged and unflagged events -------------------------------------------------------
 
 // Every event is offered for raw selection, and the token bucket drops some of them.
-void flagged_mix(uint32_t burst, const char* label) {
-  const BenchOptions options = anom_options(200000);
-  AnomRun run(options);
-  run.image.params.prescale.fill(1);
-  run.image.params.token_bucket = 1;
-  run.image.params.anom_prescale = 1;
-  run.settings = {65535, burst};
-  REQUIRE(enable(run, 0.5));
-  REQUIRE(start(run));
+void flagged_mix(AnomRun& run, const char* label) {
   TopEnv& env = run.env();
 
   run.bench.periods(4, kSpacing, kDrain);
@@ -344,10 +372,10 @@ void flagged_mix(uint32_t burst, const char* label) {
   env.check_clean();
 }
 
-TEST_CASE(flagged_mix_200k) { flagged_mix(16, "flagged_mix_200k"); }
+ANOM_CASE(flagged_mix_200k, anom_options(200000), 0.5, {65535, 16}) { flagged_mix(run, "flagged_mix_200k"); }
 
 // A RAW_BURST of 33 lets the bucket hold twice the tokens of the reset value.
-TEST_CASE(flagged_mix_burst_33) { flagged_mix(33, "flagged_mix_burst_33"); }
+ANOM_CASE(flagged_mix_burst_33, anom_options(200000), 0.5, {65535, 33}) { flagged_mix(run, "flagged_mix_burst_33"); }
 
 // ---- Cross-check with onnxruntime -----------------------------------------------------------
 
@@ -409,12 +437,7 @@ TEST_CASE(onnx_cross_check) {
 
 // Two bits of network row 40 of bank 0 flipped in the tick its row 0 is read, so the
 // event reads the row uncorrectable 40 ticks later while its anomaly pass is at row 40.
-TEST_CASE(a1_ue_network_row) {
-  const BenchOptions options = anom_options(20000);
-  AnomRun run(options);
-  every_event(run);
-  REQUIRE(enable(run, 0.5));
-  REQUIRE(start(run));
+ANOM_CASE(a1_ue_network_row, anom_options(20000)) {
   REQUIRE(attach_names(run));
   TopEnv& env = run.env();
   RamPort netmem;
@@ -452,12 +475,7 @@ TEST_CASE(a1_ue_network_row) {
 
 // A finish entry of the classifier waits for an argmax result that never matches, so
 // the event ends by the 256-tick time-out after its anomaly result was held or taken.
-TEST_CASE(classifier_event_ends_early) {
-  const BenchOptions options = anom_options(20000);
-  AnomRun run(options);
-  every_event(run);
-  REQUIRE(enable(run, 0.5));
-  REQUIRE(start(run));
+ANOM_CASE(classifier_event_ends_early, anom_options(20000)) {
   REQUIRE(attach_names(run));
   TopEnv& env = run.env();
   vpiHandle flag  = signal(run.probe, "\\.u_bnn\\.u_seq\\.finish_event_reg$");
@@ -483,12 +501,7 @@ TEST_CASE(classifier_event_ends_early) {
 // purpose, so assertions are off while it passes. A record in the window after the upset
 // may lose its flag (score and flag 0, ANOM_MISSED logged), every other record equals
 // the model.
-void upset_case(const char* pattern, int bit, bool during_pass) {
-  const BenchOptions options = anom_options(20000);
-  AnomRun run(options);
-  every_event(run);
-  REQUIRE(enable(run, 0.5));
-  REQUIRE(start(run));
+void upset_case(AnomRun& run, const char* pattern, int bit, bool during_pass) {
   REQUIRE(attach_names(run));
   TopEnv& env = run.env();
   std::string name;
@@ -538,11 +551,11 @@ void upset_case(const char* pattern, int bit, bool during_pass) {
 
 // A result valid set with nothing held offers the last result again, which is older than
 // every later event.
-TEST_CASE(a1_upset_result_valid) { upset_case("u_anom\\.u_results\\.valid_reg$", 0, false); }
+ANOM_CASE(a1_upset_result_valid, anom_options(20000)) { upset_case(run, "u_anom\\.u_results\\.valid_reg$", 0, false); }
 
 // The pass number moved by four is neither the event's own nor older, so it is left
 // for the 256-tick drop.
-TEST_CASE(a1_upset_pass_number) { upset_case("u_anom\\.u_seq\\.pass_reg$", 2, true); }
+ANOM_CASE(a1_upset_pass_number, anom_options(20000)) { upset_case(run, "u_anom\\.u_seq\\.pass_reg$", 2, true); }
 
 // ---- Rails off for good -----------------------------------------------------------------
 
@@ -727,12 +740,7 @@ TEST_CASE(a3_prescale_0) { prescale_case(0); }
 // Two bits of anomaly row 20 of bank 0 flipped when the pass reads its row 0: the event
 // ends as RELOAD, the bank pauses before its next event starts and region 20 alone is
 // reloaded.
-TEST_CASE(a4_ue_anomaly_row) {
-  const BenchOptions options = anom_options(20000);
-  AnomRun run(options);
-  every_event(run);
-  REQUIRE(enable(run, 0.5));
-  REQUIRE(start(run));
+ANOM_CASE(a4_ue_anomaly_row, anom_options(20000)) {
   REQUIRE(attach_names(run));
   TopEnv& env = run.env();
   RamPort anommem, netmem;
@@ -786,12 +794,7 @@ TEST_CASE(a4_ue_anomaly_row) {
 // With the particles paused, two bits of anomaly row 45 of bank 0 are flipped. The scrub
 // finds the row, logs it and counts it once, the region is reloaded, and the records
 // after the pause equal the model.
-TEST_CASE(scrub_ue_anomaly_word) {
-  const BenchOptions options = anom_options(20000);
-  AnomRun run(options);
-  every_event(run);
-  REQUIRE(enable(run, 0.5));
-  REQUIRE(start(run));
+ANOM_CASE(scrub_ue_anomaly_word, anom_options(20000)) {
   REQUIRE(attach_names(run));
   TopEnv& env = run.env();
   ReloadWatch reloads;
@@ -833,12 +836,7 @@ TEST_CASE(scrub_ue_anomaly_word) {
 // One bit of anomaly row 5 of bank 0, read by every pass: the first read corrects it,
 // MEM_ERR10 and SCRUB_STATUS count it once, the row is written back, and no record
 // changes.
-TEST_CASE(corrected_anomaly_word) {
-  const BenchOptions options = anom_options(20000);
-  AnomRun run(options);
-  every_event(run);
-  REQUIRE(enable(run, 0.5));
-  REQUIRE(start(run));
+ANOM_CASE(corrected_anomaly_word, anom_options(20000)) {
   REQUIRE(attach_names(run));
   TopEnv& env = run.env();
   CHECK(env.write_ok(reg::kScrubPeriod, 1));
