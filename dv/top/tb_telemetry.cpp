@@ -92,6 +92,14 @@ void favour_rare(ImageParams& params, const std::array<uint64_t, 33>& counts) {
 }
 
 // Loads image A with its new parameters and predicts the boot again.
+// Prescale 1 for every class and a token bucket of 1, so every event is offered.
+void every_class(Image& image) {
+  image.params.prescale.fill(1);
+  image.params.token_bucket = 1;
+}
+
+const ImageEdit kEveryClass{"prescale 1 and token bucket 1", every_class};
+
 void replace_image_a(Bench& bench, const Image& image) {
   bench.env().flash().load(kImageAAddress, build_image(image));
   bench.set_prediction(model::predict_boot(bench.env().flash().memory(), false, false));
@@ -334,23 +342,15 @@ TEST_CASE(raw_selection_anomalous) {
   env.check_clean();
 }
 
-TEST_CASE(raw_every_event_1k) {
-  BenchOptions options;
-  options.rate         = 1000;
-  options.budget       = 60000000;
-  options.backpressure = Backpressure{0.7, 0.0, 0, 0};
-  Bench bench(options);
+BENCH_CASE(raw_every_event_1k,
+           BenchOptions{.rate = 1000, .backpressure = Backpressure{0.7, 0.0, 0, 0}, .budget = 60000000}, false,
+           kEveryClass) {
   TopEnv& env = bench.env();
-  Image image = bench.image_a();
-  image.params.prescale.fill(1);
-  image.params.token_bucket = 1;
-  replace_image_a(bench, image);
+  const Image image = bench.image_a();
 
   TelemetrySetup setup;
   setup.rate  = 65535;
   setup.burst = 255;
-  bench.reset_and_configure();
-  REQUIRE(bench.boot(false));
   start_telemetry(bench, setup);
   const model::RawSettings settings{setup.rate, setup.burst};
   env.epoch().add_counts = [&](std::map<uint32_t, model::Counters>& predicted, const std::vector<model::Boundary>&) {
@@ -374,24 +374,16 @@ TEST_CASE(raw_every_event_1k) {
 
 // ---- All four packet types under backpressure ------------------------------------------------
 
-TEST_CASE(packets_under_backpressure) {
-  BenchOptions options;
-  options.rate         = 50000;
-  options.budget       = 60000000;
-  options.backpressure = Backpressure{0.6, 3e-4, 200, 3000};
-  Bench bench(options);
+BENCH_CASE(packets_under_backpressure,
+           BenchOptions{.rate = 50000, .backpressure = Backpressure{0.6, 3e-4, 200, 3000}, .budget = 60000000},
+           false, kEveryClass) {
   TopEnv& env = bench.env();
-  Image image = bench.image_a();
-  image.params.prescale.fill(1);
-  image.params.token_bucket = 1;
-  replace_image_a(bench, image);
+  const Image image = bench.image_a();
 
   TelemetrySetup setup;
   setup.rate      = 65535;
   setup.burst     = 255;
   setup.hk_period = 1;
-  bench.reset_and_configure();
-  REQUIRE(bench.boot(false));
   start_telemetry(bench, setup);
   const std::size_t seconds_before = env.epoch().second_ticks.size();
 
@@ -677,24 +669,22 @@ TEST_CASE(housekeeping_snapshot_upsets) { housekeeping_run(true, 1, 3); }
 
 namespace {
 
-void reset_mid_packet(int type) {
+BenchOptions reset_options() {
   BenchOptions options;
   options.rate         = 50000;
   options.budget       = 60000000;
   options.backpressure = Backpressure{0.3, 0.0, 0, 0};
-  Bench bench(options);
+  return options;
+}
+
+void reset_mid_packet(Bench& bench, int type) {
   TopEnv& env = bench.env();
-  Image image = bench.image_a();
-  image.params.prescale.fill(1);
-  image.params.token_bucket = 1;
-  replace_image_a(bench, image);
+  const Image image = bench.image_a();
 
   TelemetrySetup setup;
   setup.rate      = 65535;
   setup.burst     = 255;
   setup.hk_period = 1;
-  bench.reset_and_configure();
-  REQUIRE(bench.boot(false));
   start_telemetry(bench, setup);
 
   // Second ticks bring histogram, housekeeping and log packets; raw packets come with
@@ -751,13 +741,17 @@ void reset_mid_packet(int type) {
 
 }  // namespace
 
-TEST_CASE(reset_mid_histogram_packet) { reset_mid_packet(kPacketHistogram); }
+BENCH_CASE(reset_mid_histogram_packet, reset_options(), false, kEveryClass) {
+  reset_mid_packet(bench, kPacketHistogram);
+}
 
-TEST_CASE(reset_mid_raw_packet) { reset_mid_packet(kPacketRaw); }
+BENCH_CASE(reset_mid_raw_packet, reset_options(), false, kEveryClass) { reset_mid_packet(bench, kPacketRaw); }
 
-TEST_CASE(reset_mid_housekeeping_packet) { reset_mid_packet(kPacketHousekeep); }
+BENCH_CASE(reset_mid_housekeeping_packet, reset_options(), false, kEveryClass) {
+  reset_mid_packet(bench, kPacketHousekeep);
+}
 
-TEST_CASE(reset_mid_log_packet) { reset_mid_packet(kPacketLog); }
+BENCH_CASE(reset_mid_log_packet, reset_options(), false, kEveryClass) { reset_mid_packet(bench, kPacketLog); }
 
 // ---- Event-log drops ----------------------------------------------------------------------------
 

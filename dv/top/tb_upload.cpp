@@ -152,17 +152,11 @@ TEST_CASE(upload_during_traffic_200k) {
 
 // ---- Corrupted page ----------------------------------------------------------------------
 
-TEST_CASE(upload_corrupt_page) {
-  BenchOptions options;
-  options.rate   = 50000;
-  options.budget = 120000000;
-  Bench bench(options);
+BENCH_CASE(upload_corrupt_page, BenchOptions{.rate = 50000, .budget = 120000000}) {
   TopEnv& env = bench.env();
   env.flash().set_erase_ticks(kEraseTicks);
   env.flash().set_program_ticks(kProgramTicks);
-  const Image next = default_image(kNewVersion, rng(), options.lanes);
-  bench.reset_and_configure();
-  REQUIRE(bench.boot());
+  const Image next = default_image(kNewVersion, rng(), bench.options().lanes);
   bench.periods(1, kSpacing, 8000);
 
   Uploader uploader(env);
@@ -263,19 +257,13 @@ namespace {
 
 // Reset while the part is busy with the erase or program just sent, then a boot that
 // must poll until the part is idle and fall back to B.
-void reset_during_write(bool program) {
-  BenchOptions options;
-  options.rate   = 20000;
-  options.budget = 60000000;
-  Bench bench(options);
+void reset_during_write(Bench& bench, bool program) {
   TopEnv& env = bench.env();
   env.flash().set_erase_ticks(kEraseTicks);
-  bench.reset_and_configure();
-  REQUIRE(bench.boot());
   bench.periods(1, kSpacing, 8000);
 
   Uploader uploader(env);
-  const Image next = default_image(kNewVersion, rng(), options.lanes);
+  const Image next = default_image(kNewVersion, rng(), bench.options().lanes);
   const auto pages = model::image_pages(build_image(next));
   if (program) {
     REQUIRE(uploader.erase(0));
@@ -344,9 +332,13 @@ void reset_during_write(bool program) {
 
 }  // namespace
 
-TEST_CASE(upload_reset_during_erase) { reset_during_write(false); }
+BENCH_CASE(upload_reset_during_erase, BenchOptions{.rate = 20000, .budget = 60000000}) {
+  reset_during_write(bench, false);
+}
 
-TEST_CASE(upload_reset_during_program) { reset_during_write(true); }
+BENCH_CASE(upload_reset_during_program, BenchOptions{.rate = 20000, .budget = 60000000}) {
+  reset_during_write(bench, true);
+}
 
 // ---- Page buffer -------------------------------------------------------------------------------
 
@@ -387,16 +379,10 @@ TEST_CASE(upload_page_buffer_first_tick) {
 
 // While a PROGRAM runs, a buffer write is refused at once and a read is served, so the
 // bus never waits for the flash and the page goes out as it was at acceptance.
-TEST_CASE(upload_buffer_write_during_program) {
+BENCH_CASE(upload_buffer_write_during_program, BenchOptions{.rate = 0, .budget = 30000000}, false) {
   constexpr uint64_t kZeroPassTicks = 64;
-  BenchOptions options;
-  options.rate   = 0;
-  options.budget = 30000000;
-  Bench bench(options);
   TopEnv& env = bench.env();
   env.flash().set_erase_ticks(kEraseTicks);
-  bench.reset_and_configure();
-  REQUIRE(bench.boot(false));
 
   Uploader uploader(env);
   REQUIRE(uploader.erase(4));
