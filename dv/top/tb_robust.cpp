@@ -613,8 +613,14 @@ SCRUB_CASE(classifier_and_close_idle_states, BenchOptions{.rate = 20000}, scrub_
 
 // The finish flag of the classifier sequencer inverted while an event waits for its
 // argmax: that one event is counted as reload pause instead of its class, with one
-// FSM_RECOVER entry of unit 4, and every other count equals the model.
-SCRUB_CASE(classifier_finish_flag_upset, BenchOptions{.rate = 20000}, scrub_start(1)) {
+// FSM_RECOVER entry of unit 4, and every other count equals the model. The event must
+// be one of a class, which its image and stimulus decide, so the case boots alone with
+// the image of its own seed.
+TEST_CASE(classifier_finish_flag_upset) {
+  ScrubRun run;
+  BenchOptions options;
+  options.rate = 20000;
+  REQUIRE(start_scrub_run(run, options, scrub_start(1)));
   TopEnv& env = run.env();
   const std::string flag_name  = find_name(run.probe, "\\.u_bnn\\.u_seq\\.finish_event_reg$");
   const std::string valid_name = find_name(run.probe, "\\.u_bnn\\.u_seq\\.finish_valid_reg$");
