@@ -161,7 +161,8 @@ TEST_CASE(scrub_pass_timing) {
   const auto& starts = run.monitor.starts();
   const auto& ends   = run.monitor.ends();
   for (std::size_t index = starts.size() - 3; index < starts.size(); ++index) {
-    CHECK_EQ(starts[index] - starts[index - 1], std::max(run.period * kUnit, ends[index - 1] - starts[index - 1] + 1));
+    const uint64_t spacing = std::max<uint64_t>(run.period * kUnit, ends[index - 1] - starts[index - 1] + 1);
+    CHECK_EQ(starts[index] - starts[index - 1], spacing);
     CHECK_GE(ends[index] - starts[index], model::scrub_pass_ticks_fastest());
     CHECK_LE(ends[index] - starts[index], model::scrub_pass_ticks_bound());
   }
