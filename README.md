@@ -278,8 +278,8 @@ checker bound.
 | Loss to queues and histogram swaps at 200,000 Poisson coincident events/s | at most 0.1 % | 0 of 209,575 events lost (three seeds of 350.1 ms, 1,050 ms at about 199,600 events/s, resolution 0.0005 %), dead time 0 in the packets and in the model | `make measure-loss` |
 | Loss with an image swap at every boundary (22 swaps, periods of 7 ms) at 200,000 coincident events/s | at most 0.1 % | 0 of 32,077 events lost (161.1 ms at 199,151 events/s, resolution 0.0031 %), dead time 0 in the packets and in the model | `make measure-loss-swaps` |
 | Stress at 400,000 particles/s with bursts that fill the slots and the queue, seeds 1, 2 and 3 | every trigger in one counter, dead time as the model predicts | TRIGGER equal to counters 0 to 36 in all 39 packets (23,393 triggers, 72.3 ms), no checker assertion, 1,038 dead-time fates equal to the model's (84 from the overflow tracker, 954 from the full queue); all 16 slots busy for 253, 173 and 218 ticks and the queue full for 9,371, 9,667 and 9,054 ticks | `make measure-stress` |
-| Feature, classifier, histogram gates at 1,000 events/s | at most 1 % of ticks | 0.04 %, 0.24 %, 0.18 % | `make measure-activity` |
-| Network, queue, counter SRAM selects at 1,000 events/s | at most 1 % of ticks | 0.18 %, 0.004 %, 0.03 % | `make measure-activity` |
+| Feature, classifier, histogram and anomaly gates at 1,000 events/s (new RTL) | at most 1 % of ticks | 0.04 %, 0.24 %, 0.18 %, 0.10 % | `make measure-activity` |
+| Network, queue, counter and anomaly SRAM selects at 1,000 events/s (new RTL) | at most 1 % of ticks | 0.18 %, 0.004 %, 0.03 %, 0.08 % | `make measure-activity` |
 | Feature, classifier, histogram gates at 1,000 events/s with raw events and housekeeping on | at most 1 % of ticks | 0.05 %, 0.27 %, 0.06 % (44 raw-event and 8 housekeeping packets in 50 ms) | `make measure-activity-raw` |
 | Network, queue, counter SRAM selects at 1,000 events/s with raw events and housekeeping on | at most 1 % of ticks | 0.20 %, 0.004 %, 0.03 % | `make measure-activity-raw` |
 | Scrub pass at 200,000 events/s, SCRUB_PERIOD 2, a boundary and its readout placed on every pass start | full pass within 50 ms (3,200,000 ticks) | longest of 6 passes 4,441 ticks (0.069 ms) | `make measure-scrub` |
@@ -558,5 +558,14 @@ entry loses a count, corrupts data or hangs the block with one upset at a time.
   ticks only. A cancel of the event in its pass in the tick in which the classifier
   takes that pass's result, which the specification allows and the anomaly unit then
   ignores, is not covered by that property (proof notes, anomaly link).
+- The cover point `c_boundary_in_burst` of the test plan (a period boundary in the tick
+  in which an event leaves the coincidence unit while the classifier is busy) is not
+  hit, so `make coverage` fails and `dv/known_failures.txt` lists it. The case
+  `boundary_burst` places six boundaries in a 400,000 events/s burst with a prompt
+  particle across each, but none of its events leaves the coincidence unit in a
+  boundary tick, with its own boot as with the shared one. A case of another
+  testbench hit the point by chance before its random stimulus changed with the shared
+  boots. A case that places an event's close on the boundary tick is still to be
+  written. Every other cover point is hit.
 - Only the top-level testbenches, `test-fixtures` and `check-spec` have case lists in
   `dv/tests/cases/`. The unit testbenches run every case they register.
