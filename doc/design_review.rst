@@ -171,7 +171,7 @@ for the plan.
 Code review
 ===========
 
-The first review of the RTL found the faults below, which the plan did not cover.
+The reviews of the RTL found the faults below, which the plan did not cover.
 
 .. list-table:: Code review findings
    :header-rows: 1
@@ -224,6 +224,18 @@ The first review of the RTL found the faults below, which the plan did not cover
      - medium
      - The sampler keeps its clock request while sampling is off and the bucket was last filled at another burst, so a burst write costs one wake-up tick.
      - test-tlm: raw_burst_raised_while_gated; test-top-anom: flagged_mix_burst_33
+
+   * - C8
+     - The classifier decided in the same tick whether it took an anomaly result, from the result's pass number, and sent a time-out cancel only when no result was used, while its anomaly start waited on the live ``bank_usable``. So ``s_anom_result_valid`` and ``s_anom_result_data`` reached ``s_anom_result_ready`` and ``anom_cancel_valid``, and ``bank_usable`` reached ``m_anom_start_valid``, with no register. The link budget of a unit port leaves such a path no time, and the synthesized paths missed it by up to 1.96 ns (1.55 ns once routed).
+     - medium
+     - The classifier takes each offered result into a one-entry result register, with a ready decoded from registers only, and applies the link rules to the held copy. The time-out cancel looks at the held copy, and the staging decision reads a registered copy of ``bank_usable``.
+     - test-bnn: anom_link_outputs_registered, anom_result_window, anom_result_missing, anom_cancel_on_weight_ue; test-top-anom: measure_anom_timing
+
+   * - C9
+     - With the registered result of C8, a finish time-out cancel of pass P that meets a cancel of the event in its pass is held back one tick. The result of P could be taken in the time-out tick, so P ended by its taken result and again by the held cancel a tick later, against the rule that only a pass whose result was not taken is cancelled.
+     - low
+     - The classifier takes no result in the tick of a time-out cancel or of its held copy.
+     - formal-anom (the cancel rule fails the induction step without the fix); test-bnn: anom_cancel_on_finish_timeout
 
 Upset review
 ============
