@@ -34,10 +34,18 @@ Main holds release 1.0 and the first later feature of the requirements, the anom
 network: the twelfth unit `brn_anom` beside the classifier, with its changes to the
 feature, classifier, histogram, telemetry, configuration, scrub and system units,
 image format version 2 and the register map of format 1.1. It runs in every top-level
-test and has top-level tests of its own against the reference model. The closure of the
-anomaly network (synthesis, layout of the twelve units and the measurement targets on
-the new RTL) is not done yet, so the figures of the measured-results and layout tables
-below are those of release 1.0 unless a row says otherwise.
+test and has top-level tests of its own against the reference model, and its link to
+the classifier is proved (`make formal-anom`). On the RTL of this README, `make synth`
+(every unit and `brn_top` proved equal), `synth-tmr`, `test-netlist`,
+`test-netlist-x`, `port-paths`, the layout of all twelve units with `pnr-table` and
+`port-paths-routed`, `measure-activity`, `measure-activity-raw`, `measure-scrub`,
+`measure-stage`, `shaper-accuracy` and `sel-railoff` were run, and their rows below
+are marked "new RTL". `make review-results` then gave 215 of 215 covering entries of
+the design review record passed on this RTL (`doc/review_results.rst`), read from the
+results of the six-core CI run below, the measurement runs and the recorded runs of
+`synth-tmr` and `test-netlist`. `measure-loss`, `measure-loss-swaps` and
+`measure-stress` were not run on this RTL, so their rows give the release 1.0 figures,
+and the release of this version is not named yet (known issues).
 
 Release 1.0 had every feature of the first release. Apart from
 the effect of one upset on the item passing a register rewritten for every item, which
@@ -212,56 +220,97 @@ result of the same sources as its baseline.
 
 ### CI time
 
-The project aims at half an hour for CI on eight cores, and at a run that a two-core
-machine finishes inside CI's two-hour limit. `.ci/run` prints the wall and processor
-seconds (user and system, of every process it waited for) of each step and of the whole
-run. The figures below come from clean clones with an empty HOME and an empty compiler
-cache, and every run in the table passed.
+The project aims at half an hour for CI on eight cores and at 8,000 processor seconds,
+so that a two-core machine finishes inside CI's two-hour limit. `.ci/run` prints the
+wall and processor seconds (user and system, of every process it waited for) of each
+step and of the whole run, and the test summary gives the processor seconds of each
+target, in all and in its cases, and the cases of most processor time. The figures
+below come from clean clones with an empty HOME and an empty compiler cache.
 
-| Run | Tree | Wall seconds | Processor seconds |
-|---|---|---|---|
-| Eight cores, nothing else running | anomaly network | 2,117 | 14,418 |
-| Eight cores, nothing else running | release 1.0 | 1,151 | 7,563 |
-| Six cores (`taskset -c 2-7`), while the two-core run below used the other two cores | release 1.0 | 1,795 | 8,033 |
-| Two cores (`taskset -c 0,1`), while the six-core run above, the layout and the netlist runs used the other six cores | release 1.0 | 4,156 | 7,402 |
-| Eight cores, nothing else running | previous version | 1,111 | 7,496 |
-
-The anomaly network's run was made on the build machine of this version, on a tree
-whose RTL, tests and scripts are those of this README's tree (only the README changed
-after it). It passed, but it misses both aims
-(known issues). The release runs were made on another machine. On that machine, steps
-that the anomaly network hardly changed took less processor time (formal 136 against
-216 s, lint 50 against 70 s), so part of the increase belongs to the machine. No run of
-the release tree was made on this machine to separate the two. The release's
-eight-core run was made on the tree of the release README, and the six-core and
-two-core runs on earlier commits of the release, the two-core run before the layout
-settings of `brn_bnn`. The three trees have the same RTL and tests, and CI reads
-neither the layout settings, the review results nor the README. The two-core run took 69 minutes, inside CI's two-hour limit.
-The steps of the two eight-core runs are given below. The mutant run builds its
-mutants beside `make test`, so the two overlap in wall time. In the anomaly network's
-run the cases of `make test` took 8,051 processor seconds, of which `test-top-anom`
-took 908.
-
-| Step | Wall seconds, anomaly network | Processor seconds, anomaly network | Wall seconds, release 1.0 | Processor seconds, release 1.0 |
+| Run | Tree | Wall seconds | Processor seconds | Result |
 |---|---|---|---|---|
-| packages | 20 | 20 | 16 | 16 |
-| lint | 22 | 70 | 16 | 50 |
-| elab | 2 | 2 | 1 | 1 |
-| formal | 50 | 216 | 32 | 136 |
-| test (beside the mutants) | 2,020 | 10,669 | 1,084 | 5,559 |
-| mutants (beside the test) | 1,354 | 3,438 | 964 | 1,800 |
-| coverage | 3 | 3 | 2 | 1 |
-| total | 2,117 | 14,418 | 1,151 | 7,563 |
+| Eight cores, nothing else running | this version, before the last two test fixes | 1,080 | 5,665 | passed but for one case and the coverage gate (below) |
+| Six cores (`taskset -c 2-7`), beside the two-core run | this version | 1,344 | 5,463 | passed |
+| Two cores (`taskset -c 0,1`), beside the six-core run | this version | 2,634 | 5,103 | passed |
+| Eight cores, nothing else running | anomaly network as first landed | 2,117 | 14,418 | passed |
+| Eight cores, nothing else running | release 1.0, another machine | 1,151 | 7,563 | passed |
 
-After these runs one testbench change was made: the two row-write meeting cases of
-`test-top-scrub` share one monitor of the network RAM port, and `make test-top-scrub`
-was run again on its own (21 of 21 cases passed).
+Both aims are met: 1,080 s on eight cores and at most 5,665 processor seconds, and
+the two-core run took 44 minutes. The two runs of the last tree passed with 706 tests
+passed and none failed, 45 mutants killed, 3 equivalent and 2 waived, and the coverage
+gate failing only on its known failure.
 
-The top-level models count cover points only, because the unit tests alone give the
-line and branch figures and the line counters took about 60 % of a top-level case.
-They make public only the signals of `dv/top/public.vlt`. Each top-level target runs a
-quarter of the cores' worth of cases at once (one case on two cores), which keeps the
-cores from crowding, and every top-level target stops a case after 1,200 s.
+The eight-core run failed one case, `scrub_pass_timing` of `test-top-scrub`, whose
+check bound a reference to the temporaries of `std::max`, which is undefined, and read
+0 there in the builds of this version. The check now holds the expected spacing in a
+value, and the case passes. The same run found the cover point `c_boundary_in_burst`
+not hit, which is now a known failure (known issues). The six-core and two-core runs
+were made on the tree with both changes.
+
+The steps of the eight-core run are given below beside the first run of the anomaly
+network. The mutant run builds its mutants beside `make test`, so the two overlap in
+wall time.
+
+| Step | Wall seconds | Processor seconds | Wall seconds, first anomaly run | Processor seconds, first anomaly run |
+|---|---|---|---|---|
+| packages | 16 | 15 | 20 | 20 |
+| lint | 16 | 52 | 22 | 70 |
+| elab | 2 | 2 | 2 | 2 |
+| formal | 45 | 175 | 50 | 216 |
+| test (beside the mutants) | 998 | 4,200 | 2,020 | 10,669 |
+| mutants (beside the test) | 558 | 1,218 | 1,354 | 3,438 |
+| coverage | 3 | 3 | 3 | 3 |
+| total | 1,080 | 5,665 | 2,117 | 14,418 |
+
+Processor seconds of `make test` in the eight-core run, by target: in all (builds,
+shared boots and cases) and in the cases alone. A model shared by several targets is
+built by the first target that needs it, which is the reason for the larger builds of
+`test-top-rails` and `test-top-anom`.
+
+| Target | In all | In cases | Target | In all | In cases |
+|---|---|---|---|---|---|
+| `test-top-anom` | 518 | 315 | `test-cfg` | 226 | 190 |
+| `test-top` | 485 | 463 | `test-lib` | 155 | 0 |
+| `test-top-upload` | 446 | 428 | `test-shaper` | 130 | 63 |
+| `test-top-scrub` | 435 | 417 | `test-bnn` | 71 | 9 |
+| `test-top-telemetry` | 289 | 247 | `test-hist` | 64 | 34 |
+| `test-top-robust` | 284 | 269 | `test-scrub` | 64 | 46 |
+| `test-top-rails` | 236 | 78 | `test-sel` | 59 | 38 |
+| `test-top-upset` | 170 | 156 | `test-coinc` | 56 | 6 |
+| `test-top-upload-reload` | 143 | 131 | `test-sys` | 52 | 2 |
+| `test-top-recovery` | 141 | 104 | `test-feat` | 47 | 2 |
+| top-level targets | 3,147 | 2,608 | `test-anom`, `test-ingress` | 43, 43 | 2, 2 |
+| | | | `test-tlm`, `test-fixtures`, `test-flash`, `check-spec` | 32, 7, 4, 1 | 7, 0, 0, 0 |
+| | | | unit targets | 1,054 | 401 |
+
+The cases of most processor time were `reboot_spi_div_15` of `test-top` (105 s, two
+boots at the slowest SPI clock), the two upload cases `upload_boundary_at_stage_end`
+and `upload_stage_and_reboot_same_tick` (84 and 83 s, a stage of the whole image
+each), `upload_reload_during_stage` (56 s) and `upload_latchup_during_swap` (55 s).
+Every other case took under 55 s.
+
+The processor time fell from 14,418 to 5,665 seconds for these reasons, each measured on
+its own while it was made:
+
+- A top-level case declares the boot it starts from. Cases of one boot key start from
+  one boot, forked from the process that booted (Building and testing). The boot of the
+  12,092-byte image is about 390,000 ticks, so the top-level targets took 3,147
+  processor seconds in this run, builds and shared boots included, against about 7,700
+  in their cases alone before.
+- Cases that reach no design signal run on the plain model, which runs 1.3 to 2.5 times
+  faster than the public one (`test-top-anom`, `test-top-telemetry`,
+  `test-top-upload`: 2,147 to 1,409 processor seconds before the shared boots).
+- The `brn_top` models compile their code at -O1 and the simulator's runtime at -O3.
+  They compile in 70 % of the time and run about 15 % faster, because an assertion
+  control call made twice for every cover point in every evaluation is unrolled at -O3.
+  The top-level bench looks up its PPS level, its scrub monitor ports and its public
+  names once instead of in every tick.
+- The unit models compile at -O1 with their start-up code unoptimised (1,354 to 975
+  processor seconds for the unit targets).
+- Each mutant row names the case of its unit target that fails first on it, so a mutant
+  builds only the binary of that case and runs that case alone, and the mutant copies
+  link every file but `rtl/` from the repository, so the compiler cache serves the
+  files that a mutant leaves unchanged (2,880 to 633 processor seconds for the rows).
 
 ## Measured results
 
@@ -280,13 +329,13 @@ checker bound.
 | Stress at 400,000 particles/s with bursts that fill the slots and the queue, seeds 1, 2 and 3 | every trigger in one counter, dead time as the model predicts | TRIGGER equal to counters 0 to 36 in all 39 packets (23,393 triggers, 72.3 ms), no checker assertion, 1,038 dead-time fates equal to the model's (84 from the overflow tracker, 954 from the full queue); all 16 slots busy for 253, 173 and 218 ticks and the queue full for 9,371, 9,667 and 9,054 ticks | `make measure-stress` |
 | Feature, classifier, histogram and anomaly gates at 1,000 events/s (new RTL) | at most 1 % of ticks | 0.04 %, 0.24 %, 0.18 %, 0.10 % | `make measure-activity` |
 | Network, queue, counter and anomaly SRAM selects at 1,000 events/s (new RTL) | at most 1 % of ticks | 0.18 %, 0.004 %, 0.03 %, 0.08 % | `make measure-activity` |
-| Feature, classifier, histogram gates at 1,000 events/s with raw events and housekeeping on | at most 1 % of ticks | 0.05 %, 0.27 %, 0.06 % (44 raw-event and 8 housekeeping packets in 50 ms) | `make measure-activity-raw` |
-| Network, queue, counter SRAM selects at 1,000 events/s with raw events and housekeeping on | at most 1 % of ticks | 0.20 %, 0.004 %, 0.03 % | `make measure-activity-raw` |
-| Scrub pass at 200,000 events/s, SCRUB_PERIOD 2, a boundary and its readout placed on every pass start | full pass within 50 ms (3,200,000 ticks) | longest of 6 passes 4,441 ticks (0.069 ms) | `make measure-scrub` |
-| Scrub pass at 400,000 events/s, same schedule | full pass within 50 ms (3,200,000 ticks) | longest of 6 passes 5,128 ticks (0.080 ms) | `make measure-scrub` |
-| Word revisit at SCRUB_PERIOD 40 (40 x 65,536 ticks plus the longest pass measured) | at most 50 ms | 2,625,881 ticks (41.03 ms) at 200,000 events/s, 2,626,568 ticks (41.04 ms) at 400,000 events/s | `make measure-scrub` |
-| Feature, classifier, histogram gates at 1,000 events/s with the scrub at its reset period | at most 1 % of ticks | 0.05 %, 0.27 %, 0.22 % (one scrub pass in 50 ms) | `make measure-scrub` |
-| Network, queue, counter SRAM selects at 1,000 events/s with the scrub at its reset period | at most 1 % of ticks | 0.21 %, 0.004 %, 0.03 % | `make measure-scrub` |
+| Feature, classifier, histogram gates at 1,000 events/s with raw events and housekeeping on (new RTL) | at most 1 % of ticks | 0.05 %, 0.27 %, 0.06 % (44 raw-event and 8 housekeeping packets in 50 ms); anomaly gate 0.01 %, with the anomaly network off in this run | `make measure-activity-raw` |
+| Network, queue, counter SRAM selects at 1,000 events/s with raw events and housekeeping on (new RTL) | at most 1 % of ticks | 0.20 %, 0.004 %, 0.03 % | `make measure-activity-raw` |
+| Scrub pass at 200,000 events/s, SCRUB_PERIOD 2, a boundary and its readout placed on every pass start (new RTL) | full pass within 50 ms (3,200,000 ticks) | longest of 6 passes 4,826 ticks (0.075 ms) | `make measure-scrub` |
+| Scrub pass at 400,000 events/s, same schedule (new RTL) | full pass within 50 ms (3,200,000 ticks) | longest of 6 passes 5,512 ticks (0.086 ms) | `make measure-scrub` |
+| Word revisit at SCRUB_PERIOD 40 (40 x 65,536 ticks plus the longest pass measured, new RTL) | at most 50 ms | 2,626,266 ticks (41.04 ms) at 200,000 events/s, 2,626,952 ticks (41.05 ms) at 400,000 events/s | `make measure-scrub` |
+| Feature, classifier, histogram and anomaly gates at 1,000 events/s with the scrub at its reset period (new RTL) | at most 1 % of ticks | 0.05 %, 0.27 %, 0.19 %, 0.11 % (one scrub pass in 50 ms) | `make measure-scrub` |
+| Network, queue, counter and anomaly SRAM selects at 1,000 events/s with the scrub at its reset period (new RTL) | at most 1 % of ticks | 0.21 %, 0.004 %, 0.03 %, 0.09 % | `make measure-scrub` |
 | Stage of a full 12,092-byte format 2 image at SPI_DIV 1 (16 MHz SCLK), STAGE execution to interrupt (new RTL) | about 6.1 ms (boot budget of the anomaly network) | 387,179 ticks (6.05 ms) | `make measure-stage` |
 | Classifier throughput | about 146 ticks an event | 143 ticks, 447,552 events/s | `make test-bnn` (case throughput) |
 | Classifier capacity with the anomaly network, row 0 to row 0 of back-to-back passes (new RTL) | 143 ticks (447,552 events/s) | closest spacing 143 ticks, 72 pairs at 143 | `make test-top-anom` (case measure_anom_timing) |
@@ -305,10 +354,10 @@ checker bound.
 | Every fate that enters the histogram unit is counted once in its half, across swap, guard, close time-out flush and readout | proved | proved by k-induction, depth 4 (fate links) and depth 8 (counter words), with boundaries possible | `make formal-hist` |
 | Ingress tag rule (bank, parity and time of the trigger tick) | proved | proved by k-induction, depth 6 | `make formal-tag` |
 | Mutants M023, M027 and M030 equivalent to the design | proved | proved by k-induction, depth 4 | `make formal-mutants` |
-| Planted mutants of the mutant table (26 control, 24 data rows, deliberate test bugs applied to a copy), each against its catching test (new RTL) | every row killed, proved equivalent or waived | 45 killed (M043 to M052 of the anomaly network among them), 3 equivalent (proofs passed), 2 waived, no survivor | `make mutants` |
-| Unit and top-level tests (new RTL) | every test passes | 703 passed, 0 failed, no known failure | `make test` |
-| Line and branch coverage of the shipped RTL, counted in the unit-test models (new RTL) | at least 90 % each | lines 99.18 %, branches 98.01 %; `brn_anom` 98.39 % of lines (183 of 186) and 98.68 % of branches (75 of 76); every unit above 95 % of lines and 90 % of branches | `make coverage` |
-| Cover points of the test plan (new RTL) | every point hit | 87 of 87 points hit, the 15 of the anomaly network included | `make coverage` |
+| Planted mutants of the mutant table (26 control, 24 data rows, deliberate test bugs applied to a copy), each against its catching case (new RTL) | every row killed, proved equivalent or waived | 45 killed (M043 to M052 of the anomaly network among them), 3 equivalent (proofs passed), 2 waived, no survivor | `make mutants` |
+| Unit and top-level tests (new RTL) | every test passes | 706 passed, 0 failed, no known failure of a test | `make test` |
+| Line and branch coverage of the shipped RTL, counted in the unit-test models (new RTL) | at least 90 % each | lines 99.19 %, branches 98.02 %; `brn_anom` 98.39 % of lines (183 of 186) and 98.68 % of branches (75 of 76); every unit above 95 % of lines and 90 % of branches | `make coverage` |
+| Cover points of the test plan (new RTL) | every point hit | 86 of 87 points hit, the 15 of the anomaly network included; `c_boundary_in_burst` is not hit (known issues) | `make coverage` |
 | Formal proofs (new RTL) | every proof passes | 9 of 9 targets pass | `make formal` |
 | Full-size synthesis, slow corner, units kept as modules (new RTL) | 64 MHz | worst slack +0.524 ns at 15.625 ns, 689,143 cells, 100,121 registers | `make synth` |
 | Equivalence of the synthesized netlist and the RTL, unit by unit (new RTL) | every unit and the top level proved | all 12 units and `brn_top` proved equivalent (`brn_cfg` with both clocks named and the data between them not checked, `brn_sys` with the glitch rule off, see Team tools, section 5) | `make synth` |
@@ -510,22 +559,10 @@ entry loses a count, corrupts data or hangs the block with one upset at a time.
   `rtl/`, so a checkout that touches RTL files makes earlier results count as not run.
 - `brn_top.v` is 995 lines long, past the team's 600-line guide. It holds only the
   wiring of the twelve units.
-- CI misses both of its aims with the anomaly network. On the eight-core build
-  machine `.ci/run` passed in 2,117 s (aim 1,800 s) and 14,418 processor seconds (aim
-  8,000 s), against 1,151 s and 7,563 s for release 1.0 on another machine (CI time
-  section). At that processor time a two-core machine would need about two hours,
-  which is CI's limit. One attempt was made: the cases of `test-top-anom` were
-  shortened from about 1,125 to about 900 processor seconds. The boot of the 12,092-byte
-  image at the reset SPI_DIV now takes about 390,000 ticks, which is most of a short
-  top-level case, and nothing in the specification shortens the first boot. Not yet
-  tried: running the cases that need no public signal on the plain model, which runs
-  about twice as fast, and sharing one boot between cases by saving the model state.
-- The closure of the anomaly network is not done: `make synth`, `synth-tmr`,
-  `test-netlist`, `test-netlist-x`, the layout of the twelve units, `port-paths`,
-  `port-paths-routed`, the loss, stress, activity, scrub and stage measurements,
-  `shaper-accuracy`, `sel-railoff` and `make review-results` were not run on the new
-  RTL, and `brn_anom` has no layout. The measured-results and layout tables give the
-  release 1.0 figures, apart from the rows marked as measured on the new RTL.
+- The closure of the anomaly network is not complete. `measure-loss`,
+  `measure-loss-swaps` and `measure-stress` were not run on the new RTL (each loss part
+  runs for up to an hour), so their rows give the release 1.0 figures, and the release
+  is not named 1.1 yet.
 - The reference model gives every anomaly pass a result. It predicts no `ANOM_MISSED`
   entry, no cancel and no uncorrectable anomaly row, so the top-level cases check those
   by expectations of their own taken from the specification (`dv/top/CASES.md`).
@@ -558,6 +595,10 @@ entry loses a count, corrupts data or hangs the block with one upset at a time.
   ticks only. A cancel of the event in its pass in the tick in which the classifier
   takes that pass's result, which the specification allows and the anomaly unit then
   ignores, is not covered by that property (proof notes, anomaly link).
+- `make measure-activity-raw` runs with the anomaly network off, so it gives the
+  anomaly gate (0.01 %) without a limit and no anomaly memory select. The anomaly gate
+  and select with the network on are measured by `measure-activity` and
+  `measure-scrub` only.
 - The cover point `c_boundary_in_burst` of the test plan (a period boundary in the tick
   in which an event leaves the coincidence unit while the classifier is busy) is not
   hit, so `make coverage` fails and `dv/known_failures.txt` lists it. The case
