@@ -148,6 +148,7 @@ make measure-top  # loss, stress and activity measurements at the top level (out
 make measure-scrub  # scrub pass time at 200,000 and 400,000 events/s, activity with the scrub on (outside CI)
 make measure-stage         # stage of a full image at the reset value of SPI_DIV (outside CI)
 make measure-activity-raw  # activity at 1,000 events/s with raw events and housekeeping on (outside CI)
+make sim-TARGET     # a test target under the team simulator instead of Verilator (outside CI)
 make test-fixtures  # image builder and parser against the reference image (part of make test)
 make check-spec     # RTL, register headers and system model against the specification (part of make test)
 make format-check   # Verible format check of every RTL file, one file at a time
