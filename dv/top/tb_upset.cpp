@@ -86,9 +86,17 @@ std::vector<std::string> ram_arrays(const Probe& probe) {
 
 // ---- Triplicated registers ---------------------------------------------------------------
 
-BENCH_CASE(upset_tmr_copies, BenchOptions{.rate = 100000}) {
+// The upsets run through boundaries that meet events in flight with the images and
+// stimulus of the case's own seed, which reach the cover point of a boundary in a burst,
+// so the case boots alone.
+TEST_CASE(upset_tmr_copies) {
   Probe probe;
   REQUIRE(load_probe(probe));
+  BenchOptions options;
+  options.rate = 100000;
+  Bench bench(options);
+  bench.reset_and_configure();
+  REQUIRE(bench.boot());
   bench.periods(1, kSpacing, 10000);
   TopEnv& env = bench.env();
 
