@@ -102,6 +102,10 @@ module brn_sel (
   wire [NUM_RAILS*SENSE_W-1:0] acquire_mean;
   wire [NUM_RAILS-1:0] dead;
 
+  // trip_pulse marks the over-threshold cause alone, like its RAIL_TRIP entry. A refused
+  // acquisition is a trip as well and is counted with it.
+  wire [NUM_RAILS-1:0] any_trip_pulse = trip_pulse | acquire_fail_pulse;
+
   genvar rail;
   generate
     for (rail = 0; rail < NUM_RAILS; rail = rail + 1) begin : g_rail
@@ -162,7 +166,7 @@ module brn_sel (
       ) u_trips (
           .clk     (clk),
           .rst_n   (rst_n),
-          .we      (trip_pulse[rail] && trips_q != 8'hFF),
+          .we      (any_trip_pulse[rail] && trips_q != 8'hFF),
           .wdata   (trips_q + 8'd1),
           .q       (trips_q),
           .mismatch()
