@@ -61,11 +61,12 @@ struct Outputs {
   bool     log_valid    = false;
   uint32_t log_data     = 0;
   bool     log_drop     = false;
+  uint32_t rail_trips   = 0;
 };
 
 // One rail as the specification states it: baseline with 8 fractional bits,
 // reference = baseline + outstanding expected steps, ages of the last two trips
-// in second ticks (255 = none).
+// in second ticks (255 = none), trips of either cause since reset (saturating).
 struct Rail {
   bool    rail_en     = false;
   int     state       = kOff;
@@ -79,6 +80,7 @@ struct Rail {
   int64_t holdoff     = 0;
   int     age_new     = 255;
   int     age_old     = 255;
+  int     trips       = 0;
 };
 
 struct Events {
@@ -116,6 +118,7 @@ class Model {
     for (int r = 0; r < kRails; ++r) {
       if (rails_[r].rail_en) out.rail_en |= 1u << r;
       out.rail_status |= static_cast<uint32_t>(rails_[r].state & 7) << (4 * r);
+      out.rail_trips |= static_cast<uint32_t>(rails_[r].trips & 0xFF) << (8 * r);
       if (rails_[r].state == kDead) {
         out.rail_status |= 1u << (16 + r);
         out.latchup_mask |= chmask_seen_[r];
@@ -230,6 +233,7 @@ class Model {
           n.masked = false;
           n.over = 0;
           n.holdoff = holdoff_ms * kTicksPerMs - 1;
+          n.trips = std::min(cur.trips + 1, 255);
           if (cur.age_old < window) {
             n.state = kDead;
             ev.perm_off = true;

@@ -79,12 +79,14 @@ class Bench {
     return level;
   }
 
-  void load_step(int rail, int codes, bool notice) {
-    if (notice) {
-      in.notice    = true;
-      in.cmd_rail  = rail;
-      in.cmd_value = codes & 0xFFF;
-    }
+  void notice(int rail, int codes) {
+    in.notice    = true;
+    in.cmd_rail  = rail;
+    in.cmd_value = codes & 0xFFF;
+  }
+
+  void load_step(int rail, int codes, bool announced) {
+    if (announced) notice(rail, codes);
     sense.add_load_step(rail, tick + 1, codes);
     load[rail] += codes;
   }
@@ -141,7 +143,7 @@ class Bench {
     bool same = dut->rail_en == want.rail_en && dut->chan_en == want.chan_en &&
                 dut->latchup_mask == want.latchup_mask && dut->rail_status == want.rail_status &&
                 dut->rail_dead_pulse == want.dead_pulse && dut->m_log_valid == want.log_valid &&
-                dut->log_drop_pulse == want.log_drop;
+                dut->log_drop_pulse == want.log_drop && dut->rail_trips == want.rail_trips;
     if (want.log_valid) same = same && dut->m_log_data == want.log_data;
     if (same) {
       brn::note_check();
@@ -156,7 +158,8 @@ class Bench {
                          << int(dut->m_log_valid) << ":0x" << dut->m_log_data << "/"
                          << int(want.log_valid) << ":0x" << want.log_data << std::dec << " drop "
                          << int(dut->log_drop_pulse) << "/" << int(want.log_drop) << " dead "
-                         << int(dut->rail_dead_pulse) << "/" << int(want.dead_pulse));
+                         << int(dut->rail_dead_pulse) << "/" << int(want.dead_pulse) << " trips 0x"
+                         << std::hex << dut->rail_trips << "/0x" << want.rail_trips << std::dec);
     }
     if (mismatches > 20) throw brn::TestAbort();
   }
@@ -219,6 +222,8 @@ class Bench {
   std::array<int, 16> packed_steps_{-1};
 
   int state(int rail) const { return (dut->rail_status >> (4 * rail)) & 7; }
+
+  int trips(int rail) const { return (dut->rail_trips >> (8 * rail)) & 0xFF; }
 
   bool wait_state(int rail, int wanted, uint64_t limit) {
     return run_until([&] { return state(rail) == wanted; }, limit);
@@ -507,6 +512,103 @@ TEST_CASE(commanded_steps_no_false_trip) {
               static_cast<unsigned long long>(bench.tick), bench.logs.size());
 }
 
+// ---- Trip count ------------------------------------------------------------------
+
+#define SEL_TRIPS_COPIES(index)                                                          \
+  std::array<CData*, 3> {                                                                \
+    &root->brn_sel__DOT__g_rail__BRA__##index##__KET____DOT__u_trips__DOT__copy_a_reg,   \
+        &root->brn_sel__DOT__g_rail__BRA__##index##__KET____DOT__u_trips__DOT__copy_b_reg, \
+        &root->brn_sel__DOT__g_rail__BRA__##index##__KET____DOT__u_trips__DOT__copy_c_reg  \
+  }
+
+// Trip count of a rail in every copy of its register and in the model
+void preset_trips(Bench& bench, int rail, int count) {
+  auto* root = bench.dut->rootp;
+  const std::array<std::array<CData*, 3>, kRails> copies{
+      SEL_TRIPS_COPIES(0), SEL_TRIPS_COPIES(1), SEL_TRIPS_COPIES(2), SEL_TRIPS_COPIES(3)};
+  for (CData* copy : copies[rail]) *copy = static_cast<CData>(count);
+  bench.model.rail_mut(rail).trips = count;
+}
+
+// A notice of a load that never comes leaves the mean 3 x RAIL_TOL under R, so the
+// acquisition after the window is refused. The notice is withdrawn in the hold-off
+// and the rail comes back ON.
+void refuse_acquisition(Bench& bench, int rail) {
+  const int step = 3 * bench.model.config.tol;
+  bench.notice(rail, step);
+  REQUIRE(bench.wait_state(rail, sel::kHoldoff, kOnTicks));
+  CHECK_EQ(int((bench.dut->rail_en >> rail) & 1), 0);
+  bench.seconds(1);
+  bench.notice(rail, -step);
+  bench.step();
+}
+
+TEST_CASE(trip_count_both_causes) {
+  constexpr int kRail = 2;
+  Bench bench;
+  bench.model.config.window = 1;
+  all_on(bench, 1u << kRail);
+  CHECK_EQ(bench.dut->rail_trips, 0u);
+
+  // Refused acquisition
+  refuse_acquisition(bench, kRail);
+  bench.run(10);
+  CHECK_EQ(bench.count_logs(sel::kLogAcquireFail, kRail), 1);
+  CHECK_EQ(bench.count_logs(sel::kLogTrip, kRail), 0);
+  CHECK_EQ(bench.dut->rail_trips, 1u << (8 * kRail));
+  REQUIRE(bench.wait_state(kRail, sel::kOn, kHoldoffTicks + kOnTicks + 200));
+
+  // Over-threshold trip
+  CHECK_GE(latch(bench, kRail, 900), 0);
+  bench.run(10);
+  CHECK_EQ(bench.count_logs(sel::kLogTrip, kRail), 1);
+  CHECK_EQ(bench.dut->rail_trips, 2u << (8 * kRail));
+  bench.seconds(1);
+  REQUIRE(bench.wait_state(kRail, sel::kOn, kHoldoffTicks + kOnTicks + 200));
+
+  // Saturation at 255, one trip of each cause
+  preset_trips(bench, kRail, 254);
+  refuse_acquisition(bench, kRail);
+  CHECK_EQ(bench.trips(kRail), 255);
+  REQUIRE(bench.wait_state(kRail, sel::kOn, kHoldoffTicks + kOnTicks + 200));
+  CHECK_GE(latch(bench, kRail, 900), 0);
+  bench.run(10);
+  CHECK_EQ(bench.trips(kRail), 255);
+  CHECK_EQ(bench.dut->rail_trips, 255u << (8 * kRail));
+  CHECK_EQ(bench.count_logs(sel::kLogAcquireFail, kRail), 2);
+  CHECK_EQ(bench.count_logs(sel::kLogTrip, kRail), 2);
+  CHECK_EQ(bench.count_logs(sel::kLogPermOff), 0);
+  CHECK_EQ(bench.mismatches, 0);
+}
+
+// RAIL_EN cleared in the tick the refused mean is judged: the trip wins and counts,
+// and the hold-off ends in OFF
+TEST_CASE(refused_acquisition_meets_rail_en_clear) {
+  constexpr int kRail = 1;
+  Bench bench;
+  all_on(bench, 1u << kRail);
+  bench.notice(kRail, 3 * bench.model.config.tol);
+  // The strobe of the 16th sample has just been clocked, so the next tick judges it
+  REQUIRE(bench.run_until(
+      [&] {
+        const sel::Rail& rail = bench.model.rail(kRail);
+        return bench.in.strobe && bench.in.rail == kRail && rail.state == sel::kAcquire &&
+               rail.acq_count == 15;
+      },
+      kOnTicks));
+  bench.in.rail_en_req &= ~(1u << kRail);
+  bench.run(4);
+  CHECK_EQ(int((bench.dut->rail_en >> kRail) & 1), 0);
+  CHECK_EQ(bench.state(kRail), int(sel::kHoldoff));
+  bench.run(10);
+  CHECK_EQ(bench.count_logs(sel::kLogAcquireFail, kRail), 1);
+  CHECK_EQ(bench.trips(kRail), 1);
+  CHECK(bench.wait_state(kRail, sel::kOff, kHoldoffTicks + 10));
+  CHECK_EQ(bench.count_logs(sel::kLogRepower, kRail), 0);
+  CHECK_EQ(bench.trips(kRail), 1);
+  CHECK_EQ(bench.mismatches, 0);
+}
+
 // ---- Trip window, permanent off and clear ---------------------------------------
 
 // Trips the rail once; the second ticks come while the rail re-powers.
@@ -657,6 +759,10 @@ std::vector<TmrRef> tmr_registers(Bench& bench) {
       SEL_TMR(brn_sel__DOT__u_steps__DOT__u_chan_en, 16),
       SEL_TMR(brn_sel__DOT__u_log__DOT__u_state, 153),
       SEL_TMR(brn_sel__DOT__u_log__DOT__u_log_drop__DOT__g_tmr__DOT__u_drop_pending, 6),
+      SEL_TMR(brn_sel__DOT__g_rail__BRA__0__KET____DOT__u_trips, 8),
+      SEL_TMR(brn_sel__DOT__g_rail__BRA__1__KET____DOT__u_trips, 8),
+      SEL_TMR(brn_sel__DOT__g_rail__BRA__2__KET____DOT__u_trips, 8),
+      SEL_TMR(brn_sel__DOT__g_rail__BRA__3__KET____DOT__u_trips, 8),
       SEL_RAIL_TMR(0),
       SEL_RAIL_TMR(1),
       SEL_RAIL_TMR(2),
