@@ -6,6 +6,8 @@
 #include <string>
 
 #include "brn_bench.h"
+#include "brn_model_rails.h"
+#include "brn_tb_regs_tlm.h"
 
 using namespace brn;
 
@@ -459,6 +461,281 @@ TEST_CASE(latchup_during_swap) {
   check_rail_entries(entries, kLogRailRepower, 1, kRail);
   CHECK_EQ(count_code(entries, kLogRailPermOff), 0);
   bench.summary("latchup_during_swap");
+  env.check_clean();
+}
+
+// ---- Cases against the supervisor model ---------------------------------------------------
+
+namespace {
+
+// Both images are bad, so the boot ends in the safe set after two header reads. The
+// sink never stalls, so a housekeeping packet is offered as soon as it starts.
+BenchOptions short_boot() {
+  BenchOptions options;
+  options.rate         = 5000;
+  options.corrupt_a    = Corruption::kMagic;
+  options.load_b       = false;
+  options.backpressure = Backpressure{1.0, 0.0, 0, 0};
+  return options;
+}
+
+constexpr int      kNotice         = 96;  // 3 x RAIL_TOL
+constexpr uint64_t kSnapshotWindow = 12;  // ticks before the first offer that may hold the snapshot
+
+model::RailSettings quick_rails() {
+  model::RailSettings settings;
+  settings.on_step.fill(static_cast<int>(kRailBase));
+  settings.holdoff_ms = 1;
+  settings.settle     = 16;
+  settings.mask_time  = 16;
+  return settings;
+}
+
+// The sense model runs without noise here, so a powered rail reads kRailBase in every
+// sample and the rail words of a housekeeping packet hold still between rail events.
+struct ModelledRails {
+  ModelledRails(TopEnv& env, const model::RailSettings& settings) : env(env), settings(settings), model(settings) {}
+  ModelledRails(const ModelledRails&) = delete;
+  ModelledRails& operator=(const ModelledRails&) = delete;
+
+  TopEnv&             env;
+  model::RailSettings settings;
+  model::RailModel    model;
+  RailWatch           watch;
+};
+
+// Tick in which a register write takes effect, two ticks after the later handshake.
+uint64_t write_tick(TopEnv& env, uint16_t address, uint32_t data) {
+  const int id = env.axil().write(address, data);
+  REQUIRE(env.run_until([&] { return env.axil().done(id); }, 2000));
+  const AxilResult& result = env.axil().result(id);
+  CHECK_EQ(int(result.resp), int(kRespOkay));
+  return std::max(result.accept_tick, result.data_tick) + 2;
+}
+
+// Settings of the model written to the registers, then RAIL_EN for every rail.
+void power_rails(ModelledRails& rails) {
+  TopEnv& env = rails.env;
+  const model::RailSettings& settings = rails.settings;
+  env.sense().set_noise(0.0);
+  for (int rail = 0; rail < 4; ++rail) {
+    CHECK(env.write_ok(reg::kRailDelta0 + 4 * rail, settings.delta[rail]));
+    CHECK(env.write_ok(reg::kRailOnStep0 + 4 * rail, settings.on_step[rail]));
+    CHECK_EQ(env.read(reg::kRailChmask0 + 4 * rail), uint32_t(settings.chmask[rail]));
+  }
+  CHECK(env.write_ok(reg::kRailTol, settings.tol));
+  CHECK(env.write_ok(reg::kRailHoldoff, settings.holdoff_ms));
+  CHECK(env.write_ok(reg::kRailSettle, settings.settle));
+  CHECK(env.write_ok(reg::kRailMaskTime, settings.mask_time));
+  CHECK(env.write_ok(reg::kRailWindow, settings.window));
+  CHECK(env.write_ok(reg::kRailBaseShift, settings.base_shift));
+
+  rails.watch.attach(env);
+  env.add_hook([&rails](uint64_t tick) {
+    Vbrn_top& top = rails.env.top();
+    if (top.sense_strobe) rails.model.sample(tick, top.sense_rail & 3, static_cast<uint16_t>(top.sense_data));
+  });
+  rails.model.request(write_tick(env, reg::kRailEn, 0xF), 0xF);
+  REQUIRE(wait_rail_status(env, all_on(), 20000));
+}
+
+// The notice is written a quarter of a sample period after a strobe of its rail, so it
+// reaches the rail between two of the rail's samples, where the model places it,
+// whatever the bus delay.
+void notice(ModelledRails& rails, int rail, int value) {
+  TopEnv& env = rails.env;
+  REQUIRE(!rails.watch.samples[rail].empty());
+  uint64_t target = rails.watch.samples[rail].back().tick + 16;
+  while (target < env.now()) target += kSamplePeriod;
+  env.run(target - env.now());
+
+  const uint32_t command = reg::kCmdRailNotice | uint32_t(rail) << 8 | (uint32_t(value) & 0xFFF) << 16;
+  const uint64_t tick    = write_tick(env, reg::kCommand, command);
+  const uint64_t strobe  = rails.watch.samples[rail].back().tick;
+  CHECK_GE(tick, strobe + 6);
+  CHECK_LE(tick, strobe + 56);
+  rails.model.step(tick, rail, value);
+}
+
+bool wait_falls(ModelledRails& rails, int rail, std::size_t count, uint64_t limit) {
+  return rails.env.run_until([&] { return rails.watch.falls[rail].size() >= count; }, limit);
+}
+
+std::vector<Packet> housekeeping_packets(const Epoch& epoch) {
+  std::vector<Packet> result;
+  for (const Packet& packet : epoch.packets) {
+    if (packet.type == kPacketHousekeep && packet.words.size() == std::size_t(kHousekeepPayload + 5)) {
+      result.push_back(packet);
+    }
+  }
+  return result;
+}
+
+// A PPS edge with HK_PERIOD at 1 brings one housekeeping packet.
+Packet housekeeping_after_edge(ModelledRails& rails) {
+  TopEnv& env = rails.env;
+  const std::size_t before = housekeeping_packets(env.epoch()).size();
+  const uint64_t edge = env.now() + 1000;
+  env.pps_at(edge);
+  rails.model.second(edge + 3);
+  REQUIRE(env.run_until([&] { return housekeeping_packets(env.epoch()).size() > before; }, 20000));
+  return housekeeping_packets(env.epoch()).back();
+}
+
+// Rail words 6 to 12 against the model. The trip count goes first, so that it gives
+// the FAIL line when it is wrong.
+void check_rail_words(ModelledRails& rails, const Packet& packet, const char* label) {
+  REQUIRE(packet.offer_tick > kSnapshotWindow);
+  const model::RailWords expected = rails.model.words_at(packet.offer_tick - kSnapshotWindow);
+  for (uint64_t tick = packet.offer_tick - kSnapshotWindow + 1; tick < packet.offer_tick; ++tick) {
+    if (rails.model.words_at(tick) != expected) {
+      FAIL_CHECK(label << ": the model's rail words change at tick " << tick << ", inside the snapshot window");
+      return;
+    }
+  }
+  const int order[] = {12, 6, 7, 8, 9, 10, 11};
+  for (int word : order) {
+    const uint32_t wanted = expected.words[word - model::kHkFirstRailWord];
+    const uint32_t seen   = packet.payload(word);
+    note_check();
+    if (seen != wanted) {
+      FAIL_CHECK(label << " word " << word << ": model 0x" << std::hex << wanted << ", packet 0x" << seen << std::dec);
+    }
+  }
+  std::printf("  %s: trips 0x%08x, status 0x%08x, latch-up mask 0x%04x\n", label, packet.payload(reg::kHkRailTrips),
+              packet.payload(reg::kHkRailStatus), packet.payload(reg::kHkLatchupMask));
+}
+
+// Supervisor entries of the event log, in order, against the model's events.
+void check_rail_log(ModelledRails& rails) {
+  TopEnv& env = rails.env;
+  std::vector<std::pair<uint8_t, uint32_t>> seen;
+  for (const LogEntry& entry : log_entries(env.epoch())) {
+    if (entry.code >= model::kLogRailTrip && entry.code <= model::kLogAcquireFail) {
+      seen.push_back({entry.code, entry.argument});
+    }
+  }
+  std::vector<std::pair<uint8_t, uint32_t>> wanted;
+  for (const model::RailLogEvent& event : rails.model.log_events(env.now())) {
+    wanted.push_back({event.code, event.argument});
+  }
+  CHECK_EQ(seen.size(), wanted.size());
+  for (std::size_t index = 0; index < std::min(seen.size(), wanted.size()); ++index) {
+    note_check();
+    if (seen[index] != wanted[index]) {
+      FAIL_CHECK("rail log entry " << index << ": model code 0x" << std::hex << int(wanted[index].first)
+                                   << " argument 0x" << wanted[index].second << ", log code 0x"
+                                   << int(seen[index].first) << " argument 0x" << seen[index].second << std::dec);
+    }
+  }
+}
+
+// rail_en edges against the model. The first rise of each rail follows the RAIL_EN
+// write, whose path through the register file is not the supervisor's, so it may lie
+// a few ticks from the model's. Every later edge is exact.
+void check_rail_edges(ModelledRails& rails) {
+  constexpr uint64_t kFirstRiseSlack = 6;
+  TopEnv& env = rails.env;
+  std::array<std::vector<uint64_t>, 4> rises;
+  std::array<std::vector<uint64_t>, 4> falls;
+  for (const model::RailEdge& edge : rails.model.edges(env.now())) {
+    (edge.rise ? rises : falls)[edge.rail].push_back(edge.tick);
+  }
+  for (int rail = 0; rail < 4; ++rail) {
+    CHECK_EQ(rails.watch.rises[rail].size(), rises[rail].size());
+    CHECK_EQ(rails.watch.falls[rail].size(), falls[rail].size());
+    for (std::size_t index = 0; index < std::min(rises[rail].size(), rails.watch.rises[rail].size()); ++index) {
+      const uint64_t seen = rails.watch.rises[rail][index];
+      if (index == 0) {
+        CHECK_LE(seen, rises[rail][index] + kFirstRiseSlack);
+        CHECK_GE(seen + kFirstRiseSlack, rises[rail][index]);
+      } else {
+        CHECK_EQ(seen, rises[rail][index]);
+      }
+    }
+    for (std::size_t index = 0; index < std::min(falls[rail].size(), rails.watch.falls[rail].size()); ++index) {
+      CHECK_EQ(rails.watch.falls[rail][index], falls[rail][index]);
+    }
+  }
+}
+
+}  // namespace
+
+// ---- A refused acquisition before a housekeeping packet ---------------------------------
+
+// The notice announces a load that never comes, so the mean after the mask window lies
+// 3 x RAIL_TOL under the reference and the acquisition is refused.
+BENCH_CASE(refused_acquisition_before_housekeeping, short_boot()) {
+  constexpr int kRail = 2;
+  TopEnv& env = bench.env();
+  ModelledRails rails(env, quick_rails());
+  power_rails(rails);
+
+  notice(rails, kRail, kNotice);
+  REQUIRE(wait_falls(rails, kRail, 1, 8000));
+  CHECK_EQ(env.read(reg::kRailStatus), with_state(all_on(), kRail, kStateHoldoff));
+
+  CHECK(env.write_ok(reg::kHkPeriod, 1));
+  const Packet packet = housekeeping_after_edge(rails);
+  check_rail_words(rails, packet, "housekeeping packet after the refused acquisition");
+  const model::RailWords after = rails.model.words_at(env.now());
+  CHECK_EQ(after.words[6], 1u << (8 * kRail));
+
+  env.run(6000);
+  CHECK_EQ(rails.model.state_at(env.now(), kRail), model::kRailHoldoff);
+  check_rail_log(rails);
+  check_rail_edges(rails);
+  CHECK_EQ(rails.model.out_of_order(), 0);
+  CHECK(!(env.read(reg::kIrqStatus) & reg::kIrqRailOff));
+  CHECK_EQ(env.read(reg::kLatchupMask), 0u);
+  CHECK_GE(bench.compare(), 1);
+  bench.summary("refused_acquisition_before_housekeeping");
+  env.check_clean();
+}
+
+// ---- Both kinds of trip in one window ---------------------------------------------------
+
+// A latch-up trips the rail, the re-powered rail is accepted, and a notice with no load
+// behind it gives a refused acquisition. The rail then re-powers with that notice still
+// in its reference, so its next acquisition is refused too, and that third trip of the
+// window turns the rail off for good.
+BENCH_CASE(trip_and_refused_acquisition_in_window, short_boot()) {
+  constexpr int kRail = 1;
+  TopEnv& env = bench.env();
+  bench.check_mask = false;
+  ModelledRails rails(env, quick_rails());
+  const uint16_t others = uint16_t(0xFFFF & ~rails.settings.chmask[kRail]);
+  rails.watch.on_fall = [&](uint64_t tick, int rail) {
+    if (rail == kRail && rails.watch.falls[kRail].size() == 3) env.epoch().model->set_enable(tick + 3, others);
+  };
+  power_rails(rails);
+  const uint64_t holdoff = uint64_t(rails.settings.holdoff_ms) * kTicksPerMs;
+
+  env.sense().inject_latchup(kRail, env.now() + 200, kLatchExtra);
+  REQUIRE(wait_falls(rails, kRail, 1, 2000));
+  REQUIRE(wait_rail_status(env, kStateOn << (4 * kRail), holdoff + 8000, 7u << (4 * kRail)));
+
+  notice(rails, kRail, kNotice);
+  REQUIRE(wait_falls(rails, kRail, 2, 8000));
+  CHECK(env.write_ok(reg::kHkPeriod, 1));
+  const Packet first = housekeeping_after_edge(rails);
+  check_rail_words(rails, first, "housekeeping packet after two trips");
+  const model::RailWords after = rails.model.words_at(env.now());
+  CHECK_EQ(after.words[6], 2u << (8 * kRail));
+
+  REQUIRE(wait_falls(rails, kRail, 3, holdoff + 8000));
+  const Packet second = housekeeping_after_edge(rails);
+  check_rail_words(rails, second, "housekeeping packet after the third trip");
+  CHECK_EQ(rails.model.state_at(env.now(), kRail), model::kRailDead);
+
+  env.run(6000);
+  check_rail_log(rails);
+  check_rail_edges(rails);
+  CHECK_EQ(rails.model.out_of_order(), 0);
+  CHECK(env.read(reg::kIrqStatus) & reg::kIrqRailOff);
+  CHECK_EQ(env.read(reg::kLatchupMask), uint32_t(rails.settings.chmask[kRail]));
+  CHECK_GE(bench.compare(), 2);
+  bench.summary("trip_and_refused_acquisition_in_window");
   env.check_clean();
 }
 
