@@ -130,3 +130,35 @@ from the Anomaly network section of the Interface Specification and the Anomaly 
 subsection of the classifier details: the one event that an error ends is excused
 from the record comparison and moved from its class bin to RELOAD, and after an upset
 of the anomaly unit a flag may be lost only inside the upset window.
+
+## Latch-up supervisor cases
+
+The two cases below of `tb_rails` (target `test-top-rails`) start from one shared boot
+in which both images are bad, so the safe set is active a few thousand ticks after
+reset. They set RAIL_SETTLE and RAIL_MASK_TIME to 16 samples, RAIL_HOLDOFF to 1 ms and
+RAIL_ON_STEP to 600 codes, power all four rails and run the sense model without noise,
+so that a powered rail reads 600 in every sample. The supervisor model
+(`dv/model/brn_model_rails.h`) follows the latch-up supervisor details of the Interface
+Specification tick by tick from the sense samples, the RAIL_EN write, the notices and
+the second ticks. It predicts the rail words 6 to 12 of every housekeeping packet, the
+supervisor's log entries in order and every edge of `rail_en`. The first rise of each
+rail may lie up to 6 ticks from the model's, because the model places the RAIL_EN write
+two ticks after its handshake. Every other edge must fall on the model's tick.
+
+| Case | Stimulus | Checks |
+|---|---|---|
+| `refused_acquisition_before_housekeeping` | rail 2 ON, RAIL_NOTICE of 96 codes (3 x RAIL_TOL) with no load behind it, then HK_PERIOD 1 and a PPS edge while the rail holds off | housekeeping words 6 to 12 equal to the model (word 12 first), one ACQUIRE_FAIL with the mean 600, rail 2 in HOLDOFF, no RAIL_OFF interrupt, `rail_en` edges and histogram packets equal to the model |
+| `trip_and_refused_acquisition_in_window` | a latch-up of rail 1, the re-powered rail accepted, then a notice of 96 codes, a housekeeping packet, the re-power that is refused again and a second housekeeping packet | trips 2 and then 3 in byte 1 of word 12, the third trip inside RAIL_WINDOW turns the rail off for good (ACQUIRE_FAIL and RAIL_PERM_OFF, LATCHUP_MASK 0x0FC0, RAIL_OFF interrupt), words 6 to 12, log entries, edges and histogram packets equal to the model |
+
+### Trip count of a refused acquisition
+
+Both cases fail on the design of this version, and every check but word 12 passes.
+
+| Case | Stimulus | Model | Design |
+|---|---|---|---|
+| `refused_acquisition_before_housekeeping` | rail 2 ON, RAIL_NOTICE of 96 codes with the current unchanged, the acquisition after the mask window refused, then a housekeeping packet | word 12 0x00010000 (one trip of rail 2) | 0x00000000 |
+| `trip_and_refused_acquisition_in_window` | one over-threshold trip and one refused acquisition of rail 1, a housekeeping packet, a second refused acquisition and a second packet | 0x00000200, then 0x00000300 | 0x00000100 in both packets |
+
+The design counts the over-threshold trip and takes the refused acquisitions into the
+trip window, since the third trip turns the rail off for good, but it leaves them out
+of the trip count of word 12.
