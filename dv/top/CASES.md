@@ -149,16 +149,3 @@ two ticks after its handshake. Every other edge must fall on the model's tick.
 |---|---|---|
 | `refused_acquisition_before_housekeeping` | rail 2 ON, RAIL_NOTICE of 96 codes (3 x RAIL_TOL) with no load behind it, then HK_PERIOD 1 and a PPS edge while the rail holds off | housekeeping words 6 to 12 equal to the model (word 12 first), one ACQUIRE_FAIL with the mean 600, rail 2 in HOLDOFF, no RAIL_OFF interrupt, `rail_en` edges and histogram packets equal to the model |
 | `trip_and_refused_acquisition_in_window` | a latch-up of rail 1, the re-powered rail accepted, then a notice of 96 codes, a housekeeping packet, the re-power that is refused again and a second housekeeping packet | trips 2 and then 3 in byte 1 of word 12, the third trip inside RAIL_WINDOW turns the rail off for good (ACQUIRE_FAIL and RAIL_PERM_OFF, LATCHUP_MASK 0x0FC0, RAIL_OFF interrupt), words 6 to 12, log entries, edges and histogram packets equal to the model |
-
-### Trip count of a refused acquisition
-
-Both cases fail on the design of this version, and every check but word 12 passes.
-
-| Case | Stimulus | Model | Design |
-|---|---|---|---|
-| `refused_acquisition_before_housekeeping` | rail 2 ON, RAIL_NOTICE of 96 codes with the current unchanged, the acquisition after the mask window refused, then a housekeeping packet | word 12 0x00010000 (one trip of rail 2) | 0x00000000 |
-| `trip_and_refused_acquisition_in_window` | one over-threshold trip and one refused acquisition of rail 1, a housekeeping packet, a second refused acquisition and a second packet | 0x00000200, then 0x00000300 | 0x00000100 in both packets |
-
-The design counts the over-threshold trip and takes the refused acquisitions into the
-trip window, since the third trip turns the rail off for good, but it leaves them out
-of the trip count of word 12.
