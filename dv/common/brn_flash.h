@@ -55,6 +55,7 @@ class SpiFlash {
   void set_block_erase_ticks(uint64_t ticks) { block_erase_ticks_ = ticks; }
   void set_program_ticks(uint64_t ticks) { program_ticks_ = ticks; }
   bool write_enabled() const { return write_enable_; }
+  int bits_taken() const { return bit_count_; }  // of the byte in progress
 
   // One call per tick with the pin values of that tick; returns spi_miso for the tick.
   bool step(uint64_t tick, bool cs_n, bool sclk, bool mosi);
