@@ -2,6 +2,7 @@
 // tb_top.cpp : top-level cases of brn_top against the reference model
 // ============================================================================
 
+#include <algorithm>
 #include <cmath>
 #include <cstdio>
 #include <set>
@@ -751,5 +752,186 @@ void reboot_case(Bench& bench, uint32_t divider) {
 BENCH_CASE(reboot_spi_div_0, BenchOptions{.rate = 20000, .budget = 60000000}) { reboot_case(bench, 0); }
 
 BENCH_CASE(reboot_spi_div_15, BenchOptions{.rate = 20000, .budget = 60000000}) { reboot_case(bench, 15); }
+
+// ---- Writes during the boot ------------------------------------------------------------
+
+namespace {
+
+constexpr uint32_t spec_reset(uint16_t offset) {
+  for (const spec::RegisterReset& item : spec::kRegisterResets) {
+    if (item.offset == offset) return item.value;
+  }
+  return ~0u;
+}
+
+constexpr uint32_t kBootSpiDiv    = spec_reset(reg::kSpiDiv);
+constexpr uint64_t kPartBusyTicks = 100000;
+
+// Reset with the given write presented in the first tick after it, ahead of the
+// settings of the options.
+void reset_with_first_write(Bench& bench, uint16_t address, uint32_t value) {
+  TopEnv& env = bench.env();
+  env.reset();
+  const int first = env.axil().write(address, value, 0xF, true);
+  env.axil().write(reg::kChanEn, bench.options().chan_en);
+  env.axil().write(reg::kPeriodLen, bench.options().period_len);
+  env.axil().write(reg::kCtrl, bench.options().ctrl);
+  env.run_until([&] { return env.axil().idle(); }, 5000);
+
+  const AxilResult& result = env.axil().result(first);
+  REQUIRE(result.done);
+  CHECK_EQ(int(result.resp), int(kRespOkay));
+  CHECK_EQ(result.offer_tick, env.epoch().origin);
+  CHECK_LE(result.accept_tick, env.epoch().origin + kInitTicks + 2);
+  const uint64_t executed = std::max(result.accept_tick, result.data_tick) + 1;
+  const auto&    commands = env.flash().commands();
+  if (!commands.empty()) {
+    std::printf("  write of 0x%03x executed in tick %llu, chip select of the first flash command low from tick %llu\n",
+                address, static_cast<unsigned long long>(executed),
+                static_cast<unsigned long long>(commands[0].start_tick - 1));
+  }
+}
+
+// Half periods and chip-select gaps of flash commands [first, last) at one divider
+void check_spi_timing(TopEnv& env, std::size_t first, std::size_t last, uint32_t divider) {
+  const uint64_t half     = divider + 1;
+  const auto&    commands = env.flash().commands();
+  CHECK_LE(last, commands.size());
+  for (std::size_t index = first; index < last && index < commands.size(); ++index) {
+    const FlashCommand& command = commands[index];
+    if (command.min_half != half || command.max_half != half || command.cs_high_before < 8 * half) {
+      FAIL_CHECK("flash command " << index << " (" << std::hex << int(command.opcode) << "h at 0x" << command.address
+                                  << std::dec << ", tick " << command.start_tick << "): half periods "
+                                  << command.min_half << " to " << command.max_half << " ticks, chip select high "
+                                  << command.cs_high_before << " ticks before it; SPI_DIV " << divider << " gives "
+                                  << half << " and at least " << 8 * half);
+    } else {
+      note_check();
+    }
+  }
+}
+
+// IMAGE_BAD of A, then of B, as the prediction gives
+void check_image_bad_entries(const Epoch& epoch, const model::BootPrediction& expected) {
+  std::vector<uint32_t> wanted;
+  if (expected.result_a != kBootGood) wanted.push_back(uint32_t(kSourceA) | uint32_t(expected.result_a) << 2);
+  if (expected.result_a != kBootGood && expected.result_b != kBootGood) {
+    wanted.push_back(uint32_t(kSourceB) | uint32_t(expected.result_b) << 2);
+  }
+  std::vector<uint32_t> seen;
+  for (const LogEntry& entry : entries_with(epoch, reg::kLogImageBad)) seen.push_back(entry.argument);
+  CHECK_EQ(seen.size(), wanted.size());
+  for (std::size_t index = 0; index < seen.size() && index < wanted.size(); ++index) {
+    CHECK_EQ(seen[index], wanted[index]);
+  }
+}
+
+}  // namespace
+
+// SPI_DIV 0 is written as the boot's first status poll starts. The boot keeps the reset
+// divider, and the REBOOT after it runs at the written one.
+TEST_CASE(boot_spi_div_write_during_boot) {
+  BenchOptions options;
+  options.rate      = 0;
+  options.corrupt_a = Corruption::kMagic;
+  options.corrupt_b = Corruption::kMagic;
+  Bench bench(options);
+  TopEnv& env = bench.env();
+  reset_with_first_write(bench, reg::kSpiDiv, 0);
+  REQUIRE(bench.boot(false));
+  env.run(3000);
+
+  // Boot at the reset divider
+  bench.check_boot_registers();
+  CHECK_EQ(bench.boot_status(), uint32_t(kBootBadHeader) | uint32_t(kBootBadHeader) << 4 | reg::kBootSafe |
+                                    reg::kBootDone);
+  CHECK_EQ(env.read(reg::kSpiDiv), 0u);
+  const std::size_t boot_commands = env.flash().commands().size();
+  CHECK_EQ(boot_commands, 4u);
+  boot_flash_checks(env, bench.prediction());
+  check_spi_timing(env, 0, boot_commands, kBootSpiDiv);
+  if (boot_commands) CHECK_GE(env.flash().commands()[0].start_tick, env.epoch().origin + 8 * (kBootSpiDiv + 1));
+  boot_log_checks(env, bench.prediction());
+  check_image_bad_entries(env.epoch(), bench.prediction());
+
+  // REBOOT at the written divider
+  CHECK(!(env.read(reg::kStatus) & reg::kStatusCfgBusy));
+  CHECK(env.write_ok(reg::kIrqStatus, reg::kIrqBootDone));
+  CHECK_EQ(int(env.write(reg::kCommand, reg::kCmdReboot)), int(kRespOkay));
+  bool finished = false;
+  for (int poll = 0; poll < 40 && !finished; ++poll) {
+    env.run(500);
+    finished = !(env.read(reg::kStatus) & reg::kStatusCfgBusy);
+  }
+  REQUIRE(finished);
+  const auto& commands = env.flash().commands();
+  CHECK_EQ(commands.size(), boot_commands + 4);
+  check_spi_timing(env, boot_commands, commands.size(), 0);
+  const uint32_t results = uint32_t(kBootBadHeader) | uint32_t(kBootBadHeader) << 4 | reg::kBootDone;
+  CHECK_EQ(env.read(reg::kBootStatus) & ~reg::kBootSafe, results);
+  CHECK(env.read(reg::kIrqStatus) & reg::kIrqBootDone);
+  CHECK_EQ(env.read(reg::kBank1Record), 0u);
+  std::printf("  %zu boot and %zu REBOOT flash commands, tick %llu\n", boot_commands, commands.size() - boot_commands,
+              static_cast<unsigned long long>(env.now()));
+  env.check_clean();
+}
+
+// FLASH_TIMEOUT 1 is written as the boot starts, and the part is busy for 100,000 ticks
+// from the end of the read of A. The polls of B run under the reset time-out, so B is
+// read once the part is idle and fails at its length.
+TEST_CASE(boot_flash_timeout_write_during_boot) {
+  BenchOptions options;
+  options.rate      = 0;
+  options.corrupt_a = Corruption::kMagic;
+  options.corrupt_b = Corruption::kLength;
+  Bench bench(options);
+  TopEnv& env = bench.env();
+
+  uint64_t busy_until = 0;
+  env.add_hook([&](uint64_t tick) {
+    const auto& commands = env.flash().commands();
+    if (busy_until || commands.empty()) return;
+    const FlashCommand& last = commands.back();
+    if (last.opcode == 0x03 && last.address == kImageAAddress && last.end_tick) {
+      busy_until = tick + kPartBusyTicks;
+      env.flash().set_busy_until(busy_until);
+    }
+  });
+  reset_with_first_write(bench, reg::kFlashTimeout, 1);
+  REQUIRE(bench.boot(false));
+  env.run(3000);
+
+  REQUIRE(busy_until != 0);
+  bench.check_boot_registers();
+  CHECK_EQ(bench.boot_status(), uint32_t(kBootBadHeader) | uint32_t(kBootBadLength) << 4 | reg::kBootSafe |
+                                    reg::kBootDone);
+  CHECK_EQ(env.read(reg::kFlashTimeout), 1u);
+  boot_flash_checks(env, bench.prediction());
+  check_spi_timing(env, 0, env.flash().commands().size(), kBootSpiDiv);
+
+  // Busy polls, then the read of B
+  const auto& commands = env.flash().commands();
+  REQUIRE(commands.size() >= 4);
+  const FlashCommand& read_b = commands.back();
+  CHECK_EQ(int(read_b.opcode), 0x03);
+  CHECK_EQ(read_b.address, kImageBAddress);
+  CHECK_GE(read_b.start_tick, busy_until);
+  int busy_polls = 0;
+  for (std::size_t index = 2; index + 1 < commands.size(); ++index) {
+    CHECK_EQ(int(commands[index].opcode), 0x05);
+    busy_polls += commands[index].busy_seen;
+  }
+  CHECK_GT(busy_polls, 0);
+
+  // Log
+  const auto entries = log_entries(env.epoch());
+  CHECK_EQ(count_code(entries, reg::kLogFlashTimeout), 0);
+  CHECK_EQ(count_code(entries, reg::kLogSafeMode), 1);
+  check_image_bad_entries(env.epoch(), bench.prediction());
+  boot_log_checks(env, bench.prediction());
+  std::printf("  %d polls saw the part busy, read of B from tick %llu, BOOT_STATUS 0x%x\n", busy_polls,
+              static_cast<unsigned long long>(read_b.start_tick), bench.boot_status());
+  env.check_clean();
+}
 
 int main(int argc, char** argv) { return brn::run(argc, argv); }
