@@ -934,4 +934,137 @@ TEST_CASE(boot_flash_timeout_write_during_boot) {
   env.check_clean();
 }
 
+// ---- One-tick resets -------------------------------------------------------------------
+
+namespace {
+
+// rst_n low for one rising edge. Each change of rst_n is evaluated on its own right
+// after the previous edge, because the simulator takes the disable condition of an
+// assertion from the value before the evaluation that holds the edge.
+void one_tick_reset(TopEnv& env) {
+  env.top().rst_n = 0;
+  env.top().eval();
+  env.reset(1);
+  env.top().rst_n = 1;
+  env.top().eval();
+}
+
+// Outputs after the reset edge, and accesses presented in the first tick after it
+void after_one_tick_reset(Bench& bench) {
+  TopEnv& env = bench.env();
+  const TopOutputs& out = env.outputs();
+  CHECK(out.cs_n);
+  CHECK(!out.sclk);
+  CHECK(!out.mosi);
+  CHECK(!out.axil.awready && !out.axil.wready && !out.axil.arready && !out.axil.bvalid && !out.axil.rvalid);
+  CHECK(!out.tvalid);
+  CHECK_EQ(int(out.rail_en), 0);
+  CHECK_EQ(int(out.chan_en), 0);
+  CHECK(!out.irq);
+
+  const int status = env.axil().read(reg::kBootStatus, true);
+  const int write  = env.axil().write(reg::kChanEn, bench.options().chan_en, 0xF, true);
+  env.axil().write(reg::kPeriodLen, bench.options().period_len);
+  env.axil().write(reg::kCtrl, bench.options().ctrl);
+  env.run_until([&] { return env.axil().idle(); }, 5000);
+  for (const int id : {status, write}) {
+    const AxilResult& result = env.axil().result(id);
+    REQUIRE(result.done);
+    CHECK_EQ(int(result.resp), int(kRespOkay));
+    CHECK_EQ(result.offer_tick, env.epoch().origin);
+    CHECK_LE(result.accept_tick, env.epoch().origin + kInitTicks + 2);
+  }
+  CHECK_EQ(env.axil().result(status).data, 0u);
+  const uint32_t flags = env.read(reg::kStatus);
+  CHECK(flags & reg::kStatusInitDone);
+  CHECK(flags & reg::kStatusCfgBusy);
+}
+
+// The boot after the reset with its flash commands from first, then two periods
+void boot_after_one_tick_reset(Bench& bench, std::size_t first) {
+  TopEnv& env = bench.env();
+  REQUIRE(bench.boot());
+  bench.check_boot_registers();
+  const auto& commands = env.flash().commands();
+  REQUIRE(commands.size() > first);
+  boot_flash_checks(env, bench.prediction(), first);
+  check_spi_timing(env, first, commands.size(), kBootSpiDiv);
+  CHECK_GE(commands[first].start_tick, env.epoch().origin + 8 * (kBootSpiDiv + 1));
+
+  // An edge within PPS_TOL of the reset would only re-align the flywheel.
+  const uint64_t first_edge_from = env.epoch().origin + spec_reset(reg::kPpsTol);
+  if (env.now() < first_edge_from) env.run(first_edge_from - env.now());
+  bench.periods(2, kSpacing);
+  boot_log_checks(env, bench.prediction());
+  check_image_bad_entries(env.epoch(), bench.prediction());
+  CHECK_GE(bench.compare(), 2);
+  CHECK_EQ(env.epochs().size(), 2u);
+}
+
+}  // namespace
+
+TEST_CASE(reset_one_tick_after_boot) {
+  BenchOptions options;
+  options.rate      = 20000;
+  options.corrupt_a = Corruption::kMagic;
+  options.corrupt_b = Corruption::kFormat;
+  Bench bench(options);
+  TopEnv& env = bench.env();
+  bench.reset_and_configure();
+  REQUIRE(bench.boot(false));
+  bench.check_boot_registers();
+  env.run(3000);
+  boot_log_checks(env, bench.prediction());
+  CHECK(!env.sink().mid_packet());
+
+  const std::size_t first = env.flash().commands().size();
+  one_tick_reset(env);
+  after_one_tick_reset(bench);
+  boot_after_one_tick_reset(bench, first);
+  env.check_clean();
+}
+
+// The reset edge comes with SCLK high inside an address byte of the read of A.
+TEST_CASE(reset_one_tick_mid_command) {
+  BenchOptions options;
+  options.rate      = 20000;
+  options.corrupt_a = Corruption::kMagic;
+  options.corrupt_b = Corruption::kFormat;
+  Bench bench(options);
+  TopEnv& env = bench.env();
+  bench.reset_and_configure();
+  const auto& commands = env.flash().commands();
+  REQUIRE(env.run_until(
+      [&] {
+        const TopOutputs& out = env.outputs();
+        const int bits = env.flash().bits_taken();
+        return !out.cs_n && out.sclk && bits >= 1 && bits <= 6 && !commands.empty() &&
+               commands.back().opcode == 0x03 && commands.back().bytes_out == 0;
+      },
+      5000));
+
+  const std::size_t first    = commands.size();
+  const uint64_t    reset_at = env.now();
+  const int         bits     = env.flash().bits_taken();
+  one_tick_reset(env);
+  after_one_tick_reset(bench);
+  CHECK_EQ(commands[first - 1].end_tick, reset_at + 1);
+  boot_after_one_tick_reset(bench, first);
+
+  // The cut inside a byte is the one flash error allowed
+  const std::string cut = "chip select rose inside a byte at tick " + std::to_string(reset_at + 1);
+  int cut_seen = 0;
+  for (const std::string& text : env.flash().errors()) {
+    if (text == cut) ++cut_seen;
+    else FAIL_CHECK("flash: " << text);
+  }
+  for (const std::string& text : env.errors()) FAIL_CHECK(text);
+  for (const std::string& text : env.sink().errors()) FAIL_CHECK("stream: " << text);
+  for (const std::string& text : env.axil().errors()) FAIL_CHECK("AXI4-Lite: " << text);
+  CHECK_EQ(cut_seen, 1);
+  CHECK(env.errors().empty());
+  std::printf("  reset in tick %llu, %d bits of an address byte taken\n", static_cast<unsigned long long>(reset_at),
+              bits);
+}
+
 int main(int argc, char** argv) { return brn::run(argc, argv); }
