@@ -163,6 +163,10 @@
 `define BRN_SPI_BLOCK_ERASE      8'hD8
 `define BRN_SPI_SLOT_B_PREFIX    8'h01
 
+// ---- Reset values of SPI_DIV and FLASH_TIMEOUT ------------------------------
+`define BRN_SPI_DIV_RESET        4'd1
+`define BRN_FLASH_TIMEOUT_RESET  16'd512
+
 // ---- Uploads ------------------------------------------------------------------
 `define BRN_OP_ERASE             8'h20
 `define BRN_OP_PROGRAM           8'h21
