@@ -90,6 +90,14 @@ module brn_cfg (
 
   localparam [1:0] MODE_REGION = 2'd1;
 
+  // ---- Flash settings -----------------------------------------------------------
+
+  // The boot runs at the reset values of SPI_DIV and FLASH_TIMEOUT, and a write during
+  // the boot acts from the next sequence on. BOOT_DONE is taken after its vote.
+  wire        boot_done = boot_status[9];
+  wire [ 3:0] spi_div_selected = boot_done ? spi_div : `BRN_SPI_DIV_RESET;
+  wire [15:0] flash_timeout_selected = boot_done ? flash_timeout : `BRN_FLASH_TIMEOUT_RESET;
+
   // ---- Byte engine and sequencer ----------------------------------------------
 
   // A recovery restarts the byte engine and the sequencer, so no command is left half sent.
@@ -135,7 +143,7 @@ module brn_cfg (
       .clk_free       (clk_free),
       .tick_en        (tick_en),
       .rst_n          (sub_rst_n),
-      .spi_div        (spi_div),
+      .spi_div        (spi_div_selected),
       .s_byte_valid   (byte_valid || restart_fill),
       .s_byte_ready   (byte_ready),
       .s_byte_data    (byte_valid ? byte_data : 8'hFF),
@@ -160,7 +168,7 @@ module brn_cfg (
       .clk_free       (clk_free),
       .tick_en        (tick_en),
       .rst_n          (sub_rst_n),
-      .flash_timeout  (flash_timeout),
+      .flash_timeout  (flash_timeout_selected),
       .s_req_valid    (seq_req_valid),
       .s_req_ready    (seq_req_ready),
       .s_req_op       (seq_req_op),

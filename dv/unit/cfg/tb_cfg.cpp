@@ -201,31 +201,45 @@ TEST_CASE(both_bad_writes_safe_set) {
   check_spi_timing(bench, 1, false);
 }
 
-// ---- Flash busy at boot ---------------------------------------------------------------
+// ---- Flash busy -----------------------------------------------------------------------
 
+// The boot polls at the reset value of FLASH_TIMEOUT, so the time-outs of both images are
+// reached in a stage, at the written value of 1.
 TEST_CASE(flash_busy_longer_than_timeout) {
   Bench bench;
-  const auto image_a = make_image(0x0A0A, 41);
-  const auto image_b = make_image(0x0B0B, 42);
+  const auto image_a = make_image(0x0A0A, 41, {brn::Corruption::kMagic, 0});
+  const auto image_b = make_image(0x0B0B, 42, {brn::Corruption::kMagic, 0});
   load_flash(bench, image_a, image_b);
   bench.dut().flash_timeout = 1;
-  bench.flash().set_busy_until(400000);
   bench.reset();
   REQUIRE(bench.wait_boot());
+  CHECK_EQ(bench.dut().boot_status, boot_status(2, 2, true));
+  check_writes(bench.writes, 0, safe_writes(), "safe set");
+
+  const auto& commands = bench.flash().commands();
+  const std::size_t boot_commands = commands.size();
+  const std::size_t boot_writes = bench.writes.size();
+  bench.logs.clear();
+  bench.flash().set_busy_until(bench.now() + 400000);
+  bench.request_reboot();
+  bench.step();
+  REQUIRE(bench.wait_idle());
 
   CHECK_EQ(bench.dut().boot_status, boot_status(5, 5, true));
   check_log(bench.logs, {{kLogTimeout, 0},
                          {kLogImageBad, bad_arg(brn::kSourceA, 5)},
                          {kLogTimeout, 0},
-                         {kLogImageBad, bad_arg(brn::kSourceB, 5)},
-                         {kLogSafeMode, 0}});
-  check_writes(bench.writes, 0, safe_writes(), "safe set");
+                         {kLogImageBad, bad_arg(brn::kSourceB, 5)}});
+  CHECK_EQ(bench.writes.size(), boot_writes);
+  CHECK(bench.swap_sets.empty());
+  check_last_record(bench, 1, brn::kSourceNone, 0, false, false);
 
-  // Every command was a status poll, and each sequence gave up after 65,536 ticks.
+  // Every command of the stage was a status poll, and each image gave up after 65,536 ticks.
   const auto timeouts = bench.logs_with(kLogTimeout);
   REQUIRE(timeouts.size() == 2);
-  for (const auto& command : bench.flash().commands()) CHECK_EQ(command.opcode, 0x05);
-  const uint64_t first_poll = bench.flash().commands().front().start_tick;
+  REQUIRE(commands.size() > boot_commands);
+  for (std::size_t index = boot_commands; index < commands.size(); ++index) CHECK_EQ(commands[index].opcode, 0x05);
+  const uint64_t first_poll = commands[boot_commands].start_tick;
   CHECK_GE(timeouts[0].tick - first_poll, uint64_t{65536});
   CHECK_LE(timeouts[0].tick - first_poll, uint64_t{65536 + 400});
   CHECK_GE(timeouts[1].tick - timeouts[0].tick, uint64_t{65536});
@@ -358,16 +372,31 @@ TEST_CASE(no_spurious_outputs_after_reset) {
   CHECK_EQ(bench.log_drops, uint64_t{0});
 }
 
+// The boot runs at the reset value whatever SPI_DIV holds, so the divider is measured on
+// the stage of a whole image that follows.
 void run_divider(int div) {
   Bench bench(60000000);
-  const auto image_a = make_image(0x0A0A, 60 + div);
-  const auto image_b = make_image(0x0B0B, 70 + div);
-  load_flash(bench, image_a, image_b);
+  const auto bad_a = make_image(0x0A0A, 160 + div, {brn::Corruption::kMagic, 0});
+  const auto bad_b = make_image(0x0B0B, 170 + div, {brn::Corruption::kMagic, 0});
+  load_flash(bench, bad_a, bad_b);
   bench.dut().spi_div = div;
   bench.reset();
-  REQUIRE(bench.wait_boot(30000000));
-  check_writes(bench.writes, 0, image_writes(image_a, 0), "image A");
-  check_spi_timing(bench, div, false);
+  REQUIRE(bench.wait_boot());
+  CHECK_EQ(bench.dut().boot_status, boot_status(2, 2, true));
+  check_spi_timing(bench, 1, false);
+
+  const auto image_a = make_image(0x0A1A, 60 + div);
+  bench.flash().load(brn::kImageAAddress, image_a);
+  const std::size_t boot_commands = bench.flash().commands().size();
+  const std::size_t boot_writes = bench.writes.size();
+  bench.logs.clear();
+  bench.request_reboot();
+  bench.step();
+  REQUIRE(bench.wait_idle(30000000));
+  check_writes(bench.writes, boot_writes, image_writes(image_a, 1), "image A");
+  check_log(bench.logs, {{kLogBootGood, good_arg(brn::kSourceA, 0x0A1A)}});
+  CHECK_EQ(bench.swap_sets.size(), std::size_t{1});
+  check_spi_timing(bench, div, false, boot_commands);
   const auto& read = bench.flash().commands().back();
   const double ticks_per_byte = double(read.end_tick - read.start_tick) / double(read.bytes_out + 4);
   std::printf("  SPI_DIV %d: half period %llu ticks, %.2f ticks per byte\n", div,
