@@ -268,6 +268,95 @@ TEST_CASE(flash_busy_shorter_than_timeout) {
   check_spi_timing(bench, 1, false);
 }
 
+// ---- Register writes during the boot -------------------------------------------------------
+
+// SPI_DIV is written while the boot's first status poll is on the pins. Every command of
+// the boot still runs at the reset value, and the stage that follows at the written one.
+void run_divider_write_during_boot(int div) {
+  Bench bench;
+  const auto image_a = make_image(0x0A0A, 191 + div, {brn::Corruption::kMagic, 0});
+  const auto image_b = make_image(0x0B0B, 195 + div, {brn::Corruption::kMagic, 0});
+  load_flash(bench, image_a, image_b);
+  bench.reset();
+  const auto& commands = bench.flash().commands();
+  REQUIRE(bench.run_until([&] { return !commands.empty(); }, 10000));
+  REQUIRE(commands.size() == 1 && commands[0].end_tick == 0);
+  bench.dut().spi_div = div;
+  REQUIRE(bench.wait_boot());
+
+  CHECK_EQ(bench.dut().boot_status, boot_status(2, 2, true));
+  check_log(bench.logs, {{kLogImageBad, bad_arg(brn::kSourceA, 2)},
+                         {kLogImageBad, bad_arg(brn::kSourceB, 2)},
+                         {kLogSafeMode, 0}});
+  REQUIRE(commands.size() == 4);
+  CHECK_EQ(commands[1].opcode, 0x03);
+  CHECK_EQ(commands[3].address, brn::kImageBAddress);
+  check_spi_timing(bench, 1, false);
+
+  const std::size_t boot_commands = commands.size();
+  bench.logs.clear();
+  bench.request_reboot();
+  bench.step();
+  REQUIRE(bench.wait_idle());
+  check_log(bench.logs, {{kLogImageBad, bad_arg(brn::kSourceA, 2)}, {kLogImageBad, bad_arg(brn::kSourceB, 2)}});
+  REQUIRE(commands.size() == boot_commands + 4);
+  check_spi_timing(bench, div, false, boot_commands);
+}
+
+TEST_CASE(spi_div_write_during_boot_0) { run_divider_write_during_boot(0); }
+TEST_CASE(spi_div_write_during_boot_2) { run_divider_write_during_boot(2); }
+
+// FLASH_TIMEOUT is written to 1 as the boot starts. After A's read the part stays busy
+// for 100,000 ticks, longer than the written time-out, so B must be polled at the reset
+// value until the part is idle. The stage that follows times out at the written value.
+TEST_CASE(flash_timeout_write_during_boot) {
+  constexpr uint64_t kBusyTicks = 100000;
+  Bench bench;
+  const auto image_a = make_image(0x0A0A, 201, {brn::Corruption::kMagic, 0});
+  const auto image_b = make_image(0x0B0B, 202, {brn::Corruption::kLength, 0});
+  load_flash(bench, image_a, image_b);
+  bench.reset();
+  REQUIRE(bench.run_until([&] { return bench.dut().init_done; }, 10000));
+  bench.dut().flash_timeout = 1;
+  const auto& commands = bench.flash().commands();
+  REQUIRE(bench.run_until([&] { return commands.size() >= 2 && commands[1].end_tick != 0; }, 100000));
+  CHECK_EQ(commands[1].opcode, 0x03);
+  const uint64_t idle_tick = bench.now() + kBusyTicks;
+  bench.flash().set_busy_until(idle_tick);
+  REQUIRE(bench.wait_boot());
+
+  CHECK_EQ(bench.dut().boot_status, boot_status(2, 3, true));
+  check_log(bench.logs, {{kLogImageBad, bad_arg(brn::kSourceA, 2)},
+                         {kLogImageBad, bad_arg(brn::kSourceB, 3)},
+                         {kLogSafeMode, 0}});
+  REQUIRE(commands.size() >= 4);
+  CHECK(commands[2].busy_seen);
+  CHECK_EQ(commands.back().opcode, 0x03);
+  CHECK_EQ(commands.back().address, brn::kImageBAddress);
+  CHECK_GE(commands.back().start_tick, idle_tick);
+  check_writes(bench.writes, 0, safe_writes(), "safe set");
+  check_spi_timing(bench, 1, false);
+
+  // A stage with the part busy again gives up on A after 65,536 ticks and reads B.
+  const std::size_t boot_commands = commands.size();
+  bench.logs.clear();
+  bench.flash().set_busy_until(bench.now() + kBusyTicks);
+  bench.request_reboot();
+  bench.step();
+  REQUIRE(bench.wait_idle());
+  check_log(bench.logs, {{kLogTimeout, 0},
+                         {kLogImageBad, bad_arg(brn::kSourceA, 5)},
+                         {kLogImageBad, bad_arg(brn::kSourceB, 3)}});
+  CHECK_EQ(bench.dut().boot_status, boot_status(5, 3, true));
+  const auto timeouts = bench.logs_with(kLogTimeout);
+  REQUIRE(timeouts.size() == 1);
+  REQUIRE(commands.size() > boot_commands);
+  const uint64_t first_poll = commands[boot_commands].start_tick;
+  CHECK_GE(timeouts[0].tick - first_poll, uint64_t{65536});
+  CHECK_LE(timeouts[0].tick - first_poll, uint64_t{65536 + 400});
+  check_spi_timing(bench, 1, false);
+}
+
 // ---- Reset, divider, back-pressure and boot time -------------------------------------------
 
 TEST_CASE(reset_during_boot_restarts) {
