@@ -464,7 +464,7 @@ def check_rtl_fields(report, spec, sources, by_name, defines):
     for suffix, want in (("MIN", scrub_period.low), ("MAX", scrub_period.high), ("RESET", scrub_period.reset)):
         report.expect("rtl_fields", f"brn_defs.vh: BRN_SCRUB_PERIOD_{suffix}", want,
                       verilog_eval(defines[f"BRN_SCRUB_PERIOD_{suffix}"], defines), "RTL")
-    for name in ("RAW_RATE", "RAW_BURST"):
+    for name in ("RAW_RATE", "RAW_BURST", "SPI_DIV", "FLASH_TIMEOUT"):
         report.expect("rtl_fields", f"brn_defs.vh: BRN_{name}_RESET", by_name[name].reset,
                       verilog_eval(defines[f"BRN_{name}_RESET"], defines), "RTL")
 

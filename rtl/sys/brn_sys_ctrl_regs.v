@@ -98,7 +98,7 @@ module brn_sys_ctrl_regs #(
 
   brn_tmr_reg #(
       .WIDTH      (4),
-      .RESET_VALUE(1)
+      .RESET_VALUE(`BRN_SPI_DIV_RESET)
   ) u_spi_div (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -110,7 +110,7 @@ module brn_sys_ctrl_regs #(
 
   brn_tmr_reg #(
       .WIDTH      (16),
-      .RESET_VALUE(512)
+      .RESET_VALUE(`BRN_FLASH_TIMEOUT_RESET)
   ) u_flash_timeout (
       .clk     (clk),
       .rst_n   (rst_n),
