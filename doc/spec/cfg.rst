@@ -459,7 +459,8 @@ FSM_RECOVER entry that finds an entry waiting is dropped and counted with
    ============== ==================================== ================================
    BOOT_GOOD      a boot or stage image is good        [1:0] source, [23:8] version
    IMAGE_BAD      an image or a reload fails           [1:0] source, [4:2] result
-   FLASH_TIMEOUT  a status poll times out              0
+   FLASH_TIMEOUT  a status poll of a boot, stage or    0
+                  reload read times out
    SAFE_MODE      the safe set was written             0
    FSM_RECOVER    an illegal state was found           1 (the engine's log source)
    SWAP_CANCELLED a reload request cancels a swap      [0] bank
