@@ -435,7 +435,8 @@ because ``ENABLE`` and ``ANOM_ENABLE`` are 0. Its field values are listed below 
    SHAPER       PZ (decay of 100 samples)                        25,472
    SHAPER       NORM_GAIN, NORM_SHIFT                            41,735, 32
    WINDOW       layers 0 to 5                                    32 ticks
-   RULE         F1 and F2, no anticoincidence                    1 (classify)
+   RULE         F1 and F2, neither AC1 nor AC2, whatever         1 (classify)
+                B1 and B2 (patterns 3, 7, 11 and 15)
    RULE         anticoincidence with any inner layer             2 (veto)
    RULE         every other pattern                              0
    GAIN         GAIN, OFFSET (every channel)                     4,096, 0
