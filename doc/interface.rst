@@ -249,9 +249,9 @@ voters and self-correction.
    0x098   ACT_CLEAR         WO     --            any write clears ACT_TICKS to SEL_COUNTERS, ACT_ANOM and SEL_ANOMALY
    0x09C   SCRUB_STATUS      RO     0             all memory kinds: [15:0] single-bit upsets, [31:16] uncorrectable, saturating
    0x0A0   RAIL_DELTA0..3    RW     200           [11:0] trip delta above the reference, at 0x0A0 + 4r
-   0x0B0   RAIL_ON_STEP0..3  RW     0             [11:0] expected current step at rail turn-on, at 0x0B0 + 4r
+   0x0B0   RAIL_ON_STEP0..3  RW     0             [11:0] expected current step at rail turn-on, unsigned, at 0x0B0 + 4r
    0x0C0   RAIL_CHMASK0..3   RW     see below     [15:0] channels powered by rail r, at 0x0C0 + 4r
-   0x0D0   CHAN_STEP0..7     RW     0             [11:0] expected step of channel 2i, [27:16] of channel 2i+1, at 0x0D0 + 4i
+   0x0D0   CHAN_STEP0..7     RW     0             [11:0] expected step of channel 2i, [27:16] of channel 2i+1, both unsigned, at 0x0D0 + 4i
    0x0F0   RAIL_TOL          RW     32            [11:0] tolerance on expected steps and re-acquisition
    0x0F4   RAIL_HOLDOFF      RW     10            [6:0] hold-off in ms, 1 to 100
    0x0F8   RAIL_SETTLE       RW     200           [11:0] settle after power-on in us (samples), 1 to 4095
