@@ -147,9 +147,9 @@ PPS and the second tick
 -----------------------
 
 ``pps`` passes through a two-stage synchronizer. A rising edge is recognized in the tick
-three ticks after the first tick that sampled ``pps`` high (edge tick). The flywheel
-counter ``F`` counts ticks since the last second tick. With ``E`` = 64,000,000 and
-``T`` = ``PPS_TOL``, the rules below apply in every tick.
+three ticks after the tick that ends with the first clock edge to sample ``pps`` high
+(edge tick). The flywheel counter ``F`` counts ticks since the last second tick. With
+``E`` = 64,000,000 and ``T`` = ``PPS_TOL``, the rules below apply in every tick.
 
 .. table:: Second-tick rules
 

@@ -199,12 +199,12 @@ Time
 
 ``LOCAL_TICK``, mission time and the flywheel count are 0 in the first tick after
 reset. The PPS input goes through three two-stage synchronizers whose outputs are
-voted, so that one upset stage cannot fake an edge. With s the first tick whose clock
-edge samples ``pps`` high, the voted level is high in s + 2 and the edge is recognized
-in tick s + 3, the edge tick. A ``pps`` that is high when reset ends gives an edge three
-ticks after reset. The second-tick rules are applied in every tick with the flywheel
-count ``F`` and ``PPS_TOL`` of that tick, and ``second_tick`` is high in the tick of the
-rule.
+voted, so that one upset stage cannot fake an edge. With s the tick that ends with the
+first clock edge to sample ``pps`` high, the voted level is high in s + 2 and the edge
+is recognized in tick s + 3, the edge tick. A ``pps`` that is high when reset ends gives
+an edge three ticks after reset. The second-tick rules are applied in every tick with
+the flywheel count ``F`` and ``PPS_TOL`` of that tick, and ``second_tick`` is high in the
+tick of the rule.
 
 The mission time load is taken at an edge in tick te when ``TIME_CTRL.ARM`` reads 1 in
 te. Mission time then equals the value that ``TIME_LOAD_HI`` and ``TIME_LOAD_LO`` hold
