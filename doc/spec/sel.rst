@@ -134,7 +134,8 @@ A step reaches the rail's state as follows.
    ============================ ==============================================================
    ON, no mask window           ``S := X`` (``B`` is held from now on), mask window of RAIL_MASK_TIME samples
    ON with a mask window        ``S := S + X``, the window restarts with RAIL_MASK_TIME samples
-   ACQUIRE                      ``S := S + X``, the acquisition is dropped and a new window starts
+   ACQUIRE                      ``S := S + X``, the acquisition is dropped, and the rail returns to ON
+                                (``RAIL_STATUS`` 3) with a new mask window of RAIL_MASK_TIME samples
    SETTLE                       ``S := S + X``, SETTLE lasts at least RAIL_MASK_TIME more samples
    HOLDOFF                      ``S := S + X``
    OFF, DEAD                    ignored
