@@ -960,7 +960,8 @@ does not start in that tick is skipped and counted in ``HK_SKIPPED``.
    5       [7:0] watchdog count in second ticks
    6       ``RAIL_STATUS``
    7       ``LATCHUP_MASK``
-   8, 9    last current sample of rail ``2i`` in [11:0] and of rail ``2i+1`` in [27:16]
+   8, 9    last current sample strobed for rail ``2i`` in [11:0] and for rail ``2i+1`` in [27:16],
+           in any rail state
    10, 11  baseline of rail ``2i`` in [11:0] and of rail ``2i+1`` in [27:16]
    12      trips of rail r since reset in [8r+7:8r], saturating at 255
    13      ``SCRUB_STATUS``
