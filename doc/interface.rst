@@ -920,8 +920,8 @@ the bucket is below one token.
    ======= =================================================================================
    0       trigger time ``t0`` (local tick)
    1, 2    mission time of the trigger, low, high
-   3       [15:0] hit mask, [21:16] layer pattern, [28:24] class, [29] ambiguous, [30] bank,
-           [31] period parity
+   3       [15:0] hit mask, [21:16] layer pattern, [28:24] winning class, also for an ambiguous event,
+           [29] ambiguous, [30] bank, [31] period parity
    4       winning score, signed, sign-extended
    5       runner-up score, signed, sign-extended
    6       margin, winning score minus runner-up score
