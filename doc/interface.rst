@@ -905,9 +905,9 @@ decided one after the other, the earlier trigger time first, and are offered in 
 
 While ``RAW_EN`` is 0 nothing is selected or counted, the prescale counts keep their
 values, and the bucket is held full (``B`` at the cap) with no ``t_last``, so the first
-selected event after ``RAW_EN`` is set gets ``d = 0``. ``RAW_RATE`` and ``RAW_BURST`` are
-read when an event is selected. An uncorrectable PRESCALE word reads as ``N = 0`` until
-region 0 of its bank is reloaded.
+selected event after ``RAW_EN`` is set gets ``d = 0`` and ``t_last`` takes its ``t0``.
+``RAW_RATE`` and ``RAW_BURST`` are read when an event is selected. An uncorrectable
+PRESCALE word reads as ``N = 0`` until region 0 of its bank is reloaded.
 
 A raw event with trigger time more than 2^31 ticks (33.5 s) after the previous selected
 event gets no credit, so with a low ``RAW_RATE`` and rare events it can be dropped while
