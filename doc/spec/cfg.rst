@@ -204,7 +204,8 @@ writes none. A reset restarts the boot from step 1.
 
 ``BOOT_STATUS`` gives the results of the last boot or stage. A stage clears both
 result fields when it starts. ``SAFE_MODE`` (bit 8) is set when the boot wrote the
-safe set, and ``BOOT_DONE`` (bit 9) stays set from the end of the boot until reset.
+safe set, and ``BOOT_DONE`` (bit 9) at the end of the boot. Both stay set until reset,
+also when a later stage or REBOOT leaves safe mode.
 ``cfg_busy`` is high from reset until the boot ends, and whenever a sequence runs
 or waits, including the wait for the shadow bank and a queued REBOOT.
 
