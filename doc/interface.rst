@@ -745,8 +745,9 @@ then read with command 03h and a 24-bit address, in one continuous read of the i
 Boot
 ----
 
-Boot starts when initialization ends, with the reset values of ``SPI_DIV`` and
-``FLASH_TIMEOUT``; a write to them affects later sequences only. It loads image A into bank 0, writing every table
+Boot starts when initialization ends. Every command and status poll of the boot runs at
+the reset values of ``SPI_DIV`` and ``FLASH_TIMEOUT`` until ``BOOT_STATUS.BOOT_DONE`` is
+set, whatever is written to them meanwhile. It loads image A into bank 0, writing every table
 and network row as the data arrives and computing every CRC on the way. If A is good,
 bank 0's record becomes {A, version, intact} and bank 0 is activated. If not, image B is
 loaded the same way; a good B is activated as {B, version, intact}. If both fail, the
