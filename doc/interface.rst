@@ -964,7 +964,7 @@ does not start in that tick is skipped and counted in ``HK_SKIPPED``.
    8, 9    last current sample strobed for rail ``2i`` in [11:0] and for rail ``2i+1`` in [27:16],
            in any rail state
    10, 11  baseline of rail ``2i`` in [11:0] and of rail ``2i+1`` in [27:16]
-   12      trips of rail r since reset in [8r+7:8r], saturating at 255
+   12      trips of rail r since reset, refused acquisitions included, in [8r+7:8r], saturating at 255
    13      ``SCRUB_STATUS``
    14-23   ``MEM_ERR0`` to ``MEM_ERR9``
    24      ``SCRUB_PASSES``
