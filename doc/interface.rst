@@ -147,9 +147,9 @@ PPS and the second tick
 -----------------------
 
 ``pps`` passes through a two-stage synchronizer. A rising edge is recognized in the tick
-three ticks after the first tick that sampled ``pps`` high (edge tick). The flywheel
-counter ``F`` counts ticks since the last second tick. With ``E`` = 64,000,000 and
-``T`` = ``PPS_TOL``, the rules below apply in every tick.
+three ticks after the tick that ends with the first clock edge to sample ``pps`` high
+(edge tick). The flywheel counter ``F`` counts ticks since the last second tick. With
+``E`` = 64,000,000 and ``T`` = ``PPS_TOL``, the rules below apply in every tick.
 
 .. table:: Second-tick rules
 
@@ -249,9 +249,9 @@ voters and self-correction.
    0x098   ACT_CLEAR         WO     --            any write clears ACT_TICKS to SEL_COUNTERS, ACT_ANOM and SEL_ANOMALY
    0x09C   SCRUB_STATUS      RO     0             all memory kinds: [15:0] single-bit upsets, [31:16] uncorrectable, saturating
    0x0A0   RAIL_DELTA0..3    RW     200           [11:0] trip delta above the reference, at 0x0A0 + 4r
-   0x0B0   RAIL_ON_STEP0..3  RW     0             [11:0] expected current step at rail turn-on, at 0x0B0 + 4r
+   0x0B0   RAIL_ON_STEP0..3  RW     0             [11:0] expected current step at rail turn-on, unsigned, at 0x0B0 + 4r
    0x0C0   RAIL_CHMASK0..3   RW     see below     [15:0] channels powered by rail r, at 0x0C0 + 4r
-   0x0D0   CHAN_STEP0..7     RW     0             [11:0] expected step of channel 2i, [27:16] of channel 2i+1, at 0x0D0 + 4i
+   0x0D0   CHAN_STEP0..7     RW     0             [11:0] expected step of channel 2i, [27:16] of channel 2i+1, both unsigned, at 0x0D0 + 4i
    0x0F0   RAIL_TOL          RW     32            [11:0] tolerance on expected steps and re-acquisition
    0x0F4   RAIL_HOLDOFF      RW     10            [6:0] hold-off in ms, 1 to 100
    0x0F8   RAIL_SETTLE       RW     200           [11:0] settle after power-on in us (samples), 1 to 4095
@@ -745,8 +745,9 @@ then read with command 03h and a 24-bit address, in one continuous read of the i
 Boot
 ----
 
-Boot starts when initialization ends, with the reset values of ``SPI_DIV`` and
-``FLASH_TIMEOUT``; a write to them affects later sequences only. It loads image A into bank 0, writing every table
+Boot starts when initialization ends. Every command and status poll of the boot runs at
+the reset values of ``SPI_DIV`` and ``FLASH_TIMEOUT`` until ``BOOT_STATUS.BOOT_DONE`` is
+set, whatever is written to them meanwhile. It loads image A into bank 0, writing every table
 and network row as the data arrives and computing every CRC on the way. If A is good,
 bank 0's record becomes {A, version, intact} and bank 0 is activated. If not, image B is
 loaded the same way; a good B is activated as {B, version, intact}. If both fail, the
@@ -905,9 +906,9 @@ decided one after the other, the earlier trigger time first, and are offered in 
 
 While ``RAW_EN`` is 0 nothing is selected or counted, the prescale counts keep their
 values, and the bucket is held full (``B`` at the cap) with no ``t_last``, so the first
-selected event after ``RAW_EN`` is set gets ``d = 0``. ``RAW_RATE`` and ``RAW_BURST`` are
-read when an event is selected. An uncorrectable PRESCALE word reads as ``N = 0`` until
-region 0 of its bank is reloaded.
+selected event after ``RAW_EN`` is set gets ``d = 0`` and ``t_last`` takes its ``t0``.
+``RAW_RATE`` and ``RAW_BURST`` are read when an event is selected. An uncorrectable
+PRESCALE word reads as ``N = 0`` until region 0 of its bank is reloaded.
 
 A raw event with trigger time more than 2^31 ticks (33.5 s) after the previous selected
 event gets no credit, so with a low ``RAW_RATE`` and rare events it can be dropped while
@@ -920,8 +921,8 @@ the bucket is below one token.
    ======= =================================================================================
    0       trigger time ``t0`` (local tick)
    1, 2    mission time of the trigger, low, high
-   3       [15:0] hit mask, [21:16] layer pattern, [28:24] class, [29] ambiguous, [30] bank,
-           [31] period parity
+   3       [15:0] hit mask, [21:16] layer pattern, [28:24] winning class, also for an ambiguous event,
+           [29] ambiguous, [30] bank, [31] period parity
    4       winning score, signed, sign-extended
    5       runner-up score, signed, sign-extended
    6       margin, winning score minus runner-up score
@@ -960,9 +961,10 @@ does not start in that tick is skipped and counted in ``HK_SKIPPED``.
    5       [7:0] watchdog count in second ticks
    6       ``RAIL_STATUS``
    7       ``LATCHUP_MASK``
-   8, 9    last current sample of rail ``2i`` in [11:0] and of rail ``2i+1`` in [27:16]
+   8, 9    last current sample strobed for rail ``2i`` in [11:0] and for rail ``2i+1`` in [27:16],
+           in any rail state
    10, 11  baseline of rail ``2i`` in [11:0] and of rail ``2i+1`` in [27:16]
-   12      trips of rail r since reset in [8r+7:8r], saturating at 255
+   12      trips of rail r since reset, refused acquisitions included, in [8r+7:8r], saturating at 255
    13      ``SCRUB_STATUS``
    14-23   ``MEM_ERR0`` to ``MEM_ERR9``
    24      ``SCRUB_PASSES``

@@ -204,7 +204,8 @@ writes none. A reset restarts the boot from step 1.
 
 ``BOOT_STATUS`` gives the results of the last boot or stage. A stage clears both
 result fields when it starts. ``SAFE_MODE`` (bit 8) is set when the boot wrote the
-safe set, and ``BOOT_DONE`` (bit 9) stays set from the end of the boot until reset.
+safe set, and ``BOOT_DONE`` (bit 9) at the end of the boot. Both stay set until reset,
+also when a later stage or REBOOT leaves safe mode.
 ``cfg_busy`` is high from reset until the boot ends, and whenever a sequence runs
 or waits, including the wait for the shadow bank and a queued REBOOT.
 
@@ -435,7 +436,8 @@ because ``ENABLE`` and ``ANOM_ENABLE`` are 0. Its field values are listed below 
    SHAPER       PZ (decay of 100 samples)                        25,472
    SHAPER       NORM_GAIN, NORM_SHIFT                            41,735, 32
    WINDOW       layers 0 to 5                                    32 ticks
-   RULE         F1 and F2, no anticoincidence                    1 (classify)
+   RULE         F1 and F2, neither AC1 nor AC2, whatever         1 (classify)
+                B1 and B2 (patterns 3, 7, 11 and 15)
    RULE         anticoincidence with any inner layer             2 (veto)
    RULE         every other pattern                              0
    GAIN         GAIN, OFFSET (every channel)                     4,096, 0
@@ -459,7 +461,8 @@ FSM_RECOVER entry that finds an entry waiting is dropped and counted with
    ============== ==================================== ================================
    BOOT_GOOD      a boot or stage image is good        [1:0] source, [23:8] version
    IMAGE_BAD      an image or a reload fails           [1:0] source, [4:2] result
-   FLASH_TIMEOUT  a status poll times out              0
+   FLASH_TIMEOUT  a status poll of a boot, stage or    0
+                  reload read times out
    SAFE_MODE      the safe set was written             0
    FSM_RECOVER    an illegal state was found           1 (the engine's log source)
    SWAP_CANCELLED a reload request cancels a swap      [0] bank
