@@ -92,7 +92,8 @@ SPI timing
 ~~~~~~~~~~
 
 The byte engine uses mode 0, most significant bit first. Every SCLK half period is
-``SPI_DIV`` + 1 ticks. ``SPI_DIV`` is taken when chip select falls and holds for the
+``SPI_DIV`` + 1 ticks. Until the boot ends, the engine takes the reset values of
+``SPI_DIV`` and ``FLASH_TIMEOUT`` in place of the registers. ``SPI_DIV`` is taken when chip select falls and holds for the
 whole command. MOSI changes together with the falling SCLK edge, and MISO is
 sampled in the last tick of the high half period, just before the falling edge.
 The timing rules are listed below.
@@ -107,6 +108,10 @@ The timing rules are listed below.
    chip select high between commands                      at least 8
    chip select high after reset before the first command  at least 8
    ===================================================== ================
+
+The first half period of the chip select high time between commands has the length of
+the command before. Each later one has the length that ``SPI_DIV`` gives when it starts,
+so a write to ``SPI_DIV`` between two commands shortens or lengthens the rest of the gap.
 
 Bytes of one command follow each other without a gap while the parser keeps up,
 so a byte takes 16 (``SPI_DIV`` + 1) ticks. When the read-data FIFO (two bytes)
