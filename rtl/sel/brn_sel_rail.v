@@ -204,16 +204,16 @@ module brn_sel_rail #(
 
   // ---- Baseline filter -------------------------------------------------------
 
-  wire signed [ACC_W:0] filter_diff = $signed(
-      {1'b0, sample_data, 8'd0}
-  ) - $signed(
-      {1'b0, baseline_acc_q}
-  );
-  wire signed [ACC_W:0] filter_move = filter_diff >>> base_shift;
-
+  // The step (S * 256 - A) >>> k is taken apart as S * 2^(8-k) - ceil(A / 2^k), so
+  // the shifts come first and one sum of four terms follows, in place of a subtract,
+  // a shift and an add in a row.
+  wire [ACC_W:0] sample_scaled = {1'b0, sample_data, 8'd0} >> base_shift;
+  wire [ACC_W:0] baseline_scaled = {1'b0, baseline_acc_q} >> base_shift;
+  wire baseline_rounds = |(baseline_acc_q & ~({ACC_W{1'b1}} << base_shift));
   // The sum stays inside 0 to 2^20 - 1, so its top bit is never set
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [ACC_W:0] filter_sum = {1'b0, baseline_acc_q} + filter_move;
+  wire [ACC_W:0] filter_sum = {1'b0, baseline_acc_q} + sample_scaled - baseline_scaled -
+      {{ACC_W{1'b0}}, baseline_rounds};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ---- Trip window -----------------------------------------------------------
