@@ -50,6 +50,11 @@ module brn_cfg_checker (
   localparam logic [3:0] ST_RESTART = 4'd14;
   localparam logic [7:0] SLOT_B_HIGH = 8'h01;
 
+  // A $past value is taken only when no reset edge lies between its tick and this one
+  logic past_valid;
+
+  always_ff @(posedge clk) past_valid <= rst_n;
+
   // ---- Handshakes ------------------------------------------------------------
 
   write_held :
@@ -104,11 +109,13 @@ module brn_cfg_checker (
   else $error("brn_cfg: swap set and clear in one tick");
 
   reload_done_owed :
-  assert property (@(posedge clk) disable iff (!rst_n) reload_done_valid |-> $past(reload_pending))
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid && reload_done_valid |-> $past(
+      reload_pending
+  ))
   else $error("brn_cfg: reload done without a reload request");
 
   boot_done_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(boot_done) |-> boot_done)
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid && $past(boot_done) |-> boot_done)
   else $error("brn_cfg: boot done fell");
 
   work_when_busy :
@@ -123,7 +130,7 @@ module brn_cfg_checker (
   else $error("brn_cfg: SCLK or MOSI active with chip select high");
 
   select_with_sclk_low :
-  assert property (@(posedge clk) disable iff (!rst_n) spi_cs_n != $past(
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid && spi_cs_n != $past(
       spi_cs_n
   ) |-> !spi_sclk && !$past(
       spi_sclk
@@ -158,7 +165,7 @@ module brn_cfg_checker (
   logic [7:0] pin_high;
   logic       sclk_prev;
 
-  wire        sclk_rise = spi_sclk && !sclk_prev;
+  wire        sclk_rise = past_valid && spi_sclk && !sclk_prev;
   wire  [7:0] pin_byte = {pin_shift[6:0], spi_mosi};
   wire        pin_write = (pin_opcode == 8'h02) || (pin_opcode == 8'h20) || (pin_opcode == 8'hD8);
 
