@@ -46,12 +46,15 @@ module brn_cover_top (
     end
   endfunction
 
+  // Values of the tick before count only when no reset edge lies between the two ticks
   logic [31:0] tick_earlier;
   logic        swap_set_earlier;
+  logic        past_valid;
 
   always_ff @(posedge clk) begin
     tick_earlier     <= local_tick;
     swap_set_earlier <= swap_set_valid;
+    past_valid       <= rst_n;
   end
 
   // ---- Corner cases of the requirements ---------------------------------------
@@ -67,14 +70,14 @@ module brn_cover_top (
   c_pps_jump_logged :
   cover property (@(posedge clk) rst_n && logged(log_valid, log_ready, log_data, EV_PPS_JUMP));
   c_local_tick_rollover :
-  cover property (@(posedge clk) rst_n && tick_earlier == 32'hFFFF_FFFF && local_tick == 32'd0);
+  cover property (@(posedge clk) rst_n && past_valid && tick_earlier == 32'hFFFF_FFFF && local_tick == 32'd0);
 
   // ---- Meetings across units --------------------------------------------------
 
   // A boundary is decided in the tick before boundary_pulse, and activate_ready marks
   // a forced one, so the set pulse is taken from the decision tick.
   c_boundary_takes_swap :
-  cover property (@(posedge clk) rst_n && boundary_pulse && !activate_ready && swap_set_earlier);
+  cover property (@(posedge clk) rst_n && past_valid && boundary_pulse && !activate_ready && swap_set_earlier);
 
   // ---- Memory-error actions ---------------------------------------------------
 

@@ -46,6 +46,12 @@ module brn_ecc_ram_checker #(
   // Any write after init that is not a functional write is a scrub write-back
   assign writeback  = ram_write && init_done && !write_fire;
 
+  // rst_n of the two ticks before, newest in bit 0. A $past value is taken only when
+  // no reset edge lies between its tick and this one.
+  logic [1:0] past_valid;
+
+  always_ff @(posedge clk) past_valid <= {past_valid[0], rst_n};
+
   // ---- Port rules ----------------------------------------------------------
 
   // A memory with its own port timing, such as the network row memory, sets
@@ -67,7 +73,9 @@ module brn_ecc_ram_checker #(
     else $error("%s: no response two cycles after an accepted read", NAME);
 
     no_response_without_read :
-    assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> $past(read_fire, 2))
+    assert property (@(posedge clk) disable iff (!rst_n) &past_valid && rsp_valid |-> $past(
+        read_fire, 2
+    ))
     else $error("%s: response without a read two cycles before", NAME);
 
     response_flags_exclusive :
@@ -89,7 +97,9 @@ module brn_ecc_ram_checker #(
     else $error("%s: scrub response missing or with the wrong address", NAME);
 
     no_scrub_response_without_read :
-    assert property (@(posedge clk) disable iff (!rst_n) scrub_rsp_valid |-> $past(scrub_fire, 2))
+    assert property (@(posedge clk) disable iff (!rst_n) &past_valid && scrub_rsp_valid |-> $past(
+        scrub_fire, 2
+    ))
     else $error("%s: scrub response without a scrub read", NAME);
 
     scrub_flags_exclusive :
@@ -213,7 +223,7 @@ module brn_ecc_ram_checker #(
     else $error("%s: corrected read flagged while the write-back slot is taken", NAME);
 
     flagged_read_not_stale :
-    assert property (@(posedge clk) disable iff (!rst_n) rsp_corrected |-> !read_stale)
+    assert property (@(posedge clk) disable iff (!rst_n) &past_valid && rsp_corrected |-> !read_stale)
     else $error("%s: corrected read flagged for a word written since the read", NAME);
   end
 

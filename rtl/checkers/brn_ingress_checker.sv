@@ -29,6 +29,12 @@ module brn_ingress_checker #(
     input logic        init_done
 );
 
+  // rst_n of the LATENCY ticks before, newest in bit 0. A $past value is taken only
+  // when no reset edge lies between its tick and this one.
+  logic [LATENCY-1:0] past_valid;
+
+  always_ff @(posedge clk) past_valid <= {past_valid[LATENCY-2:0], rst_n};
+
   // ---- Sample stream -------------------------------------------------------
 
   trigger_link_matches_samples :
@@ -40,6 +46,8 @@ module brn_ingress_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) |smp_trigger |-> smp_valid)
   else $error("ingress: trigger without a valid sample");
 
+  // Without the reset guard, as in the proof of the tag rule, which lets rst_n fall in
+  // any tick. The sample link is empty for LATENCY ticks after a reset edge.
   tag_of_port_tick :
   assert property (@(posedge clk) disable iff (!rst_n) smp_valid |-> smp_tag == {$past(
       cur_bank, LATENCY
@@ -51,7 +59,7 @@ module brn_ingress_checker #(
   else $error("ingress: tag is not the one of the port tick");
 
   slot_follows_counter :
-  assert property (@(posedge clk) disable iff (!rst_n) smp_valid && $past(
+  assert property (@(posedge clk) disable iff (!rst_n) &past_valid && smp_valid && $past(
       smp_valid
   ) |-> smp_slot == ($past(
       adc_frame, LATENCY
@@ -61,7 +69,7 @@ module brn_ingress_checker #(
   else $error("ingress: slot does not follow the frame marker");
 
   no_trigger_before_activation :
-  assert property (@(posedge clk) disable iff (!rst_n) |smp_trigger |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) &past_valid && |smp_trigger |-> $past(
       processing_en, LATENCY
   ))
   else $error("ingress: trigger while processing was off");
@@ -81,7 +89,7 @@ module brn_ingress_checker #(
   else $error("ingress: log entry dropped or changed while waiting");
 
   drop_follows_loss :
-  assert property (@(posedge clk) disable iff (!rst_n) log_drop_pulse |->
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid[0] && log_drop_pulse |->
       fn_uncorrectable != 0 || $past(
       log_drop_pulse
   ))

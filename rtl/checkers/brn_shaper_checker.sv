@@ -33,6 +33,11 @@ module brn_shaper_checker #(
     input logic        init_done
 );
 
+  // A $past value is taken only when no reset edge lies between its tick and this one
+  logic past_valid;
+
+  always_ff @(posedge clk) past_valid <= rst_n;
+
   // ---- Per-lane accounting -------------------------------------------------
 
   // Every trigger on the sample link gives exactly one result on its lane
@@ -127,7 +132,7 @@ module brn_shaper_checker #(
   else $error("shaper: log entry dropped or changed while waiting");
 
   drop_follows_loss :
-  assert property (@(posedge clk) disable iff (!rst_n) log_drop_pulse |->
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid && log_drop_pulse |->
       fn_uncorrectable != 0 || $past(
       log_drop_pulse
   ))

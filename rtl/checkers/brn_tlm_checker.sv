@@ -51,6 +51,11 @@ module brn_tlm_checker #(
   localparam logic [3:0] ST_COUNTERS = 4'd3;
   localparam logic [3:0] ST_CRC = 4'd6;
 
+  // A $past value is taken only when no reset edge lies between its tick and this one
+  logic past_valid;
+
+  always_ff @(posedge clk) past_valid <= rst_n;
+
   // ---- Stream --------------------------------------------------------------
 
   stream_held_until_taken :
@@ -112,13 +117,15 @@ module brn_tlm_checker #(
   else $error("brn_tlm: bad packet type or format in word 0");
 
   hist_sent_after_last :
-  assert property (@(posedge clk) disable iff (!rst_n) hist_sent |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid && hist_sent |-> $past(
       m_axis_tvalid && m_axis_tready && m_axis_tlast
   ))
   else $error("brn_tlm: hist_sent without a packet end");
 
   cut_short_not_sent :
-  assert property (@(posedge clk) disable iff (!rst_n) hist_sent |-> !$past(cut_short))
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid && hist_sent |-> !$past(
+      cut_short
+  ))
   else $error("brn_tlm: hist_sent for a packet cut short by the time-out");
 
   // ---- Inputs ----------------------------------------------------------------
@@ -237,7 +244,7 @@ module brn_tlm_checker #(
   else $error("brn_tlm: sampler holds both parities");
 
   hk_skip_only_when_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) hk_skip_pulse |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid && hk_skip_pulse |-> $past(
       hk_due && hk_pending
   ))
   else $error("brn_tlm: housekeeping skip without a pending packet");
