@@ -41,14 +41,18 @@ module brn_sel_checker (
   logic        judge_valid;
   logic [ 1:0] judge_rail;
   logic [11:0] judge_data;
-  logic        reset_seen;
 
   always_ff @(posedge clk) begin
     judge_valid <= rst_n && sense_strobe;
     judge_rail  <= sense_rail;
     judge_data  <= sense_data;
-    reset_seen  <= rst_n;
   end
+
+  // rst_n of the three ticks before, newest in bit 0. A $past value is taken only when
+  // no reset edge lies between its tick and this one.
+  logic [2:0] past_valid;
+
+  always_ff @(posedge clk) past_valid <= {past_valid[1:0], rst_n};
 
   // ---- Over-threshold count and rail-off timer per rail ---------------------
 
@@ -106,14 +110,16 @@ module brn_sel_checker (
       !(armed[r] && age[r] >= RAIL_OFF_LIMIT && rail_en[r]));
 
     a_over_count_matches :
-    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      !supervising[r] || count[r] == over_count[2*r+:2]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+      past_valid[0] && supervising[r] |-> count[r] == over_count[2*r+:2]);
 
     a_rail_en_states :
     assert property (@(posedge clk) disable iff (!rst_n) rail_en[r] |-> supervising[r]);
 
     a_rail_en_request :
-    assert property (@(posedge clk) disable iff (!rst_n) rail_en[r] |-> $past(rail_en_req[r]));
+    assert property (@(posedge clk) disable iff (!rst_n) past_valid[0] && rail_en[r] |-> $past(
+        rail_en_req[r]
+    ));
 
     a_status_state :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -154,13 +160,7 @@ module brn_sel_checker (
   assert property (@(posedge clk) disable iff (!rst_n) rail_dead_pulse |-> |rail_status[19:16]);
 
   a_chan_en_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n, 1
-  ) && $past(
-      rst_n, 2
-  ) && $past(
-      rst_n, 3
-  ) |-> chan_en == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) &past_valid |-> chan_en == $past(
       chan_en_req, 3
   ));
 

@@ -63,7 +63,7 @@ module brn_sys_checker #(
   localparam logic [1:0] R_EXEC = 2'd1;
   localparam int EXEC_LIMIT = 256;
 
-  // One tick out of reset before $past is meaningful
+  // A $past value is taken only when no reset edge lies between its tick and this one
   logic past_valid;
 
   always_ff @(posedge clk) past_valid <= rst_n;
@@ -128,13 +128,13 @@ module brn_sys_checker #(
   // ---- Time ----------------------------------------------------------------------
 
   local_tick_counts :
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) local_tick == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid |-> local_tick == $past(
       local_tick
   ) + 32'd1)
   else $error("brn_sys: local tick skipped");
 
   mission_time_counts_or_loads :
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) mission_time != $past(
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid && mission_time != $past(
       mission_time
   ) + 64'd1 |-> pps_edge && time_arm)
   else $error("brn_sys: mission time changed without an armed PPS edge");
@@ -156,16 +156,16 @@ module brn_sys_checker #(
   // ---- Periods ---------------------------------------------------------------------
 
   bank_changes_at_boundary :
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) cur_bank != $past(
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid && (cur_bank != $past(
       cur_bank
   ) || cur_parity != $past(
       cur_parity
-  ) |-> boundary_pulse)
+  )) |-> boundary_pulse)
   else $error("brn_sys: bank or parity changed outside a boundary");
 
   boundary_numbers_period :
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
-      boundary_pulse |-> processing_en && (period_num == $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      past_valid && boundary_pulse |-> processing_en && (period_num == $past(
       period_num
   ) + 32'd1 || (!$past(
       processing_en
@@ -195,14 +195,14 @@ module brn_sys_checker #(
   assign cleared_rail_state = rail_status_last[4*cmd_rail+:3];
 
   reboot_only_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) reboot_req |-> !$past(
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid && reboot_req |-> !$past(
       cfg_busy
   ))
   else $error("brn_sys: reboot requested while the engine was busy");
 
   clear_only_dead_rail :
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
-      cmd_clear_valid |-> cleared_rail_state == 3'd5)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      past_valid && cmd_clear_valid |-> cleared_rail_state == 3'd5)
   else $error("brn_sys: RAIL_CLEAR issued for a rail that is not off for good");
 
   // ---- Activity ----------------------------------------------------------------------
