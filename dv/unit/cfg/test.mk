@@ -26,6 +26,7 @@ build-test-cfg:
 	@mkdir -p $(CFG_BUILD)
 	$(VERILATOR) $(CFG_VFLAGS) +incdir+$(RTL_ROOT)/include $(addprefix -f ,$(CFG_LISTS)) \
 	  $(CFG_CHECKERS) $(abspath $(CFG_TB)/tb_cfg.cpp) $(abspath $(CFG_TB)/tb_upload.cpp) \
+	  $(abspath $(CFG_TB)/tb_cfg_reset.cpp) \
 	  $(abspath dv/common/brn_image.cpp)
 	+$(MAKE) -s --no-print-directory -C $(CFG_BUILD)/obj -f Vbrn_cfg.mk $(UNIT_MODEL_OPT)
 
