@@ -318,6 +318,33 @@ TEST_CASE(chan_en_latency) {
   CHECK_EQ(bench.mismatches, 0);
 }
 
+// rst_n low for exactly one rising edge while every rail is ON and channels are
+// enabled. The enables return three ticks after the reset, and the rails power up again.
+TEST_CASE(one_tick_reset_with_rails_on) {
+  Bench bench;
+  bench.in.chan_en_req = 0x5AF0;
+  for (int c = 0; c < 16; ++c) bench.set_channel_current(c, 12);
+  all_on(bench);
+  bench.run(500);
+  REQUIRE(bench.dut->chan_en == 0x5AF0);
+
+  for (int r = 0; r < kRails; ++r) {
+    bench.model.config.on_step[r] = static_cast<int>(bench.base[r] + bench.load[r]);
+  }
+  bench.reset(1);
+  bench.step();
+  CHECK_EQ(int(bench.dut->rail_en), 0xF);
+  CHECK_EQ(int(bench.dut->chan_en), 0);
+  bench.step();
+  CHECK_EQ(int(bench.dut->chan_en), 0);
+  bench.step();
+  CHECK_EQ(int(bench.dut->chan_en), 0x5AF0);
+  bench.run(kOnTicks + 500);
+  for (int r = 0; r < kRails; ++r) CHECK_EQ(bench.state(r), int(sel::kOn));
+  CHECK(bench.logs.empty());
+  CHECK_EQ(bench.mismatches, 0);
+}
+
 // ---- Latch-ups ------------------------------------------------------------------
 
 TEST_CASE(latchup_trip_and_repower) {
