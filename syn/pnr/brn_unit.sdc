@@ -2,17 +2,69 @@
 # brn_unit.sdc : timing constraints of one unit laid out alone
 # ============================================================================
 
-# ---- Clock ------------------------------------------------------------------
+# ---- Clocks -----------------------------------------------------------------
 
 set clock_period  15.625
 set clock_margin  0.40
 set unit          $::env(DESIGN_NAME)
 
-# The configuration engine has a free-running clock pin beside its gated one.
-# Both come from the same 64 MHz clock, so they form one clock here.
-create_clock -name clk -period $clock_period [get_ports -quiet {clk clk_free}]
-set_clock_uncertainty $clock_margin [get_clocks clk]
-set_clock_transition  0.15 [get_clocks clk]
+# Gate path: rising edge from the clk pin of brn_sys to its gclk pins in the routed
+# unit, over both corners, rounded outward with a small margin. make gate-latency
+# measures it and fails when a figure falls outside these bounds.
+set gate_path_min  0.45
+set gate_path_max  1.45
+
+# Wiring budget of brn_top: the wire of a gated clock (clk to u_sys, gclk to the
+# unit) may differ from that of the free clock to a unit by this much either way.
+set top_wire_skew  0.15
+
+set gated_latency_early [expr {$gate_path_min - $top_wire_skew}]
+set gated_latency_late  [expr {$gate_path_max + $top_wire_skew}]
+
+# Clock pins of each unit: the free clock, or the gclk pin of u_sys that drives it.
+# make gate-latency checks this table against brn_top in the synthesized netlist.
+set unit_clocks [dict create \
+  brn_ingress  {clk free} \
+  brn_shaper   {clk free} \
+  brn_coinc    {clk free} \
+  brn_feat     {clk gclk[0]} \
+  brn_bnn      {clk gclk[1]} \
+  brn_anom     {clk gclk[5]} \
+  brn_hist     {clk gclk[2]} \
+  brn_tlm      {clk gclk[3]} \
+  brn_cfg      {clk gclk[4] clk_free free} \
+  brn_scrub    {clk free} \
+  brn_sel      {clk free} \
+  brn_sys      {clk free}]
+
+if {![dict exists $unit_clocks $unit]} {
+  error "brn_unit.sdc: no clock pins for $unit"
+}
+
+# Every port delay is given against clk_ref, the clock at the clk pin of brn_top,
+# so a budget at a border holds for both units whatever their clocks.
+create_clock -name clk_ref -period $clock_period
+
+# The gated clock takes the gate path and the wiring budget as a range of source
+# latency, late for launch and early for capture. The free clock takes none.
+# OpenSTA has no latency per corner, so one range covers both corners. Once the
+# clock tree is built, the range cancels on a path within the gated clock, whose
+# source is common. Before it, the ideal clock keeps the range, and placement sees
+# such paths worse than they are by its width.
+foreach {pin source} [dict get $unit_clocks $unit] {
+  if {$source eq "free"} {
+    create_clock -name clk_free -period $clock_period [get_ports $pin]
+  } else {
+    create_clock -name clk_gated -period $clock_period [get_ports $pin]
+    set_clock_latency -source -early $gated_latency_early [get_clocks clk_gated]
+    set_clock_latency -source -late  $gated_latency_late  [get_clocks clk_gated]
+  }
+}
+set unit_clock_names [get_clocks -quiet {clk_free clk_gated}]
+
+# The margin of the capturing clock also holds between clocks
+set_clock_uncertainty $clock_margin [all_clocks]
+set_clock_transition  0.15 $unit_clock_names
 
 # ---- Ports of the block -----------------------------------------------------
 
@@ -168,30 +220,30 @@ foreach port [all_outputs] {
 }
 
 if {[llength $block_inputs]} {
-  set_input_delay  -max $block_input_max  -clock clk $block_inputs
-  set_input_delay  -min $block_input_min  -clock clk $block_inputs
+  set_input_delay  -max $block_input_max  -clock clk_ref $block_inputs
+  set_input_delay  -min $block_input_min  -clock clk_ref $block_inputs
 }
 if {[llength $block_outputs]} {
-  set_output_delay -max $block_output_max -clock clk $block_outputs
-  set_output_delay -min $block_output_min -clock clk $block_outputs
+  set_output_delay -max $block_output_max -clock clk_ref $block_outputs
+  set_output_delay -min $block_output_min -clock clk_ref $block_outputs
 }
 foreach port $link_inputs {
   set edge [handshake_edge $port in]
   if {$edge ne ""} {
-    set_input_delay -max [expr {$edge * $clock_period}] -clock clk $port
+    set_input_delay -max [expr {$edge * $clock_period}] -clock clk_ref $port
   } else {
-    set_input_delay -max $link_input_max -clock clk $port
+    set_input_delay -max $link_input_max -clock clk_ref $port
   }
-  set_input_delay -min $link_input_min -clock clk $port
+  set_input_delay -min $link_input_min -clock clk_ref $port
 }
 foreach port $link_outputs {
   set edge [handshake_edge $port out]
   if {$edge ne ""} {
-    set_output_delay -max [expr {(1.0 - $edge) * $clock_period}] -clock clk $port
+    set_output_delay -max [expr {(1.0 - $edge) * $clock_period}] -clock clk_ref $port
   } else {
-    set_output_delay -max $link_output_max -clock clk $port
+    set_output_delay -max $link_output_max -clock clk_ref $port
   }
-  set_output_delay -min $link_output_min -clock clk $port
+  set_output_delay -min $link_output_min -clock clk_ref $port
 }
 
 set_driving_cell -lib_cell sg13g2_buf_2 -pin X [all_inputs -no_clocks]
