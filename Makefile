@@ -349,6 +349,31 @@ port-paths-routed:
 	  fi; \
 	done; exit $$status
 
+# The gate path of brn_sys, timed on its routed netlist with extracted wires at both
+# corners, against the latency budget of brn_unit.sdc, and the clock pins of every
+# unit in brn_top of the synthesized netlist against its clock table
+GATE_LATENCY_DIR := $(BUILD)/gate_latency
+SYS_LAYOUT       ?= $(call routed_result,sys)
+
+.PHONY: gate-latency
+gate-latency:
+	@test -s $(BUILD)/synth/brn_top.v || { echo "error: no netlist in $(BUILD)/synth; run make synth first"; exit 1; }
+	@test -s $(SYS_LAYOUT)/6_final.v && test -s $(SYS_LAYOUT)/6_final.spef || \
+	  { echo "error: no routed netlist or extracted wires of brn_sys in $(SYS_LAYOUT)"; exit 1; }
+	@mkdir -p $(GATE_LATENCY_DIR)
+	@rm -f $(GATE_LATENCY_DIR)/report_*.txt
+	@awk '/^module /{ keep = ($$2 == "brn_top" || index($$2, "brn_top(") == 1) } keep' \
+	  $(BUILD)/synth/brn_top.v > $(GATE_LATENCY_DIR)/brn_top.v
+	@status=0; for libraries in pdk flow; do \
+	  report=$(GATE_LATENCY_DIR)/report_$$libraries.txt; \
+	  SYS_NETLIST=$(SYS_LAYOUT)/6_final.v SYS_SPEF=$(SYS_LAYOUT)/6_final.spef FLOW_HOME=$(FLOW_HOME) \
+	    TOP_NETLIST=$(GATE_LATENCY_DIR)/brn_top.v LIBRARIES=$$libraries REPORT=$$report \
+	    sta -no_splash -exit syn/pnr/gate_latency.tcl > $(GATE_LATENCY_DIR)/sta_$$libraries.log 2>&1 || status=1; \
+	  if [ -s $$report ]; then cat $$report; else echo "error: no report, see $(GATE_LATENCY_DIR)/sta_$$libraries.log"; fi; \
+	  grep -q '^gate-latency passed$$' $$report 2>/dev/null || status=1; \
+	done; \
+	test $$status = 0 || { echo "error: gate latency or clock pins not as constrained, see $(GATE_LATENCY_DIR)"; exit 1; }
+
 # ---- Formal proofs ----------------------------------------------------------
 
 # Each dv/formal/*/formal.mk adds a target to FORMAL_TARGETS that fails unless
