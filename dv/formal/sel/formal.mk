@@ -17,3 +17,14 @@ formal-sel: $(SEL_FORMAL_FILES)
 	@grep 'successful proof\|DONE' $(SEL_FORMAL_DIR)/sel.log
 
 FORMAL_TARGETS += formal-sel
+
+# The identity that the baseline step of brn_sel_rail is written in
+.PHONY: formal-baseline-step
+formal-baseline-step: dv/formal/sel/baseline_step.smt2
+	@mkdir -p $(SEL_FORMAL_DIR)
+	z3 dv/formal/sel/baseline_step.smt2 > $(SEL_FORMAL_DIR)/baseline_step.log 2>&1 || true
+	@test "$$(cat $(SEL_FORMAL_DIR)/baseline_step.log)" = unsat || \
+	  { echo "error: baseline step identity not proved: $$(cat $(SEL_FORMAL_DIR)/baseline_step.log)"; exit 1; }
+	@echo "baseline step identity proved (unsat)"
+
+FORMAL_TARGETS += formal-baseline-step
