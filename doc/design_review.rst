@@ -237,6 +237,30 @@ The reviews of the RTL found the faults below, which the plan did not cover.
      - The classifier takes no result in the tick of a time-out cancel or of its held copy.
      - formal-anom (the cancel rule fails the induction step without the fix); test-bnn: anom_cancel_on_finish_timeout
 
+   * - C10
+     - ``SPI_DIV`` or ``FLASH_TIMEOUT`` is written in the first ticks after initialization, while the boot polls the flash. The engine took the divider at every chip select fall and the time-out at every request, so the rest of the boot ran at SCLK half periods of 1 tick with 10 ticks of chip select high, or polled image B for 65,536 ticks only and ended it with IMAGE_BAD {B, 5} where the reset value reads B once the part is idle.
+     - medium
+     - The engine takes the reset values of both settings in place of the registers until ``BOOT_DONE`` is set, read from the voted flag. The register file takes both reset values from the shared definitions.
+     - test-cfg: spi_div_write_during_boot_0, spi_div_write_during_boot_2, flash_timeout_write_during_boot; test-top: boot_spi_div_write_during_boot, boot_flash_timeout_write_during_boot
+
+   * - C11
+     - ``rst_n`` is low for exactly one edge after the boot, or while a flash command runs with SCLK high. The bound properties ``boot_done_kept`` and ``select_with_sclk_low`` compared ``$past`` values from before the reset with the reset values, and fired at the first edge after it, though the engine behaves as specified.
+     - low
+     - Every checker property whose sampled history reaches back across a reset edge takes a registered copy of ``rst_n`` (as deep as its look-back) into its antecedent, so only the ticks whose look-back crosses a reset are skipped.
+     - test-cfg: one_tick_reset_after_boot, one_tick_reset_in_flash_command_with_sclk_high; test-sel: one_tick_reset_with_rails_on; test-top: reset_one_tick_after_boot, reset_one_tick_mid_command
+
+   * - C12
+     - A rail's acquisition after a commanded notice is refused, which is a trip. The supervisor took it into the trip window and logged ACQUIRE_FAIL, but counted only over-threshold trips in ``rail_trips``, so housekeeping word 12 read 0 for that rail.
+     - medium
+     - The trip count takes a trip of either cause.
+     - test-sel: trip_count_both_causes, refused_acquisition_meets_rail_en_clear; test-top-rails: refused_acquisition_before_housekeeping, trip_and_refused_acquisition_in_window
+
+   * - C13
+     - The gated clocks leave ``brn_sys`` behind its clock tree, three ICG cells and the vote, so they reach a unit 0.5 to 1.4 ns after the free-running clock. The unit constraints timed every clock pin, ``clk_free`` of the configuration engine included, as the one clock with no latency, so no layout bounded the skew on paths between the two clocks of the engine or across a border between a free-running and a gated unit.
+     - medium
+     - Every port delay is given against the clock at the pins of ``brn_top``, and a unit's gated clock takes the gate path of the routed ``brn_sys`` plus a wiring budget of 0.15 ns either way as a range of source latency. ``make gate-latency`` fails if the routed gate path leaves that range or a unit's clock pin differs from the constraints. Every unit was laid out again under these constraints.
+     - gate-latency; pnr-table
+
 Upset review
 ============
 
