@@ -59,8 +59,9 @@ export HOLD_SLACK_MARGIN = $(if $(filter brn_bnn,$(UNIT)),0.25,0.2)
 # memory, which then missed slow setup by 0.2 ns, so it keeps the same margin.
 # The configuration engine's page-buffer writes from its link inputs are captured
 # by the gated clock, whose late source latency the fast hold repair pads for.
-# Without the margin those paths ended 0.001 ns short of slow setup.
-export SETUP_SLACK_MARGIN = $(if $(filter brn_shaper brn_bnn brn_cfg,$(UNIT)),0.3,0)
+# Without the margin those paths ended 0.001 ns short of slow setup. The histogram
+# unit's hold repair left one path 0.016 ns short of slow setup, so it keeps it too.
+export SETUP_SLACK_MARGIN = $(if $(filter brn_shaper brn_bnn brn_cfg brn_hist,$(UNIT)),0.3,0)
 
 # Data pins alone are timed until the placement repair has buffered the reset.
 export PRE_FLOORPLAN_TCL                = $(PNR_DIR)reset_untimed.tcl

@@ -35,17 +35,32 @@ network: the twelfth unit `brn_anom` beside the classifier, with its changes to 
 feature, classifier, histogram, telemetry, configuration, scrub and system units,
 image format version 2 and the register map of format 1.1. It runs in every top-level
 test and has top-level tests of its own against the reference model, and its link to
-the classifier is proved (`make formal-anom`). On the RTL of this README, `make synth`
-(every unit and `brn_top` proved equal), `synth-tmr`, `test-netlist`,
-`test-netlist-x`, `port-paths`, the layout of all twelve units with `pnr-table` and
-`port-paths-routed`, `measure-activity`, `measure-activity-raw`, `measure-scrub`,
-`measure-stage`, `shaper-accuracy` and `sel-railoff` were run, and their rows below
-are marked "new RTL". `make review-results` then gave 215 of 215 covering entries of
-the design review record passed on this RTL (`doc/review_results.rst`), read from the
-results of the six-core CI run below, the measurement runs and the recorded runs of
-`synth-tmr` and `test-netlist`. `measure-loss`, `measure-loss-swaps` and
-`measure-stress` were not run on this RTL, so their rows give the release 1.0 figures,
-and the release of this version is not named yet (known issues).
+the classifier is proved (`make formal-anom`).
+
+This version also repairs four faults that a review of that RTL found (design review
+record, findings C10 to C13). The boot runs at the reset values of `SPI_DIV` and
+`FLASH_TIMEOUT` whatever is written to them before `BOOT_DONE`. No bound checker
+fires after a reset of one tick. The housekeeping trip count counts refused
+acquisitions. The unit constraints time the latency of the gated clocks, which leave
+`brn_sys` behind its clock tree and the vote of three ICG cells. The supervisor's
+baseline step is now formed in one sum, because the change of the trip count moved
+the synthesized rail state to -0.18 ns, and the two forms are proved equal
+(`make formal-baseline-step`).
+
+On the RTL of this README, `make synth` (every unit and `brn_top` proved equal),
+`synth-tmr`, `test-netlist`, `test-netlist-x`, `port-paths`, the layout of all twelve
+units with `pnr-table`, `port-paths-routed`, `gate-latency` and `sel-railoff` were
+run, and their rows below are marked "repaired RTL". Under the new constraints
+`brn_feat`, `brn_bnn` and `brn_tlm` miss fast and slow hold by up to 1.93 ns and slow
+setup by up to 0.39 ns (Layout, known issues), so the layout of this version does not
+pass. Rows marked "new RTL" were measured on the anomaly network's RTL before these
+repairs and were not run again. The repairs change what those runs see only where
+they write `SPI_DIV` or `FLASH_TIMEOUT` during a boot, which none does, and in the
+trip count. `make review-results` was not run on this RTL, so `doc/review_results.rst`
+gives the results of the anomaly network's RTL and has no entry for C10 to C13.
+`measure-loss`, `measure-loss-swaps` and `measure-stress` were not run on the anomaly
+network's RTL either, so their rows give the release 1.0 figures, and the release of
+this version is not named yet (known issues).
 
 Release 1.0 had every feature of the first release. Apart from
 the effect of one upset on the item passing a register rewritten for every item, which
@@ -323,7 +338,8 @@ its own while it was made:
 ## Measured results
 
 Every figure below was measured by the make target named beside it. Rows marked
-"new RTL" were measured on the RTL with the anomaly network. Every other row was
+"repaired RTL" were measured on the RTL of this README, and rows marked "new RTL" on
+the RTL with the anomaly network before the repairs (Status). Every other row was
 measured on the release 1.0 RTL and has not been run again; the closure of the anomaly
 network will repeat them. The synthesizable RTL of the measurement, synthesis and
 layout runs is that of release 1.0. The loss, stress, activity, scrub and stage runs were made one commit before the
@@ -351,7 +367,7 @@ checker bound.
 | Anomaly pass, start to result (new RTL) | about 70 ticks, at most 143 | 71 ticks for each of 12 lone passes, at most 71 over 73 passes under load | `make test-top-anom` (case measure_anom_timing) |
 | Boot of the 12,092-byte format 2 image at 16 MHz SCLK (new RTL) | about 6.1 ms | 387,170 ticks (6.05 ms) | `make test-cfg` (case boot_time_div1) |
 | Stage of the format 2 image at SPI_DIV 1, command to end (new RTL) | about 6.1 ms | 387,177 ticks (6.05 ms) | `make test-cfg` (case stage_time_div1) |
-| Rail-off from the first over-threshold sample (new RTL) | at most 320 ticks | worst 130 ticks over 120 latch-ups | `make sel-railoff` |
+| Rail-off from the first over-threshold sample (repaired RTL) | at most 320 ticks | worst 130 ticks over 120 latch-ups | `make sel-railoff` |
 | Peak height against a floating-point model of the same filter, noiseless pulses, every setting (new RTL) | 0.5 LSB RMS, 2 LSB max | 0.288 LSB RMS, 0.500 LSB max over 1,653 settings | `make shaper-accuracy` |
 | Rail-off bound from the third over-threshold sample | 4 ticks (specified) | proved by k-induction, depth 8 | `make formal-sel` |
 | No period mixes images (period scheduler and bank release tracking) | proved | proved by k-induction, depth 12 | `make formal-period` |
@@ -367,14 +383,15 @@ checker bound.
 | Line and branch coverage of the shipped RTL, counted in the unit-test models (new RTL) | at least 90 % each | lines 99.19 %, branches 98.02 %; `brn_anom` 98.39 % of lines (183 of 186) and 98.68 % of branches (75 of 76); every unit above 95 % of lines and 90 % of branches | `make coverage` |
 | Cover points of the test plan (new RTL) | every point hit | 87 of 87 points hit, the 15 of the anomaly network included (`c_boundary_in_burst` by `upset_tmr_copies` alone, see CI time) | `make coverage` |
 | Formal proofs (new RTL) | every proof passes | 9 of 9 targets pass | `make formal` |
-| Full-size synthesis, slow corner, units kept as modules (new RTL) | 64 MHz | worst slack +0.524 ns at 15.625 ns, 689,143 cells, 100,121 registers | `make synth` |
-| Equivalence of the synthesized netlist and the RTL, unit by unit (new RTL) | every unit and the top level proved | all 12 units and `brn_top` proved equivalent (`brn_cfg` with both clocks named and the data between them not checked, `brn_sys` with the glitch rule off, see Team tools, section 5) | `make synth` |
-| Copies and voters of triplicated registers in the synthesized netlist (new RTL) | all | 364 registers, 6,523 bits: 19,569 of 19,569 copies and 6,523 voters | `make synth-tmr` |
-| Clock-gate cells in the synthesized netlist (new RTL) | three per gate | 18 ICG cells for the 6 gates | `make synth` (netlist) |
-| Single upsets in triplicated copies, synthesized netlist (rail state, period parity and bank in force, bank records) (new RTL) | no output changes | 4,404 upsets over 533 bits and 5 periods: outputs equal to the run without upsets at all 133 trace points, histograms equal to the model | `make test-netlist` |
-| Synthesized netlist started from unknown state, no timing (new RTL) | every control output as specified in reset and known after it | 31 control output bits as specified in reset and known for 1,024 ticks after it | `make test-netlist-x` |
-| Layout unit by unit at 64 MHz, slow and fast corners, full size (new RTL) | every net routed, no router DRC, no negative slack | 12 of 12 units pass, and every routed netlist is proved equal to its RTL (layout section) | `make pnr-UNIT`, `make pnr-table` |
-| Paths from a unit input to a unit output with no register, routed and timed with extracted wires (new RTL) | none within 0.3 ns of failing, apart from a handshake ready | every remaining pair meets setup and hold at both corners; one pair that is not the ready of its own request comes within 0.3 ns (`brn_tlm` `raw_en` and `raw_burst` to `busy`, +0.197 ns of fast hold, layout section) | `make port-paths-routed` |
+| Full-size synthesis, slow corner, units kept as modules (repaired RTL) | 64 MHz | worst slack +0.218 ns at 15.625 ns, 689,179 cells, 100,121 registers | `make synth` |
+| Equivalence of the synthesized netlist and the RTL, unit by unit (repaired RTL) | every unit and the top level proved | all 12 units and `brn_top` proved equivalent (`brn_cfg` with both clocks named and the data between them not checked, `brn_sys` with the glitch rule off, see Team tools, section 5) | `make synth` |
+| Copies and voters of triplicated registers in the synthesized netlist (repaired RTL) | all | 364 registers, 6,523 bits: 19,569 of 19,569 copies and 6,523 voters | `make synth-tmr` |
+| Clock-gate cells in the synthesized netlist (repaired RTL) | three per gate | 18 ICG cells for the 6 gates | `make synth` (netlist) |
+| Single upsets in triplicated copies, synthesized netlist (rail state, period parity and bank in force, bank records) (repaired RTL) | no output changes | 4,404 upsets over 533 bits and 5 periods: outputs equal to the run without upsets at all 133 trace points, histograms equal to the model | `make test-netlist` |
+| Synthesized netlist started from unknown state, no timing (repaired RTL) | every control output as specified in reset and known after it | 31 control output bits as specified in reset and known for 1,024 ticks after it | `make test-netlist-x` |
+| Layout unit by unit at 64 MHz, slow and fast corners, full size, gated clocks with the latency of the gate path (repaired RTL) | every net routed, no router DRC, no negative slack | 9 of 12 units pass; `brn_feat`, `brn_bnn` and `brn_tlm` miss hold by up to 1.93 ns and slow setup by up to 0.39 ns; every net routed, no router DRC, every routed netlist proved equal to its RTL (layout section) | `make pnr-UNIT`, `make pnr-table` |
+| Paths from a unit input to a unit output with no register, routed and timed with extracted wires (repaired RTL) | none within 0.3 ns of failing, apart from a handshake ready | one handshake pair fails, `brn_feat` `s_scrub_addr` to `s_scrub_ready` (-0.128 ns of slow setup), in a unit whose layout fails; two pairs that are not the ready of their own request come within 0.3 ns (`brn_tlm` `raw_en` and `raw_burst` to `busy`, +0.143 ns of fast hold and +0.228 ns of slow setup, layout section) | `make port-paths-routed` |
+| Gate path of `brn_sys`, clk pin to each gated clock pin, routed with extracted wires, both corners (repaired RTL) | inside the latency budget of the unit constraints, 0.45 to 1.45 ns | 0.530 to 1.371 ns with the PDK's cell libraries, 0.564 to 1.308 ns with the layout flow's; the clock pin of every unit in `brn_top` on the clock the constraints name | `make gate-latency` |
 
 The loss runs link the same model as `tb_top`, with every checker bound. Each run
 prints the dead time of its packets beside the model's and fails unless the two are
