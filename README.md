@@ -156,6 +156,7 @@ make pnr      # synthesis, then layout of each unit at 64 MHz, routed netlists p
 make pnr-table      # one row per unit from the layout reports (part of make pnr)
 make port-paths     # paths from a unit input to a unit output with no register (outside CI)
 make port-paths-routed # the same on the routed netlists of make pnr, with extracted wires (outside CI)
+make gate-latency   # gate path of the routed brn_sys against the latency budget of the constraints (outside CI)
 make test-netlist-x # synthesized netlist from unknown state: control outputs in and after reset (outside CI)
 make synth-tmr      # copies and voters of every triplicated register in the netlist
 make test-netlist   # netlist top-level test with upsets in triplicated copies (outside CI)
@@ -419,40 +420,57 @@ start interval that `SCRUB_PERIOD` allows.
 ## Layout
 
 Each unit was laid out whole, at full size, with `make pnr-UNIT` and then
-`make pnr-table`, from a netlist of `make synth` on the RTL of this version.
-`brn_bnn` was laid out from the netlist of the RTL of this README. The other eleven
-units were laid out from the netlist of an earlier synthesis run of the same version,
-whose RTL differs from this one only in `brn_bnn` (its registered anomaly link) and in
-the bound checkers, which synthesis does not read. Slacks are in ns at the slow
-(1.08 V) and fast (1.32 V) corners, area in um2, and cells include buffers, clock
-tree, taps and hold cells.
+`make pnr-table`, from the netlist of `make synth` on the RTL of this README, as a new
+layout run (no ECO). Slacks are in ns at the slow (1.08 V) and fast (1.32 V) corners,
+area in um2, and cells include buffers, clock tree, taps and hold cells.
 
 | Unit | Cells | Area | Slow setup | Slow hold | Fast setup | Fast hold | DRC | Unrouted | Equivalence | Result |
 |---|---|---|---|---|---|---|---|---|---|---|
-| `brn_ingress` | 58,787 | 914,635 | +0.562 | +0.476 | +2.751 | +0.160 | 0 | 0 | proved | pass |
-| `brn_shaper` | 178,093 | 3,724,131 | +0.134 | +0.693 | +2.805 | +0.055 | 0 | 0 | proved | pass |
-| `brn_coinc` | 108,392 | 1,580,504 | +0.941 | +0.598 | +2.899 | +0.158 | 0 | 0 | proved | pass |
-| `brn_feat` | 71,887 | 1,084,559 | +1.188 | +0.535 | +3.008 | +0.153 | 0 | 0 | proved | pass |
-| `brn_bnn` | 176,472 | 4,172,605 | +0.262 | +0.700 | +2.806 | +0.116 | 0 | 0 | proved | pass |
-| `brn_anom` | 31,825 | 851,065 | +0.983 | +0.606 | +3.264 | +0.162 | 0 | 0 | proved | pass |
-| `brn_hist` | 34,172 | 470,736 | +1.197 | +0.376 | +2.978 | +0.168 | 0 | 0 | proved | pass |
-| `brn_tlm` | 83,035 | 1,300,088 | +0.793 | +0.487 | +1.907 | +0.189 | 0 | 0 | proved | pass |
-| `brn_cfg` | 46,132 | 695,316 | +0.141 | +0.379 | +2.516 | +0.163 | 0 | 0 | proved, crossings between clocks not checked | pass |
-| `brn_scrub` | 20,400 | 280,802 | +0.572 | +0.451 | +2.711 | +0.177 | 0 | 0 | proved | pass |
-| `brn_sel` | 70,851 | 803,567 | +0.925 | +0.455 | +2.886 | +0.164 | 0 | 0 | proved | pass |
-| `brn_sys` | 57,514 | 821,001 | +0.143 | +0.695 | +2.494 | +0.075 | 0 | 0 | proved, glitches on the voted gated clocks not checked | pass |
+| `brn_ingress` | 58,931 | 915,009 | +0.385 | +0.513 | +2.668 | +0.181 | 0 | 0 | proved | pass |
+| `brn_shaper` | 177,042 | 3,714,309 | +0.638 | +0.650 | +2.799 | +0.073 | 0 | 0 | proved | pass |
+| `brn_coinc` | 108,650 | 1,579,203 | +1.307 | +0.595 | +3.148 | +0.122 | 0 | 0 | proved | pass |
+| `brn_feat` | 79,970 | 1,211,723 | -0.162 | -1.302 | +1.802 | -1.457 | 0 | 0 | proved | fail |
+| `brn_bnn` | 187,330 | 4,362,941 | -0.386 | -1.589 | +1.533 | -1.634 | 0 | 0 | proved | fail |
+| `brn_anom` | 34,087 | 891,029 | +0.023 | +0.780 | +3.107 | +0.103 | 0 | 0 | proved | pass |
+| `brn_hist` | 36,080 | 499,574 | +0.398 | +0.897 | +1.757 | +0.186 | 0 | 0 | proved | pass |
+| `brn_tlm` | 88,497 | 1,390,197 | -0.083 | -1.932 | +1.677 | -1.730 | 0 | 0 | proved | fail |
+| `brn_cfg` | 50,317 | 755,734 | +0.251 | +0.339 | +1.673 | +0.125 | 0 | 0 | proved, crossings between clocks not checked | pass |
+| `brn_scrub` | 20,533 | 282,504 | +0.317 | +0.501 | +2.607 | +0.175 | 0 | 0 | proved | pass |
+| `brn_sel` | 72,331 | 811,206 | +0.845 | +0.514 | +2.856 | +0.145 | 0 | 0 | proved | pass |
+| `brn_sys` | 56,407 | 812,060 | +0.158 | +0.618 | +2.506 | +0.111 | 0 | 0 | proved, glitches on the voted gated clocks not checked | pass |
 
-`brn_anom` passed its first layout with the settings of the other units that hold
-macros, with its four 256x64 macros. Two units needed a second layout. `brn_shaper`
-missed slow setup by 0.091 ns, because the hold repair after global routing placed
-1.6 ns of delay cells on its scrub ready, where the short path from the request meets
-the long one from the table address. `brn_bnn` missed slow setup by 0.202 ns on the
-reset input of its queue's flop memory, behind 0.5 ns of hold cells. Both now keep
-0.3 ns of setup slack in hand during repair (`SETUP_SLACK_MARGIN` in
-`syn/pnr/config.mk`, for these two units only). `brn_bnn` keeps its 20 um macro halos
-and its hold repair target of 0.25 ns from the release. No constraint was changed.
-`brn_sys` holds the six clock gates, whose gated clocks are each the vote of three ICG
-cells, so its equivalence check runs with the glitch rule off (Team tools, section 5).
+The gated clocks of `brn_feat`, `brn_bnn`, `brn_anom`, `brn_hist`, `brn_tlm` and
+`brn_cfg` leave `brn_sys` behind its clock tree and the vote of three ICG cells of
+each gate. Every port budget of a unit is given against an ideal clock at the clk pin
+of `brn_top` (`clk_ref`). A unit on the free-running clock takes that clock with no
+latency, and a unit on a gated clock takes it with a source latency of 0.30 to
+1.60 ns: the gate path of `brn_sys`, budgeted at 0.45 to 1.45 ns, widened by 0.15 ns
+either way for the difference between the wiring of a gated clock and that of the
+free-running clock in `brn_top`. The late end is taken for launch and the early end
+for capture, so each side of a border pays for its own clock. The configuration
+engine's paths between `clk_free` and `clk` are timed the same way. The timer has no
+clock latency per corner, so one range covers both corners. `make gate-latency` times
+the gate path of the routed `brn_sys` with its extracted wires at both corners, with
+the PDK's and the layout flow's cell libraries, and fails if a figure lies outside
+0.45 to 1.45 ns or if a unit's clock pin in `brn_top` is not on the clock that the
+constraints name. It measured 0.530 to 1.371 ns. The wiring budget is not measured,
+because `brn_top` is not laid out.
+
+Under these constraints a gated unit must hold every input from a 0.5 ns link hold
+up to the late end of the range, its own clock tree and the 0.40 ns margin. The hold
+repair of `brn_feat`, `brn_bnn` and `brn_tlm`, whose inputs are wide, reached its
+buffer limit and left fast and slow hold failing by up to 1.46, 1.63 and 1.93 ns, and
+the delay cells it did place cost up to 0.39 ns of slow setup. A trial layout of
+`brn_tlm` with the fast corner's range alone (0.30 to 0.80 ns) still missed fast hold
+by 0.185 ns at the buffer limit. These are the two attempts, and the miss stands in
+the known issues. `brn_cfg` and `brn_hist` first missed slow setup by 0.001 ns and
+0.016 ns behind the hold cells of the late capture, and passed their second layouts,
+which keep 0.3 ns of setup slack in hand during repair (`SETUP_SLACK_MARGIN` in
+`syn/pnr/config.mk`), as `brn_shaper` and `brn_bnn` did before. `brn_bnn` keeps its
+20 um macro halos and its hold repair target of 0.25 ns from the release. No period,
+margin or budget of the constraints was changed. `brn_sys` holds the six clock gates,
+whose gated clocks are each the vote of three ICG cells, so its equivalence check runs
+with the glitch rule off (Team tools, section 5).
 
 Ports that reach the block's pins take the specification's budget. Between units a
 handshake request is due at 30 % of the period and its ready at 60 % (65 % for the
@@ -469,18 +487,18 @@ over both corners, setup and hold.
 
 | Unit | Input | Output | Smallest routed slack | Why it stays |
 |---|---|---|---|---|
-| `brn_ingress`, `brn_shaper`, `brn_coinc`, `brn_feat`, `brn_bnn`, `brn_anom`, `brn_hist` | `s_scrub_valid`, `s_scrub_addr` | `s_scrub_ready` | +0.189 (fast hold) | ready of its own request, timed at the handshake edges |
-| every table client (`brn_ingress`, `brn_shaper`, `brn_coinc`, `brn_feat`, `brn_bnn`, `brn_anom`, `brn_tlm`) | `cfg_wr_valid`, `cfg_wr_table` | `cfg_wr_ready` | +0.212 (fast hold) | ready of its own request, timed at the handshake edges |
-| `brn_tlm` | `s_log_valid` | `s_log_ready` | +0.395 | ready of its own request |
-| `brn_cfg` | `upl_cmd_op`, `upl_cmd_value` | `upl_cmd_accept` | +0.355 | accept of its own command |
-| every table client | `cfg_wr_valid`, `cfg_wr_addr`, `cfg_wr_table` | `s_scrub_ready` | +0.324 | the scrub waits while a table write holds the memory, because a functional access always wins the port |
-| `brn_bnn` | `s_feat_valid` | `s_scrub_ready` | +1.007 | the scrub waits while an arriving event is written into the queue |
-| `brn_cfg` | `pb_req_valid` | `s_scrub_ready` | +0.460 | the scrub waits for a page-buffer access |
-| `brn_coinc` | `rst_n` | `cfg_wr_ready` | +0.979 | the ready is low in reset, as every handshake requires |
-| `brn_tlm` | `raw_en`, `raw_burst` | `busy` | +0.197 (fast hold) | `busy` requests the unit's clock in the tick that needs it |
+| `brn_ingress`, `brn_shaper`, `brn_coinc`, `brn_feat`, `brn_bnn`, `brn_anom`, `brn_hist` | `s_scrub_valid`, `s_scrub_addr` | `s_scrub_ready` | -0.128 (slow setup, `brn_feat`; +0.058 and better elsewhere in the group) | ready of its own request, timed at the handshake edges |
+| every table client (`brn_ingress`, `brn_shaper`, `brn_coinc`, `brn_feat`, `brn_bnn`, `brn_anom`, `brn_tlm`) | `cfg_wr_valid`, `cfg_wr_table` | `cfg_wr_ready` | +0.420 (fast hold) | ready of its own request, timed at the handshake edges |
+| `brn_tlm` | `s_log_valid` | `s_log_ready` | +0.559 | ready of its own request |
+| `brn_cfg` | `upl_cmd_op`, `upl_cmd_value` | `upl_cmd_accept` | +0.365 | accept of its own command |
+| every table client | `cfg_wr_valid`, `cfg_wr_addr`, `cfg_wr_table` | `s_scrub_ready` | +0.168 (fast hold) | the scrub waits while a table write holds the memory, because a functional access always wins the port |
+| `brn_bnn` | `s_feat_valid` | `s_scrub_ready` | +0.466 | the scrub waits while an arriving event is written into the queue |
+| `brn_cfg` | `pb_req_valid` | `s_scrub_ready` | +0.234 (fast hold) | the scrub waits for a page-buffer access |
+| `brn_coinc` | `rst_n` | `cfg_wr_ready` | +0.469 | the ready is low in reset, as every handshake requires |
+| `brn_tlm` | `raw_en`, `raw_burst` | `busy` | +0.143 (fast hold) | `busy` requests the unit's clock in the tick that needs it |
 
 `brn_scrub`, `brn_sel` and `brn_sys` have no such pair. Every pair meets setup and hold
-at both corners. `brn_anom` takes `cancel_valid` and `cancel_pass` into registers
+at both corners but the scrub ready of `brn_feat`, a unit whose layout fails. `brn_anom` takes `cancel_valid` and `cancel_pass` into registers
 before its result buffer reads them, as the specification gives, so no pair joins its
 cancel to `m_result_valid`. The anomaly link of `brn_bnn` first had five pairs, from
 `s_anom_result_valid` and `s_anom_result_data` to `s_anom_result_ready` and
@@ -489,9 +507,9 @@ link budget by up to 1.96 ns in the synthesized netlist and 1.55 ns once routed.
 start, the cancel and the result ready now leave registers (classifier unit section),
 and none of these pairs remains. The script keeps the 64 worst paths to each output,
 so a pair whose paths are all better than those of another pair to the same output
-can be left out of a report. One pair that is not the ready of its own request comes
-within 0.3 ns of failing: `brn_tlm`'s `raw_en` and `raw_burst` to `busy` (+0.197 ns and
-+0.257 ns of fast hold, where the hold repair aims at 0.2 ns).
+can be left out of a report. Two pairs that are not the ready of their own request come
+within 0.3 ns of failing: `brn_tlm`'s `raw_en` and `raw_burst` to `busy` (+0.143 ns of
+fast hold and +0.228 ns of slow setup).
 
 ## Known issues
 
@@ -570,9 +588,37 @@ entry loses a count, corrupts data or hangs the block with one upset at a time.
   M037 is waived (a limit value that is never read while it differs); these are the two
   waivers allowed. M023, M027 and M030 count as equivalent only when their proofs
   (`make formal-mutants`) pass.
-- One group of unregistered port pairs comes within 0.3 ns of failing in the routed
-  units, though it meets timing: `brn_tlm`'s `raw_en` and `raw_burst` to `busy`
-  (+0.197 ns and +0.257 ns of fast hold). The layout section gives the pairs.
+- Under the unit constraints with the gated clock's latency, `brn_feat`, `brn_bnn` and
+  `brn_tlm` miss timing after two attempts: fast hold by 1.46, 1.63 and 1.73 ns, slow
+  hold by 1.30, 1.59 and 1.93 ns and slow setup by 0.16, 0.39 and 0.08 ns (`make
+  pnr-table`). A gated unit must hold each input from the 0.5 ns link hold up to the
+  late end of a latency range that has to cover both corners (0.30 to 1.60 ns), and
+  the hold repair of these units, whose inputs are wide, stops at its buffer limit. A
+  trial of `brn_tlm` with the fast corner's range alone still missed fast hold by
+  0.185 ns. The skew is real at both corners (the gate path is 0.53 to 0.63 ns at the
+  fast corner and 1.14 to 1.37 ns at the slow one), so the mend is in the clock
+  distribution: the free-running units clocked through an always-enabled copy of the
+  gate path, or a layout of `brn_top` whose clock tree balances the gated and the
+  free-running sinks, with a sign-off per corner. Neither is done, so this version has
+  no passing layout, and `brn_feat`'s scrub ready misses its handshake budget by
+  0.128 ns of slow setup in `make port-paths-routed`.
+- The wiring budget of `brn_top` (0.15 ns either way between a gated and the
+  free-running clock) is assumed, not measured, because `brn_top` is not laid out.
+  `make gate-latency` and `make port-paths-routed` time with the PDK's cell libraries
+  and the layout flow with its own, an older revision; the two differ by up to 0.18 ns
+  of slow setup on a path.
+- Two unregistered port pairs that are not the ready of their own request come within
+  0.3 ns of failing in the routed units, though they meet timing: `brn_tlm`'s `raw_en`
+  and `raw_burst` to `busy` (+0.143 ns of fast hold and +0.228 ns of slow setup). The
+  layout section gives the pairs.
+- A boot whose status polls time out is not simulated. At the reset value of
+  `FLASH_TIMEOUT`, which the boot uses, a poll phase lasts 33.5 million ticks. The
+  time-out is tested in stages at `FLASH_TIMEOUT` 1 (`make test-cfg`, case
+  flash_busy_longer_than_timeout), and the boot and the stage share the sequencer's
+  time-out logic.
+- The supervisor model of the top-level rail cases places the RAIL_EN write two ticks
+  after its handshake, so the first rise of each rail's `rail_en` is allowed 6 ticks
+  from the model's. Every other edge is checked to the tick.
 - The equivalence check of `brn_sys` runs with the glitch rule off, because each gated
   clock is the vote of three ICG cells. The function is proved, and one upset latch is
   shown to move no clock edge by simulation only.
