@@ -56,7 +56,9 @@ setup by up to 0.39 ns (Layout, known issues), so the layout of this version doe
 pass. Rows marked "new RTL" were measured on the anomaly network's RTL before these
 repairs and were not run again. The repairs change what those runs see only where
 they write `SPI_DIV` or `FLASH_TIMEOUT` during a boot, which none does, and in the
-trip count. `make review-results` was not run on this RTL, so `doc/review_results.rst`
+trip count. The baseline step gives the same values, and a guarded checker property
+skips only the ticks whose look-back crosses a reset. `.ci/run` passed on clean
+clones of this version (CI time). `make review-results` was not run on this RTL, so `doc/review_results.rst`
 gives the results of the anomaly network's RTL and has no entry for C10 to C13.
 `measure-loss`, `measure-loss-swaps` and `measure-stress` were not run on the anomaly
 network's RTL either, so their rows give the release 1.0 figures, and the release of
@@ -246,45 +248,31 @@ below come from clean clones with an empty HOME and an empty compiler cache.
 
 | Run | Tree | Wall seconds | Processor seconds | Result |
 |---|---|---|---|---|
-| Eight cores, nothing else running | this version, before the last two test fixes | 1,080 | 5,665 | passed but for one case and the coverage gate (below) |
-| Six cores (`taskset -c 2-7`), beside the two-core run | this version | 1,344 | 5,463 | passed |
-| Two cores (`taskset -c 0,1`), beside the six-core run | this version | 2,634 | 5,103 | passed |
-| Eight cores, nothing else running | anomaly network as first landed | 2,117 | 14,418 | passed |
+| Eight cores, nothing else running | this version | 783 | 5,509 | passed |
+| Two cores (`taskset -c 0,1`), beside the layout runs | this version, before the proof of the baseline step and the layout setting of `brn_hist` | 3,034 | 5,940 | passed |
+| Eight cores, nothing else running | anomaly network, before the repairs | 1,080 | 5,665 | passed but for one case and the coverage gate, both mended before it landed |
 | Eight cores, nothing else running | release 1.0, another machine | 1,151 | 7,563 | passed |
 
-Both aims are met: 1,080 s on eight cores and at most 5,665 processor seconds, and
-the two-core run took 44 minutes. The six-core and two-core runs passed with 706 tests
-passed and none failed, 45 mutants killed, 3 equivalent and 2 waived, and 86 of 87
-cover points hit, the coverage gate then listing the missing point as a known failure.
-That point is hit again since (below), and no run of `.ci/run` was made on that last
-tree before it landed.
+Both aims are met: 783 s on eight cores, at most 5,940 processor seconds, and 51
+minutes on two cores that shared the machine with layout runs. Both runs of this
+version passed lint, elab, formal (10 of 10 targets in the eight-core run, 9 of 9 in
+the two-core one, which did not yet have `formal-baseline-step`), `make test` with 720
+passed and none failed, the mutants with 45 killed, 3 equivalent and 2 waived, and
+coverage with 99.19 % of lines, 98.02 % of branches and 87 of 87 cover points.
 
-The eight-core run failed one case, `scrub_pass_timing` of `test-top-scrub`, whose
-check bound a reference to the temporaries of `std::max`, which is undefined, and read
-0 there in the builds of this version. The check now holds the expected spacing in a
-value, and the case passes. The same run found the cover point `c_boundary_in_burst`
-(a period boundary in the tick in which an event leaves the coincidence unit while the
-classifier is busy) not hit. The case `boundary_burst` never reached it. The case that
-did was `upset_tmr_copies` of `test-top-upset`, by the timing of its own images and
-stimulus, which it lost when it moved to the shared boot, so it boots alone again and
-hits the point once (its coverage file, run alone on a clean-clone build). The six-core
-and two-core runs were made on the tree with the `std::max` fix and with the point
-listed as a known failure of the coverage gate.
+The steps of the two runs of this version are given below. The mutant run builds its
+mutants beside `make test`, so the two overlap in wall time.
 
-The steps of the eight-core run are given below beside the first run of the anomaly
-network. The mutant run builds its mutants beside `make test`, so the two overlap in
-wall time.
-
-| Step | Wall seconds | Processor seconds | Wall seconds, first anomaly run | Processor seconds, first anomaly run |
+| Step | Wall seconds, eight cores | Processor seconds, eight cores | Wall seconds, two cores | Processor seconds, two cores |
 |---|---|---|---|---|
-| packages | 16 | 15 | 20 | 20 |
-| lint | 16 | 52 | 22 | 70 |
-| elab | 2 | 2 | 2 | 2 |
-| formal | 45 | 175 | 50 | 216 |
-| test (beside the mutants) | 998 | 4,200 | 2,020 | 10,669 |
-| mutants (beside the test) | 558 | 1,218 | 1,354 | 3,438 |
-| coverage | 3 | 3 | 3 | 3 |
-| total | 1,080 | 5,665 | 2,117 | 14,418 |
+| packages | 15 | 15 | 23 | 22 |
+| lint | 17 | 60 | 52 | 82 |
+| elab | 2 | 1 | 1 | 1 |
+| formal | 46 | 231 | 140 | 252 |
+| test (beside the mutants) | 701 | 4,134 | 2,815 | 4,544 |
+| mutants (beside the test) | 399 | 1,066 | 1,307 | 1,037 |
+| coverage | 2 | 2 | 3 | 2 |
+| total | 783 | 5,509 | 3,034 | 5,940 |
 
 Processor seconds of `make test` in the eight-core run, by target: in all (builds,
 shared boots and cases) and in the cases alone. A model shared by several targets is
@@ -293,48 +281,43 @@ built by the first target that needs it, which is the reason for the larger buil
 
 | Target | In all | In cases | Target | In all | In cases |
 |---|---|---|---|---|---|
-| `test-top-anom` | 518 | 315 | `test-cfg` | 226 | 190 |
-| `test-top` | 485 | 463 | `test-lib` | 155 | 0 |
-| `test-top-upload` | 446 | 428 | `test-shaper` | 130 | 63 |
-| `test-top-scrub` | 435 | 417 | `test-bnn` | 71 | 9 |
-| `test-top-telemetry` | 289 | 247 | `test-hist` | 64 | 34 |
-| `test-top-robust` | 284 | 269 | `test-scrub` | 64 | 46 |
-| `test-top-rails` | 236 | 78 | `test-sel` | 59 | 38 |
-| `test-top-upset` | 170 | 156 | `test-coinc` | 56 | 6 |
-| `test-top-upload-reload` | 143 | 131 | `test-sys` | 52 | 2 |
-| `test-top-recovery` | 141 | 104 | `test-feat` | 47 | 2 |
-| top-level targets | 3,147 | 2,608 | `test-anom`, `test-ingress` | 43, 43 | 2, 2 |
-| | | | `test-tlm`, `test-fixtures`, `test-flash`, `check-spec` | 32, 7, 4, 1 | 7, 0, 0, 0 |
-| | | | unit targets | 1,054 | 401 |
+| `test-top` | 486 | 465 | `test-cfg` | 242 | 199 |
+| `test-top-anom` | 468 | 308 | `test-lib` | 147 | 0 |
+| `test-top-upload` | 435 | 417 | `test-shaper` | 114 | 50 |
+| `test-top-scrub` | 422 | 409 | `test-bnn` | 94 | 10 |
+| `test-top-telemetry` | 277 | 245 | `test-hist` | 75 | 34 |
+| `test-top-robust` | 274 | 263 | `test-scrub` | 62 | 45 |
+| `test-top-rails` | 200 | 72 | `test-sel` | 61 | 38 |
+| `test-top-upset` | 198 | 186 | `test-coinc` | 60 | 5 |
+| `test-top-recovery` | 137 | 107 | `test-feat` | 53 | 2 |
+| `test-top-upload-reload` | 137 | 127 | `test-anom`, `test-sys` | 52, 50 | 2, 2 |
+| top-level targets | 3,034 | 2,599 | `test-ingress`, `test-tlm` | 47, 30 | 2, 7 |
+| | | | `test-fixtures`, `test-flash`, `check-spec` | 6, 5, 1 | 0, 0, 0 |
+| | | | unit targets | 1,099 | 396 |
 
-The cases of most processor time were `reboot_spi_div_15` of `test-top` (105 s, two
+The cases of most processor time were `reboot_spi_div_15` of `test-top` (103 s, two
 boots at the slowest SPI clock), the two upload cases `upload_boundary_at_stage_end`
-and `upload_stage_and_reboot_same_tick` (84 and 83 s, a stage of the whole image
-each), `upload_reload_during_stage` (56 s) and `upload_latchup_during_swap` (55 s).
-Every other case took under 55 s.
+and `upload_stage_and_reboot_same_tick` (80 and 78 s, a stage of the whole image
+each), `upload_reload_during_stage` (56 s) and `upload_during_traffic_200k` (51 s).
+Every other case took under 51 s.
 
-The processor time fell from 14,418 to 5,665 seconds for these reasons, each measured on
-its own while it was made:
+The processor time is kept down as follows:
 
 - A top-level case declares the boot it starts from. Cases of one boot key start from
   one boot, forked from the process that booted (Building and testing). The boot of the
-  12,092-byte image is about 390,000 ticks, so the top-level targets took 3,147
-  processor seconds in this run, builds and shared boots included, against about 7,700
-  in their cases alone before.
+  12,092-byte image is about 390,000 ticks.
 - Cases that reach no design signal run on the plain model, which runs 1.3 to 2.5 times
   faster than the public one (`test-top-anom`, `test-top-telemetry`,
-  `test-top-upload`: 2,147 to 1,409 processor seconds before the shared boots).
-- The `brn_top` models compile their code at -O1 and the simulator's runtime at -O3.
-  They compile in 70 % of the time and run about 15 % faster, because an assertion
-  control call made twice for every cover point in every evaluation is unrolled at -O3.
-  The top-level bench looks up its PPS level, its scrub monitor ports and its public
-  names once instead of in every tick.
-- The unit models compile at -O1 with their start-up code unoptimised (1,354 to 975
-  processor seconds for the unit targets).
+  `test-top-upload`).
+- The `brn_top` models compile their code at -O1 and the simulator's runtime at -O3,
+  which unrolls an assertion control call made twice for every cover point in every
+  evaluation. The top-level bench looks up its PPS level, its scrub monitor ports and
+  its public names once instead of in every tick.
+- The unit models compile at -O1 with their start-up code unoptimised.
 - Each mutant row names the case of its unit target that fails first on it, so a mutant
   builds only the binary of that case and runs that case alone, and the mutant copies
   link every file but `rtl/` from the repository, so the compiler cache serves the
-  files that a mutant leaves unchanged (2,880 to 633 processor seconds for the rows).
+  files that a mutant leaves unchanged.
 
 ## Measured results
 
@@ -379,11 +362,11 @@ checker bound.
 | Every fate that enters the histogram unit is counted once in its half, across swap, guard, close time-out flush and readout | proved | proved by k-induction, depth 4 (fate links) and depth 8 (counter words), with boundaries possible | `make formal-hist` |
 | Ingress tag rule (bank, parity and time of the trigger tick) | proved | proved by k-induction, depth 6 | `make formal-tag` |
 | Mutants M023, M027 and M030 equivalent to the design | proved | proved by k-induction, depth 4 | `make formal-mutants` |
-| Planted mutants of the mutant table (26 control, 24 data rows, deliberate test bugs applied to a copy), each against its catching case (new RTL) | every row killed, proved equivalent or waived | 45 killed (M043 to M052 of the anomaly network among them), 3 equivalent (proofs passed), 2 waived, no survivor | `make mutants` |
-| Unit and top-level tests (new RTL) | every test passes | 706 passed, 0 failed, no known failure of a test | `make test` |
-| Line and branch coverage of the shipped RTL, counted in the unit-test models (new RTL) | at least 90 % each | lines 99.19 %, branches 98.02 %; `brn_anom` 98.39 % of lines (183 of 186) and 98.68 % of branches (75 of 76); every unit above 95 % of lines and 90 % of branches | `make coverage` |
-| Cover points of the test plan (new RTL) | every point hit | 87 of 87 points hit, the 15 of the anomaly network included (`c_boundary_in_burst` by `upset_tmr_copies` alone, see CI time) | `make coverage` |
-| Formal proofs (new RTL) | every proof passes | 9 of 9 targets pass | `make formal` |
+| Planted mutants of the mutant table (26 control, 24 data rows, deliberate test bugs applied to a copy), each against its catching case (repaired RTL) | every row killed, proved equivalent or waived | 45 killed (M043 to M052 of the anomaly network among them), 3 equivalent (proofs passed), 2 waived, no survivor | `make mutants` |
+| Unit and top-level tests (repaired RTL) | every test passes | 720 passed, 0 failed, no known failure of a test | `make test` |
+| Line and branch coverage of the shipped RTL, counted in the unit-test models (repaired RTL) | at least 90 % each | lines 99.19 %, branches 98.02 %; `brn_anom` 98.39 % of lines (183 of 186) and 98.68 % of branches (75 of 76); every unit above 95 % of lines and 90 % of branches | `make coverage` |
+| Cover points of the test plan (repaired RTL) | every point hit | 87 of 87 points hit, the 15 of the anomaly network included (`c_boundary_in_burst` by `upset_tmr_copies` alone, known issues) | `make coverage` |
+| Formal proofs (repaired RTL) | every proof passes | 10 of 10 targets pass | `make formal` |
 | Full-size synthesis, slow corner, units kept as modules (repaired RTL) | 64 MHz | worst slack +0.218 ns at 15.625 ns, 689,179 cells, 100,121 registers | `make synth` |
 | Equivalence of the synthesized netlist and the RTL, unit by unit (repaired RTL) | every unit and the top level proved | all 12 units and `brn_top` proved equivalent (`brn_cfg` with both clocks named and the data between them not checked, `brn_sys` with the glitch rule off, see Team tools, section 5) | `make synth` |
 | Copies and voters of triplicated registers in the synthesized netlist (repaired RTL) | all | 364 registers, 6,523 bits: 19,569 of 19,569 copies and 6,523 voters | `make synth-tmr` |
