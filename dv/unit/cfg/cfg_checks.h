@@ -15,9 +15,10 @@ namespace cfgtb {
 // ---- Helpers ----------------------------------------------------------------------
 
 inline constexpr uint64_t kTicksPerMs = 64000;
+inline constexpr uint32_t kBootDone   = 1u << 9;
 
 inline uint32_t boot_status(int result_a, int result_b, bool safe) {
-  return uint32_t(result_a) | uint32_t(result_b) << 4 | uint32_t(safe) << 8 | 1u << 9;
+  return uint32_t(result_a) | uint32_t(result_b) << 4 | uint32_t(safe) << 8 | kBootDone;
 }
 
 inline uint32_t good_arg(int source, int version) { return uint32_t(version) << 8 | uint32_t(source); }

@@ -13,8 +13,6 @@ using namespace cfgtb;
 
 namespace {
 
-constexpr uint32_t kBootDone = 1u << 9;
-
 // ---- Helpers ----------------------------------------------------------------------
 
 // rst_n is low for exactly one rising edge. The bench changes it in the low phase of
