@@ -110,8 +110,9 @@ The timing rules are listed below.
    ===================================================== ================
 
 The first half period of the chip select high time between commands has the length of
-the command before. Each later one has the length that ``SPI_DIV`` gives when it starts,
-so a write to ``SPI_DIV`` between two commands shortens or lengthens the rest of the gap.
+the command before, and so does the second when that command ran at ``SPI_DIV`` 0. Each
+later one has the length that ``SPI_DIV`` gives when it starts, so a write to ``SPI_DIV``
+between two commands shortens or lengthens the rest of the gap.
 
 Bytes of one command follow each other without a gap while the parser keeps up,
 so a byte takes 16 (``SPI_DIV`` + 1) ticks. When the read-data FIFO (two bytes)
