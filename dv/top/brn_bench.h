@@ -75,6 +75,7 @@ class Bench {
 
   TopEnv& env() { return env_; }
   const BenchOptions& options() const { return options_; }
+  int                 first_write() const { return first_write_; }  // AXI-Lite id of the first write after reset
   const Image& image_a() const { return image_a_; }
   const Image& image_b() const { return image_b_; }
   model::BootPrediction& prediction() { return prediction_; }
@@ -90,13 +91,29 @@ class Bench {
     env_.set_model_image(prediction_.safe ? safe_set_image() : prediction_.image);
   }
 
-  // Reset with the first register writes presented in the first tick after reset.
-  void reset_and_configure() {
-    env_.reset();
-    if (options_.flash_busy) env_.flash().set_busy_until(env_.now() + options_.flash_busy);
-    first_write_ = env_.axil().write(reg::kChanEn, options_.chan_en, 0xF, true);
+  // Queues the settings of the options as register writes, CHAN_EN first and presented
+  // in this tick if immediate, and returns the id of the CHAN_EN write.
+  int write_settings(bool immediate) {
+    const int chan_en = env_.axil().write(reg::kChanEn, options_.chan_en, 0xF, immediate);
     env_.axil().write(reg::kPeriodLen, options_.period_len);
     env_.axil().write(reg::kCtrl, options_.ctrl);
+    return chan_en;
+  }
+
+  // A register write that a case presents ahead of the settings of the options
+  struct LeadWrite {
+    uint16_t address;
+    uint32_t value;
+  };
+
+  // Reset with the first register writes presented in the first tick after reset: the
+  // case's lead write if it gives one, then the settings of the options.
+  void reset_and_configure(const LeadWrite* lead = nullptr) {
+    env_.reset();
+    if (options_.flash_busy) env_.flash().set_busy_until(env_.now() + options_.flash_busy);
+    if (lead) first_write_ = env_.axil().write(lead->address, lead->value, 0xF, true);
+    const int chan_en = write_settings(!lead);
+    if (!lead) first_write_ = chan_en;
     env_.run_until([&] { return env_.axil().idle(); }, 5000);
     const AxilResult& first = env_.axil().result(first_write_);
     CHECK(first.done);

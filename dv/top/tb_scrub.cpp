@@ -1349,10 +1349,7 @@ SCRUB_CASE(reset_mid_pass, BenchOptions{.rate = 50000}, scrub_start(1)) {
 
   // First tick after reset: the page-buffer read and the configuration writes of a boot
   const int first_read  = env.axil().read(reg::kPageBuffer + 4 * 10, true);
-  const BenchOptions& options = run.bench->options();
-  const int first_write = env.axil().write(reg::kChanEn, options.chan_en, 0xF, true);
-  env.axil().write(reg::kPeriodLen, options.period_len);
-  env.axil().write(reg::kCtrl, options.ctrl);
+  const int first_write = run.bench->write_settings(true);
   CHECK(env.run_until([&] { return env.axil().idle(); }, 5000));
   const AxilResult& read_result = env.axil().result(first_read);
   CHECK(read_result.done);

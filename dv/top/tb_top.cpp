@@ -770,19 +770,12 @@ constexpr uint64_t kPartBusyTicks = 100000;
 // Reset with the given write presented in the first tick after it, ahead of the
 // settings of the options.
 void reset_with_first_write(Bench& bench, uint16_t address, uint32_t value) {
-  TopEnv& env = bench.env();
-  env.reset();
-  const int first = env.axil().write(address, value, 0xF, true);
-  env.axil().write(reg::kChanEn, bench.options().chan_en);
-  env.axil().write(reg::kPeriodLen, bench.options().period_len);
-  env.axil().write(reg::kCtrl, bench.options().ctrl);
-  env.run_until([&] { return env.axil().idle(); }, 5000);
+  TopEnv&                env = bench.env();
+  const Bench::LeadWrite lead{address, value};
+  bench.reset_and_configure(&lead);
 
-  const AxilResult& result = env.axil().result(first);
+  const AxilResult& result = env.axil().result(bench.first_write());
   REQUIRE(result.done);
-  CHECK_EQ(int(result.resp), int(kRespOkay));
-  CHECK_EQ(result.offer_tick, env.epoch().origin);
-  CHECK_LE(result.accept_tick, env.epoch().origin + kInitTicks + 2);
   const uint64_t executed = std::max(result.accept_tick, result.data_tick) + 1;
   const auto&    commands = env.flash().commands();
   if (!commands.empty()) {
@@ -963,9 +956,7 @@ void after_one_tick_reset(Bench& bench) {
   CHECK(!out.irq);
 
   const int status = env.axil().read(reg::kBootStatus, true);
-  const int write  = env.axil().write(reg::kChanEn, bench.options().chan_en, 0xF, true);
-  env.axil().write(reg::kPeriodLen, bench.options().period_len);
-  env.axil().write(reg::kCtrl, bench.options().ctrl);
+  const int write  = bench.write_settings(true);
   env.run_until([&] { return env.axil().idle(); }, 5000);
   for (const int id : {status, write}) {
     const AxilResult& result = env.axil().result(id);
