@@ -93,8 +93,8 @@ SPI timing
 
 The byte engine uses mode 0, most significant bit first. Every SCLK half period is
 ``SPI_DIV`` + 1 ticks. Until the boot ends, the engine takes the reset values of
-``SPI_DIV`` and ``FLASH_TIMEOUT`` in place of the registers. ``SPI_DIV`` is taken when chip select falls and holds for the
-whole command. MOSI changes together with the falling SCLK edge, and MISO is
+``SPI_DIV`` and ``FLASH_TIMEOUT`` in place of the registers. ``SPI_DIV`` is taken
+when chip select falls and holds for the whole command. MOSI changes together with the falling SCLK edge, and MISO is
 sampled in the last tick of the high half period, just before the falling edge.
 The timing rules are listed below.
 
