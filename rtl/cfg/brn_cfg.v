@@ -5,7 +5,6 @@
 `include "brn_defs.vh"
 
 module brn_cfg (
-    input  wire                         clk,
     input  wire                         clk_free,
     input  wire                         tick_en,
     input  wire                         rst_n,
@@ -87,6 +86,20 @@ module brn_cfg (
     output wire [ `BRN_LOG_W_ENTRY-1:0] m_log_data,
     output wire                         log_drop_pulse
 );
+
+  // ---- Clock gate --------------------------------------------------------------------
+
+  // The engine's clock is the free-running clock gated by the request that brn_top
+  // forms for it (tick_en), and forced on during reset. The gate sits inside the unit,
+  // so its clock tree starts at the clk_free pin, as does that of every ungated unit.
+  wire clk;
+
+  brn_clock_gate u_gate (
+      .clk     (clk_free),
+      .enable  (tick_en),
+      .force_on(!rst_n),
+      .gclk    (clk)
+  );
 
   localparam [1:0] MODE_REGION = 2'd1;
 

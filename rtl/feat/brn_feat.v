@@ -5,8 +5,9 @@
 `include "brn_defs.vh"
 
 module brn_feat (
-    input  wire                         clk,
+    input  wire                         clk_free,
     input  wire                         rst_n,
+    input  wire                         gate_request,
     output wire                         init_done,
     output wire                         busy,
     input  wire                         s_evt_valid,
@@ -37,6 +38,20 @@ module brn_feat (
     output wire [ `BRN_ERR_COUNT_W-1:0] fn_uncorrectable,
     output wire [                  1:0] param_ue
 );
+
+  // ---- Clock gate --------------------------------------------------------------------
+
+  // The unit's clock is the free-running clock gated by the request that brn_top forms
+  // for this unit, and forced on during reset. The gate sits inside the unit, so its
+  // clock tree starts at the clk_free pin, as does that of every ungated unit.
+  wire clk;
+
+  brn_clock_gate u_gate (
+      .clk     (clk_free),
+      .enable  (gate_request),
+      .force_on(!rst_n),
+      .gclk    (clk)
+  );
 
   // ---- Event fields ------------------------------------------------------------
 

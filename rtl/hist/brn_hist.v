@@ -5,8 +5,9 @@
 `include "brn_defs.vh"
 
 module brn_hist (
-    input  wire                         clk,
+    input  wire                         clk_free,
     input  wire                         rst_n,
+    input  wire                         gate_request,
     output wire                         init_done,
     output wire                         busy,
     input  wire                         boundary_pulse,
@@ -56,6 +57,20 @@ module brn_hist (
     output wire                         log_drop_pulse,
     output wire                         sram_select
 );
+
+  // ---- Clock gate --------------------------------------------------------------------
+
+  // The unit's clock is the free-running clock gated by the request that brn_top forms
+  // for this unit, and forced on during reset. The gate sits inside the unit, so its
+  // clock tree starts at the clk_free pin, as does that of every ungated unit.
+  wire clk;
+
+  brn_clock_gate u_gate (
+      .clk     (clk_free),
+      .enable  (gate_request),
+      .force_on(!rst_n),
+      .gclk    (clk)
+  );
 
   localparam PENDING_W = 10;
   localparam CNT_W = `BRN_COUNTER_W;

@@ -132,7 +132,6 @@ module brn_sys (
     input  wire [ `BRN_NUM_LOG_SOURCES-1:0] log_drop_pulse,
     // Power
     input  wire [       `BRN_NUM_GATES-1:0] gate_request,
-    output wire [       `BRN_NUM_GATES-1:0] gclk,
     input  wire [     `BRN_NUM_SELECTS-1:0] sram_select
 );
 
@@ -601,7 +600,6 @@ module brn_sys (
       .clk         (clk),
       .rst_n       (rst_n),
       .gate_request(gate_request),
-      .gclk        (gclk),
       .sram_select (sram_select),
       .act_clear   (act_clear),
       .act_ticks   (act_ticks),

@@ -1,5 +1,5 @@
 // ============================================================================
-// brn_sys_power.v : unit clock gates and activity counters
+// brn_sys_power.v : activity counters of the unit clock gates and memory selects
 // ============================================================================
 
 `include "brn_defs.vh"
@@ -9,7 +9,6 @@ module brn_sys_power (
     input  wire                                            clk,
     input  wire                                            rst_n,
     input  wire [                      `BRN_NUM_GATES-1:0] gate_request,
-    output wire [                      `BRN_NUM_GATES-1:0] gclk,
     input  wire [                    `BRN_NUM_SELECTS-1:0] sram_select,
     input  wire                                            act_clear,
     output wire [                                    31:0] act_ticks,
@@ -20,24 +19,12 @@ module brn_sys_power (
   localparam COUNT_W = 32;
   localparam [COUNT_W-1:0] COUNT_MAX = {COUNT_W{1'b1}};
 
-  // ---- Clock gates --------------------------------------------------------------
-
-  genvar index;
-  generate
-    for (index = 0; index < `BRN_NUM_GATES; index = index + 1) begin : g_gate
-      brn_clock_gate u_gate (
-          .clk     (clk),
-          .enable  (gate_request[index]),
-          .force_on(!rst_n),
-          .gclk    (gclk[index])
-      );
-    end
-  endgenerate
-
   // ---- Activity counters ----------------------------------------------------------
 
   // Counting stops when ACT_TICKS saturates, so every ratio stays exact. The counters
   // are triplicated, because one flip would otherwise stay in the count until a clear.
+  genvar index;
+
   wire [COUNT_W-1:0] ticks;
   wire               counting = ticks != COUNT_MAX;
   wire [COUNT_W-1:0] ticks_next = act_clear ? {COUNT_W{1'b0}} : counting ? ticks + 1'b1 : ticks;

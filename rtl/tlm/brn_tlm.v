@@ -7,8 +7,9 @@
 /* verilator lint_off PINCONNECTEMPTY */  // TMR mismatch flags stay open, the voters self-correct
 
 module brn_tlm (
-    input  wire                                             clk,
+    input  wire                                             clk_free,
     input  wire                                             rst_n,
+    input  wire                                             gate_request,
     output wire                                             init_done,
     output wire                                             busy,
     input  wire [                         `BRN_MTIME_W-1:0] mission_time,
@@ -66,6 +67,20 @@ module brn_tlm (
     output wire [                     `BRN_ERR_COUNT_W-1:0] fn_uncorrectable,
     output wire [                                      1:0] param_ue
 );
+
+  // ---- Clock gate --------------------------------------------------------------------
+
+  // The unit's clock is the free-running clock gated by the request that brn_top forms
+  // for this unit, and forced on during reset. The gate sits inside the unit, so its
+  // clock tree starts at the clk_free pin, as does that of every ungated unit.
+  wire clk;
+
+  brn_clock_gate u_gate (
+      .clk     (clk_free),
+      .enable  (gate_request),
+      .force_on(!rst_n),
+      .gclk    (clk)
+  );
 
   localparam [`BRN_LOG_ARG_W-1:0] UNIT_CODE = `BRN_NUM_LOG_SOURCES;
   localparam [15:0] HIST_LENGTH = `BRN_HIST_PAYLOAD_WORDS;

@@ -58,16 +58,8 @@ module brn_top (
   wire [`BRN_NUM_CHANNELS-1:0] chan_active;
   wire log_en;
   wire [`BRN_NUM_GATES-1:0] gate_request;
-  wire [`BRN_NUM_GATES-1:0] gclk;
   wire [`BRN_NUM_SELECTS-1:0] sram_select;
   wire [`BRN_NUM_LOG_SOURCES-1:0] log_drop_pulse;
-
-  wire clk_feat = gclk[`BRN_GATE_FEAT];
-  wire clk_bnn = gclk[`BRN_GATE_BNN];
-  wire clk_hist = gclk[`BRN_GATE_HIST];
-  wire clk_tlm = gclk[`BRN_GATE_TLM];
-  wire clk_cfg = gclk[`BRN_GATE_CFG];
-  wire clk_anom = gclk[`BRN_GATE_ANOM];
 
   // ---- Configuration write bus ------------------------------------------------------
 
@@ -326,8 +318,9 @@ module brn_top (
 
   // ---- Clock-gate requests ------------------------------------------------------------
 
-  // A request wakes its unit in the same tick; an unfinished memory initialization
-  // keeps the gate open so the zero pass runs to its end.
+  // Each gated unit holds its own clock gate on the free-running clock, and brn_top
+  // forms only the requests. A request wakes its unit in the same tick; an unfinished
+  // memory initialization keeps the gate open so the zero pass runs to its end.
   wire cfg_for_feat = cfg_wr_valid &&
       ((cfg_wr_table == `BRN_TABLE_GAIN) || (cfg_wr_table == `BRN_TABLE_THERMO));
   wire cfg_for_bnn = cfg_wr_valid &&
@@ -507,7 +500,6 @@ module brn_top (
       .m_log_data       (log_data[`BRN_LOG_SRC_SYS*`BRN_LOG_W_ENTRY+:`BRN_LOG_W_ENTRY]),
       .log_drop_pulse   (log_drop_pulse),
       .gate_request     (gate_request),
-      .gclk             (gclk),
       .sram_select      (sram_select)
   );
 
@@ -640,8 +632,9 @@ module brn_top (
   );
 
   brn_feat u_feat (
-      .clk(clk_feat),
+      .clk_free(clk),
       .rst_n(rst_n),
+      .gate_request(gate_request[`BRN_GATE_FEAT]),
       .init_done(feat_init_done),
       .busy(feat_busy),
       .s_evt_valid(evt_valid),
@@ -670,8 +663,9 @@ module brn_top (
   );
 
   brn_bnn u_bnn (
-      .clk(clk_bnn),
+      .clk_free(clk),
       .rst_n(rst_n),
+      .gate_request(gate_request[`BRN_GATE_BNN]),
       .init_done(bnn_init_done),
       .busy(bnn_busy),
       .s_feat_valid(feat_valid),
@@ -732,8 +726,9 @@ module brn_top (
   );
 
   brn_anom u_anom (
-      .clk(clk_anom),
+      .clk_free(clk),
       .rst_n(rst_n),
+      .gate_request(gate_request[`BRN_GATE_ANOM]),
       .init_done(anom_init_done),
       .busy(anom_busy),
       .s_start_valid(anom_start_valid),
@@ -767,8 +762,9 @@ module brn_top (
   );
 
   brn_hist u_hist (
-      .clk(clk_hist),
+      .clk_free(clk),
       .rst_n(rst_n),
+      .gate_request(gate_request[`BRN_GATE_HIST]),
       .init_done(hist_init_done),
       .busy(hist_busy),
       .boundary_pulse(boundary_pulse),
@@ -820,8 +816,9 @@ module brn_top (
   );
 
   brn_tlm u_tlm (
-      .clk(clk_tlm),
+      .clk_free(clk),
       .rst_n(rst_n),
+      .gate_request(gate_request[`BRN_GATE_TLM]),
       .init_done(tlm_init_done),
       .busy(tlm_busy),
       .mission_time(mission_time),
@@ -881,7 +878,6 @@ module brn_top (
   );
 
   brn_cfg u_cfg (
-      .clk(clk_cfg),
       .clk_free(clk),
       .tick_en(gate_request[`BRN_GATE_CFG]),
       .rst_n(rst_n),
