@@ -8,59 +8,40 @@ set clock_period  15.625
 set clock_margin  0.40
 set unit          $::env(DESIGN_NAME)
 
-# Gate path: rising edge from the clk pin of brn_sys to its gclk pins in the routed
-# unit, over both corners, rounded outward with a small margin. make gate-latency
-# measures it and fails when a figure falls outside these bounds.
-set gate_path_min  0.45
-set gate_path_max  1.45
-
-# Wiring budget of brn_top: the wire of a gated clock (clk to u_sys, gclk to the
-# unit) may differ from that of the free clock to a unit by this much either way.
-set top_wire_skew  0.15
-
-set gated_latency_early [expr {$gate_path_min - $top_wire_skew}]
-set gated_latency_late  [expr {$gate_path_max + $top_wire_skew}]
-
-# Clock pins of each unit: the free clock, or the gclk pin of u_sys that drives it.
-# make gate-latency checks this table against brn_top in the synthesized netlist.
+# Clock pin of each unit. A gated unit holds its own clock gate, so its clock tree,
+# gate included, starts at its clk_free pin. Every unit's pin takes the clock of the
+# clk pin of brn_top with no source latency: the wiring of brn_top brings the free
+# clock to each of them. make gate-latency checks this table against brn_top in the
+# synthesized netlist.
 set unit_clocks [dict create \
-  brn_ingress  {clk free} \
-  brn_shaper   {clk free} \
-  brn_coinc    {clk free} \
-  brn_feat     {clk gclk[0]} \
-  brn_bnn      {clk gclk[1]} \
-  brn_anom     {clk gclk[5]} \
-  brn_hist     {clk gclk[2]} \
-  brn_tlm      {clk gclk[3]} \
-  brn_cfg      {clk gclk[4] clk_free free} \
-  brn_scrub    {clk free} \
-  brn_sel      {clk free} \
-  brn_sys      {clk free}]
+  brn_ingress  clk \
+  brn_shaper   clk \
+  brn_coinc    clk \
+  brn_feat     clk_free \
+  brn_bnn      clk_free \
+  brn_anom     clk_free \
+  brn_hist     clk_free \
+  brn_tlm      clk_free \
+  brn_cfg      clk_free \
+  brn_scrub    clk \
+  brn_sel      clk \
+  brn_sys      clk]
 
 if {![dict exists $unit_clocks $unit]} {
-  error "brn_unit.sdc: no clock pins for $unit"
+  error "brn_unit.sdc: no clock pin for $unit"
+}
+set clock_pin [dict get $unit_clocks $unit]
+if {[llength [get_ports -quiet $clock_pin]] != 1} {
+  error "brn_unit.sdc: $unit has no port $clock_pin"
 }
 
 # Every port delay is given against clk_ref, the clock at the clk pin of brn_top,
 # so a budget at a border holds for both units whatever their clocks.
 create_clock -name clk_ref -period $clock_period
 
-# The gated clock takes the gate path and the wiring budget as a range of source
-# latency, late for launch and early for capture. The free clock takes none.
-# OpenSTA has no latency per corner, so one range covers both corners. Once the
-# clock tree is built, the range cancels on a path within the gated clock, whose
-# source is common. Before it, the ideal clock keeps the range, and placement sees
-# such paths worse than they are by its width.
-foreach {pin source} [dict get $unit_clocks $unit] {
-  if {$source eq "free"} {
-    create_clock -name clk_free -period $clock_period [get_ports $pin]
-  } else {
-    create_clock -name clk_gated -period $clock_period [get_ports $pin]
-    set_clock_latency -source -early $gated_latency_early [get_clocks clk_gated]
-    set_clock_latency -source -late  $gated_latency_late  [get_clocks clk_gated]
-  }
-}
-set unit_clock_names [get_clocks -quiet {clk_free clk_gated}]
+# The unit's clock is the same free clock at its own pin.
+create_clock -name clk_free -period $clock_period [get_ports $clock_pin]
+set unit_clock_names [get_clocks clk_free]
 
 # The margin of the capturing clock also holds between clocks
 set_clock_uncertainty $clock_margin [all_clocks]
@@ -204,14 +185,7 @@ foreach port [all_inputs -no_clocks] {
     lappend link_inputs $port
   }
 }
-# The gated clocks of the system unit are the clocks of other units, timed there
-# through their own clock trees, so they take no data delay here.
-set clock_outputs [get_ports -quiet gclk*]
-
 foreach port [all_outputs] {
-  if {[lsearch -exact $clock_outputs $port] >= 0} {
-    continue
-  }
   if {[block_port $port]} {
     lappend block_outputs $port
   } else {

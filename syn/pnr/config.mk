@@ -39,7 +39,11 @@ export PDN_TCL          = $(PNR_DIR)pdn.tcl
 # ---- Floorplan and placement ------------------------------------------------
 
 # Units with macros need room around them for the pins and the halo.
-export CORE_UTILIZATION ?= $(if $(UNIT_MACROS),35,50)
+# The classifier's clock tree, which starts at its own clock gate, reached the
+# registers about 3.4 ns late at the slow corner in a core filled to 35 %, and its
+# hold repair ran out of room, so its core is filled to 50 % like the units without
+# macros.
+export CORE_UTILIZATION ?= $(if $(filter brn_bnn,$(UNIT)),50,$(if $(UNIT_MACROS),35,50))
 export PLACE_DENSITY    ?= 0.60
 export TNS_END_PERCENT   = 100
 
@@ -57,11 +61,13 @@ export HOLD_SLACK_MARGIN = $(if $(filter brn_bnn,$(UNIT)),0.25,0.2)
 # repairs keep 0.3 ns of setup slack in hand, so less delay goes there. The
 # classifier's hold repair put 0.5 ns of delay cells on the reset input of its queue
 # memory, which then missed slow setup by 0.2 ns, so it keeps the same margin.
-# The configuration engine's page-buffer writes from its link inputs are captured
-# by the gated clock, whose late source latency the fast hold repair pads for.
-# Without the margin those paths ended 0.001 ns short of slow setup. The histogram
-# unit's hold repair left one path 0.016 ns short of slow setup, so it keeps it too.
-export SETUP_SLACK_MARGIN = $(if $(filter brn_shaper brn_bnn brn_cfg brn_hist,$(UNIT)),0.3,0)
+# The configuration engine's page-buffer writes from its link inputs once ended
+# 0.001 ns short of slow setup after the fast hold repair padded them, and the
+# histogram unit's hold repair left one path 0.016 ns short of slow setup, so both
+# keep the margin. So do the feature and telemetry units, whose inputs from other
+# units reach registers behind the clock tree of their own gate, which the hold
+# repair pads for.
+export SETUP_SLACK_MARGIN = $(if $(filter brn_shaper brn_bnn brn_cfg brn_hist brn_feat brn_tlm,$(UNIT)),0.3,0)
 
 # Data pins alone are timed until the placement repair has buffered the reset.
 export PRE_FLOORPLAN_TCL                = $(PNR_DIR)reset_untimed.tcl
