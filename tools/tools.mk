@@ -86,10 +86,10 @@ EQUIV_LIBS    := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdce
 EQUIV_THREADS ?= 3
 EQUIV_BUDGET  ?= 1800
 
-# Clock inputs of each check. The configuration engine has its gated clock and the
-# free-running clock from which brn_top gates it, and both are named.
-EQUIV_CLOCKS         := clk
-EQUIV_CLOCKS_brn_cfg := clk, clk_free
+# Clock inputs of each check. A gated unit takes the free-running clock at clk_free
+# and gates it inside, with its own three ICG cells.
+EQUIV_CLOCKS := clk
+$(foreach unit,brn_feat brn_bnn brn_anom brn_hist brn_tlm brn_cfg,$(eval EQUIV_CLOCKS_$(unit) := clk_free))
 equiv_clocks          = $(or $(EQUIV_CLOCKS_$(1)),$(EQUIV_CLOCKS))
 
 # $(call equiv_job,MODULE) writes the job file of one check.
