@@ -1054,12 +1054,12 @@ logged, a REBOOT is started unless the engine is busy, and the count restarts.
 Power
 =====
 
-The feature, classifier, histogram, telemetry, configuration and anomaly units run on
-gated clocks. Each gate is enabled only while its unit holds work or a request for it is
-pending, and a request wakes it in the same tick. Every SRAM chip select is active only
-on an access. The activity registers count the enabled ticks of each gate and the
-selected ticks of the network, queue, counter and anomaly memories, each selected tick
-one tick after the access.
+The feature, classifier, histogram, telemetry, configuration and anomaly units each
+gate the free-running clock with a clock gate of their own. Each gate is enabled only
+while its unit holds work or a request for it is pending, and a request wakes it in the
+same tick. Every SRAM chip select is active only on an access. The activity registers
+count the enabled ticks of each gate and the selected ticks of the network, queue,
+counter and anomaly memories, each selected tick one tick after the access.
 
 .. include:: spec/units.rst
 

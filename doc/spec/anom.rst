@@ -4,9 +4,8 @@ Anomaly network details
 ``brn_anom`` runs the anomaly network of section 7.6 for every event whose classifier
 pass starts with the anomaly enable of its bank set. It owns the anomaly memory and the
 ANOMALY table, reads one memory row a tick through its own XNOR and popcount lanes, and
-returns one result per start to the classifier in pass order. It runs on the sixth
-clock gate and never holds up the classifier, which starts it, takes its results and
-owns every reload request.
+returns one result per start to the classifier in pass order. It never holds up the
+classifier, which starts it, takes its results and owns every reload request.
 
 Ports
 ~~~~~
@@ -18,7 +17,8 @@ The ports of ``brn_anom`` are listed below.
    ========================= === ====== ===============================================================
    Port                      Dir Width  Function
    ========================= === ====== ===============================================================
-   clk, rst_n                in  1, 1   gated anomaly clock, synchronous reset
+   clk_free, rst_n           in  1, 1   free-running clock, synchronous reset
+   gate_request              in  1      enable of the anomaly clock gate
    init_done                 out 1      anomaly memory initialized
    busy                      out 1      the unit holds work (gate request)
    s_start_valid, _ready     --  1, 1   start of a pass from ``brn_bnn``
@@ -40,6 +40,9 @@ The ports of ``brn_anom`` are listed below.
    fn_uncorrectable          out 3      functional reads that found a row uncorrectable, registered
    sram_select               out 1      anomaly memory chip select of the tick before (``sram_select`` bit 3)
    ========================= === ====== ===============================================================
+
+The unit is clocked by the output of its own clock gate, which gates ``clk_free`` with
+``gate_request`` and is forced on while ``rst_n`` is low.
 
 ``ue_valid``, ``ue_from_pass``, ``ue_bank``, ``ue_row`` and ``recover_pulse`` leave
 registers, so no input of the unit reaches them in the same tick. The classifier

@@ -7,8 +7,8 @@ the winning class and sends the fate to the histogram unit and the class record 
 the telemetry unit. It starts the anomaly pass of each event in ``brn_anom`` and
 adds its score and flag to the fate and the class record. It owns the network
 memory and the CLASSIFIER table, requests region reloads after uncorrectable
-weight and anomaly words, and pauses the banks being reloaded. The unit runs on the classifier clock gate and is built from the ten
-modules listed below.
+weight and anomaly words, and pauses the banks being reloaded. The unit is built from
+the ten modules listed below.
 
 .. table:: Classifier modules
 
@@ -39,7 +39,8 @@ list are marked as added.
    ============================ === ====== ===============================================================
    Port                         Dir Width  Function
    ============================ === ====== ===============================================================
-   clk, rst_n                   in  1, 1   gated classifier clock, synchronous reset
+   clk_free, rst_n              in  1, 1   free-running clock, synchronous reset
+   gate_request                 in  1      enable of the classifier clock gate
    init_done                    out 1      network memory, queue and CLASSIFIER table initialized
    busy                         out 1      the unit holds work (gate request)
    s_feat_valid, _ready         --  1, 1   feature records from ``brn_feat``
@@ -80,6 +81,9 @@ list are marked as added.
    fn_corrected                 out 9      3 bits a client, client 4 in bits 2:0 (added)
    fn_uncorrectable             out 9      (added)
    ============================ === ====== ===============================================================
+
+The unit is clocked by the output of its own clock gate, which gates ``clk_free`` with
+``gate_request`` and is forced on while ``rst_n`` is low.
 
 ``param_ue`` is the OR of the ``param_ue`` reports of the ingress,
 shaper, coincidence, feature and telemetry units. The gate request of the unit includes it and

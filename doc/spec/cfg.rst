@@ -3,9 +3,8 @@ Configuration engine details
 
 The configuration engine ``brn_cfg`` reads images from the SPI NOR flash, writes
 them into the table banks over the configuration write bus, checks every CRC on
-the way and reports the outcome to the system unit. It runs on the configuration
-clock gate and holds ``busy`` high while it has work. It is built from the modules
-below.
+the way and reports the outcome to the system unit. It holds ``busy`` high while it
+has work. It is built from the modules below.
 
 .. table:: Modules of the configuration engine
 
@@ -34,9 +33,9 @@ meaning there; the others are described here.
    ===================================== ====== ====== =================================================
    Port                                  Dir    Width  Function
    ===================================== ====== ====== =================================================
-   clk, rst_n                            in     1      gated configuration clock, synchronous reset
-   clk_free                              in     1      free-running clock of the triplicated state
-   tick_en                               in     1      the configuration gate request, high when ``clk`` ticks
+   clk_free                              in     1      free-running clock, for the clock gate and the triplicated state
+   tick_en                               in     1      the configuration gate request, enable of the clock gate
+   rst_n                                 in     1      synchronous reset
    init_done                             in     1      all ECC memories initialized, starts the boot
    busy                                  out    1      gate request, high while any work is held
    cfg_busy                              out    1      STATUS.CFG_BUSY, see below
@@ -72,6 +71,10 @@ meaning there; the others are described here.
    upload_busy, upload_done_pulse        out    1      STATUS.UPLOAD_BUSY, IRQ_STATUS.UPLOAD_DONE
    s_scrub_*, scrub_rsp_*, fn_*          --     --     scrub client of memory kind 9
    ===================================== ====== ====== =================================================
+
+The engine is clocked by the output of its own clock gate, which gates ``clk_free``
+with ``tick_en`` and is forced on while ``rst_n`` is low. Its triplicated state runs on
+``clk_free`` itself (Long-lived state).
 
 The page buffer is the engine's only ECC memory. Its zero pass takes 64 ticks after
 reset and keeps ``busy`` high meanwhile. The region CRCs computed during a read are
@@ -483,9 +486,9 @@ value only in ticks with ``tick_en`` high. In every other tick each copy reloads
 vote of the three copies. The registers therefore change exactly as registers on the
 gated clock would, and an upset copy is repaired in the next tick whether the
 configuration gate is open or not. Two upsets in different copies of one bit change the
-value only when they fall in the same tick. ``tick_en`` must be the gate request of the
-configuration clock, because a register written in a tick without a gated edge would
-take a value that the logic on the gated clock never sees. The registers are listed
+value only when they fall in the same tick. Because ``tick_en`` also enables the
+engine's clock gate, a register is written only in a tick that ends with a gated edge,
+and the logic on the gated clock sees every value it takes. The registers are listed
 below.
 
 .. table:: Triplicated registers of the configuration engine

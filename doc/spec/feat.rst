@@ -2,13 +2,12 @@ Feature extraction details
 --------------------------
 
 ``brn_feat`` turns one classified event at a time into the 128-bit feature vector
-and the 108-bit raw record of the Feature extraction section. It runs on the
-feature clock gate. The work is split in two stages that overlap, so one event
-gains its channels while the event before it is compared with the thermometer
-levels. ``brn_feat`` holds the channel loop, the GAIN table and the multiplier.
-``brn_feat_thermo`` holds the energy sums, the log codes, the THERMO table, the
-compares and the output register, and ``brn_feat_thermo_lane`` is one lane of the
-THERMO table.
+and the 108-bit raw record of the Feature extraction section. The work is split in
+two stages that overlap, so one event gains its channels while the event before it
+is compared with the thermometer levels. ``brn_feat`` holds the channel loop, the
+GAIN table and the multiplier. ``brn_feat_thermo`` holds the energy sums, the log
+codes, the THERMO table, the compares and the output register, and
+``brn_feat_thermo_lane`` is one lane of the THERMO table.
 
 Ports
 ~~~~~
@@ -21,7 +20,8 @@ list are marked as added.
    ========================= === ====== ==============================================================
    Port                      Dir Width  Function
    ========================= === ====== ==============================================================
-   clk, rst_n                in  1, 1   gated feature clock, synchronous reset
+   clk_free, rst_n           in  1, 1   free-running clock, synchronous reset
+   gate_request              in  1      enable of the feature clock gate
    init_done                 out 1      GAIN and THERMO tables initialized
    busy                      out 1      the unit holds work (gate request)
    s_evt_valid, _ready       --  1, 1   events from ``brn_coinc``
@@ -32,6 +32,9 @@ list are marked as added.
    chan_active               in  16     enabled channels
    cfg_wr_*                  --  --     configuration write bus, tables 4 and 5
    ========================= === ====== ==============================================================
+
+The unit is clocked by the output of its own clock gate, which gates ``clk_free`` with
+``gate_request`` and is forced on while ``rst_n`` is low.
 
 The unit also has the scrub client ports of memory kind 3 and the ``param_ue`` output, with the names, widths and timing of the Ingress details
 section.

@@ -23,7 +23,8 @@ ports of their own.
    ================================= === ========= =========================================================
    Port                              Dir Width     Function
    ================================= === ========= =========================================================
-   clk, rst_n                        in  1, 1      gated clock, synchronous reset
+   clk_free, rst_n                   in  1, 1      free-running clock, synchronous reset
+   gate_request                      in  1         enable of the histogram clock gate
    init_done                         out 1         counter memory initialized
    busy                              out 1         the unit holds work (gate request)
    boundary_pulse, cur_parity        in  1, 1      system bus
@@ -49,6 +50,9 @@ ports of their own.
    sram_select                       out 1         counter memory chip select of the tick before
    fn_corrected, fn_uncorrectable    out 3, 3      functional accesses of this tick that found a corrected or uncorrectable word (added)
    ================================= === ========= =========================================================
+
+The unit is clocked by the output of its own clock gate, which gates ``clk_free`` with
+``gate_request`` and is forced on while ``rst_n`` is low.
 
 The scrub port is scrub client 7 and has the timing of the scrub port of the ECC RAM
 wrappers: a request is taken in a tick with ``s_scrub_valid`` and ``s_scrub_ready`` high,

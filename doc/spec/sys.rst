@@ -2,16 +2,16 @@ System unit details
 -------------------
 
 ``brn_sys`` holds the register file, the AXI4-Lite slave, the timebases, the period
-scheduler with the bank switch, the watchdog, the interrupt logic, the unit clock gates
-and the activity counters. It is built from eleven modules: ``brn_sys_axil`` (bus
-channels), ``brn_sys_regs`` (address decode, write checks), ``brn_sys_ctrl_regs``
+scheduler with the bank switch, the watchdog, the interrupt logic and the activity
+counters. It is built from eleven modules: ``brn_sys_axil`` (bus channels),
+``brn_sys_regs`` (address decode, write checks), ``brn_sys_ctrl_regs``
 (control, telemetry, scrub and time-load registers), ``brn_sys_rail_regs`` (latch-up
 supervisor registers), ``brn_sys_status`` (interrupts, dropped-entry count, telemetry
 totals, housekeeping schedule), ``brn_sys_command`` (command decode, command pulses,
 upload commands, page buffer accesses), ``brn_sys_read`` (read multiplexer),
 ``brn_sys_time`` (local tick, mission time, PPS, flywheel, watchdog), ``brn_sys_period``
 (periods, bank records, period records), ``brn_sys_log`` (event-log entries) and
-``brn_sys_power`` (clock gates, activity counters). Timing below is given in ticks
+``brn_sys_power`` (activity counters). Timing below is given in ticks
 relative to named ticks. A value "in tick n" is the value seen between the clock edge
 that starts tick n and the edge that ends it.
 
@@ -90,8 +90,7 @@ are marked as added.
    rail_dead_pulse                in  1        a rail was turned off for good
    m_log_valid, _ready, _data     --  1, 1, 32 event-log entries of this unit
    log_drop_pulse                 in  9        one bit per entry dropped elsewhere (added)
-   gate_request                   in  6        gate enables in gate order
-   gclk                           out 6        gated clocks in gate order
+   gate_request                   in  6        gate requests in gate order, for the activity counters
    sram_select                    in  4        network, queue, counter and anomaly chip selects, one tick late
    ============================== === ======== ==========================================================
 
@@ -344,8 +343,9 @@ tick. The gate counters count the ticks in which ``gate_request[i]`` is high, an
 select counters the ticks in which ``sram_select[i]`` is high. The units register their
 selects, so every memory access is counted in the tick after it. All eleven stop when
 ``ACT_TICKS`` reaches 0xFFFFFFFF (after 67.1 s), so every ratio stays exact over the
-window. Each clock gate has ``force_on`` tied to ``!rst_n``, so ``gclk`` follows ``clk``
-in reset, and a request raised in a tick passes the clock edge that ends that tick.
+window. The clock gates sit in the gated units (see the unit interfaces). Each passes
+the clock edge that ends a tick in which its request is high, so outside reset a gate
+counter counts the clock edges of its unit.
 
 The counters also count the memory initialization after reset, which ends before the
 first register read can complete. Tick 0 below is the first tick after reset. An ECC
@@ -391,10 +391,6 @@ second count, both bank records, both period records, ``IRQ_STATUS``,
 ``LOG_DROPPED`` with the registered drop count of this unit's log, the eleven activity
 counters, and the bus state listed in the bus slave section. One upset in one copy is
 voted out in the same tick and corrected at the next clock edge.
-
-Each unit clock gate holds its enable in three latches and takes the majority of the
-three gated clocks (see the clock gate among the primitives), so one latch upset
-neither drops nor adds a clock edge of a unit.
 
 The registers below are not triplicated, because each is rewritten for every transfer,
 entry, read or clock cycle, so an upset changes at most that one event and never a count.

@@ -21,7 +21,8 @@ are marked as added. The links from the histogram unit arrive on ``s_`` ports.
    =================================== === ============ ======================================================
    Port                                Dir Width        Function
    =================================== === ============ ======================================================
-   clk, rst_n                          in  1, 1         gated clock, synchronous reset
+   clk_free, rst_n                     in  1, 1         free-running clock, synchronous reset
+   gate_request                        in  1            enable of the telemetry clock gate
    init_done                           out 1            PRESCALE memory initialized
    busy                                out 1            the unit holds work (gate request)
    mission_time                        in  64           system bus
@@ -58,6 +59,9 @@ are marked as added. The links from the histogram unit arrive on ``s_`` ports.
    cfg_wr_addr, cfg_wr_data            in  13, 32
    cfg_wr_ready                        out 1            a PRESCALE write is taken
    =================================== === ============ ======================================================
+
+The unit is clocked by the output of its own clock gate, which gates ``clk_free`` with
+``gate_request`` and is forced on while ``rst_n`` is low.
 
 Packet assembly
 ~~~~~~~~~~~~~~~

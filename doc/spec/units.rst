@@ -1,8 +1,9 @@
 Unit interfaces
 ===============
 
-The units below are connected only in ``brn_top``. Every unit has ``clk`` (its gated
-clock where it has one) and ``rst_n``. Widths use the names of the include file
+The units below are connected only in ``brn_top``. Every unit has ``rst_n`` and takes
+the free-running clock, at ``clk`` in an ungated unit and at ``clk_free`` in a gated
+one. Widths use the names of the include file
 (``BRN_TAG_W`` is 34: bit 33 bank, bit 32 parity, bits 31:0 time). Streaming links have
 no ready and never stall; every other link is valid/ready and transfers when both are
 high. A fate is ``{parity, counter index}`` (``BRN_FATE_W`` = 7). A log entry is
@@ -235,11 +236,17 @@ shaper, coincidence, scrub), with fixed priority to the lowest source. The ACTIV
 entry is written by the system unit in the forced-boundary tick. A unit that cannot hand over an entry
 keeps at most one waiting and counts the rest as dropped (``log_drop_pulse`` to sys).
 
-``brn_sys`` owns one clock gate for each of feat, bnn, hist, tlm, cfg and anom (gate
-order of the include file). ``gate_request`` (6) from ``brn_top`` is each unit's ``busy``
-ORed with every valid arriving at it; ``gclk`` (6) are the gated clocks. ``sram_select``
-(4) are the network, queue, counter and anomaly chip selects, counted in the activity
-registers.
+Each of feat, bnn, hist, tlm, cfg and anom holds its own clock gate (``brn_clock_gate``)
+on the free-running clock at its ``clk_free`` pin, and the gated clock at the gate's
+output runs the rest of the unit. ``brn_top`` forms ``gate_request`` (6, in gate order of
+the include file), each bit the unit's ``busy`` ORed with every valid arriving at it. Bit
+i goes to the ``gate_request`` input of its unit, or to ``tick_en`` of the configuration
+engine. Every gate is forced open while ``rst_n`` is low, and a request raised in a tick
+passes the clock edge that ends that tick. The gate is the triplicated one of the shared
+primitives, so one latch upset neither drops nor adds a clock edge of its unit.
+
+``brn_sys`` takes ``gate_request`` and ``sram_select`` (4, the network, queue, counter and
+anomaly chip selects) only to count them in the activity registers.
 
 Scrub clients
 -------------
