@@ -238,8 +238,9 @@ class Bench {
   Bench() : context_(brn::make_context()), top_(new Vbrn_bnn(context_.get())) {
     context_->fatalOnError(false);
     root_ = top_->rootp;
-    top_->clk = 0;
+    top_->clk_free = 0;
     top_->rst_n = 0;
+    top_->gate_request = 1;
     top_->bank_usable = 3;
     top_->eval();
   }
@@ -279,6 +280,10 @@ class Bench {
   std::vector<uint64_t> ue_pulse_cycles;
   int anom_report_next = -1;  // {from_pass, bank, row[5:0]}
   bool anom_recover_next = false;
+
+  // Unit clock gate request, and the edges that passed the gate
+  bool gate_open = true;
+  uint64_t unit_edges = 0;
 
   void reset(int cycles = 4) {
     top_->rst_n = 0;
@@ -446,15 +451,20 @@ class Bench {
     top_->param_ue = param_ue_next;
     param_ue_next = 0;
     drive_anom();
+    top_->gate_request = gate_open;
 
+    // Nothing is taken or offered in a tick the closed gate swallows
     top_->eval();
     if (probe_link_paths) probe_link_outputs();
-    observe();
-    observe_anom();
+    if (gate_open) {
+      observe();
+      observe_anom();
+    }
 
-    top_->clk = 1;
+    top_->clk_free = 1;
     top_->eval();
-    top_->clk = 0;
+    if (root_->brn_bnn__DOT__clk) ++unit_edges;
+    top_->clk_free = 0;
     top_->eval();
     anom.advance(cycle_);
     ++cycle_;
@@ -2724,3 +2734,68 @@ TEST_CASE(anom_link_outputs_registered) {
 }
 
 int main(int argc, char** argv) { return brn::run(argc, argv); }
+
+// With its gate request low the unit neither takes the presented event nor hands over
+// the pending class record, although both sides are ready, and goes on when the gate opens
+TEST_CASE(unit_gate_holds_state) {
+  Bench bench;
+  auto& rng = brn::rng();
+  bench.reset();
+  bench.wait_init();
+  for (int bank = 0; bank < 2; ++bank) {
+    Network net = bnn_model::random_network(rng);
+    net.anom_enable = false;
+    bench.load_network(bank, net);
+    bench.bump_network_serial(bank, bank);
+  }
+  bench.finish_cfg();
+  bench.restart_budget();
+  auto* top = bench.top();
+  auto* root = bench.root();
+
+  // First class record pending on a stalled output
+  bench.cls_ready_rate = 0.0;
+  const Event first = bench.make_event(0, rng);
+  bench.send(first);
+  brn::Watchdog wait(2000);
+  while (!top->m_cls_valid) {
+    bench.cycle();
+    wait.tick();
+  }
+  bench.run(4);
+
+  // Gate closed, the second event presented and the output ready
+  const auto record = top->m_cls_data;
+  const int busy = top->busy;
+  const int seq_state = root->brn_bnn__DOT__u_seq__DOT__seq_state_reg;
+  const uint64_t edges = bench.unit_edges;
+  bench.gate_open = false;
+  bench.cls_ready_rate = 1.0;
+  const Event second = bench.make_event(1, rng);
+  bench.send(second);
+  int input_offered = 0;
+  int output_offered = 0;
+  int moved = 0;
+  for (int tick = 0; tick < 40; ++tick) {
+    bench.cycle();
+    input_offered += top->s_feat_valid && top->s_feat_ready;
+    output_offered += top->m_cls_valid && top->m_cls_ready;
+    if (!top->m_cls_valid || top->m_cls_data != record || top->busy != busy ||
+        root->brn_bnn__DOT__u_seq__DOT__seq_state_reg != seq_state)
+      ++moved;
+  }
+  CHECK_EQ(bench.unit_edges, edges);
+  CHECK_EQ(moved, 0);
+  CHECK_GT(input_offered, 0);
+  CHECK_GT(output_offered, 0);
+  CHECK(bench.class_cycles.empty());
+
+  // Gate open again: both events are classified once, as the model gives them
+  bench.gate_open = true;
+  bench.drain();
+  CHECK_GT(bench.unit_edges, edges);
+  CHECK_EQ(bench.class_cycles.size(), 2u);
+  CHECK(bench.events[first.id].classified);
+  CHECK(bench.events[second.id].classified);
+  bench.check_outcomes();
+}

@@ -157,8 +157,9 @@ class Bench {
   Bench() : context_(brn::make_context()), top_(new Vbrn_feat(context_.get())) {
     context_->fatalOnError(false);
     root_ = top_->rootp;
-    top_->clk = 0;
+    top_->clk_free = 0;
     top_->rst_n = 0;
+    top_->gate_request = 1;
     top_->chan_active = 0xffff;
     top_->eval();
   }
@@ -192,6 +193,10 @@ class Bench {
   int outputs = 0;
   int mismatches = 0;
   int ue_expect[2] = {0, 0};
+
+  // Unit clock gate request, and the edges that passed the gate
+  bool gate_open = true;
+  uint64_t unit_edges = 0;
 
   Tables tables[2];
 
@@ -301,13 +306,17 @@ class Bench {
       top_->cfg_wr_valid = 0;
     }
 
-    top_->eval();
-    if (top_->rst_n) observe();
-    if (top_->rst_n) observe_scrub();
+    top_->gate_request = gate_open;
 
-    top_->clk = 1;
+    // Nothing is taken or offered in a tick the closed gate swallows
     top_->eval();
-    top_->clk = 0;
+    if (top_->rst_n && gate_open) observe();
+    if (top_->rst_n && gate_open) observe_scrub();
+
+    top_->clk_free = 1;
+    top_->eval();
+    if (root_->brn_feat__DOT__clk) ++unit_edges;
+    top_->clk_free = 0;
     top_->eval();
     ++cycle_;
 
@@ -956,6 +965,62 @@ TEST_CASE(reset_mid_traffic) {
   for (int i = 0; i < 30; ++i) bench.send(random_event(rng, 600 + i));
   bench.drain();
   CHECK_EQ(bench.outputs, before + 30);
+  CHECK_EQ(bench.mismatches, 0);
+}
+
+// With its gate request low the unit neither takes the presented event nor hands over
+// the pending record, although both sides are ready, and goes on when the gate opens
+TEST_CASE(unit_gate_holds_state) {
+  Bench bench;
+  auto& rng = brn::rng();
+  bring_up(bench, rng);
+  bench.restart_budget();
+  auto* top = bench.top();
+  auto* root = bench.root();
+
+  // First record pending on a stalled output
+  bench.ready_rate = 0.0;
+  bench.send(random_event(rng, 300));
+  brn::Watchdog wait(2000);
+  while (!top->m_feat_valid) {
+    bench.cycle();
+    wait.tick();
+  }
+  bench.run(4);
+
+  // Gate closed, the second event presented and the output ready
+  const auto record = top->m_feat_data;
+  const int busy = top->busy;
+  const int loop_state = root->brn_feat__DOT__loop_state_reg;
+  const int thermo_step = root->brn_feat__DOT__u_thermo__DOT__step_reg;
+  const uint64_t edges = bench.unit_edges;
+  bench.gate_open = false;
+  bench.ready_rate = 1.0;
+  bench.send(random_event(rng, 301));
+  int input_offered = 0;
+  int output_offered = 0;
+  int moved = 0;
+  for (int tick = 0; tick < 40; ++tick) {
+    bench.cycle();
+    input_offered += top->s_evt_valid && top->s_evt_ready;
+    output_offered += top->m_feat_valid && top->m_feat_ready;
+    if (!top->m_feat_valid || top->m_feat_data != record || top->busy != busy ||
+        root->brn_feat__DOT__loop_state_reg != loop_state ||
+        root->brn_feat__DOT__u_thermo__DOT__step_reg != thermo_step)
+      ++moved;
+  }
+  CHECK_EQ(bench.unit_edges, edges);
+  CHECK_EQ(moved, 0);
+  CHECK_GT(input_offered, 0);
+  CHECK_GT(output_offered, 0);
+  CHECK_EQ(bench.outputs, 0);
+
+  // Gate open again: both events leave once, as the model gives them
+  bench.gate_open = true;
+  bench.drain();
+  CHECK_GT(bench.unit_edges, edges);
+  CHECK_EQ(bench.accept_cycles.size(), 2u);
+  CHECK_EQ(bench.outputs, 2);
   CHECK_EQ(bench.mismatches, 0);
 }
 

@@ -172,6 +172,10 @@ class Env {
   bool boundaries = true;
   bool periodic = true;
 
+  // Request of the unit's own clock gate, and the edges that passed it
+  bool gate_open = true;
+  uint64_t unit_edges = 0;
+
   // System timing
   int cur_parity = 1;
   int cur_period = -1;
@@ -234,8 +238,9 @@ class Env {
 
   Env() : context(brn::make_context()), dut(std::make_unique<Vbrn_hist>(context.get())) {
     root = dut->rootp;
-    dut->clk = 0;
+    dut->clk_free = 0;
     dut->rst_n = 0;
+    dut->gate_request = 1;
     clear_inputs();
     dut->eval();
   }
@@ -561,10 +566,11 @@ class Env {
       drive_scrub();
       drive_readout();
     }
+    dut->gate_request = gate_open;
     dut->eval();
     if (!in_reset) decide_boundary();
 
-    // The clock gate of the top level: busy, or any valid arriving at the unit
+    // Gate request of the top level: busy, or any valid arriving at the unit
     bool request = dut->busy || dut->trig_valid || dut->created_valid || dut->s_coinc_fate_valid ||
                    dut->s_bnn_fate_valid || dut->boundary_pulse || dut->s_scrub_valid || dut->raw_cnt_valid;
     bool edge = in_reset || !knobs.gated || request;
@@ -578,14 +584,17 @@ class Env {
     if (!edge && (coinc_taken || bnn_taken || half_taken || cnt_taken || log_taken || scrub_taken))
       FAIL_CHECK("handshake at tick " << now << " with the clock gated off");
 
-    if (edge && !in_reset) observe(coinc_taken, bnn_taken, half_taken, cnt_taken, log_taken, scrub_taken);
+    // Nothing is taken or offered in a tick the closed unit gate swallows
+    if (edge && !in_reset && gate_open)
+      observe(coinc_taken, bnn_taken, half_taken, cnt_taken, log_taken, scrub_taken);
 
     if (edge) {
-      dut->clk = 1;
+      dut->clk_free = 1;
       dut->eval();
       ++edges;
+      if (root->brn_hist__DOT__clk) ++unit_edges;
     }
-    dut->clk = 0;
+    dut->clk_free = 0;
     dut->eval();
     // Reported with the tick, then cleared so later ticks are checked again
     if (context->gotError()) {
@@ -1819,4 +1828,66 @@ TEST_CASE(scrub_client) {
   CHECK_EQ(env.logs.size(), expected_logs.size());
   for (std::size_t index = 0; index < env.logs.size() && index < expected_logs.size(); ++index)
     CHECK_EQ(env.logs[index], expected_logs[index]);
+}
+
+// With its gate request low the unit takes neither the fate message nor the scrub it is
+// offered, and its counters stay put. Once the gate opens both are served once.
+TEST_CASE(unit_gate_holds_state) {
+  Env env;
+  env.knobs.single_rate = 0.2;
+  env.knobs.event_rate = 0.1;
+  env.knobs.period_len = 1u << 30;
+  env.knobs.half_ready_rate = 1.0;
+  start_periods(env);
+  env.run(2000);
+
+  // Pulse inputs have no handshake, so the upstream is quiet while the gate is closed
+  env.stimulus = false;
+  brn::Watchdog watchdog(20000);
+  while (!env.upstream_idle() || env.dut->busy) {
+    env.step();
+    watchdog.tick();
+  }
+
+  // Gate closed, a NOCOINC message on the link and a scrub of its word
+  const int half = env.cur_parity;
+  const int word = half << 6 | kNocoinc;
+  const uint64_t stored = env.memory_word(word);
+  const int state = close_state(env.root);
+  const auto pending = env.root->brn_hist__DOT__u_pending__DOT__count_reg;
+  const uint64_t edges = env.unit_edges;
+  const uint64_t responses = env.scrub_responses;
+  env.gate_open = false;
+  env.knobs.fate_valid_rate = 1.0;
+  env.coinc.queue.push_back({half, kNocoinc});
+  env.count(env.cur_period, kNocoinc);
+  env.scrub_valid = true;
+  env.scrub_addr = static_cast<uint16_t>(word);
+  int fate_offered = 0;
+  int scrub_offered = 0;
+  int moved = 0;
+  for (int tick = 0; tick < 40; ++tick) {
+    env.step();
+    fate_offered += env.dut->s_coinc_fate_valid && env.dut->s_coinc_fate_ready;
+    scrub_offered += env.dut->s_scrub_valid && env.dut->s_scrub_ready;
+    if (env.memory_word(word) != stored || close_state(env.root) != state || env.dut->busy ||
+        env.dut->scrub_rsp_valid || env.root->brn_hist__DOT__u_pending__DOT__count_reg != pending ||
+        env.root->brn_hist__DOT__u_pipe__DOT__r1_valid_reg)
+      ++moved;
+  }
+  CHECK_EQ(env.unit_edges, edges);
+  CHECK_EQ(moved, 0);
+  CHECK_GT(fate_offered, 0);
+  CHECK_GT(scrub_offered, 0);
+
+  // Gate open again: the message counts once and the scrub gets one clean response
+  env.gate_open = true;
+  env.drain();
+  CHECK_GT(env.unit_edges, edges);
+  env.compare_packets();
+  CHECK_EQ(env.scrub_responses, responses + 1);
+  REQUIRE(!env.scrub_rsp_log.empty());
+  CHECK_EQ(env.scrub_rsp_log.back().addr, word);
+  CHECK_EQ(env.scrub_errors, 0u);
+  CHECK_EQ(env.logs.size(), 0u);
 }
