@@ -17,7 +17,7 @@ timeout 600
 smtbmc yices
 
 [script]
-read_slang --top anom_formal -I rtl/include brn_tmr_reg.v brn_err_report.v anom_mem_cut.sv brn_anom_rows.v brn_anom_seq.v brn_anom_count.v brn_anom_datapath.v brn_anom_results.v brn_anom.v brn_bnn_seq.v anom_formal.sv
+read_slang --top anom_formal -I rtl/include brn_tmr_reg.v brn_err_report.v clock_gate_cut.sv anom_mem_cut.sv brn_anom_rows.v brn_anom_seq.v brn_anom_count.v brn_anom_datapath.v brn_anom_results.v brn_anom.v brn_bnn_seq.v anom_formal.sv
 setundef -undriven -anyseq
 prep -top anom_formal
 flatten
@@ -35,4 +35,5 @@ rtl/anom/brn_anom_results.v
 rtl/anom/brn_anom.v
 rtl/bnn/brn_bnn_seq.v
 dv/formal/anom/anom_mem_cut.sv
+dv/formal/common/clock_gate_cut.sv
 dv/formal/anom/anom_formal.sv

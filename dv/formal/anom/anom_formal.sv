@@ -140,8 +140,9 @@ module anom_formal (
   );
 
   brn_anom u_anom (
-      .clk                    (clk),
+      .clk_free               (clk),
       .rst_n                  (rst_n),
+      .gate_request           (1'b1),
       .init_done              (),
       .busy                   (),
       .s_start_valid          (start_valid),

@@ -4,8 +4,8 @@
 
 ANOM_FORMAL_DIR   := $(or $(BUILD),build)/anom/formal
 ANOM_FORMAL_FILES := dv/formal/anom/anom.sby dv/formal/anom/anom_formal.sv dv/formal/anom/anom_mem_cut.sv \
-                     rtl/include/brn_defs.vh $(wildcard rtl/anom/*.v) rtl/bnn/brn_bnn_seq.v \
-                     rtl/lib/brn_tmr_reg.v rtl/lib/brn_err_report.v
+                     dv/formal/common/clock_gate_cut.sv rtl/include/brn_defs.vh $(wildcard rtl/anom/*.v) \
+                     rtl/bnn/brn_bnn_seq.v rtl/lib/brn_tmr_reg.v rtl/lib/brn_err_report.v
 
 # Both tasks must end in PASS: the proof, and the cover run that shows a cancel
 # removing a held result. Each gives up after the time-out in anom.sby.

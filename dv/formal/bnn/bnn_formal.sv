@@ -50,8 +50,9 @@ module bnn_formal (
   logic                   classifier_paused;
 
   brn_bnn u_bnn (
-      .clk                    (clk),
+      .clk_free               (clk),
       .rst_n                  (rst_n),
+      .gate_request           (1'b1),
       .init_done              (),
       .busy                   (busy),
       .s_feat_valid           (s_feat_valid),

@@ -4,7 +4,7 @@
 
 BNN_FORMAL_DIR   := $(or $(BUILD),build)/bnn/formal
 BNN_FORMAL_FILES := dv/formal/bnn/bnn.sby dv/formal/bnn/bnn_formal.sv dv/formal/bnn/bnn_netmem_cut.sv \
-                    rtl/include/brn_defs.vh $(wildcard rtl/bnn/*.v) $(wildcard rtl/lib/*.v)
+                    dv/formal/common/clock_gate_cut.sv rtl/include/brn_defs.vh $(wildcard rtl/bnn/*.v) $(wildcard rtl/lib/*.v)
 
 # Both tasks must end in PASS: the proof, and the cover run that shows an arrival
 # while two events wait. Each gives up after the time-out in bnn.sby.

@@ -17,7 +17,7 @@ timeout 600
 smtbmc yices
 
 [script]
-read_slang --top feat_formal brn_secded_enc.v brn_secded_dec.v brn_ram_1p.v brn_ram_2p.v brn_ecc_ram_1p.v brn_ecc_ram_2p.v brn_tmr_reg.v brn_err_report.v brn_table_2bank.v brn_feat_thermo_lane.v brn_feat_thermo.v brn_feat.v feat_formal.sv
+read_slang --top feat_formal brn_secded_enc.v brn_secded_dec.v brn_ram_1p.v brn_ram_2p.v brn_ecc_ram_1p.v brn_ecc_ram_2p.v brn_tmr_reg.v brn_err_report.v brn_table_2bank.v clock_gate_cut.sv brn_feat_thermo_lane.v brn_feat_thermo.v brn_feat.v feat_formal.sv
 prep -top feat_formal
 flatten
 opt_clean
@@ -37,4 +37,5 @@ rtl/lib/brn_table_2bank.v
 rtl/feat/brn_feat_thermo_lane.v
 rtl/feat/brn_feat_thermo.v
 rtl/feat/brn_feat.v
+dv/formal/common/clock_gate_cut.sv
 dv/formal/feat/feat_formal.sv

@@ -32,8 +32,9 @@ module feat_formal (
   logic                        busy;
 
   brn_feat u_feat (
-      .clk                    (clk),
+      .clk_free               (clk),
       .rst_n                  (rst_n),
+      .gate_request           (1'b1),
       .init_done              (),
       .busy                   (busy),
       .s_evt_valid            (s_evt_valid),

@@ -3,8 +3,8 @@
 # ============================================================================
 
 FEAT_FORMAL_DIR   := $(or $(BUILD),build)/feat/formal
-FEAT_FORMAL_FILES := dv/formal/feat/feat.sby dv/formal/feat/feat_formal.sv rtl/include/brn_defs.vh \
-                     $(wildcard rtl/feat/*.v) $(wildcard rtl/lib/*.v)
+FEAT_FORMAL_FILES := dv/formal/feat/feat.sby dv/formal/feat/feat_formal.sv dv/formal/common/clock_gate_cut.sv \
+                     rtl/include/brn_defs.vh $(wildcard rtl/feat/*.v) $(wildcard rtl/lib/*.v)
 
 # Both tasks must end in PASS: the proof, and the cover run that shows an event
 # leaving while another waits. Each task gives up after the time-out in feat.sby.

@@ -4,7 +4,8 @@
 
 HIST_FORMAL_DIR   := $(or $(BUILD),build)/hist/formal
 HIST_FORMAL_FILES := dv/formal/hist/hist.sby dv/formal/hist/hist_formal.sv dv/formal/hist/hist_counter_cut.sv \
-                     rtl/include/brn_defs.vh $(wildcard rtl/hist/*.v) rtl/lib/brn_tmr_reg.v rtl/lib/brn_err_report.v rtl/lib/brn_fifo.v
+                     dv/formal/common/clock_gate_cut.sv rtl/include/brn_defs.vh $(wildcard rtl/hist/*.v) \
+                     rtl/lib/brn_tmr_reg.v rtl/lib/brn_err_report.v rtl/lib/brn_fifo.v
 
 # Both tasks must end in PASS: the link proof and the counter proof. Each gives
 # up after the time-out in hist.sby.

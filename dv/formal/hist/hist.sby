@@ -16,8 +16,8 @@ timeout 600
 smtbmc bitwuzla
 
 [script]
-link: read_slang --top hist_formal -D LINK_PROOF -I rtl/include brn_tmr_reg.v brn_err_report.v brn_fifo.v brn_log_drop.v hist_counter_cut.sv brn_hist_pending.v brn_hist_close.v brn_hist_pipe.v brn_hist.v hist_formal.sv
-counter: read_slang --top hist_formal -D COUNTER_PROOF -I rtl/include brn_tmr_reg.v brn_err_report.v brn_fifo.v brn_log_drop.v hist_counter_cut.sv brn_hist_pending.v brn_hist_close.v brn_hist_pipe.v brn_hist.v hist_formal.sv
+link: read_slang --top hist_formal -D LINK_PROOF -I rtl/include brn_tmr_reg.v brn_err_report.v brn_fifo.v brn_log_drop.v clock_gate_cut.sv hist_counter_cut.sv brn_hist_pending.v brn_hist_close.v brn_hist_pipe.v brn_hist.v hist_formal.sv
+counter: read_slang --top hist_formal -D COUNTER_PROOF -I rtl/include brn_tmr_reg.v brn_err_report.v brn_fifo.v brn_log_drop.v clock_gate_cut.sv hist_counter_cut.sv brn_hist_pending.v brn_hist_close.v brn_hist_pipe.v brn_hist.v hist_formal.sv
 setundef -undriven -anyseq
 prep -top hist_formal
 flatten
@@ -34,4 +34,5 @@ rtl/hist/brn_hist_close.v
 rtl/hist/brn_hist_pipe.v
 rtl/hist/brn_hist.v
 dv/formal/hist/hist_counter_cut.sv
+dv/formal/common/clock_gate_cut.sv
 dv/formal/hist/hist_formal.sv

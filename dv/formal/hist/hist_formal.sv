@@ -45,8 +45,9 @@ module hist_formal (
   logic       m_half_flush;
 
   brn_hist u_hist (
-      .clk                    (clk),
+      .clk_free               (clk),
       .rst_n                  (rst_n),
+      .gate_request           (1'b1),
       .init_done              (),
       .busy                   (),
       .boundary_pulse         (boundary_pulse),
