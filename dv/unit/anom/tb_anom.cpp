@@ -144,7 +144,8 @@ class Bench {
  public:
   Bench() : context_(brn::make_context()), top_(new Vbrn_anom(context_.get())) {
     root_ = top_->rootp;
-    top_->clk = 0;
+    top_->clk_free = 0;
+    top_->gate_request = 1;
     top_->rst_n = 0;
     top_->eval();
   }
@@ -161,8 +162,11 @@ class Bench {
   // ---- Channel settings ---------------------------------------------------------
   double result_ready_rate = 1.0;
   bool gated = false;
+  bool gate_request = true;
   bool cancel_holds_ready = true;
   uint64_t gated_ticks = 0;
+  uint64_t closed_ticks = 0;
+  uint64_t gate_errors = 0;
   uint64_t budget = 400000;
 
   // ---- Observations ------------------------------------------------------------------
@@ -324,11 +328,15 @@ class Bench {
     }
     top_->s_scrub_valid = scrub_pending_;
     top_->s_scrub_addr = scrub_addr_;
+    top_->gate_request = gate_request;
+
+    // Bench time counts the unit's own clock, which its gate stops while gate_request is low
+    const bool open = !top_->rst_n || gate_request;
 
     top_->s_start_valid = 0;
     top_->eval();
     const bool start_ready = top_->s_start_ready;
-    if (start_ready && top_->rst_n) ready_ticks.push_back(tick_);
+    if (start_ready && top_->rst_n && open) ready_ticks.push_back(tick_);
     bool offering = false;
     if (offer_pending_ && (!offer_wait_ || start_ready)) {
       const int number = offer_.pass >= 0 ? offer_.pass : next_pass_;
@@ -341,7 +349,7 @@ class Bench {
       top_->eval();
       offering = true;
     }
-    observe(offering);
+    if (open) observe(offering);
 
     // The gate request of the anomaly clock, as the top level forms it
     const bool request = top_->busy || top_->s_start_valid || top_->cancel_valid || top_->cfg_wr_valid ||
@@ -349,22 +357,55 @@ class Bench {
     if (gated && !request) {
       ++gated_ticks;
     } else {
-      top_->clk = 1;
+      top_->clk_free = 1;
       top_->eval();
-      top_->clk = 0;
+      check_gate(open);
+      top_->clk_free = 0;
       top_->eval();
+      check_gate(false);
     }
-    ++tick_;
+    if (open) {
+      ++tick_;
+    } else {
+      ++closed_ticks;
+    }
 
     if (context_->gotError()) {
       FAIL_CHECK("assertion failed near tick " << tick_);
       context_->gotError(false);
     }
-    if (tick_ > budget) throw brn::WatchdogExpired("watchdog: test exceeded its tick budget");
+    if (tick_ + closed_ticks > budget) throw brn::WatchdogExpired("watchdog: test exceeded its tick budget");
   }
 
   void run(uint64_t count) {
     for (uint64_t i = 0; i < count; ++i) cycle();
+  }
+
+  // Holds gate_request low for the given ticks and returns the ticks in which an
+  // output moved. The caller keeps the inputs steady, so no output may change.
+  uint64_t hold_closed(uint64_t count) {
+    const std::vector<uint64_t> before = outputs();
+    uint64_t moved = 0;
+    gate_request = false;
+    for (uint64_t i = 0; i < count; ++i) {
+      cycle();
+      moved += outputs() != before;
+    }
+    gate_request = true;
+    return moved;
+  }
+
+  std::vector<uint64_t> outputs() const {
+    const Vbrn_anom& d = *top_;
+    return {d.init_done,               d.busy,
+            d.s_start_ready,           d.m_result_valid,
+            d.m_result_data,           d.ue_valid,
+            d.ue_from_pass,            d.ue_bank,
+            d.ue_row,                  d.recover_pulse,
+            d.cfg_wr_ready,            d.s_scrub_ready,
+            d.scrub_rsp_valid,         d.scrub_rsp_corrected,
+            d.scrub_rsp_uncorrectable, d.fn_corrected,
+            d.fn_uncorrectable,        d.sram_select};
   }
 
   void run_to(uint64_t tick) {
@@ -481,6 +522,13 @@ class Bench {
       }
       if (in_pass() && !top_->busy) FAIL_CHECK("busy low in tick " << tick_ << " during a pass");
     }
+  }
+
+  void check_gate(bool expected) {
+    const bool clock = root_->brn_anom__DOT__clk;
+    if (clock == expected) return;
+    if (gate_errors++ == 0)
+      FAIL_CHECK("unit clock " << clock << " with clk_free " << int(top_->clk_free) << " near tick " << tick_);
   }
 
   // A started pass neither offered, cancelled nor at its limit
@@ -1332,9 +1380,9 @@ TEST_CASE(table_write_rules) {
       bench.top()->cfg_wr_data = static_cast<uint32_t>(rng());
       bench.top()->eval();
       CHECK_EQ(static_cast<int>(bench.top()->cfg_wr_ready), 0);
-      bench.top()->clk = 1;
+      bench.top()->clk_free = 1;
       bench.top()->eval();
-      bench.top()->clk = 0;
+      bench.top()->clk_free = 0;
       bench.top()->eval();
     }
   }
@@ -1920,6 +1968,44 @@ TEST_CASE(gated_clock) {
   std::printf("  clock stopped in %llu of %llu ticks\n", static_cast<unsigned long long>(bench.gated_ticks),
               static_cast<unsigned long long>(bench.tick()));
   CHECK_GT(bench.gated_ticks, bench.tick() / 2);
+  bench.check_outcomes();
+}
+
+// The unit's own gate closed in the middle of a pass and while a result is held. The
+// unit clock stays low and the outputs hold, and with the gate open again the pass
+// ends with the model's result and timing, and the result is held for its full time.
+TEST_CASE(own_gate_holds_work) {
+  Bench bench;
+  auto& rng = brn::rng();
+  bring_up(bench, rng);
+
+  // Closed during a pass
+  const uint64_t taken = bench.start_pass(random_start(0, rng));
+  const int number = bench.passes.back().number;
+  bench.run_to(taken + 30);
+  REQUIRE(bench.top()->busy);
+  CHECK_EQ(bench.hold_closed(200), uint64_t{0});
+  bench.run_to(taken + 300);
+  check_plain_pass(bench, taken, number);
+  CHECK(bench.passes.back().taken);
+
+  // Closed while a result is held, for longer than the hold time
+  bench.result_ready_rate = 0.0;
+  const uint64_t held = bench.start_pass(random_start(1, rng));
+  const int held_number = bench.passes.back().number;
+  bench.passes.back().dropped = true;
+  bench.run_to(held + 100);
+  REQUIRE(bench.top()->m_result_valid);
+  CHECK_EQ(bench.hold_closed(anom_model::kHoldTicks + 100), uint64_t{0});
+  bench.run_to(held + 600);
+  const Offer* offer = bench.offer_of(held_number, held + 1);
+  REQUIRE(offer != nullptr);
+  CHECK_EQ(offer->last - offer->first + 1, static_cast<uint64_t>(anom_model::kHoldTicks));
+  bench.result_ready_rate = 1.0;
+
+  bench.drain();
+  CHECK_EQ(bench.closed_ticks, uint64_t{200 + anom_model::kHoldTicks + 100});
+  CHECK_EQ(bench.gate_errors, uint64_t{0});
   bench.check_outcomes();
 }
 

@@ -234,6 +234,9 @@ class Env {
   uint64_t mission_time = 1000;
   bool in_reset = false;
   bool gated = true;
+  bool gate_request = true;
+  uint64_t held_edges = 0;
+  uint64_t gate_errors = 0;
   double tready_rate = 0.7;
   double cnt_valid_rate = 0.8;
   double time_jump_rate = 0.0;
@@ -292,7 +295,8 @@ class Env {
 
   Env() : context(brn::make_context()), dut(std::make_unique<Vbrn_tlm>(context.get())) {
     root = dut->rootp;
-    dut->clk = 0;
+    dut->clk_free = 0;
+    dut->gate_request = 1;
     dut->rst_n = 0;
     clear_inputs();
     dut->eval();
@@ -469,25 +473,31 @@ class Env {
     } else {
       drive();
     }
+    dut->gate_request = gate_request;
     dut->eval();
 
     bool request = dut->busy || dut->s_half_valid || dut->s_cnt_valid || dut->s_cls_valid ||
                    dut->s_log_valid || dut->cfg_wr_valid || dut->hk_due || dut->s_scrub_valid;
     bool edge = in_reset || !gated || request;
+    bool open = in_reset || gate_request;
 
     bool half_taken = dut->s_half_valid && dut->s_half_ready;
     bool cnt_taken = dut->s_cnt_valid && dut->s_cnt_ready;
     bool word_taken = dut->m_axis_tvalid && dut->m_axis_tready;
     if (!edge && (half_taken || cnt_taken || word_taken)) FAIL_CHECK("handshake with the clock gated at " << now);
 
-    if (edge && !in_reset) observe(half_taken, cnt_taken, word_taken);
+    // Nothing is taken in a tick the unit's own gate holds back
+    if (edge && open && !in_reset) observe(half_taken, cnt_taken, word_taken);
 
     if (edge) {
-      dut->clk = 1;
+      dut->clk_free = 1;
       dut->eval();
+      check_gate(open);
+      if (!open) ++held_edges;
     }
-    dut->clk = 0;
+    dut->clk_free = 0;
     dut->eval();
+    check_gate(false);
     // Reported with the tick, then cleared so later ticks are checked again
     if (context->gotError()) {
       context->gotError(false);
@@ -495,6 +505,14 @@ class Env {
     }
     last_hk_words = hk_words;
     ++now;
+  }
+
+  bool unit_clock() const { return root->brn_tlm__DOT__clk != 0; }
+
+  void check_gate(bool expected) {
+    if (unit_clock() == expected) return;
+    if (gate_errors++ == 0)
+      FAIL_CHECK("unit clock " << unit_clock() << " with clk_free " << int{dut->clk_free} << " at " << now);
   }
 
   void observe(bool half_taken, bool cnt_taken, bool word_taken) {
@@ -938,9 +956,9 @@ TEST_CASE(prescale_table_writes) {
         env.dut->eval();
         CHECK_EQ(int{env.dut->cfg_wr_ready}, table == kTablePrescale ? 1 : 0);
         if (table == kTablePrescale && addr < 17) written[bank][addr] = data;
-        env.dut->clk = 1;
+        env.dut->clk_free = 1;
         env.dut->eval();
-        env.dut->clk = 0;
+        env.dut->clk_free = 0;
         env.dut->eval();
       }
     }
@@ -1348,6 +1366,65 @@ TEST_CASE(raw_burst_raised_while_gated) {
   CHECK_EQ(sent.size(), 9u);
   CHECK_EQ(env.raw_counts.size(), 15u);
   check_raw_packets(env, sent);
+}
+
+// The unit's own gate closed in the middle of a histogram packet. The unit clock stays
+// low, the packet and the outputs hold, and new log entries wait at their sources. With
+// the gate open again the packet and the entries leave as the model expects.
+TEST_CASE(own_gate_holds_work) {
+  Env env;
+  env.gated = false;
+  env.tready_rate = 1.0;
+  env.cnt_valid_rate = 1.0;
+  env.raw_source = true;
+  start(env);
+  env.dut->log_en = 1;
+  env.offer_half(1, false);
+  brn::Watchdog watchdog(2000);
+  while (env.current.words.size() < 30) {
+    env.step();
+    watchdog.tick();
+  }
+  REQUIRE(env.streaming);
+
+  auto held_state = [&env]() {
+    const Vbrn_tlm& d = *env.dut;
+    return std::vector<uint64_t>{d.m_axis_tvalid,     d.m_axis_tdata,
+                                 d.m_axis_tlast,      d.s_half_ready,
+                                 d.s_cnt_ready,       d.s_cls_ready,
+                                 d.hdr_parity,        d.hist_sent,
+                                 d.log_drop_pulse,    d.hk_snapshot_pulse,
+                                 d.hk_skip_pulse,     d.raw_cnt_valid,
+                                 d.busy,              d.init_done,
+                                 env.root->brn_tlm__DOT__state_reg,
+                                 env.root->brn_tlm__DOT__index_reg};
+  };
+  const std::vector<uint64_t> before = held_state();
+
+  // Gate closed
+  constexpr uint64_t kClosed = 200;
+  env.gate_request = false;
+  env.log_rate = {0.2, 0, 0.2, 0, 0, 0};
+  uint64_t changed = 0;
+  for (uint64_t tick = 0; tick < kClosed; ++tick) {
+    env.step();
+    changed += held_state() != before;
+  }
+  CHECK_EQ(changed, uint64_t{0});
+  CHECK_EQ(env.held_edges, kClosed);
+  CHECK(env.log_valid[0] && env.log_valid[2]);
+  CHECK(env.accepted.empty());
+
+  // Gate open
+  env.gate_request = true;
+  env.log_rate.fill(0.0);
+  env.run_until_idle();
+  CHECK_EQ(env.gate_errors, uint64_t{0});
+  CHECK_EQ(env.sent_halves.size(), 1u);
+  CHECK_EQ(env.accepted.size(), 2u);
+  env.check_framing();
+  env.check_hist_packets();
+  env.check_log_packets();
 }
 
 // An uncorrectable PRESCALE word reads as 0: the class is never selected, the read is
