@@ -215,7 +215,6 @@ class Bench {
   explicit Bench(uint64_t budget = 40000000) : watchdog_(budget) {
     context_ = brn::make_context();
     dut_     = std::make_unique<Vbrn_cfg>(context_.get());
-    dut_->clk                = 0;
     dut_->clk_free           = 0;
     dut_->tick_en            = 1;
     dut_->upl_cmd_valid      = 0;
@@ -265,6 +264,7 @@ class Bench {
   // Clock only while busy or while a request arrives, as the clock gate does.
   bool     gate_clock         = false;
   uint64_t gated_ticks        = 0;
+  uint64_t gate_errors        = 0;
 
   // ---- Records of the run ----
   std::vector<TableWrite>  writes;
@@ -399,12 +399,12 @@ class Bench {
     }
     d.s_scrub_valid = !in_reset_ && !scrub_queue_.empty();
     if (d.s_scrub_valid) d.s_scrub_addr = scrub_queue_.front();
-    d.clk                = 0;
     d.clk_free           = 0;
     d.upl_cmd_valid      = 0;
     d.upl_cmd_op         = command_op_;
     d.upl_cmd_value      = command_value_;
     d.eval();
+    check_gate(false);
 
     // The register file pulses the command only when the engine accepts it.
     if (command_request_) {
@@ -418,18 +418,17 @@ class Bench {
                          d.half_closed_valid || d.boundary_pulse || d.upl_cmd_valid || d.pb_req_valid ||
                          d.s_scrub_valid;
     d.tick_en = enabled && !in_reset_;
+    // The gate's latch is open only while clk_free is low, so it must see tick_en now
+    d.eval();
 
     // Transfers taken at this edge
     if (!in_reset_ && enabled) sample_transfers();
     if (!in_reset_ && !enabled) sample_system();
 
     d.clk_free = 1;
-    if (enabled) {
-      d.clk = 1;
-    } else {
-      ++gated_ticks;
-    }
+    if (!enabled) ++gated_ticks;
     d.eval();
+    check_gate(enabled);
     ++tick_;
     watchdog_.tick();
 
@@ -471,6 +470,16 @@ class Bench {
   bool chance(double probability) {
     if (probability >= 1.0) return true;
     return std::bernoulli_distribution(probability)(brn::rng());
+  }
+
+  // The engine's own clock must pulse in exactly the ticks the bench steps its model
+  void check_gate(bool expected) {
+    const bool clock = dut_->rootp->brn_cfg__DOT__clk;
+    if (clock == expected) return;
+    if (gate_errors++ < 4) {
+      FAIL_CHECK("engine clock " << clock << " with clk_free " << int(dut_->clk_free) << " at tick " << tick_
+                                 << ", expected " << expected);
+    }
   }
 
   void sample_transfers() {
