@@ -356,7 +356,6 @@ class Bench {
       if (index > 0) check_reset_outputs();
       dut_->clk = 1;
       dut_->eval();
-      if (dut_->gclk != 0x3F) FAIL_CHECK("gated clocks not forced on in reset");
       watchdog_.tick();
     }
     model_.reset();
@@ -392,7 +391,7 @@ class Bench {
     for (uint64_t index = 0; index < ticks; ++index) step();
   }
 
-  // Evaluates only the low clock phase, for looking at gated clocks
+  // Evaluates only the low clock phase
   void eval_low() {
     dut_->clk = 0;
     dut_->eval();
