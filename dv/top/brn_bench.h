@@ -9,6 +9,7 @@
 #include <functional>
 #include <memory>
 #include <sstream>
+#include <stdexcept>
 #include <string>
 
 #include "Vbrn_top.h"
@@ -384,6 +385,20 @@ inline void check_lengths(TopEnv& env, const Epoch& epoch) {
     }
   }
 }
+
+// ---- Unit clock gates ------------------------------------------------------------------
+
+constexpr int kGateCount = 6;
+
+// Unit of each clock gate, by its BRN_GATE index
+inline std::string gate_unit(int index) {
+  static const char* const kUnits[kGateCount] = {"brn_top.u_feat", "brn_top.u_bnn", "brn_top.u_hist",
+                                                 "brn_top.u_tlm",  "brn_top.u_cfg", "brn_top.u_anom"};
+  if (index < 0 || index >= kGateCount) throw std::out_of_range("no clock gate " + std::to_string(index));
+  return kUnits[index];
+}
+
+inline std::string gate_instance(int index) { return gate_unit(index) + ".u_gate"; }
 
 inline std::array<ShaperSetting, 4> lanes_of(int rise, int flat, double tau, int pre = 0) {
   std::array<ShaperSetting, 4> lanes{};

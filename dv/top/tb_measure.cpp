@@ -141,13 +141,14 @@ TEST_CASE(measure_activity_1k) {
     uint64_t               active = 0;
   };
   std::vector<Sampled> gates;
-  for (const std::string& name : probe.matching("\\.gclk$")) {
-    const std::string base = name.substr(0, name.size() - 5);
-    Sampled entry{base, {}, 0};
+  for (int index = 0; index < kGateCount; ++index) {
+    Sampled entry{gate_instance(index), {}, 0};
     for (const char* port : {".enable", ".force_on"}) {
-      if (names.count(base + port)) entry.signals.push_back(probe.handle(base + port));
+      const vpiHandle signal = probe.handle(entry.name + port);
+      REQUIRE(signal != nullptr);
+      entry.signals.push_back(signal);
     }
-    if (!entry.signals.empty()) gates.push_back(entry);
+    gates.push_back(entry);
   }
   std::vector<Sampled> selects;
   for (const std::string& name : probe.matching("\\.mem$")) {

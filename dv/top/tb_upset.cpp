@@ -899,18 +899,17 @@ BENCH_CASE(hist_packet_cut_short, BenchOptions{.rate = 20000}) {
 
 namespace {
 
-// Gated units with their gate index and instance
+// Gated units with their gate index
 struct GatedUnit {
   const char* name;
   int         gate;
-  const char* instance;
 };
 
 const GatedUnit kGatedUnits[] = {
-    {"feature", 0, "brn_top.u_feat."},
-    {"classifier", 1, "brn_top.u_bnn."},
-    {"histogram", 2, "brn_top.u_hist."},
-    {"telemetry", 3, "brn_top.u_tlm."},
+    {"feature", 0},
+    {"classifier", 1},
+    {"histogram", 2},
+    {"telemetry", 3},
 };
 
 }  // namespace
@@ -935,11 +934,11 @@ SCRUB_CASE(gated_copies_repaired_by_scrub, BenchOptions{.rate = 20000, .budget =
   const auto all = tmr_registers(probe);
   for (int unit = 0; unit < kUnits; ++unit) {
     const GatedUnit& gated = kGatedUnits[unit];
+    const std::string prefix = gate_unit(gated.gate) + ".";
     for (const TmrRegister& entry : all) {
-      if (entry.name.rfind(gated.instance, 0) == 0) registers[unit].push_back(entry);
+      if (entry.name.rfind(prefix, 0) == 0) registers[unit].push_back(entry);
     }
-    const std::string enable = "brn_top.u_sys.u_power.g_gate[" + std::to_string(gated.gate) + "].u_gate.enable";
-    enables[unit] = probe.handle(enable);
+    enables[unit] = probe.handle(gate_instance(gated.gate) + ".enable");
     REQUIRE(enables[unit] != nullptr);
     std::printf("  %s unit: %zu triplicated registers\n", gated.name, registers[unit].size());
   }
@@ -1218,7 +1217,6 @@ BENCH_CASE(clock_gate_latch_upsets, BenchOptions{.rate = 100000}) {
   bench.periods(1, kSpacing, 10000);
   TopEnv& env = bench.env();
 
-  constexpr int kGates = 6;
   struct Gate {
     vpiHandle latches = nullptr;
     vpiHandle gclk    = nullptr;
@@ -1226,9 +1224,9 @@ BENCH_CASE(clock_gate_latch_upsets, BenchOptions{.rate = 100000}) {
     int open_flips    = 0;
     bool pending      = false;
   };
-  std::array<Gate, kGates> gates;
-  for (int index = 0; index < kGates; ++index) {
-    const std::string base = "brn_top.u_sys.u_power.g_gate[" + std::to_string(index) + "].u_gate.";
+  std::array<Gate, kGateCount> gates;
+  for (int index = 0; index < kGateCount; ++index) {
+    const std::string base = gate_instance(index) + ".";
     gates[index].latches = probe.handle(base + "enable_latch");
     gates[index].gclk    = probe.handle(base + "gclk");
     REQUIRE(gates[index].latches != nullptr);
@@ -1251,7 +1249,7 @@ BENCH_CASE(clock_gate_latch_upsets, BenchOptions{.rate = 100000}) {
       gate.pending = false;
     }
     if (tick % 7 != 0) return;
-    Gate& gate = gates[(tick / 7) % kGates];
+    Gate& gate = gates[(tick / 7) % kGateCount];
     const uint64_t copies = probe.get(gate.latches);
     const bool open = copies == 7;
     if (open && (tick / 7) % 4 != 0) return;
@@ -1271,7 +1269,7 @@ BENCH_CASE(clock_gate_latch_upsets, BenchOptions{.rate = 100000}) {
   bench.periods(2, kSpacing, 10000);
   armed = false;
   env.run(20000);
-  for (int index = 0; index < kGates; ++index) {
+  for (int index = 0; index < kGateCount; ++index) {
     std::printf("  gate %d: %d flips with the gate closed, %d open\n", index, gates[index].closed_flips,
                 gates[index].open_flips);
     CHECK_GT(gates[index].closed_flips, 100);
