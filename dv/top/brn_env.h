@@ -163,6 +163,7 @@ class Env {
     context_->time(2 * tick_);
     top_->clk = 0;
     top_->eval();
+    for (auto& hook : low_hooks_) hook(tick_);
     const TopOutputs pre = read_outputs();
     if (rst_n_) {
       axil_.edge(axil_pins_, pre.axil, tick_);
@@ -194,6 +195,9 @@ class Env {
   }
 
   void add_hook(std::function<void(uint64_t)> hook) { hooks_.push_back(std::move(hook)); }
+
+  // Runs after the falling edge, with the inputs of the tick applied and clk low
+  void add_low_hook(std::function<void(uint64_t)> hook) { low_hooks_.push_back(std::move(hook)); }
 
   // Random sources of a case that starts from a shared boot, each seeded from the case
   // seed as at construction, and the cycle budget of the case.
@@ -591,6 +595,7 @@ class Env {
   std::vector<uint64_t>                  pps_high_;
   std::vector<std::unique_ptr<Epoch>>    epochs_;
   std::vector<std::function<void(uint64_t)>> hooks_;
+  std::vector<std::function<void(uint64_t)>> low_hooks_;
   std::vector<std::string>               errors_;
   Image                                  model_image_{};
   Image                                  second_image_{};

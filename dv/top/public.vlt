@@ -49,6 +49,7 @@ public_flat_rd -module "brn_top" -var "upl_cmd_valid"
 public_flat_rd -module "brn_top" -var "swap_set_valid"
 public_flat_rd -module "brn_top" -var "second_tick"
 public_flat_rd -module "brn_top" -var "reboot_req"
+public_flat_rd -module "brn_top" -var "gate_request"
 
 // ---- Read and write ------------------------------------------------------------
 

@@ -1292,4 +1292,108 @@ BENCH_CASE(clock_gate_latch_upsets, BenchOptions{.rate = 100000}) {
   CHECK(probe.get_bit(gates[0].gclk, 0));
 }
 
+// ---- Gated clocks against their requests -----------------------------------------------------
+
+// From the first reset tick through the boot and two periods at 20,000 events/s with the
+// anomaly network on, every unit's gated clock is compared with the request of its gate
+// at brn_top. The clock must be low in every low phase, and high in the high phase
+// exactly when the request was high in the low phase before or rst_n was low. After the
+// boot every gate must be seen to open from closed and to close again.
+TEST_CASE(clock_gates_follow_requests) {
+  Probe probe;
+  REQUIRE(load_probe(probe));
+  BenchOptions options;
+  options.rate    = 20000;
+  options.anomaly = true;
+  Bench bench(options);
+  TopEnv& env = bench.env();
+
+  // Gate table against the design
+  std::set<std::string> listed;
+  for (int index = 0; index < kGateCount; ++index) listed.insert(gate_instance(index) + ".gclk");
+  const auto found = probe.matching("\\.gclk$");
+  CHECK_EQ(found.size(), listed.size());
+  for (const std::string& name : found) {
+    if (!listed.count(name)) FAIL_CHECK(name << " is a gated clock missing from the gate table");
+  }
+
+  const vpiHandle requests = probe.handle("brn_top.gate_request");
+  REQUIRE(requests != nullptr);
+  REQUIRE(probe.width(requests) == kGateCount);
+  std::array<vpiHandle, kGateCount> clocks{};
+  for (int index = 0; index < kGateCount; ++index) {
+    clocks[index] = probe.handle(gate_instance(index) + ".gclk");
+    REQUIRE(clocks[index] != nullptr);
+  }
+
+  // Expected clock of each gate, taken in the low phase
+  struct Record {
+    uint64_t reset_ticks  = 0;
+    uint64_t open_ticks   = 0;
+    uint64_t closed_ticks = 0;
+    uint64_t wakes        = 0;
+    uint64_t sleeps       = 0;
+    bool     was_open     = true;
+  };
+  std::array<Record, kGateCount> records{};
+  std::array<bool, kGateCount> expected{};
+  uint64_t sampled_tick = ~uint64_t{0};
+  uint64_t compared     = 0;
+  int faults            = 0;
+  bool booted           = false;
+  auto fault = [&](int index, uint64_t tick, const char* what) {
+    if (faults++ < 8) FAIL_CHECK(gate_instance(index) << ".gclk " << what << " at tick " << tick);
+  };
+
+  env.add_low_hook([&](uint64_t tick) {
+    const bool in_reset = env.top().rst_n == 0;
+    for (int index = 0; index < kGateCount; ++index) {
+      if (probe.get_bit(clocks[index], 0)) fault(index, tick, "high with clk low");
+      expected[index] = in_reset || probe.get_bit(requests, index);
+      if (in_reset) ++records[index].reset_ticks;
+    }
+    sampled_tick = tick;
+  });
+  env.add_hook([&](uint64_t tick) {
+    if (sampled_tick != tick) {
+      if (faults++ < 8) FAIL_CHECK("no low-phase sample in tick " << tick);
+      return;
+    }
+    ++compared;
+    for (int index = 0; index < kGateCount; ++index) {
+      const bool open = probe.get_bit(clocks[index], 0);
+      if (open != expected[index]) fault(index, tick, open ? "high without a request" : "low with a request");
+      if (!booted) continue;
+      Record& record = records[index];
+      ++(open ? record.open_ticks : record.closed_ticks);
+      if (open && !record.was_open) ++record.wakes;
+      if (!open && record.was_open) ++record.sleeps;
+      record.was_open = open;
+    }
+  });
+
+  bench.reset_and_configure();
+  REQUIRE(bench.boot());
+  booted = true;
+  bench.periods(2, kSpacing, 10000);
+
+  for (int index = 0; index < kGateCount; ++index) {
+    const Record& record = records[index];
+    std::printf("  %s: %llu ticks in reset, then %llu open and %llu closed, %llu wakes\n",
+                gate_instance(index).c_str(), static_cast<unsigned long long>(record.reset_ticks),
+                static_cast<unsigned long long>(record.open_ticks), static_cast<unsigned long long>(record.closed_ticks),
+                static_cast<unsigned long long>(record.wakes));
+    CHECK_GT(record.reset_ticks, 0u);
+    CHECK_GT(record.open_ticks, 0u);
+    CHECK_GT(record.closed_ticks, 0u);
+    CHECK_GT(record.wakes, 0u);
+    CHECK_GT(record.sleeps, 0u);
+  }
+  std::printf("  %llu ticks compared\n", static_cast<unsigned long long>(compared));
+  CHECK_EQ(compared, env.now());
+  CHECK_EQ(faults, 0);
+  bench.compare();
+  env.check_clean();
+}
+
 int main(int argc, char** argv) { return brn::run(argc, argv); }

@@ -84,6 +84,18 @@ specification. Each case boots image A once and runs at SCRUB_PERIOD 1.
 | `classifier_and_close_idle_states` | twice, the classifier fetch state forced to 2 while idle with the queue empty, and the histogram close state forced to 7 while idle | both back to idle within 8 and 20 ticks, two FSM_RECOVER entries each of units 4 and 3, every packet equal to the model |
 | `classifier_finish_flag_upset` | the classifier finish flag inverted while an event waits for its argmax | against the model, RELOAD one higher and one class bin one lower, nothing else, one FSM_RECOVER entry of unit 4 |
 
+## Gated clock cases
+
+Each gated unit holds its own clock gate (`u_gate` of the feature, classifier,
+histogram, telemetry, configuration and anomaly units, gates 0 to 5 in that order).
+The testbenches take the instance of a gate from `gate_instance` in `brn_bench.h`. The
+case below runs in `tb_upset` (target `test-top-upset`) and compares each gated clock
+with the request that brn_top forms for its gate.
+
+| Case | Stimulus | Checks |
+|---|---|---|
+| `clock_gates_follow_requests` | reset, settings writes and boot of image A with the anomaly network on, then two periods at 20,000 events/s | in every tick each gated clock is low in the low phase, and high in the high phase exactly when its bit of `gate_request` at brn_top was high in the low phase before or `rst_n` was low, every gate opens from closed and closes again after the boot, no `.gclk` name outside the six gates, every packet equal to the model |
+
 ## Anomaly network cases
 
 The cases of `tb_anom` (target `test-top-anom`) boot image A with a network whose
