@@ -899,18 +899,17 @@ BENCH_CASE(hist_packet_cut_short, BenchOptions{.rate = 20000}) {
 
 namespace {
 
-// Gated units with their gate index and instance
+// Gated units with their gate index
 struct GatedUnit {
   const char* name;
   int         gate;
-  const char* instance;
 };
 
 const GatedUnit kGatedUnits[] = {
-    {"feature", 0, "brn_top.u_feat."},
-    {"classifier", 1, "brn_top.u_bnn."},
-    {"histogram", 2, "brn_top.u_hist."},
-    {"telemetry", 3, "brn_top.u_tlm."},
+    {"feature", 0},
+    {"classifier", 1},
+    {"histogram", 2},
+    {"telemetry", 3},
 };
 
 }  // namespace
@@ -935,11 +934,11 @@ SCRUB_CASE(gated_copies_repaired_by_scrub, BenchOptions{.rate = 20000, .budget =
   const auto all = tmr_registers(probe);
   for (int unit = 0; unit < kUnits; ++unit) {
     const GatedUnit& gated = kGatedUnits[unit];
+    const std::string prefix = gate_unit(gated.gate) + ".";
     for (const TmrRegister& entry : all) {
-      if (entry.name.rfind(gated.instance, 0) == 0) registers[unit].push_back(entry);
+      if (entry.name.rfind(prefix, 0) == 0) registers[unit].push_back(entry);
     }
-    const std::string enable = "brn_top.u_sys.u_power.g_gate[" + std::to_string(gated.gate) + "].u_gate.enable";
-    enables[unit] = probe.handle(enable);
+    enables[unit] = probe.handle(gate_instance(gated.gate) + ".enable");
     REQUIRE(enables[unit] != nullptr);
     std::printf("  %s unit: %zu triplicated registers\n", gated.name, registers[unit].size());
   }
@@ -1218,7 +1217,6 @@ BENCH_CASE(clock_gate_latch_upsets, BenchOptions{.rate = 100000}) {
   bench.periods(1, kSpacing, 10000);
   TopEnv& env = bench.env();
 
-  constexpr int kGates = 6;
   struct Gate {
     vpiHandle latches = nullptr;
     vpiHandle gclk    = nullptr;
@@ -1226,9 +1224,9 @@ BENCH_CASE(clock_gate_latch_upsets, BenchOptions{.rate = 100000}) {
     int open_flips    = 0;
     bool pending      = false;
   };
-  std::array<Gate, kGates> gates;
-  for (int index = 0; index < kGates; ++index) {
-    const std::string base = "brn_top.u_sys.u_power.g_gate[" + std::to_string(index) + "].u_gate.";
+  std::array<Gate, kGateCount> gates;
+  for (int index = 0; index < kGateCount; ++index) {
+    const std::string base = gate_instance(index) + ".";
     gates[index].latches = probe.handle(base + "enable_latch");
     gates[index].gclk    = probe.handle(base + "gclk");
     REQUIRE(gates[index].latches != nullptr);
@@ -1251,7 +1249,7 @@ BENCH_CASE(clock_gate_latch_upsets, BenchOptions{.rate = 100000}) {
       gate.pending = false;
     }
     if (tick % 7 != 0) return;
-    Gate& gate = gates[(tick / 7) % kGates];
+    Gate& gate = gates[(tick / 7) % kGateCount];
     const uint64_t copies = probe.get(gate.latches);
     const bool open = copies == 7;
     if (open && (tick / 7) % 4 != 0) return;
@@ -1271,7 +1269,7 @@ BENCH_CASE(clock_gate_latch_upsets, BenchOptions{.rate = 100000}) {
   bench.periods(2, kSpacing, 10000);
   armed = false;
   env.run(20000);
-  for (int index = 0; index < kGates; ++index) {
+  for (int index = 0; index < kGateCount; ++index) {
     std::printf("  gate %d: %d flips with the gate closed, %d open\n", index, gates[index].closed_flips,
                 gates[index].open_flips);
     CHECK_GT(gates[index].closed_flips, 100);
@@ -1292,6 +1290,110 @@ BENCH_CASE(clock_gate_latch_upsets, BenchOptions{.rate = 100000}) {
   CHECK(probe.flip_bit(gates[0].latches, 1));
   env.top().eval();
   CHECK(probe.get_bit(gates[0].gclk, 0));
+}
+
+// ---- Gated clocks against their requests -----------------------------------------------------
+
+// From the first reset tick through the boot and two periods at 20,000 events/s with the
+// anomaly network on, every unit's gated clock is compared with the request of its gate
+// at brn_top. The clock must be low in every low phase, and high in the high phase
+// exactly when the request was high in the low phase before or rst_n was low. After the
+// boot every gate must be seen to open from closed and to close again.
+TEST_CASE(clock_gates_follow_requests) {
+  Probe probe;
+  REQUIRE(load_probe(probe));
+  BenchOptions options;
+  options.rate    = 20000;
+  options.anomaly = true;
+  Bench bench(options);
+  TopEnv& env = bench.env();
+
+  // Gate table against the design
+  std::set<std::string> listed;
+  for (int index = 0; index < kGateCount; ++index) listed.insert(gate_instance(index) + ".gclk");
+  const auto found = probe.matching("\\.gclk$");
+  CHECK_EQ(found.size(), listed.size());
+  for (const std::string& name : found) {
+    if (!listed.count(name)) FAIL_CHECK(name << " is a gated clock missing from the gate table");
+  }
+
+  const vpiHandle requests = probe.handle("brn_top.gate_request");
+  REQUIRE(requests != nullptr);
+  REQUIRE(probe.width(requests) == kGateCount);
+  std::array<vpiHandle, kGateCount> clocks{};
+  for (int index = 0; index < kGateCount; ++index) {
+    clocks[index] = probe.handle(gate_instance(index) + ".gclk");
+    REQUIRE(clocks[index] != nullptr);
+  }
+
+  // Expected clock of each gate, taken in the low phase
+  struct Record {
+    uint64_t reset_ticks  = 0;
+    uint64_t open_ticks   = 0;
+    uint64_t closed_ticks = 0;
+    uint64_t wakes        = 0;
+    uint64_t sleeps       = 0;
+    bool     was_open     = true;
+  };
+  std::array<Record, kGateCount> records{};
+  std::array<bool, kGateCount> expected{};
+  uint64_t sampled_tick = ~uint64_t{0};
+  uint64_t compared     = 0;
+  int faults            = 0;
+  bool booted           = false;
+  auto fault = [&](int index, uint64_t tick, const char* what) {
+    if (faults++ < 8) FAIL_CHECK(gate_instance(index) << ".gclk " << what << " at tick " << tick);
+  };
+
+  env.add_low_hook([&](uint64_t tick) {
+    const bool in_reset = env.top().rst_n == 0;
+    for (int index = 0; index < kGateCount; ++index) {
+      if (probe.get_bit(clocks[index], 0)) fault(index, tick, "high with clk low");
+      expected[index] = in_reset || probe.get_bit(requests, index);
+      if (in_reset) ++records[index].reset_ticks;
+    }
+    sampled_tick = tick;
+  });
+  env.add_hook([&](uint64_t tick) {
+    if (sampled_tick != tick) {
+      if (faults++ < 8) FAIL_CHECK("no low-phase sample in tick " << tick);
+      return;
+    }
+    ++compared;
+    for (int index = 0; index < kGateCount; ++index) {
+      const bool open = probe.get_bit(clocks[index], 0);
+      if (open != expected[index]) fault(index, tick, open ? "high without a request" : "low with a request");
+      if (!booted) continue;
+      Record& record = records[index];
+      ++(open ? record.open_ticks : record.closed_ticks);
+      if (open && !record.was_open) ++record.wakes;
+      if (!open && record.was_open) ++record.sleeps;
+      record.was_open = open;
+    }
+  });
+
+  bench.reset_and_configure();
+  REQUIRE(bench.boot());
+  booted = true;
+  bench.periods(2, kSpacing, 10000);
+
+  for (int index = 0; index < kGateCount; ++index) {
+    const Record& record = records[index];
+    std::printf("  %s: %llu ticks in reset, then %llu open and %llu closed, %llu wakes\n",
+                gate_instance(index).c_str(), static_cast<unsigned long long>(record.reset_ticks),
+                static_cast<unsigned long long>(record.open_ticks), static_cast<unsigned long long>(record.closed_ticks),
+                static_cast<unsigned long long>(record.wakes));
+    CHECK_GT(record.reset_ticks, 0u);
+    CHECK_GT(record.open_ticks, 0u);
+    CHECK_GT(record.closed_ticks, 0u);
+    CHECK_GT(record.wakes, 0u);
+    CHECK_GT(record.sleeps, 0u);
+  }
+  std::printf("  %llu ticks compared\n", static_cast<unsigned long long>(compared));
+  CHECK_EQ(compared, env.now());
+  CHECK_EQ(faults, 0);
+  bench.compare();
+  env.check_clean();
 }
 
 int main(int argc, char** argv) { return brn::run(argc, argv); }
