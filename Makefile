@@ -349,30 +349,63 @@ port-paths-routed:
 	  fi; \
 	done; exit $$status
 
-# The gate path of brn_sys, timed on its routed netlist with extracted wires at both
-# corners, against the latency budget of brn_unit.sdc, and the clock pins of every
-# unit in brn_top of the synthesized netlist against its clock table
+# The clock pin of every unit in brn_top of the synthesized netlist, against the
+# clock table of brn_unit.sdc, and the clock tree of each routed gated unit with
+# its extracted wires: the gate path from clk_free to the vote of u_gate and the
+# clock latency at the registers, at both corners with the PDK's and the layout
+# flow's cell libraries. A missing layout, run or figure fails the target.
 GATE_LATENCY_DIR := $(BUILD)/gate_latency
-SYS_LAYOUT       ?= $(call routed_result,sys)
+GATED_UNITS      := feat bnn anom hist tlm cfg
+GATE_CORNERS     := slow fast
+GATE_LIBRARIES   := pdk flow
 
 .PHONY: gate-latency
 gate-latency:
 	@test -s $(BUILD)/synth/brn_top.v || { echo "error: no netlist in $(BUILD)/synth; run make synth first"; exit 1; }
-	@test -s $(SYS_LAYOUT)/6_final.v && test -s $(SYS_LAYOUT)/6_final.spef || \
-	  { echo "error: no routed netlist or extracted wires of brn_sys in $(SYS_LAYOUT)"; exit 1; }
+	@rm -rf $(GATE_LATENCY_DIR)
 	@mkdir -p $(GATE_LATENCY_DIR)
-	@rm -f $(GATE_LATENCY_DIR)/report_*.txt
+	@touch $(GATE_LATENCY_DIR)/rows.txt
 	@awk '/^module /{ keep = ($$2 == "brn_top" || index($$2, "brn_top(") == 1) } keep' \
 	  $(BUILD)/synth/brn_top.v > $(GATE_LATENCY_DIR)/brn_top.v
-	@status=0; for libraries in pdk flow; do \
-	  report=$(GATE_LATENCY_DIR)/report_$$libraries.txt; \
-	  SYS_NETLIST=$(SYS_LAYOUT)/6_final.v SYS_SPEF=$(SYS_LAYOUT)/6_final.spef FLOW_HOME=$(FLOW_HOME) \
-	    TOP_NETLIST=$(GATE_LATENCY_DIR)/brn_top.v LIBRARIES=$$libraries REPORT=$$report \
-	    sta -no_splash -exit syn/pnr/gate_latency.tcl > $(GATE_LATENCY_DIR)/sta_$$libraries.log 2>&1 || status=1; \
-	  if [ -s $$report ]; then cat $$report; else echo "error: no report, see $(GATE_LATENCY_DIR)/sta_$$libraries.log"; fi; \
-	  grep -q '^gate-latency passed$$' $$report 2>/dev/null || status=1; \
+	@status=0; report=$(GATE_LATENCY_DIR)/clock_pins.txt; \
+	CHECK=pins TOP_NETLIST=$(GATE_LATENCY_DIR)/brn_top.v GATED_UNITS="$(GATED_UNITS)" REPORT=$$report \
+	  sta -no_splash -exit syn/pnr/gate_latency.tcl > $(GATE_LATENCY_DIR)/clock_pins.log 2>&1 || status=1; \
+	if [ -s $$report ]; then cat $$report; else echo "error: no report, see $(GATE_LATENCY_DIR)/clock_pins.log"; fi; \
+	grep -q '^clock pins passed$$' $$report 2>/dev/null || status=1; \
+	for unit in $(GATED_UNITS); do \
+	  result=$(call routed_result,$$unit); \
+	  if [ ! -s $$result/6_final.v ] || [ ! -s $$result/6_final.spef ]; then \
+	    echo "error: no routed netlist or extracted wires of brn_$$unit in $$result"; status=1; continue; \
+	  fi; \
+	  for libraries in $(GATE_LIBRARIES); do \
+	    for corner in $(GATE_CORNERS); do \
+	      run=$(GATE_LATENCY_DIR)/brn_$${unit}_$${corner}_$$libraries; \
+	      CHECK=tree DESIGN_NAME=brn_$$unit UNIT_NETLIST=$$result/6_final.v UNIT_SPEF=$$result/6_final.spef \
+	        CORNER=$$corner LIBRARIES=$$libraries PDK_ROOT=$(PDK_ROOT) FLOW_HOME=$(FLOW_HOME) REPORT=$$run.txt \
+	        sta -no_splash -exit syn/pnr/gate_latency.tcl > $$run.log 2>&1 || status=1; \
+	      grep -h '^row ' $$run.txt >> $(GATE_LATENCY_DIR)/rows.txt 2>/dev/null || true; \
+	      if ! grep -q '^gate-latency passed$$' $$run.txt 2>/dev/null; then \
+	        grep -h '^error' $$run.txt 2>/dev/null || true; \
+	        echo "error: brn_$$unit, $$corner corner, $$libraries libraries failed, see $$run.log"; status=1; \
+	      fi; \
+	    done; \
+	  done; \
 	done; \
-	test $$status = 0 || { echo "error: gate latency or clock pins not as constrained, see $(GATE_LATENCY_DIR)"; exit 1; }
+	table=$(GATE_LATENCY_DIR)/table.txt; \
+	{ printf '%-10s %-6s %-9s %8s %8s %9s %8s %8s %6s %8s %8s\n' unit corner libraries gate_min gate_max \
+	    registers reg_min reg_max free free_min free_max; \
+	  awk '{ $$1 = ""; print }' $(GATE_LATENCY_DIR)/rows.txt | \
+	    xargs -r -n 11 printf '%-10s %-6s %-9s %8s %8s %9s %8s %8s %6s %8s %8s\n'; } > $$table; \
+	echo; echo "gated clock trees, rising edge from clk_free, ns"; cat $$table; \
+	expected=$$(( $(words $(GATED_UNITS)) * $(words $(GATE_CORNERS)) * $(words $(GATE_LIBRARIES)) )); \
+	awk -v expected=$$expected 'function number(text) { return text ~ /^[0-9]+\.[0-9]+$$/ } \
+	  NR > 1 { rows++; \
+	    if (!number($$4) || !number($$5) || $$6 + 0 < 1 || !number($$7) || !number($$8) || \
+	        ($$9 > 0 && (!number($$10) || !number($$11))) || ($$9 == 0 && ($$10 != "-" || $$11 != "-"))) { \
+	      print "error: figures of " $$1 " at " $$2 " with " $$3 " cannot be read"; bad = 1 } } \
+	  END { if (rows != expected) { print "error: " rows + 0 " rows of " expected; bad = 1 } exit bad }' $$table || status=1; \
+	test $$status = 0 || { echo "error: gate-latency failed, see $(GATE_LATENCY_DIR)"; exit 1; }; \
+	echo "gate-latency passed: clock pins of $$(grep -c ' ok$$' $(GATE_LATENCY_DIR)/clock_pins.txt) units, $$expected trees timed"
 
 # ---- Formal proofs ----------------------------------------------------------
 
