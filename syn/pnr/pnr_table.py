@@ -3,8 +3,9 @@
 # pnr_table.py : one row of layout results per unit
 # ============================================================================
 """Reads the layout reports of each unit and prints cells, area, slacks at each
-corner, DRC count, unrouted nets and the equivalence result. A missing report or
-a line that cannot be read fails the row, and any failed row fails the run."""
+corner, DRC count, unrouted nets and the equivalence result. A missing report, a
+line that cannot be read or a check without slacks of the unit clock clk_free
+fails the row, and any failed row fails the run."""
 
 import argparse
 import re
@@ -13,6 +14,7 @@ from pathlib import Path
 
 CORNERS = ("slow", "fast")
 PLATFORM = "ihp-sg13g2"
+UNIT_CLOCK = "clk_free"
 NUMBER = r"(-?\d+(?:\.\d+)?(?:[eE][-+]?\d+)?)"
 
 
@@ -29,6 +31,7 @@ def read(path):
 def parse_summary(path):
     """Slacks per corner, cells, area and unrouted nets of unit_summary.rpt."""
     values = {}
+    groups = {}
     section = None
     for line in read(path).splitlines():
         line = line.strip()
@@ -42,6 +45,7 @@ def parse_summary(path):
         if match and section and match.group(1) not in ("cells",):
             slack = float(match.group(2))
             values[section] = min(slack, values.get(section, slack))
+            groups.setdefault(section, set()).add(match.group(1))
             continue
         match = re.fullmatch(r"cells (\d+)", line)
         if match:
@@ -61,6 +65,9 @@ def parse_summary(path):
         for kind in ("setup", "hold"):
             if f"{corner}_{kind}" not in values:
                 raise RowError(f"{path}: no {kind} slack at the {corner} corner")
+            # Without this group the unit's registers were not timed on their clock.
+            if UNIT_CLOCK not in groups[f"{corner}_{kind}"]:
+                raise RowError(f"{path}: no {kind} slack of {UNIT_CLOCK} at the {corner} corner")
     for key in ("cells", "area", "unrouted"):
         if key not in values:
             raise RowError(f"{path}: no {key}")
