@@ -369,6 +369,12 @@ foreach pin [all_registers -clock_pins] {
   if {![dict exists $gated_set $name]} { lappend free_pins $name }
 }
 
+# Only the configuration engine keeps registers on the free clock, its triplicated
+# state. A register of another unit that bypasses the gate is a fault.
+if {[llength $free_pins] && $unit ne "brn_cfg"} {
+  lappend errors "[llength $free_pins] register clock pins on the free clock, first [lindex $free_pins 0]"
+}
+
 # Earliest and latest rising arrival over a set of clock pins
 proc latency_range {pins} {
   global errors clock_pin
