@@ -54,8 +54,11 @@ $(VENV)/.installed:
 VERILATOR_LINT := verilator --lint-only --quiet -Wall +1364-2005ext+v $(LINT_WAIVERS)
 SLANG_LINT     := slang --quiet -Werror --map-keyword-version '1364-2005+.../*.v'
 
-# The synthesis build also reads the PDK models of the SRAM macros and cells.
+# The synthesis build also reads the PDK models of the SRAM macros and cells. The
+# synthesis, layout and timing scripts read PDK_ROOT from the environment, so a
+# shell without it still gets the default.
 PDK_ROOT     ?= /opt/pdk
+export PDK_ROOT
 PDK_MODELS   := $(PDK_ROOT)/ihp-sg13g2/libs.ref
 SRAM_DIR     := $(PDK_MODELS)/sg13g2_sram/verilog
 SRAM_CORES   := $(wildcard $(SRAM_DIR)/RM_IHPSG13_*behavioral*.v)
