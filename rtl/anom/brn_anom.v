@@ -45,9 +45,7 @@ module brn_anom (
 
   // ---- Clock gate --------------------------------------------------------------------
 
-  // The unit's clock is the free-running clock gated by the request that brn_top forms
-  // for this unit, and forced on during reset. The gate sits inside the unit, so its
-  // clock tree starts at the clk_free pin, as does that of every ungated unit.
+  // Held inside the unit, so its clock tree starts at the clk_free pin
   wire clk;
 
   brn_clock_gate u_gate (

@@ -89,9 +89,8 @@ module brn_cfg (
 
   // ---- Clock gate --------------------------------------------------------------------
 
-  // The engine's clock is the free-running clock gated by the request that brn_top
-  // forms for it (tick_en), and forced on during reset. The gate sits inside the unit,
-  // so its clock tree starts at the clk_free pin, as does that of every ungated unit.
+  // Held inside the unit, so its clock tree starts at the clk_free pin. The
+  // triplicated state and the bank-release wait stay on clk_free.
   wire clk;
 
   brn_clock_gate u_gate (

@@ -21,10 +21,10 @@ module brn_sys_power (
 
   // ---- Activity counters ----------------------------------------------------------
 
-  // Counting stops when ACT_TICKS saturates, so every ratio stays exact. The counters
-  // are triplicated, because one flip would otherwise stay in the count until a clear.
   genvar index;
 
+  // Counting stops when ACT_TICKS saturates, so every ratio stays exact. The counters
+  // are triplicated, because one flip would otherwise stay in the count until a clear.
   wire [COUNT_W-1:0] ticks;
   wire               counting = ticks != COUNT_MAX;
   wire [COUNT_W-1:0] ticks_next = act_clear ? {COUNT_W{1'b0}} : counting ? ticks + 1'b1 : ticks;
