@@ -73,8 +73,8 @@ meaning there; the others are described here.
    ===================================== ====== ====== =================================================
 
 The engine is clocked by the output of its own clock gate, which gates ``clk_free``
-with ``tick_en`` and is forced on while ``rst_n`` is low. Its triplicated state runs on
-``clk_free`` itself (Long-lived state).
+with ``tick_en`` and is forced on while ``rst_n`` is low. Its triplicated state and the
+bank-release wait of the job unit run on ``clk_free`` itself (Long-lived state).
 
 The page buffer is the engine's only ECC memory. Its zero pass takes 64 ticks after
 reset and keeps ``busy`` high meanwhile. The region CRCs computed during a read are

@@ -316,8 +316,7 @@ transparent while ``clk`` is low, and gates ``clk`` with each of them. ``gclk`` 
 the majority of the three gated clocks, so in normal operation ``gclk`` = ``clk``
 AND the latched enable. Changes of the enables while ``clk`` is high take effect
 from the next rising edge. The synthesis version is built of three ``sg13g2_lgcp_1``
-cells and the majority gate. Its latches are the only latches in the design, and
-the clock gate is the only black box in elaboration checks.
+cells and the majority gate. Its latches are the only latches in the design.
 
 The three latches are loaded from the same enable in every low phase, so the three
 gated clocks rise and fall together. The majority is positive unate, so it gives no
