@@ -370,7 +370,8 @@ foreach pin [all_registers -clock_pins] {
 }
 
 # Only the configuration engine keeps registers on the free clock, its triplicated
-# state. A register of another unit that bypasses the gate is a fault.
+# state and bank-release wait. A register of another unit that bypasses the gate is
+# a fault.
 if {[llength $free_pins] && $unit ne "brn_cfg"} {
   lappend errors "[llength $free_pins] register clock pins on the free clock, first [lindex $free_pins 0]"
 }
