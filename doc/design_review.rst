@@ -258,7 +258,7 @@ The reviews of the RTL found the faults below, which the plan did not cover.
    * - C13
      - The gated clocks leave ``brn_sys`` behind its clock tree, three ICG cells and the vote, so they reach a unit 0.5 to 1.4 ns after the free-running clock. The unit constraints timed every clock pin, ``clk_free`` of the configuration engine included, as the one clock with no latency, so no layout bounded the skew on paths between the two clocks of the engine or across a border between a free-running and a gated unit.
      - medium
-     - The clock gates sit inside the gated units, and ``brn_sys`` drives no clock. Every unit's clock tree starts at its free clock pin (``clk_free`` in a gated unit), so the layout times the gate path as part of that tree, together with the paths between the free and gated clocks of the configuration engine. Every port delay is given against the clock at the pins of ``brn_top``, and the unit constraints give each unit one free clock at its clock pin with no source latency. ``make gate-latency`` checks the clock pin of every unit in ``brn_top`` against the constraints.
+     - The clock gates sit inside the gated units, and ``brn_sys`` drives no clock. Every unit's clock tree starts at its free clock pin (``clk_free`` in a gated unit), so the layout times the gate path as part of that tree, together with the paths between the free and gated clocks of the configuration engine. Every port delay is given against the clock at the pins of ``brn_top``, and the unit constraints give each unit one free clock at its clock pin with no source latency. ``make gate-latency`` checks the clock pin of every unit in ``brn_top`` against the constraints and times the clock tree of each routed gated unit at both corners.
      - gate-latency; pnr-table; test-top-upset: clock_gates_follow_requests
 
 Upset review

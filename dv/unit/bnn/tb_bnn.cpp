@@ -2733,8 +2733,6 @@ TEST_CASE(anom_link_outputs_registered) {
   CHECK_EQ(bench.count_logs(kLogFsmRecover, kUnitCode), 1);
 }
 
-int main(int argc, char** argv) { return brn::run(argc, argv); }
-
 // With its gate request low the unit neither takes the presented event nor hands over
 // the pending class record, although both sides are ready, and goes on when the gate opens
 TEST_CASE(unit_gate_holds_state) {
@@ -2799,3 +2797,5 @@ TEST_CASE(unit_gate_holds_state) {
   CHECK(bench.events[second.id].classified);
   bench.check_outcomes();
 }
+
+int main(int argc, char** argv) { return brn::run(argc, argv); }

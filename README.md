@@ -25,7 +25,7 @@ for one 64 MHz clock on IHP SG13G2.
  spi_* ◄──► brn_cfg   boot A, else B, else safe set; banks; configuration write bus to every table
  sense_* ─► brn_sel   four rails: trip, hold-off, repower, permanent off ─► rail_en, chan_en
            brn_scrub paced pass over every SECDED memory, error counts per memory kind
- s_axil_* ◄─► brn_sys triplicated registers, time and PPS, periods, watchdog, clock gates, activity
+ s_axil_* ◄─► brn_sys triplicated registers, time and PPS, periods, watchdog, activity counters
 ```
 
 ## Status
@@ -41,28 +41,32 @@ This version also repairs four faults that a review of that RTL found (design re
 record, findings C10 to C13). The boot runs at the reset values of `SPI_DIV` and
 `FLASH_TIMEOUT` whatever is written to them before `BOOT_DONE`. No bound checker
 fires after a reset of one tick. The housekeeping trip count counts refused
-acquisitions. The unit constraints time the latency of the gated clocks, which leave
-`brn_sys` behind its clock tree and the vote of three ICG cells. The supervisor's
+acquisitions. The clock gates sit inside the six gated units, so each unit's clock
+tree starts at the free-running clock at its own pin and its layout times the gate
+path with the rest of the tree. The supervisor's
 baseline step is now formed in one sum, because the change of the trip count moved
 the synthesized rail state to -0.18 ns, and the two forms are proved equal
 (`make formal-baseline-step`).
 
 On the RTL of this README, `make synth` (every unit and `brn_top` proved equal),
-`synth-tmr`, `test-netlist`, `test-netlist-x`, `port-paths`, the layout of all twelve
-units with `pnr-table`, `port-paths-routed`, `gate-latency` and `sel-railoff` were
-run, and their rows below are marked "repaired RTL". Under the new constraints
-`brn_feat`, `brn_bnn` and `brn_tlm` miss fast and slow hold by up to 1.93 ns and slow
-setup by up to 0.39 ns (Layout, known issues), so the layout of this version does not
-pass. Rows marked "new RTL" were measured on the anomaly network's RTL before these
-repairs and were not run again. The repairs change what those runs see only where
-they write `SPI_DIV` or `FLASH_TIMEOUT` during a boot, which none does, and in the
-trip count. The baseline step gives the same values, and a guarded checker property
-skips only the ticks whose look-back crosses a reset. `.ci/run` passed on clean
-clones of this version (CI time). `make review-results` was not run on this RTL, so `doc/review_results.rst`
-gives the results of the anomaly network's RTL and has no entry for C10 to C13.
-`measure-loss`, `measure-loss-swaps` and `measure-stress` were not run on the anomaly
-network's RTL either, so their rows give the release 1.0 figures, and the release of
-this version is not named yet (known issues).
+`synth-tmr`, `test-netlist`, `test-netlist-x`, `port-paths`, a plain `make pnr` of all
+twelve units with `pnr-table`, `port-paths-routed`, `gate-latency`,
+`measure-activity`, `measure-activity-raw` and `.ci/run` on a clean clone (lint, elab,
+formal, test, mutants and coverage) were run, and their rows below are marked "this
+RTL". Every unit's layout meets setup and hold at both corners, with every net routed,
+no router DRC and every routed netlist proved equal to its RTL. Rows marked "repaired
+RTL" were measured after the other repairs but with the clock gates still in
+`brn_sys`, and were not run again: `sel-railoff`, whose unit did not change. Rows
+marked "new RTL" were measured on the anomaly network's RTL before the repairs and
+were not run again. The repairs change what those runs see only where they write
+`SPI_DIV` or `FLASH_TIMEOUT` during a boot, which none does, in the trip count and in
+the place of the clock gates, which keep their enables and edges. The baseline step
+gives the same values, and a guarded checker property skips only the ticks whose
+look-back crosses a reset. `make review-results` was not run on this RTL, so
+`doc/review_results.rst` gives the results of the anomaly network's RTL and has no
+entry for C10 to C13. `measure-loss`, `measure-loss-swaps` and `measure-stress` were
+not run on the anomaly network's RTL either, so their rows give the release 1.0
+figures, and the release of this version is not named yet (known issues).
 
 Release 1.0 had every feature of the first release. Apart from
 the effect of one upset on the item passing a register rewritten for every item, which
@@ -116,8 +120,10 @@ cells of `brn_top` are not laid out.
   engine's copies run on the free-running clock, so they are repaired while its gate is
   closed. The shaper compares its filter stages with shadow copies and restarts only a
   channel whose stages were upset.
-- Each unit clock gate holds its enable in three latches and votes the three gated
-  clocks, so one upset latch adds or removes no clock edge. The housekeeping snapshot
+- Each gated unit holds its own clock gate on the free-running clock, so its clock
+  tree starts at its own pin like that of every other unit. The gate holds its enable
+  in three latches and votes the three gated clocks, so one upset latch adds or
+  removes no clock edge. The housekeeping snapshot
   carries SECDED check bits per word while its packet is sent.
 - A parameter word that fails while the region 0 reload of its bank runs is held, and
   region 0 is reloaded again once that reload closes, so no failed word waits for the
@@ -158,7 +164,7 @@ make pnr      # synthesis, then layout of each unit at 64 MHz, routed netlists p
 make pnr-table      # one row per unit from the layout reports (part of make pnr)
 make port-paths     # paths from a unit input to a unit output with no register (outside CI)
 make port-paths-routed # the same on the routed netlists of make pnr, with extracted wires (outside CI)
-make gate-latency   # gate path of the routed brn_sys against the latency budget of the constraints (outside CI)
+make gate-latency   # clock pins of the units in brn_top, clock trees of the routed gated units (outside CI)
 make test-netlist-x # synthesized netlist from unknown state: control outputs in and after reset (outside CI)
 make synth-tmr      # copies and voters of every triplicated register in the netlist
 make test-netlist   # netlist top-level test with upsets in triplicated copies (outside CI)
@@ -322,8 +328,9 @@ The processor time is kept down as follows:
 ## Measured results
 
 Every figure below was measured by the make target named beside it. Rows marked
-"repaired RTL" were measured on the RTL of this README, and rows marked "new RTL" on
-the RTL with the anomaly network before the repairs (Status). Every other row was
+"this RTL" were measured on the RTL of this README, rows marked "repaired RTL" on the
+RTL with the clock gates still in `brn_sys` (Status), and rows marked "new RTL" on the
+RTL with the anomaly network before the repairs. Every other row was
 measured on the release 1.0 RTL and has not been run again; the closure of the anomaly
 network will repeat them. The synthesizable RTL of the measurement, synthesis and
 layout runs is that of release 1.0. The loss, stress, activity, scrub and stage runs were made one commit before the
@@ -335,10 +342,10 @@ checker bound.
 | Loss to queues and histogram swaps at 200,000 Poisson coincident events/s | at most 0.1 % | 0 of 209,575 events lost (three seeds of 350.1 ms, 1,050 ms at about 199,600 events/s, resolution 0.0005 %), dead time 0 in the packets and in the model | `make measure-loss` |
 | Loss with an image swap at every boundary (22 swaps, periods of 7 ms) at 200,000 coincident events/s | at most 0.1 % | 0 of 32,077 events lost (161.1 ms at 199,151 events/s, resolution 0.0031 %), dead time 0 in the packets and in the model | `make measure-loss-swaps` |
 | Stress at 400,000 particles/s with bursts that fill the slots and the queue, seeds 1, 2 and 3 | every trigger in one counter, dead time as the model predicts | TRIGGER equal to counters 0 to 36 in all 39 packets (23,393 triggers, 72.3 ms), no checker assertion, 1,038 dead-time fates equal to the model's (84 from the overflow tracker, 954 from the full queue); all 16 slots busy for 253, 173 and 218 ticks and the queue full for 9,371, 9,667 and 9,054 ticks | `make measure-stress` |
-| Feature, classifier, histogram and anomaly gates at 1,000 events/s (new RTL) | at most 1 % of ticks | 0.04 %, 0.24 %, 0.18 %, 0.10 % | `make measure-activity` |
-| Network, queue, counter and anomaly SRAM selects at 1,000 events/s (new RTL) | at most 1 % of ticks | 0.18 %, 0.004 %, 0.03 %, 0.08 % | `make measure-activity` |
-| Feature, classifier, histogram gates at 1,000 events/s with raw events and housekeeping on (new RTL) | at most 1 % of ticks | 0.05 %, 0.27 %, 0.06 % (44 raw-event and 8 housekeeping packets in 50 ms); anomaly gate 0.01 %, with the anomaly network off in this run | `make measure-activity-raw` |
-| Network, queue, counter SRAM selects at 1,000 events/s with raw events and housekeeping on (new RTL) | at most 1 % of ticks | 0.20 %, 0.004 %, 0.03 % | `make measure-activity-raw` |
+| Feature, classifier, histogram and anomaly gates at 1,000 events/s (this RTL) | at most 1 % of ticks | 0.04 %, 0.24 %, 0.18 %, 0.10 % | `make measure-activity` |
+| Network, queue, counter and anomaly SRAM selects at 1,000 events/s (this RTL) | at most 1 % of ticks | 0.18 %, 0.004 %, 0.03 %, 0.08 % | `make measure-activity` |
+| Feature, classifier, histogram gates at 1,000 events/s with raw events and housekeeping on (this RTL) | at most 1 % of ticks | 0.05 %, 0.27 %, 0.06 % (44 raw-event and 8 housekeeping packets in 50 ms); anomaly gate 0.01 %, with the anomaly network off in this run | `make measure-activity-raw` |
+| Network, queue, counter SRAM selects at 1,000 events/s with raw events and housekeeping on (this RTL) | at most 1 % of ticks | 0.20 %, 0.004 %, 0.03 % | `make measure-activity-raw` |
 | Scrub pass at 200,000 events/s, SCRUB_PERIOD 2, a boundary and its readout placed on every pass start (new RTL) | full pass within 50 ms (3,200,000 ticks) | longest of 6 passes 4,826 ticks (0.075 ms) | `make measure-scrub` |
 | Scrub pass at 400,000 events/s, same schedule (new RTL) | full pass within 50 ms (3,200,000 ticks) | longest of 6 passes 5,512 ticks (0.086 ms) | `make measure-scrub` |
 | Word revisit at SCRUB_PERIOD 40 (40 x 65,536 ticks plus the longest pass measured, new RTL) | at most 50 ms | 2,626,266 ticks (41.04 ms) at 200,000 events/s, 2,626,952 ticks (41.05 ms) at 400,000 events/s | `make measure-scrub` |
@@ -362,20 +369,20 @@ checker bound.
 | Every fate that enters the histogram unit is counted once in its half, across swap, guard, close time-out flush and readout | proved | proved by k-induction, depth 4 (fate links) and depth 8 (counter words), with boundaries possible | `make formal-hist` |
 | Ingress tag rule (bank, parity and time of the trigger tick) | proved | proved by k-induction, depth 6 | `make formal-tag` |
 | Mutants M023, M027 and M030 equivalent to the design | proved | proved by k-induction, depth 4 | `make formal-mutants` |
-| Planted mutants of the mutant table (26 control, 24 data rows, deliberate test bugs applied to a copy), each against its catching case (repaired RTL) | every row killed, proved equivalent or waived | 45 killed (M043 to M052 of the anomaly network among them), 3 equivalent (proofs passed), 2 waived, no survivor | `make mutants` |
-| Unit and top-level tests (repaired RTL) | every test passes | 720 passed, 0 failed, no known failure of a test | `make test` |
-| Line and branch coverage of the shipped RTL, counted in the unit-test models (repaired RTL) | at least 90 % each | lines 99.19 %, branches 98.02 %; `brn_anom` 98.39 % of lines (183 of 186) and 98.68 % of branches (75 of 76); every unit above 95 % of lines and 90 % of branches | `make coverage` |
-| Cover points of the test plan (repaired RTL) | every point hit | 87 of 87 points hit, the 15 of the anomaly network included (`c_boundary_in_burst` by `upset_tmr_copies` alone, known issues) | `make coverage` |
-| Formal proofs (repaired RTL) | every proof passes | 10 of 10 targets pass | `make formal` |
-| Full-size synthesis, slow corner, units kept as modules (repaired RTL) | 64 MHz | worst slack +0.218 ns at 15.625 ns, 689,179 cells, 100,121 registers | `make synth` |
-| Equivalence of the synthesized netlist and the RTL, unit by unit (repaired RTL) | every unit and the top level proved | all 12 units and `brn_top` proved equivalent (`brn_cfg` with both clocks named and the data between them not checked, `brn_sys` with the glitch rule off, see Team tools, section 5) | `make synth` |
-| Copies and voters of triplicated registers in the synthesized netlist (repaired RTL) | all | 364 registers, 6,523 bits: 19,569 of 19,569 copies and 6,523 voters | `make synth-tmr` |
-| Clock-gate cells in the synthesized netlist (repaired RTL) | three per gate | 18 ICG cells for the 6 gates | `make synth` (netlist) |
-| Single upsets in triplicated copies, synthesized netlist (rail state, period parity and bank in force, bank records) (repaired RTL) | no output changes | 4,404 upsets over 533 bits and 5 periods: outputs equal to the run without upsets at all 133 trace points, histograms equal to the model | `make test-netlist` |
-| Synthesized netlist started from unknown state, no timing (repaired RTL) | every control output as specified in reset and known after it | 31 control output bits as specified in reset and known for 1,024 ticks after it | `make test-netlist-x` |
-| Layout unit by unit at 64 MHz, slow and fast corners, full size, gated clocks with the latency of the gate path (repaired RTL) | every net routed, no router DRC, no negative slack | 9 of 12 units pass; `brn_feat`, `brn_bnn` and `brn_tlm` miss hold by up to 1.93 ns and slow setup by up to 0.39 ns; every net routed, no router DRC, every routed netlist proved equal to its RTL (layout section) | `make pnr-UNIT`, `make pnr-table` |
-| Paths from a unit input to a unit output with no register, routed and timed with extracted wires (repaired RTL) | none within 0.3 ns of failing, apart from a handshake ready | one handshake pair fails, `brn_feat` `s_scrub_addr` to `s_scrub_ready` (-0.128 ns of slow setup), in a unit whose layout fails; two pairs that are not the ready of their own request come within 0.3 ns (`brn_tlm` `raw_en` and `raw_burst` to `busy`, +0.143 ns of fast hold and +0.228 ns of slow setup, layout section) | `make port-paths-routed` |
-| Gate path of `brn_sys`, clk pin to each gated clock pin, routed with extracted wires, both corners (repaired RTL) | inside the latency budget of the unit constraints, 0.45 to 1.45 ns | 0.530 to 1.371 ns with the PDK's cell libraries, 0.564 to 1.308 ns with the layout flow's; the clock pin of every unit in `brn_top` on the clock the constraints name | `make gate-latency` |
+| Planted mutants of the mutant table (26 control, 24 data rows, deliberate test bugs applied to a copy), each against its catching case (this RTL) | every row killed, proved equivalent or waived | 45 killed (M043 to M052 of the anomaly network among them), 3 equivalent (proofs passed), 2 waived, no survivor | `make mutants` |
+| Unit and top-level tests (this RTL) | every test passes | 726 passed, 0 failed, no known failure of a test | `make test` |
+| Line and branch coverage of the shipped RTL, counted in the unit-test models (this RTL) | at least 90 % each | lines 99.19 %, branches 98.02 %; `brn_anom` 98.39 % of lines (183 of 186) and 98.68 % of branches (75 of 76); every unit above 95 % of lines and 90 % of branches | `make coverage` |
+| Cover points of the test plan (this RTL) | every point hit | 87 of 87 points hit, the 15 of the anomaly network included (`c_boundary_in_burst` by `upset_tmr_copies` alone, known issues) | `make coverage` |
+| Formal proofs (this RTL) | every proof passes | 10 of 10 targets pass | `make formal` |
+| Full-size synthesis, slow corner, units kept as modules (this RTL) | 64 MHz | worst slack +0.150 ns at 15.625 ns, 690,115 cells, 100,121 registers | `make synth` |
+| Equivalence of the synthesized netlist and the RTL, unit by unit (this RTL) | every unit and the top level proved | all 12 units and `brn_top` proved equivalent, the six gated units with the glitch rule off (Team tools, section 5) | `make synth` |
+| Copies and voters of triplicated registers in the synthesized netlist (this RTL) | all | 364 registers, 6,523 bits: 19,569 of 19,569 copies and 6,523 voters | `make synth-tmr` |
+| Clock-gate cells in the synthesized netlist (this RTL) | three per gate | 18 ICG cells for the 6 gates, three in each gated unit | `make synth` (netlist) |
+| Single upsets in triplicated copies, synthesized netlist (rail state, period parity and bank in force, bank records) (this RTL) | no output changes | 4,404 upsets over 533 bits and 5 periods: outputs equal to the run without upsets at all 133 trace points, histograms equal to the model | `make test-netlist` |
+| Synthesized netlist started from unknown state, no timing (this RTL) | every control output as specified in reset and known after it | 31 control output bits as specified in reset and known for 1,024 ticks after it | `make test-netlist-x` |
+| Layout unit by unit at 64 MHz, slow and fast corners, full size (this RTL) | every net routed, no router DRC, no negative slack | 12 of 12 units pass: smallest slacks +0.177 ns slow setup (`brn_sys`), +0.332 ns slow hold (`brn_bnn`), +1.787 ns fast setup (`brn_tlm`) and +0.051 ns fast hold (`brn_cfg`); every net routed, no router DRC, every routed netlist proved equal to its RTL (layout section) | `make pnr` |
+| Paths from a unit input to a unit output with no register, routed and timed with extracted wires (this RTL) | none within 0.3 ns of failing, apart from a handshake ready | every pair meets setup and hold at both corners; one pair that is not the ready of its own request comes within 0.3 ns (`brn_tlm` `raw_en` to `busy`, +0.215 ns of fast hold, layout section) | `make port-paths-routed` |
+| Clock tree of each routed gated unit, both corners, extracted wires (this RTL) | the clock pin of every unit on the clock of `brn_top`, every register of a gated unit but the engine's free-clock state behind its gate | clock pins of all 12 units on the clk pin of `brn_top`; with the PDK's cell libraries, gate path from `clk_free` to the vote of the three ICG cells 0.384 to 1.690 ns at the slow corner and 0.170 to 0.738 ns at the fast one, latency at the registers behind the gate 0.621 to 3.112 ns and 0.272 to 1.351 ns; no register bypasses a gate but the engine's 1,135 registers on `clk_free` | `make gate-latency` |
 
 The loss runs link the same model as `tb_top`, with every checker bound. Each run
 prints the dead time of its packets beside the model's and fails unless the two are
@@ -402,58 +409,53 @@ start interval that `SCRUB_PERIOD` allows.
 
 ## Layout
 
-Each unit was laid out whole, at full size, with `make pnr-UNIT` and then
-`make pnr-table`, from the netlist of `make synth` on the RTL of this README, as a new
-layout run (no ECO). Slacks are in ns at the slow (1.08 V) and fast (1.32 V) corners,
-area in um2, and cells include buffers, clock tree, taps and hold cells.
+Each unit was laid out whole, at full size, by a plain `make pnr` (`make synth`, then
+`make pnr-UNIT` for all twelve units and `make pnr-table`) on a clean clone of the RTL
+of this README, as a new layout run (no ECO). Slacks are in ns at the slow (1.08 V)
+and fast (1.32 V) corners, area in um2, and cells include buffers, clock tree, taps
+and hold cells.
 
 | Unit | Cells | Area | Slow setup | Slow hold | Fast setup | Fast hold | DRC | Unrouted | Equivalence | Result |
 |---|---|---|---|---|---|---|---|---|---|---|
-| `brn_ingress` | 58,931 | 915,009 | +0.385 | +0.513 | +2.668 | +0.181 | 0 | 0 | proved | pass |
-| `brn_shaper` | 177,042 | 3,714,309 | +0.638 | +0.650 | +2.799 | +0.073 | 0 | 0 | proved | pass |
-| `brn_coinc` | 108,650 | 1,579,203 | +1.307 | +0.595 | +3.148 | +0.122 | 0 | 0 | proved | pass |
-| `brn_feat` | 79,970 | 1,211,723 | -0.162 | -1.302 | +1.802 | -1.457 | 0 | 0 | proved | fail |
-| `brn_bnn` | 187,330 | 4,362,941 | -0.386 | -1.589 | +1.533 | -1.634 | 0 | 0 | proved | fail |
-| `brn_anom` | 34,087 | 891,029 | +0.023 | +0.780 | +3.107 | +0.103 | 0 | 0 | proved | pass |
-| `brn_hist` | 36,080 | 499,574 | +0.398 | +0.897 | +1.757 | +0.186 | 0 | 0 | proved | pass |
-| `brn_tlm` | 88,497 | 1,390,197 | -0.083 | -1.932 | +1.677 | -1.730 | 0 | 0 | proved | fail |
-| `brn_cfg` | 50,317 | 755,734 | +0.251 | +0.339 | +1.673 | +0.125 | 0 | 0 | proved, crossings between clocks not checked | pass |
-| `brn_scrub` | 20,533 | 282,504 | +0.317 | +0.501 | +2.607 | +0.175 | 0 | 0 | proved | pass |
-| `brn_sel` | 72,331 | 811,206 | +0.845 | +0.514 | +2.856 | +0.145 | 0 | 0 | proved | pass |
-| `brn_sys` | 56,407 | 812,060 | +0.158 | +0.618 | +2.506 | +0.111 | 0 | 0 | proved, glitches on the voted gated clocks not checked | pass |
+| `brn_ingress` | 59,149 | 917,689 | +0.705 | +0.411 | +2.804 | +0.171 | 0 | 0 | proved | pass |
+| `brn_shaper` | 176,610 | 3,718,992 | +0.525 | +0.837 | +2.719 | +0.140 | 0 | 0 | proved | pass |
+| `brn_coinc` | 109,818 | 1,584,058 | +0.951 | +0.597 | +3.165 | +0.152 | 0 | 0 | proved | pass |
+| `brn_feat` | 72,157 | 1,086,564 | +0.580 | +0.405 | +2.769 | +0.158 | 0 | 0 | proved, glitch rule off | pass |
+| `brn_bnn` | 187,719 | 4,346,125 | +0.328 | +0.332 | +2.741 | +0.166 | 0 | 0 | proved, glitch rule off | pass |
+| `brn_anom` | 32,495 | 862,948 | +0.252 | +0.397 | +2.761 | +0.153 | 0 | 0 | proved, glitch rule off | pass |
+| `brn_hist` | 35,087 | 483,706 | +0.319 | +0.416 | +2.602 | +0.184 | 0 | 0 | proved, glitch rule off | pass |
+| `brn_tlm` | 90,499 | 1,397,975 | +0.456 | +0.478 | +1.787 | +0.194 | 0 | 0 | proved, glitch rule off | pass |
+| `brn_cfg` | 49,130 | 740,419 | +0.276 | +0.467 | +2.552 | +0.051 | 0 | 0 | proved, glitch rule off | pass |
+| `brn_scrub` | 20,599 | 282,640 | +0.468 | +0.446 | +2.668 | +0.182 | 0 | 0 | proved | pass |
+| `brn_sel` | 71,407 | 807,455 | +0.663 | +0.466 | +2.782 | +0.179 | 0 | 0 | proved | pass |
+| `brn_sys` | 57,231 | 818,583 | +0.177 | +0.389 | +2.534 | +0.129 | 0 | 0 | proved | pass |
 
-The gated clocks of `brn_feat`, `brn_bnn`, `brn_anom`, `brn_hist`, `brn_tlm` and
-`brn_cfg` leave `brn_sys` behind its clock tree and the vote of three ICG cells of
-each gate. Every port budget of a unit is given against an ideal clock at the clk pin
-of `brn_top` (`clk_ref`). A unit on the free-running clock takes that clock with no
-latency, and a unit on a gated clock takes it with a source latency of 0.30 to
-1.60 ns: the gate path of `brn_sys`, budgeted at 0.45 to 1.45 ns, widened by 0.15 ns
-either way for the difference between the wiring of a gated clock and that of the
-free-running clock in `brn_top`. The late end is taken for launch and the early end
-for capture, so each side of a border pays for its own clock. The configuration
-engine's paths between `clk_free` and `clk` are timed the same way. The timer has no
-clock latency per corner, so one range covers both corners. `make gate-latency` times
-the gate path of the routed `brn_sys` with its extracted wires at both corners, with
-the PDK's and the layout flow's cell libraries, and fails if a figure lies outside
-0.45 to 1.45 ns or if a unit's clock pin in `brn_top` is not on the clock that the
-constraints name. It measured 0.530 to 1.371 ns. The wiring budget is not measured,
-because `brn_top` is not laid out.
+Each of `brn_feat`, `brn_bnn`, `brn_anom`, `brn_hist`, `brn_tlm` and `brn_cfg` holds
+its own clock gate, the vote of three ICG cells, on the free-running clock at its
+`clk_free` pin. Every unit's clock pin takes the clock at the clk pin of `brn_top`
+with no source latency, and every port budget is given against that clock
+(`clk_ref`). The clock tree of a gated unit starts at its pin and passes the gate, so
+the layout times the gate path as part of the tree, with the paths between the free
+and the gated registers of the configuration engine. `make gate-latency` checks in
+the synthesized `brn_top` that the clock pin of every unit is on its clk pin, and
+times the gate path and the latency at the registers of each routed gated unit at
+both corners. It fails if a register of a gated unit bypasses the gate, apart from
+the engine's triplicated state and bank-release wait, which run on `clk_free` by
+design and whose count it reports without a limit.
 
-Under these constraints a gated unit must hold every input from a 0.5 ns link hold
-up to the late end of the range, its own clock tree and the 0.40 ns margin. The hold
-repair of `brn_feat`, `brn_bnn` and `brn_tlm`, whose inputs are wide, reached its
-buffer limit and left fast and slow hold failing by up to 1.46, 1.63 and 1.93 ns, and
-the delay cells it did place cost up to 0.39 ns of slow setup. A trial layout of
-`brn_tlm` with the fast corner's range alone (0.30 to 0.80 ns) still missed fast hold
-by 0.185 ns at the buffer limit. These are the two attempts, and the miss stands in
-the known issues. `brn_cfg` and `brn_hist` first missed slow setup by 0.001 ns and
-0.016 ns behind the hold cells of the late capture, and passed their second layouts,
-which keep 0.3 ns of setup slack in hand during repair (`SETUP_SLACK_MARGIN` in
-`syn/pnr/config.mk`), as `brn_shaper` and `brn_bnn` did before. `brn_bnn` keeps its
-20 um macro halos and its hold repair target of 0.25 ns from the release. No period,
-margin or budget of the constraints was changed. `brn_sys` holds the six clock gates,
-whose gated clocks are each the vote of three ICG cells, so its equivalence check runs
-with the glitch rule off (Team tools, section 5).
+`brn_feat` and `brn_tlm` keep 0.3 ns of setup slack in hand during repair
+(`SETUP_SLACK_MARGIN` in `syn/pnr/config.mk`), as `brn_shaper`, `brn_bnn`,
+`brn_cfg` and `brn_hist` do, so the hold cells on their inputs cost no setup.
+`brn_bnn` keeps its 20 um macro halos and its hold repair target of 0.25 ns from the
+release. Its core is filled to 50 %, like the units without macros, because in a core
+filled to 35 % its clock tree reached the registers about 3.4 ns late at the slow
+corner and the hold repair ran out of room. No period, clock margin, corner, port
+budget or handshake edge was changed. The range of source latency of the gated
+clocks left the constraints with the gates, together with the gate-path and wiring
+budgets that bounded it, because the gate path is now part of each unit's own clock
+tree. The six gated units are proved equal to their RTL with
+the glitch rule off, because each gated clock is the vote of three ICG cells (Team
+tools, section 5).
 
 Ports that reach the block's pins take the specification's budget. Between units a
 handshake request is due at 30 % of the period and its ready at 60 % (65 % for the
@@ -470,18 +472,18 @@ over both corners, setup and hold.
 
 | Unit | Input | Output | Smallest routed slack | Why it stays |
 |---|---|---|---|---|
-| `brn_ingress`, `brn_shaper`, `brn_coinc`, `brn_feat`, `brn_bnn`, `brn_anom`, `brn_hist` | `s_scrub_valid`, `s_scrub_addr` | `s_scrub_ready` | -0.128 (slow setup, `brn_feat`; +0.058 and better elsewhere in the group) | ready of its own request, timed at the handshake edges |
-| every table client (`brn_ingress`, `brn_shaper`, `brn_coinc`, `brn_feat`, `brn_bnn`, `brn_anom`, `brn_tlm`) | `cfg_wr_valid`, `cfg_wr_table` | `cfg_wr_ready` | +0.420 (fast hold) | ready of its own request, timed at the handshake edges |
-| `brn_tlm` | `s_log_valid` | `s_log_ready` | +0.559 | ready of its own request |
-| `brn_cfg` | `upl_cmd_op`, `upl_cmd_value` | `upl_cmd_accept` | +0.365 | accept of its own command |
-| every table client | `cfg_wr_valid`, `cfg_wr_addr`, `cfg_wr_table` | `s_scrub_ready` | +0.168 (fast hold) | the scrub waits while a table write holds the memory, because a functional access always wins the port |
-| `brn_bnn` | `s_feat_valid` | `s_scrub_ready` | +0.466 | the scrub waits while an arriving event is written into the queue |
-| `brn_cfg` | `pb_req_valid` | `s_scrub_ready` | +0.234 (fast hold) | the scrub waits for a page-buffer access |
-| `brn_coinc` | `rst_n` | `cfg_wr_ready` | +0.469 | the ready is low in reset, as every handshake requires |
-| `brn_tlm` | `raw_en`, `raw_burst` | `busy` | +0.143 (fast hold) | `busy` requests the unit's clock in the tick that needs it |
+| `brn_ingress`, `brn_shaper`, `brn_coinc`, `brn_feat`, `brn_bnn`, `brn_anom`, `brn_hist` | `s_scrub_valid`, `s_scrub_addr` | `s_scrub_ready` | +0.254 (fast hold, `brn_ingress`) | ready of its own request, timed at the handshake edges |
+| `brn_ingress`, `brn_shaper`, `brn_coinc`, `brn_feat`, `brn_bnn`, `brn_anom`, `brn_tlm` | `cfg_wr_valid`, `cfg_wr_table` | `cfg_wr_ready` | +0.245 (fast hold, `brn_feat`) | ready of its own request, timed at the handshake edges |
+| `brn_tlm` | `s_log_valid` | `s_log_ready` | +0.419 (fast hold) | ready of its own request |
+| `brn_cfg` | `upl_cmd_op`, `upl_cmd_value` | `upl_cmd_accept` | +0.458 (fast hold) | accept of its own command |
+| `brn_ingress`, `brn_shaper`, `brn_coinc`, `brn_feat`, `brn_bnn`, `brn_tlm` | `cfg_wr_valid`, `cfg_wr_addr`, `cfg_wr_table` | `s_scrub_ready` | +0.248 (fast hold, `brn_feat`) | the scrub waits while a table write holds the memory, because a functional access always wins the port |
+| `brn_bnn` | `s_feat_valid` | `s_scrub_ready` | +0.614 (slow setup) | the scrub waits while an arriving event is written into the queue |
+| `brn_cfg` | `pb_req_valid` | `s_scrub_ready` | +0.262 (fast hold) | the scrub waits for a page-buffer access |
+| `brn_coinc` | `rst_n` | `cfg_wr_ready` | +0.457 (fast hold) | the ready is low in reset, as every handshake requires |
+| `brn_tlm` | `raw_en`, `raw_burst` | `busy` | +0.215 (fast hold, `raw_en`) | `busy` requests the unit's clock in the tick that needs it |
 
 `brn_scrub`, `brn_sel` and `brn_sys` have no such pair. Every pair meets setup and hold
-at both corners but the scrub ready of `brn_feat`, a unit whose layout fails. `brn_anom` takes `cancel_valid` and `cancel_pass` into registers
+at both corners. `brn_anom` takes `cancel_valid` and `cancel_pass` into registers
 before its result buffer reads them, as the specification gives, so no pair joins its
 cancel to `m_result_valid`. The anomaly link of `brn_bnn` first had five pairs, from
 `s_anom_result_valid` and `s_anom_result_data` to `s_anom_result_ready` and
@@ -490,9 +492,9 @@ link budget by up to 1.96 ns in the synthesized netlist and 1.55 ns once routed.
 start, the cancel and the result ready now leave registers (classifier unit section),
 and none of these pairs remains. The script keeps the 64 worst paths to each output,
 so a pair whose paths are all better than those of another pair to the same output
-can be left out of a report. Two pairs that are not the ready of their own request come
-within 0.3 ns of failing: `brn_tlm`'s `raw_en` and `raw_burst` to `busy` (+0.143 ns of
-fast hold and +0.228 ns of slow setup).
+can be left out of a report. One pair that is not the ready of its own request comes
+within 0.3 ns of failing: `brn_tlm`'s `raw_en` to `busy` (+0.215 ns of fast hold).
+`raw_burst` to `busy` has +0.311 ns.
 
 ## Known issues
 
@@ -571,29 +573,24 @@ entry loses a count, corrupts data or hangs the block with one upset at a time.
   M037 is waived (a limit value that is never read while it differs); these are the two
   waivers allowed. M023, M027 and M030 count as equivalent only when their proofs
   (`make formal-mutants`) pass.
-- Under the unit constraints with the gated clock's latency, `brn_feat`, `brn_bnn` and
-  `brn_tlm` miss timing after two attempts: fast hold by 1.46, 1.63 and 1.73 ns, slow
-  hold by 1.30, 1.59 and 1.93 ns and slow setup by 0.16, 0.39 and 0.08 ns (`make
-  pnr-table`). A gated unit must hold each input from the 0.5 ns link hold up to the
-  late end of a latency range that has to cover both corners (0.30 to 1.60 ns), and
-  the hold repair of these units, whose inputs are wide, stops at its buffer limit. A
-  trial of `brn_tlm` with the fast corner's range alone still missed fast hold by
-  0.185 ns. The skew is real at both corners (the gate path is 0.53 to 0.63 ns at the
-  fast corner and 1.14 to 1.37 ns at the slow one), so the mend is in the clock
-  distribution: the free-running units clocked through an always-enabled copy of the
-  gate path, or a layout of `brn_top` whose clock tree balances the gated and the
-  free-running sinks, with a sign-off per corner. Neither is done, so this version has
-  no passing layout, and `brn_feat`'s scrub ready misses its handshake budget by
-  0.128 ns of slow setup in `make port-paths-routed`.
-- The wiring budget of `brn_top` (0.15 ns either way between a gated and the
-  free-running clock) is assumed, not measured, because `brn_top` is not laid out.
-  `make gate-latency` and `make port-paths-routed` time with the PDK's cell libraries
-  and the layout flow with its own, an older revision; the two differ by up to 0.18 ns
-  of slow setup on a path.
-- Two unregistered port pairs that are not the ready of their own request come within
-  0.3 ns of failing in the routed units, though they meet timing: `brn_tlm`'s `raw_en`
-  and `raw_burst` to `busy` (+0.143 ns of fast hold and +0.228 ns of slow setup). The
-  layout section gives the pairs.
+- `brn_top` is not laid out, so the wiring of its clock to the clock pins of the units
+  is not measured. The unit constraints take the same clock at every unit's pin, and
+  the difference between two units' clock wiring must stay within the 0.40 ns clock
+  margin that every path already carries. `make gate-latency` and
+  `make port-paths-routed` time with the PDK's cell libraries and the layout flow with
+  its own, an older revision; the two differ by up to 0.18 ns of slow setup on a path.
+- One unregistered port pair that is not the ready of its own request comes within
+  0.3 ns of failing in the routed units, though it meets timing: `brn_tlm`'s `raw_en`
+  to `busy` (+0.215 ns of fast hold). The layout section gives the pairs.
+- The gate requests that `brn_top` forms from the outputs of other units reach the
+  gate of their unit through the OR in `brn_top`, which no unit budget gives a share
+  of the period. The gate's enable is timed in each unit against the link budget of
+  half the period.
+- The proofs of the feature, classifier, histogram and anomaly units read a cut of the
+  clock gate that passes the clock unchanged, and their harnesses hold the request
+  high, which the cut asserts (proof notes). The gate itself is checked in simulation only: by its unit bench, by
+  one case in each gated unit's bench with its request low, and at the top level by
+  `clock_gates_follow_requests` and `clock_gate_latch_upsets`.
 - A boot whose status polls time out is not simulated. At the reset value of
   `FLASH_TIMEOUT`, which the boot uses, a poll phase lasts 33.5 million ticks. The
   time-out is tested in stages at `FLASH_TIMEOUT` 1 (`make test-cfg`, case
@@ -602,9 +599,10 @@ entry loses a count, corrupts data or hangs the block with one upset at a time.
 - The supervisor model of the top-level rail cases places the RAIL_EN write two ticks
   after its handshake, so the first rise of each rail's `rail_en` is allowed 6 ticks
   from the model's. Every other edge is checked to the tick.
-- The equivalence check of `brn_sys` runs with the glitch rule off, because each gated
-  clock is the vote of three ICG cells. The function is proved, and one upset latch is
-  shown to move no clock edge by simulation only.
+- The equivalence checks of the six gated units run with the glitch rule off, at
+  synthesis and after layout, because each gated clock is the vote of three ICG cells.
+  The function is proved, and one upset latch is shown to move no clock edge by
+  simulation only.
 - `make check-spec` compares the top-level ports, the register map and its fields with
   the RTL. The port tables of the unit sections use shorthand (wildcards, shared and
   symbolic widths) and are not compared with the unit RTL, and a few header definitions
