@@ -411,7 +411,8 @@ start interval that `SCRUB_PERIOD` allows.
 
 Each unit was laid out whole, at full size, by a plain `make pnr` (`make synth`, then
 `make pnr-UNIT` for all twelve units and `make pnr-table`) on a clean clone of the RTL
-of this README, as a new layout run (no ECO). Slacks are in ns at the slow (1.08 V)
+of this README, as a new layout run (no ECO). `make synth` and then `make pnr` took 48
+minutes together on eight cores, beside other runs. Slacks are in ns at the slow (1.08 V)
 and fast (1.32 V) corners, area in um2, and cells include buffers, clock tree, taps
 and hold cells.
 
