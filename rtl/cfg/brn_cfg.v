@@ -5,7 +5,6 @@
 `include "brn_defs.vh"
 
 module brn_cfg (
-    input  wire                         clk,
     input  wire                         clk_free,
     input  wire                         tick_en,
     input  wire                         rst_n,
@@ -87,6 +86,19 @@ module brn_cfg (
     output wire [ `BRN_LOG_W_ENTRY-1:0] m_log_data,
     output wire                         log_drop_pulse
 );
+
+  // ---- Clock gate --------------------------------------------------------------------
+
+  // Held inside the unit, so its clock tree starts at the clk_free pin. The
+  // triplicated state and the bank-release wait stay on clk_free.
+  wire clk;
+
+  brn_clock_gate u_gate (
+      .clk     (clk_free),
+      .enable  (tick_en),
+      .force_on(!rst_n),
+      .gclk    (clk)
+  );
 
   localparam [1:0] MODE_REGION = 2'd1;
 
