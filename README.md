@@ -254,58 +254,66 @@ below come from clean clones with an empty HOME and an empty compiler cache.
 
 | Run | Tree | Wall seconds | Processor seconds | Result |
 |---|---|---|---|---|
-| Eight cores, nothing else running | this version | 783 | 5,509 | passed |
-| Two cores (`taskset -c 0,1`), beside the layout runs | this version, before the proof of the baseline step and the layout setting of `brn_hist` | 3,034 | 5,940 | passed |
+| Eight cores, nothing else running | this version | 1,053 | 7,398 | passed |
+| Eight cores, nothing else running, an earlier run | this version, before the clock gates moved into the gated units | 783 | 5,509 | passed |
+| Two cores (`taskset -c 0,1`), beside the layout runs, an earlier run | this version, before the clock gates moved, the proof of the baseline step and the layout setting of `brn_hist` | 3,034 | 5,940 | passed |
 | Eight cores, nothing else running | anomaly network, before the repairs | 1,080 | 5,665 | passed but for one case and the coverage gate, both mended before it landed |
 | Eight cores, nothing else running | release 1.0, another machine | 1,151 | 7,563 | passed |
 
-Both aims are met: 783 s on eight cores, at most 5,940 processor seconds, and 51
-minutes on two cores that shared the machine with layout runs. Both runs of this
-version passed lint, elab, formal (10 of 10 targets in the eight-core run, 9 of 9 in
-the two-core one, which did not yet have `formal-baseline-step`), `make test` with 720
-passed and none failed, the mutants with 45 killed, 3 equivalent and 2 waived, and
-coverage with 99.19 % of lines, 98.02 % of branches and 87 of 87 cover points.
+Both aims are met by the run of this version: 1,053 s on eight cores and 7,398
+processor seconds, which is about 62 minutes of wall time on two cores. The run was
+not repeated on two cores. It passed lint, elab, formal (10 of 10 targets), `make test`
+with 726 passed and none failed, the mutants with 45 killed, 3 equivalent and 2
+waived, and coverage with 99.19 % of lines, 98.02 % of branches and 87 of 87 cover
+points.
 
-The steps of the two runs of this version are given below. The mutant run builds its
+The rise from 5,509 to 7,398 processor seconds comes from the speed of the machine,
+not from the RTL. The case `reboot_spi_div_15` of `test-top`, built from this RTL and from the RTL
+before the clock gates moved and run alone on the machine of the run above, both
+at once, took 153 and 158 processor seconds. The cases of `test-shaper`, whose RTL
+did not change, took 73 s against 50 s in the earlier run.
+
+The steps of the run of this version are given below. The mutant run builds its
 mutants beside `make test`, so the two overlap in wall time.
 
-| Step | Wall seconds, eight cores | Processor seconds, eight cores | Wall seconds, two cores | Processor seconds, two cores |
-|---|---|---|---|---|
-| packages | 15 | 15 | 23 | 22 |
-| lint | 17 | 60 | 52 | 82 |
-| elab | 2 | 1 | 1 | 1 |
-| formal | 46 | 231 | 140 | 252 |
-| test (beside the mutants) | 701 | 4,134 | 2,815 | 4,544 |
-| mutants (beside the test) | 399 | 1,066 | 1,307 | 1,037 |
-| coverage | 2 | 2 | 3 | 2 |
-| total | 783 | 5,509 | 3,034 | 5,940 |
+| Step | Wall seconds | Processor seconds |
+|---|---|---|
+| packages | 19 | 20 |
+| lint | 18 | 61 |
+| elab | 2 | 2 |
+| formal | 46 | 231 |
+| test (beside the mutants) | 965 | 5,525 |
+| mutants (beside the test) | 545 | 1,556 |
+| coverage | 3 | 3 |
+| total | 1,053 | 7,398 |
 
-Processor seconds of `make test` in the eight-core run, by target: in all (builds,
-shared boots and cases) and in the cases alone. A model shared by several targets is
-built by the first target that needs it, which is the reason for the larger builds of
+Processor seconds of `make test` in that run, by target: in all (builds, shared boots
+and cases) and in the cases alone. A model shared by several targets is built by the
+first target that needs it, which is the reason for the larger builds of
 `test-top-rails` and `test-top-anom`.
 
 | Target | In all | In cases | Target | In all | In cases |
 |---|---|---|---|---|---|
-| `test-top` | 486 | 465 | `test-cfg` | 242 | 199 |
-| `test-top-anom` | 468 | 308 | `test-lib` | 147 | 0 |
-| `test-top-upload` | 435 | 417 | `test-shaper` | 114 | 50 |
-| `test-top-scrub` | 422 | 409 | `test-bnn` | 94 | 10 |
-| `test-top-telemetry` | 277 | 245 | `test-hist` | 75 | 34 |
-| `test-top-robust` | 274 | 263 | `test-scrub` | 62 | 45 |
-| `test-top-rails` | 200 | 72 | `test-sel` | 61 | 38 |
-| `test-top-upset` | 198 | 186 | `test-coinc` | 60 | 5 |
-| `test-top-recovery` | 137 | 107 | `test-feat` | 53 | 2 |
-| `test-top-upload-reload` | 137 | 127 | `test-anom`, `test-sys` | 52, 50 | 2, 2 |
-| top-level targets | 3,034 | 2,599 | `test-ingress`, `test-tlm` | 47, 30 | 2, 7 |
-| | | | `test-fixtures`, `test-flash`, `check-spec` | 6, 5, 1 | 0, 0, 0 |
-| | | | unit targets | 1,099 | 396 |
+| `test-top` | 722 | 694 | `test-cfg` | 348 | 302 |
+| `test-top-anom` | 641 | 407 | `test-lib` | 182 | 0 |
+| `test-top-upload` | 588 | 564 | `test-shaper` | 156 | 73 |
+| `test-top-scrub` | 527 | 509 | `test-bnn` | 97 | 14 |
+| `test-top-telemetry` | 378 | 332 | `test-scrub` | 95 | 75 |
+| `test-top-robust` | 342 | 327 | `test-hist` | 92 | 44 |
+| `test-top-rails` | 284 | 99 | `test-sel` | 82 | 56 |
+| `test-top-upset` | 279 | 261 | `test-coinc` | 78 | 8 |
+| `test-top-upload-reload` | 173 | 158 | `test-sys`, `test-anom` | 63, 61 | 2, 4 |
+| `test-top-recovery` | 167 | 128 | `test-feat`, `test-ingress` | 60, 58 | 2, 3 |
+| top-level targets | 4,101 | 3,479 | `test-tlm`, `test-fixtures` | 38, 7 | 10, 0 |
+| | | | `test-flash`, `check-spec` | 5, 1 | 0, 0 |
+| | | | unit targets | 1,423 | 593 |
 
-The cases of most processor time were `reboot_spi_div_15` of `test-top` (103 s, two
-boots at the slowest SPI clock), the two upload cases `upload_boundary_at_stage_end`
-and `upload_stage_and_reboot_same_tick` (80 and 78 s, a stage of the whole image
-each), `upload_reload_during_stage` (56 s) and `upload_during_traffic_200k` (51 s).
-Every other case took under 51 s.
+The cases of most processor time were `reboot_spi_div_15` of `test-top` (156 s, two
+boots at the slowest SPI clock), the two upload cases `upload_stage_and_reboot_same_tick`
+and `upload_boundary_at_stage_end` (105 and 100 s, a stage of the whole image each),
+`upload_latchup_during_swap` (74 s), `upload_reload_during_stage` and
+`upload_during_traffic_200k` (69 s each) and `reset_mid_anomaly_pass` of
+`test-top-anom` (66 s). Every other case took under 52 s.
 
 The processor time is kept down as follows:
 
