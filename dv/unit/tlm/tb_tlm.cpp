@@ -588,6 +588,14 @@ class Env {
     run(4);
   }
 
+  // Steps until the packet being sent holds the given number of words
+  void run_until_words(std::size_t count, brn::Watchdog& watchdog) {
+    while (current.words.size() < count) {
+      step();
+      watchdog.tick();
+    }
+  }
+
   // ---- Checks -------------------------------------------------------------------
 
   // Framing of every packet: length, format, sequence, time of first offer, CRC.
@@ -982,10 +990,7 @@ TEST_CASE(reset_mid_packet) {
   env.dut->log_en = 1;
   env.offer_half(1, false);
   brn::Watchdog watchdog(20000);
-  while (env.current.words.size() < 30) {
-    env.step();
-    watchdog.tick();
-  }
+  env.run_until_words(30, watchdog);
   env.reset(2);
 
   // A half offered from the first tick after reset waits for initialization
@@ -1003,10 +1008,7 @@ TEST_CASE(reset_mid_packet) {
   CHECK_EQ(env.packets[0].words[1], 0u);
 
   env.log_rate = {0.2, 0.2, 0, 0, 0, 0};
-  while (env.current.words.size() < 8) {
-    env.step();
-    watchdog.tick();
-  }
+  env.run_until_words(8, watchdog);
   env.reset(4);
   env.dut->log_en = 1;
   env.log_rate = {0.02, 0, 0.02, 0, 0, 0};
@@ -1381,10 +1383,7 @@ TEST_CASE(own_gate_holds_work) {
   env.dut->log_en = 1;
   env.offer_half(1, false);
   brn::Watchdog watchdog(2000);
-  while (env.current.words.size() < 30) {
-    env.step();
-    watchdog.tick();
-  }
+  env.run_until_words(30, watchdog);
   REQUIRE(env.streaming);
 
   auto held_state = [&env]() {
