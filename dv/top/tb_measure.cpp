@@ -4,10 +4,10 @@
 
 #include <algorithm>
 #include <cstdio>
-#include <set>
 #include <regex>
 #include <string>
 
+#include "brn_activity.h"
 #include "brn_bench.h"
 #include "brn_loss.h"
 #include "brn_probe.h"
@@ -134,48 +134,12 @@ TEST_CASE(measure_activity_1k) {
   std::string path;
   if (!plusarg_value("names", path)) path = "build/top/tb_measure/names.txt";
   REQUIRE(probe.load_names(path));
-  std::set<std::string> names(probe.names().begin(), probe.names().end());
-  struct Sampled {
-    std::string            name;
-    std::vector<vpiHandle> signals;
-    uint64_t               active = 0;
-  };
-  std::vector<Sampled> gates;
-  for (int index = 0; index < kGateCount; ++index) {
-    Sampled entry{gate_instance(index), {}, 0};
-    for (const char* port : {".enable", ".force_on"}) {
-      const vpiHandle signal = probe.handle(entry.name + port);
-      REQUIRE(signal != nullptr);
-      entry.signals.push_back(signal);
-    }
-    gates.push_back(entry);
-  }
-  std::vector<Sampled> selects;
-  for (const std::string& name : probe.matching("\\.mem$")) {
-    const std::string base = name.substr(0, name.size() - 4);
-    Sampled entry{base, {}, 0};
-    for (const char* port : {".cs", ".a_rd_en", ".b_cs"}) {
-      if (names.count(base + port)) entry.signals.push_back(probe.handle(base + port));
-    }
-    if (!entry.signals.empty()) selects.push_back(entry);
-  }
-  CHECK_GE(gates.size(), 6u);
-  CHECK_GE(selects.size(), 4u);
+  ActivitySampler activity(probe);
+  CHECK_GE(activity.selects.size(), 4u);
 
   const uint64_t window = plusarg_number("window", 3200000);
   CHECK(env.write_ok(reg::kActClear, 1));
-  uint64_t sampled = 0;
-  auto sample = [&](uint64_t) {
-    ++sampled;
-    for (auto* group : {&gates, &selects}) {
-      for (Sampled& entry : *group) {
-        bool on = false;
-        for (vpiHandle signal : entry.signals) on = on || probe.get(signal) != 0;
-        entry.active += on;
-      }
-    }
-  };
-  env.add_hook(sample);
+  activity.attach(env);
   env.run(window / 2);
   env.pps_at(env.now() + 10);
   env.run(window / 2);
@@ -185,18 +149,19 @@ TEST_CASE(measure_activity_1k) {
   // memories of the units under the target; the front-end tables and delay lines run
   // every tick.
   const std::regex limited("u_feat|u_bnn|u_hist|u_anom");
-  for (std::size_t gate = 0; gate < gates.size(); ++gate) {
+  const auto sampled = static_cast<unsigned long long>(activity.sampled);
+  for (std::size_t gate = 0; gate < activity.gates.size(); ++gate) {
     const bool target    = gate < 3 || gate == 5;
-    const double percent = 100.0 * gates[gate].active / std::max<uint64_t>(sampled, 1);
-    std::printf("TARGET activity_1k public %s: %.4f %% of %llu ticks%s\n", gates[gate].name.c_str(), percent,
-                static_cast<unsigned long long>(sampled), target ? ", limit 1 %" : "");
+    const double percent = activity.percent(activity.gates[gate]);
+    std::printf("TARGET activity_1k public %s: %.4f %% of %llu ticks%s\n", activity.gates[gate].name.c_str(),
+                percent, sampled, target ? ", limit 1 %" : "");
     if (target) CHECK_LE(percent, 1.0);
   }
-  for (const Sampled& entry : selects) {
+  for (const ActivitySampler::Sampled& entry : activity.selects) {
     if (!std::regex_search(entry.name, limited)) continue;
-    const double percent = 100.0 * entry.active / std::max<uint64_t>(sampled, 1);
+    const double percent = activity.percent(entry);
     std::printf("TARGET activity_1k public %s select: %.4f %% of %llu ticks, limit 1 %%\n", entry.name.c_str(),
-                percent, static_cast<unsigned long long>(sampled));
+                percent, sampled);
     CHECK_LE(percent, 1.0);
   }
   struct Item {

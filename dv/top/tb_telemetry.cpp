@@ -9,6 +9,7 @@
 #include <set>
 #include <string>
 
+#include "brn_activity.h"
 #include "brn_bench.h"
 #include "brn_model_tlm.h"
 #include "brn_probe.h"
@@ -998,47 +999,12 @@ TEST_CASE(measure_activity_raw_1k) {
   std::string path;
   if (!plusarg_value("names", path)) path = "build/top/tb_telemetry/names.txt";
   REQUIRE(probe.load_names(path));
-  std::set<std::string> names(probe.names().begin(), probe.names().end());
-  struct Sampled {
-    std::string            name;
-    std::vector<vpiHandle> signals;
-    uint64_t               active = 0;
-  };
-  std::vector<Sampled> gates;
-  for (int index = 0; index < kGateCount; ++index) {
-    Sampled entry{gate_instance(index), {}, 0};
-    for (const char* port : {".enable", ".force_on"}) {
-      const vpiHandle signal = probe.handle(entry.name + port);
-      REQUIRE(signal != nullptr);
-      entry.signals.push_back(signal);
-    }
-    gates.push_back(entry);
-  }
-  std::vector<Sampled> selects;
-  for (const std::string& name : probe.matching("\\.mem$")) {
-    const std::string base = name.substr(0, name.size() - 4);
-    Sampled entry{base, {}, 0};
-    for (const char* port : {".cs", ".a_rd_en", ".b_cs"}) {
-      if (names.count(base + port)) entry.signals.push_back(probe.handle(base + port));
-    }
-    if (!entry.signals.empty()) selects.push_back(entry);
-  }
-  CHECK_GE(gates.size(), 5u);
-  CHECK_GE(selects.size(), 3u);
+  ActivitySampler activity(probe);
+  CHECK_GE(activity.selects.size(), 3u);
 
   const uint64_t window = plusarg_number("window", 3200000);
   CHECK(env.write_ok(reg::kActClear, 1));
-  uint64_t sampled = 0;
-  env.add_hook([&](uint64_t) {
-    ++sampled;
-    for (auto* group : {&gates, &selects}) {
-      for (Sampled& entry : *group) {
-        bool on = false;
-        for (vpiHandle signal : entry.signals) on = on || probe.get(signal) != 0;
-        entry.active += on;
-      }
-    }
-  });
+  activity.attach(env);
   const uint64_t start = env.now();
   const std::size_t packets_before = env.epoch().packets.size();
   const int edges = 8;
@@ -1049,17 +1015,18 @@ TEST_CASE(measure_activity_raw_1k) {
   const uint32_t ticks = env.read(reg::kActTicks);
 
   const std::regex limited("u_feat|u_bnn|u_hist");
-  for (std::size_t gate = 0; gate < gates.size(); ++gate) {
-    const double percent = 100.0 * gates[gate].active / std::max<uint64_t>(sampled, 1);
-    std::printf("TARGET activity_raw_1k public %s: %.4f %% of %llu ticks%s\n", gates[gate].name.c_str(), percent,
-                static_cast<unsigned long long>(sampled), gate < 3 ? ", limit 1 %" : "");
+  const auto sampled = static_cast<unsigned long long>(activity.sampled);
+  for (std::size_t gate = 0; gate < activity.gates.size(); ++gate) {
+    const double percent = activity.percent(activity.gates[gate]);
+    std::printf("TARGET activity_raw_1k public %s: %.4f %% of %llu ticks%s\n", activity.gates[gate].name.c_str(),
+                percent, sampled, gate < 3 ? ", limit 1 %" : "");
     if (gate < 3) CHECK_LE(percent, 1.0);
   }
-  for (const Sampled& entry : selects) {
+  for (const ActivitySampler::Sampled& entry : activity.selects) {
     if (!std::regex_search(entry.name, limited)) continue;
-    const double percent = 100.0 * entry.active / std::max<uint64_t>(sampled, 1);
+    const double percent = activity.percent(entry);
     std::printf("TARGET activity_raw_1k public %s select: %.4f %% of %llu ticks, limit 1 %%\n", entry.name.c_str(),
-                percent, static_cast<unsigned long long>(sampled));
+                percent, sampled);
     CHECK_LE(percent, 1.0);
   }
   struct Item {
