@@ -181,30 +181,15 @@ if {$clock_pin ne "clk_free"} {
 set library_folders [dict create \
   pdk  $::env(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib \
   flow $::env(FLOW_HOME)/platforms/ihp-sg13g2/lib]
-set macro_folder $::env(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib
-set corner_files [dict create \
-  slow {sg13g2_stdcell_slow_1p08V_125C.lib _slow_1p08V_125C.lib} \
-  fast {sg13g2_stdcell_fast_1p32V_m40C.lib _fast_1p32V_m55C.lib}]
 
 set libraries $::env(LIBRARIES)
 if {![dict exists $library_folders $libraries]} {
   error "gate_latency.tcl: unknown library set '$libraries'"
 }
-if {![dict exists $corner_files $corner]} {
-  error "gate_latency.tcl: unknown corner '$corner'"
-}
-lassign [dict get $corner_files $corner] cell_file macro_suffix
-
-set channel [open $netlist r]
-set macros [lsort -unique [regexp -all -inline {RM_IHPSG13_[0-9A-Za-z_]+} [read $channel]]]
-close $channel
 
 # The timer gives a pin's arrival over all corners, so each run has one corner.
-define_corners $corner
-read_liberty -corner $corner [dict get $library_folders $libraries]/$cell_file
-foreach macro $macros {
-  read_liberty -corner $corner $macro_folder/$macro$macro_suffix
-}
+source $pnr_dir/libraries.tcl
+read_corner_libraries $netlist [dict get $library_folders $libraries] [list $corner]
 
 read_verilog $netlist
 link_design $unit

@@ -15,22 +15,8 @@ set lib_root $::env(PDK_ROOT)/ihp-sg13g2/libs.ref
 
 # ---- Corners ----------------------------------------------------------------
 
-set corner_libs {
-  slow sg13g2_stdcell_slow_1p08V_125C.lib _slow_1p08V_125C.lib
-  fast sg13g2_stdcell_fast_1p32V_m40C.lib _fast_1p32V_m55C.lib
-}
-
-set channel [open $netlist r]
-set macros [lsort -unique [regexp -all -inline {RM_IHPSG13_[0-9A-Za-z_]+} [read $channel]]]
-close $channel
-
-define_corners slow fast
-foreach {corner cell_lib macro_suffix} $corner_libs {
-  read_liberty -corner $corner $lib_root/sg13g2_stdcell/lib/$cell_lib
-  foreach macro $macros {
-    read_liberty -corner $corner $lib_root/sg13g2_sram/lib/$macro$macro_suffix
-  }
-}
+source $pnr_dir/libraries.tcl
+read_corner_libraries $netlist $lib_root/sg13g2_stdcell/lib {slow fast}
 
 read_verilog $netlist
 link_design $unit
