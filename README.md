@@ -254,66 +254,75 @@ below come from clean clones with an empty HOME and an empty compiler cache.
 
 | Run | Tree | Wall seconds | Processor seconds | Result |
 |---|---|---|---|---|
-| Eight cores, nothing else running | this version | 1,053 | 7,398 | passed |
+| Eight cores, nothing else running | this version | 1,206 | 8,699 | passed |
+| Eight cores, nothing else running | this version, before the sharing of the activity sampler, a telemetry bench loop and the timing scripts' library reading | 1,053 | 7,398 | passed |
 | Eight cores, nothing else running, an earlier run | this version, before the clock gates moved into the gated units | 783 | 5,509 | passed |
 | Two cores (`taskset -c 0,1`), beside the layout runs, an earlier run | this version, before the clock gates moved, the proof of the baseline step and the layout setting of `brn_hist` | 3,034 | 5,940 | passed |
 | Eight cores, nothing else running | anomaly network, before the repairs | 1,080 | 5,665 | passed but for one case and the coverage gate, both mended before it landed |
 | Eight cores, nothing else running | release 1.0, another machine | 1,151 | 7,563 | passed |
 
-Both aims are met by the run of this version: 1,053 s on eight cores and 7,398
-processor seconds, which is about 62 minutes of wall time on two cores. The run was
+The run of this version meets the aim of half an hour (1,206 s on eight cores) but
+misses the aim of 8,000 processor seconds with 8,699 (known issues). At that figure a
+two-core machine would take about 73 minutes, inside CI's two-hour limit; the run was
 not repeated on two cores. It passed lint, elab, formal (10 of 10 targets), `make test`
 with 726 passed and none failed, the mutants with 45 killed, 3 equivalent and 2
 waived, and coverage with 99.19 % of lines, 98.02 % of branches and 87 of 87 cover
 points.
 
-The rise from 5,509 to 7,398 processor seconds comes from the speed of the machine,
-not from the RTL. The case `reboot_spi_div_15` of `test-top`, built from this RTL and from the RTL
-before the clock gates moved and run alone on the machine of the run above, both
-at once, took 153 and 158 processor seconds. The cases of `test-shaper`, whose RTL
-did not change, took 73 s against 50 s in the earlier run.
+The two runs of this version in the first rows differ in three commits that changed
+no RTL, no case and no build flag: the telemetry unit bench shares one loop, the two
+activity measurements (which run outside CI) share their sampler, and two timing
+scripts (outside CI) share their reading of the cell libraries. The targets that they do not touch took 10 to 30 % more processor time in the
+second run (`test-lib` 182 and 214 s, `test-top` 722 and 811 s, in all), so the
+difference is the machine's. The case `reboot_spi_div_15` of `test-top` took 156 and
+177 processor seconds in the two runs and 142 s alone on the idle machine, built from
+the same tree. The rise from 5,509 processor seconds in the earlier run comes from
+the speed of the machine too, not from the RTL: that case, built from this RTL and
+from the RTL before the clock gates moved and run alone side by side, took 153 and
+158 processor seconds, and the cases of `test-shaper`, whose RTL did not change,
+took 84 s in the run of this version against 50 s in the earlier run.
 
 The steps of the run of this version are given below. The mutant run builds its
 mutants beside `make test`, so the two overlap in wall time.
 
 | Step | Wall seconds | Processor seconds |
 |---|---|---|
-| packages | 19 | 20 |
-| lint | 18 | 61 |
-| elab | 2 | 2 |
-| formal | 46 | 231 |
-| test (beside the mutants) | 965 | 5,525 |
-| mutants (beside the test) | 545 | 1,556 |
+| packages | 17 | 18 |
+| lint | 18 | 64 |
+| elab | 2 | 1 |
+| formal | 47 | 235 |
+| test (beside the mutants) | 1,119 | 6,509 |
+| mutants (beside the test) | 635 | 1,869 |
 | coverage | 3 | 3 |
-| total | 1,053 | 7,398 |
+| total | 1,206 | 8,699 |
 
 Processor seconds of `make test` in that run, by target: in all (builds, shared boots
 and cases) and in the cases alone. A model shared by several targets is built by the
-first target that needs it, which is the reason for the larger builds of
-`test-top-rails` and `test-top-anom`.
+first target that needs it, which is the reason for the larger build of
+`test-top-anom`.
 
 | Target | In all | In cases | Target | In all | In cases |
 |---|---|---|---|---|---|
-| `test-top` | 722 | 694 | `test-cfg` | 348 | 302 |
-| `test-top-anom` | 641 | 407 | `test-lib` | 182 | 0 |
-| `test-top-upload` | 588 | 564 | `test-shaper` | 156 | 73 |
-| `test-top-scrub` | 527 | 509 | `test-bnn` | 97 | 14 |
-| `test-top-telemetry` | 378 | 332 | `test-scrub` | 95 | 75 |
-| `test-top-robust` | 342 | 327 | `test-hist` | 92 | 44 |
-| `test-top-rails` | 284 | 99 | `test-sel` | 82 | 56 |
-| `test-top-upset` | 279 | 261 | `test-coinc` | 78 | 8 |
-| `test-top-upload-reload` | 173 | 158 | `test-sys`, `test-anom` | 63, 61 | 2, 4 |
-| `test-top-recovery` | 167 | 128 | `test-feat`, `test-ingress` | 60, 58 | 2, 3 |
-| top-level targets | 4,101 | 3,479 | `test-tlm`, `test-fixtures` | 38, 7 | 10, 0 |
+| `test-top-anom` | 1,024 | 510 | `test-cfg` | 382 | 331 |
+| `test-top` | 811 | 776 | `test-lib` | 214 | 0 |
+| `test-top-upload` | 659 | 624 | `test-shaper` | 179 | 84 |
+| `test-top-scrub` | 623 | 603 | `test-bnn` | 112 | 14 |
+| `test-top-telemetry` | 468 | 404 | `test-scrub` | 104 | 83 |
+| `test-top-robust` | 433 | 416 | `test-hist` | 91 | 44 |
+| `test-top-upset` | 352 | 329 | `test-sel` | 91 | 64 |
+| `test-top-recovery` | 219 | 172 | `test-coinc` | 75 | 8 |
+| `test-top-upload-reload` | 217 | 198 | `test-sys`, `test-anom` | 73, 62 | 3, 4 |
+| `test-top-rails` | 139 | 127 | `test-feat`, `test-ingress` | 62, 57 | 3, 3 |
+| top-level targets | 4,945 | 4,159 | `test-tlm`, `test-fixtures` | 44, 9 | 11, 0 |
 | | | | `test-flash`, `check-spec` | 5, 1 | 0, 0 |
-| | | | unit targets | 1,423 | 593 |
+| | | | unit targets | 1,561 | 652 |
 
-The cases of most processor time were `reboot_spi_div_15` of `test-top` (156 s, two
+The cases of most processor time were `reboot_spi_div_15` of `test-top` (177 s, two
 boots at the slowest SPI clock), the two upload cases `upload_stage_and_reboot_same_tick`
-and `upload_boundary_at_stage_end` (105 and 100 s, a stage of the whole image each),
-`upload_latchup_during_swap` (74 s), `upload_reload_during_stage` and
-`upload_during_traffic_200k` (69 s each) and `reset_mid_anomaly_pass` of
-`test-top-anom` (66 s). Every other case took under 52 s.
+and `upload_boundary_at_stage_end` (103 and 95 s, a stage of the whole image each),
+`upload_during_traffic_200k` (91 s), `upload_reload_during_stage` (86 s),
+`upload_latchup_during_swap` (83 s) and `reset_mid_anomaly_pass` of `test-top-anom`
+(83 s). Every other case took under 70 s.
 
 The processor time is kept down as follows:
 
@@ -667,3 +676,9 @@ entry loses a count, corrupts data or hangs the block with one upset at a time.
   close on a boundary tick is still to be written.
 - Only the top-level testbenches, `test-fixtures` and `check-spec` have case lists in
   `dv/tests/cases/`. The unit testbenches run every case they register.
+- The last run of `.ci/run` took 8,699 processor seconds on eight cores, over the
+  aim of 8,000, and the run before it, of a tree with the same RTL, cases and build
+  flags, took 7,398. On this machine the processor time of the unchanged targets
+  differed by 10 to 30 % between those two runs, and eight cases at once take more
+  processor time each than one case alone (`reboot_spi_div_15`: 156 and 177 s in the two runs, 142 s
+  alone). No case, assertion or mutant row was taken out to lower it (CI time).
